@@ -1,0 +1,225 @@
+============
+Architecture
+============
+
+Lethem-IFU keeps a 6-wide rename stage fed. A prediction pipeline runs ahead
+and writes fetch blocks into a 32-entry fetch target queue (FTQ). Two
+delivery paths drain the FTQ in order. A block that hits in the micro-op
+cache streams up to 8 micro-ops a cycle into the micro-op queue. Any other
+block goes through the ITLB and the L1 instruction cache, predecode and the
+4-wide decoder, and its micro-ops are also built into the micro-op cache.
+The micro-op queue hands up to 6 micro-ops a cycle to rename. The back end
+sends redirects and commits, and the FTQ keeps what the predictors need for
+their update at commit.
+
+Everything runs on one clock at 400 MHz and every array carries parity. The
+ports and their rules are in the interface specification; this document
+explains how the inside works.
+
+Block diagram
+=============
+
+.. code-block:: text
+
+                redirect, commit, context                  APB   ras_irq
+                         |                                  |       ^
+                         v                                  v       |
+    +--------------------------------------+        +-----------------+
+    | recovery control                     |<-errors-| RAS registers   |
+    +--------------------------------------+        +-----------------+
+         | restart            | update
+         v                    v
+    +---------+  p2/p3  +---------------------------+
+    | fetch   |<--------| BTB, TAGE, return stack,  |
+    | address |-------->| indirect predictor        |
+    | uBTB    |   p0    +---------------------------+
+    +---------+
+         | blocks
+         v
+    +---------+ prefetch +------+   +-----------+   L2 request/response
+    |  FTQ    |--------->| ITLB |-->| I-cache   |<-----------------------> L2
+    | 32      |--+       +------+   +-----------+   invalidation
+    +---------+  |          ^ L2 TLB      | lines
+         |       |          v             v
+         |       |                 +-------------+   +---------+
+         |       +---------------->| predecode   |-->| decoder |--+ build
+         |                         +-------------+   +---------+  |
+         v                                                        |
+    +-----------+  stream 8 a cycle      +------------------+     |
+    | uop cache |----------------------->| micro-op queue   |<----+
+    | 4,096     |<------ build ----------| 64, 6 a cycle    |--> rename
+    +-----------+                        +------------------+
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Unit
+     - Module
+     - Job
+   * - Fetch address generation
+     - ``lth_fag``
+     - PC register, next-PC select, prediction stages p0 to p3, the
+       micro-BTB, and the overrides by the main predictors at p2 and p3.
+   * - Fetch target queue
+     - ``lth_ftq``
+     - 32 blocks with pointers for prediction, fetch, prefetch and commit,
+       checkpoints and update metadata.
+   * - Recovery control
+     - ``lth_recovery``
+     - Arbitration of every redirect source, the squash broadcast, the
+       fetch context, and commit.
+   * - ITLB
+     - ``lth_itlb``
+     - 48 entries, fully associative, Bare, Sv39 and Sv48, one outstanding
+       L2 TLB request.
+   * - L1 I-cache
+     - ``lth_icache``
+     - 64 KiB, 4 ways, 64-byte lines, VIPT with physical tags, 4 MSHRs,
+       prefetch, invalidations.
+   * - Predecode
+     - ``lth_predecode``
+     - Fetch buffer, instruction boundaries, RVC expansion, joining of split
+       instructions, checks of each block against its prediction.
+   * - Decoder
+     - ``lth_decode``
+     - 4 instructions a cycle into micro-ops.
+   * - Micro-op queue
+     - ``lth_uop_queue``
+     - 64 entries, 8 written and 6 read a cycle, program order, PC forming,
+       restart point.
+   * - RAS registers
+     - ``lth_ras_regs``
+     - APB slave for error records, counters and injection.
+
+The main BTB (``lth_btb``), TAGE (``lth_tage``), return stack
+(``lth_rstack``), indirect predictor (``lth_ittage``) and micro-op cache
+(``lth_uop_cache``) are planned and not built yet. Their interfaces are in
+place: ``lth_fag`` sends a lookup at p0 and takes answers at p2 and p3, and
+the FTQ sends a commit-time update. The top level ties the answers to "no
+prediction" for now.
+
+Shared types sit in ``lth_pkg``. RAMs sit behind ``lth_sram_1p`` (one port,
+no write mask, like the platform macros) and ``lth_regfile_1r1w``. Both
+store parity per grain, take a one-shot error injection on the next write,
+and have a backdoor for the testbench to flip a stored bit. The reset
+synchronizer is ``lth_reset_sync``.
+
+Fetch blocks
+============
+
+A block is at most 8 instructions that start in the 32 bytes from its start,
+and it ends at a predicted-taken branch, after the eighth instruction, after
+the last instruction starting in the window, or before a branch the BTB has
+no slot for. The last instruction may end 2 bytes past the window, so every
+block ends on an instruction boundary. Because of the 8-instruction limit one
+block is exactly one micro-op cache line, and a 12-instruction loop body is
+always two blocks of 8 and 4.
+
+Until the BTB is built, p0 guesses that every block ends at start+32 and is
+not taken. Predecode finds the true end and sends a fetch-side correction
+when the guess is wrong: the block ends earlier (eighth instruction, a JAL
+that is always taken), or a 32-bit instruction straddles the guessed end and
+the block grows to 34 bytes. The correction rewrites the entry, squashes
+everything younger and restarts prediction. Conditional branches and
+indirect jumps are left to the back end.
+
+Pipelines
+=========
+
+Prediction runs one block a cycle. At p0 the PC addresses the micro-BTB and
+the predictor arrays, and the FTQ entry is written with the start address and
+the micro-BTB's guess, so fetch can start at once. p2 writes the final
+prediction, the checkpoint and the update metadata through a second FTQ write
+port, and p3 may rewrite them once more on a level-2 BTB hit. An override
+corrects its entry in place and squashes only what is younger than the
+instruction whose prediction changed, then restarts p0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Cycle
+     - I-cache path
+     - Micro-op cache path (planned)
+   * - t+1
+     - p0 and f0: PC, FTQ write with bypass, I-cache tag and data address
+     - p0 and u0: PC, micro-op cache tag address
+   * - t+2
+     - f1: ITLB, tag and data read of all 4 ways
+     - u1: tag compare, data read
+   * - t+3
+     - f2: physical tag compare, way select, parity
+     - u2: data, mask, parity
+   * - t+4
+     - f3: fetch buffer, boundaries
+     - queue write with bypass
+   * - t+5
+     - f4: instruction select, RVC expansion
+     - first micro-op at rename
+   * - t+6
+     - d1: decode
+     -
+   * - t+7
+     - queue write with bypass
+     -
+   * - t+8
+     - first micro-op at rename (t+9 when it straddles two lines)
+     -
+
+The redirect arrives in cycle t and is registered. Both paths meet their
+latency targets with no spare stage, so none may be added.
+
+Squash points
+=============
+
+Every instruction has a position: its FTQ pointer (index plus a wrap bit,
+so age compares need no head pointer) and its byte offset in the block.
+Recovery control broadcasts one squash point a cycle. Every stage drops, in
+that cycle, each item at or after the point. The sources, oldest first, are
+the back-end redirect, the micro-op queue's parity restart, a fetch-side
+correction, an FTQ parity restart, and the p3 and p2 overrides. An older
+source wins the cycle. The one exception is a queue restart meeting an
+override: the restart only delivers again and never predicts, so if it won
+the override would be lost, and both take effect.
+
+A back-end mispredict, fence.i or SFENCE.VMA squashes just after its
+instruction, and an exception or refetch squashes at it. The entry is cut
+there, and an entry left empty is dropped. The back end commits every entry
+that had at least one instruction commit, exactly once and in order.
+
+L1 I-cache, ITLB and L2
+=======================
+
+The cache is indexed by VA[13:6] and tagged with PA[47:12], with valid bits
+and tree pseudo-LRU in flops. Each way's 256x64 tag RAM also holds that
+line's 16 data parity bits, and the data sits in eight 256x256 RAMs, one per
+way and half line, so a lookup reads the whole line of all four ways. A block
+that crosses a line takes a second access.
+
+Four MSHRs hold misses, each with a line buffer, and one is kept for demand.
+The waiting fetch reads its line from the MSHR. The fill is written after the
+second beat, in one cycle, because the macros have no write mask. A fill is
+not installed if an invalidation of its line or a fence.i arrived while it
+was outstanding, or if a beat was poisoned. Only a fetch that was already
+waiting takes such data, once, and a later miss sends a fresh request. An
+invalidation probes the four sets a physical line can occupy. Prefetch is
+next-line on a demand miss plus FTQ-directed.
+
+The ITLB is a 48-entry CAM of 4 KiB to 512 GiB pages tagged with ASID, global
+bit and mode. Bare mode uses identity entries fetched from the L2 TLB, tagged
+M or S/U, so PMP results always come from there.
+
+Predecode, decode and the queue
+===============================
+
+Predecode joins line accesses into blocks, finds instruction boundaries from
+the block start, joins instructions split across lines and pages, expands
+compressed instructions, applies the block rule and sends fetch-side
+corrections. The decoder turns four instructions a cycle into micro-ops.
+The micro-op queue stores them without their PC, in 8 banks with rotated
+lanes, accepts them only in FTQ order and forms each PC and predicted next
+PC at its output from the FTQ's address table.

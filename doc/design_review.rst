@@ -1,0 +1,219 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no
+part in it and who read only the requirements and the plan. They worked
+concrete cases through it and reported faults they could show. The first
+table keeps their findings and the fixes now in the architecture. The
+second holds cases from a second reading of the plan against the
+requirements, in which nothing was run. The last column names the test or
+run that covers each fix, or says that none exists yet.
+
+Plan review
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A 12-instruction loop of mixed 16- and 32-bit code put 10 or 11
+       instructions in the first 32 bytes, so head and tail micro-op cache
+       lines took three cycles for 12 micro-ops (4.0 a cycle) and halved
+       the cache's capacity.
+     - High
+     - A fetch block holds at most 8 instructions, so one block is one
+       micro-op cache line and a 12-instruction body is 8 + 4.
+     - Fetch-block rule in predecode, exercised by every top-level trace
+       test. The delivery measurement waits for the micro-op cache.
+   * - R2
+     - A block built while its ``beq`` at +8 was predicted taken is later
+       predicted not taken; the tag still matches, masking can only
+       shorten the line, and the instructions after the branch are never
+       delivered.
+     - High
+     - Each line records the end it covers, and a lookup hits only when the
+       predicted end is at or before it.
+     - Not built yet (micro-op cache).
+   * - R3
+     - Checkpoints written at p0 miss the p2 effects of the two blocks
+       ahead, so an override or mispredict in them loses a return address
+       and history.
+     - Medium
+     - p2 writes the checkpoint and update metadata for every block through
+       its own FTQ write port.
+     - FTQ unit test (p2 write port). Repair needs the predictors, not
+       built yet.
+   * - R4
+     - In a streaming loop prediction reads the one-port predictor arrays
+       every cycle, so commit updates never get a slot and mispredict
+       allocations are dropped.
+     - Medium
+     - Two banks by a low index bit, an update buffer, and prediction gives
+       up a cycle when the buffer passes half full.
+     - Not built yet (predictors).
+   * - R5
+     - A cold one-block loop builds about eight copies of one block into one
+       set before the first build is written, and two ways then hit at
+       once; a tag read-modify-write race can leave a stale tag valid.
+     - High
+     - Builds in flight are matched by start address, tags sit in per-way
+       1R1W register files, and an assertion checks that a lookup hits at
+       most one way.
+     - Not built yet (micro-op cache).
+   * - R6
+     - A loop streams from the micro-op cache, its I-cache lines age in the
+       pseudo-LRU, fills evict them and inclusion purges the loop again and
+       again.
+     - Medium
+     - A micro-op cache hit updates the I-cache pseudo-LRU of the lines it
+       was built from.
+     - Not built yet (micro-op cache).
+   * - R7
+     - The first block after a redirect is delivered with the micro-BTB's
+       prediction before p3 changes it, and the back end follows a stale
+       prediction.
+     - High
+     - An override is a redirect at the changed instruction, and a block's
+       micro-ops never reach rename before it has passed p3 (assertion).
+     - FTQ checker assertion on the p0 to p3 distance. Overrides need the
+       predictors, not built yet.
+   * - R8
+     - A 12-micro-op block in head and tail lines: the head is written,
+       the tail fails parity, and micro-ops 0 to 7 appear twice.
+     - High
+     - Removed with R1: one block is one line, checked before any of its
+       micro-ops is written.
+     - Not built yet (micro-op cache).
+   * - R9
+     - A queue parity error re-predicted from the failing micro-op into a
+       new entry, so no micro-op of the old entry carried end-of-block and
+       the FTQ filled for good.
+     - High
+     - The restart point is the FTQ index and offset after the last
+       micro-op delivered, and nothing is predicted again.
+     - Queue unit test keeps the restart point. The parity check is not
+       built yet.
+   * - R10
+     - A prefetch of line X is outstanding, an invalidation of X marks the
+       MSHR, a fence.i redirects into X, and the new miss attaches to the
+       marked MSHR and delivers the old instruction.
+     - High
+     - Only a fetch waiting before the mark takes a marked MSHR's data. A
+       later miss takes another MSHR or waits, and sends a fresh request.
+     - Murphi models (``make model``), I-cache unit test, top-level
+       fence.i test.
+   * - R11
+     - An M-mode fetch fills a Bare identity ITLB entry, ``mret`` drops to
+       S with Bare ``satp``, and S executes where PMP denies it.
+     - High
+     - Bare entries are tagged M or S/U and every L2 TLB request carries the
+       privilege.
+     - ITLB unit test, top-level Bare privilege test.
+   * - R12
+     - A micro-BTB holding only taken branches lets p0 guess start+32 for
+       every other block, and the p2 override caps delivery near 4.5 a
+       cycle.
+     - High
+     - The micro-BTB also holds blocks whose fall-through is not start+32,
+       and the overrides may cost at most 0.18 cycles per taken branch.
+     - Not built yet (micro-BTB).
+   * - R13
+     - I-cache data fills eight 256x256 macros with no room for parity, a
+       37-bit tag does not fit a 34-bit macro, and micro-op cache tags
+       need a read-modify-write per build.
+     - Medium
+     - Each way's 64-bit tag macro also holds the line's 16 data parity
+       bits, and micro-op cache tags sit in one 64x64 register file per
+       way.
+     - I-cache RAM organisation (I-cache unit test). Micro-op cache not
+       built yet.
+   * - R14
+     - The flop arrays exceed the layout flow: the queue alone is about
+       100,000 cells and the block about 200,000.
+     - Medium
+     - Queue entries carry FTQ index, offset and size, PCs are formed at
+       the output, the queue is 8 banks with rotated lanes, FTQ checkpoints
+       and metadata go to 1R1W macros, and layout runs unit by unit.
+     - Queue and FTQ unit tests. Layout not run yet.
+   * - R15
+     - The I-cache redirect path is 8 cycles, not 7, and 9 when the first
+       instruction straddles two lines.
+     - Medium
+     - The latency budget says so, and no stage may be added to either
+       path.
+     - Top-level redirect latency measurement.
+
+Second reading
+==============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A queue parity restart and a p2 override in one cycle: the restart
+       wins, keeps the FTQ and predicts nothing again, so the override is
+       lost and code after a wrongly predicted target commits.
+     - High
+     - The queue restart is not arbitrated against the p2 and p3
+       overrides. Both take effect in the same cycle.
+     - Recovery rule in place. No test yet, because neither the queue
+       parity check nor the overrides are built.
+   * - S2
+     - A completed micro-op cache build waits behind lookups across an
+       SFENCE.VMA and is then written, so a later hit runs code of the old
+       translation.
+     - High
+     - Fence.i and SFENCE.VMA cancel every build being collected or
+       waiting, including a write in the same cycle.
+     - Rule in the specification. Not built yet (micro-op cache).
+   * - S3
+     - A bit of an FTQ start address flips after the fetch read, so the
+       queue's output stage forms wrong PCs for the rest of the block and
+       no restart point can repair it.
+     - High
+     - Check the start and next addresses at dequeue, keep the PC of the
+       next undelivered instruction at the output, and on an error cut the
+       entry there and restart prediction from that PC.
+     - Not built yet (FTQ parity).
+   * - S4
+     - An exception in the middle of a block cuts the entry after
+       instructions that already committed, so the back end has no event
+       on which to commit it and entries leak; a fence.i at offset 0 drops
+       its own entry although it commits.
+     - High
+     - Every entry with a committed instruction is committed exactly once,
+       with or after the redirect if need be, and fence.i and SFENCE.VMA cut
+       after the instruction.
+     - FTQ unit test and the top-level redirect tests.
+   * - S5
+     - The first block after a redirect is not in the micro-BTB, so p0
+       guesses its end, the micro-op cache misses on the end compare, and
+       an override at p2 squashes the first instruction. Both redirect
+       latency targets are missed.
+     - High
+     - An override corrects the entry in place and squashes only what is
+       younger than the changed instruction. On a micro-BTB miss the
+       micro-op cache line's covered end sets the block end.
+     - Override rule in recovery. No test yet (predictors and micro-op cache
+       not built).
+   * - S6
+     - Updates that all need the bank prediction is reading halve the
+       prediction rate on a steady loop, giving 3.0 micro-ops a cycle.
+     - Medium
+     - Updates that leave the arrays unchanged are not queued. Prediction
+       stalls only for updates that must not be dropped, and other updates
+       are dropped on a collision when the buffer is half full.
+     - Not built yet (predictors).

@@ -1,0 +1,679 @@
+=====================================
+Lethem-IFU interface specification
+=====================================
+
+Lethem-IFU is the instruction-supply front end of an out-of-order RV64GC
+core. It predicts fetch blocks, fetches them through the ITLB and the L1
+instruction cache, decodes them into micro-ops and hands those to rename in
+program order, six a cycle. The back end tells it where it went wrong and
+when blocks commit, an L2 serves cache lines and invalidates them, and an L2
+TLB answers translation misses. This document specifies everything seen at
+the ports of the top level ``lth_ifu``, fully enough to build a testbench and
+a reference model from. Every type named here is declared in ``lth_pkg``
+(``rtl/pkg/lth_pkg.sv``), and struct fields are listed from the most
+significant end.
+
+Clock and reset
+===============
+
+The block runs on one clock, ``clk``, with a target of 400 MHz. ``rst_n`` is
+active low and asynchronous. It is synchronized inside the top level, so its
+release takes effect two clock edges after ``rst_n`` rises. There is one
+clock domain, so a reset always resets the whole block.
+
+While reset is asserted, and until its synchronized release, no port accepts
+a transfer and every valid and ready output is low. Every control state is
+reset. The cache, micro-op cache and ITLB valid bits are flops and come out
+of reset cleared. Predictor and BTB arrays keep their valid state in RAMs, so
+after reset they are walked and written clean, one row a cycle, in at most
+1,100 cycles. The micro-BTB, BTB and predictors are not built yet, so in this
+release the walk takes no cycles.
+
+A redirect, a commit, an invalidation request and an APB access may be
+presented in the first cycle after ``rst_n`` rises. Each is held by its
+sender until the ready rises, which happens within three cycles, and is then
+accepted like any other. Fetch starts at the first back-end redirect once
+initialization is done. Before that first redirect nothing is fetched and no
+micro-op is delivered.
+
+Ports
+=====
+
+Rename
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 12 50
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``ifu_rename_valid``
+     - out
+     - 6
+     - Lane k holds a micro-op. Valid lanes are packed from lane 0.
+   * - ``ifu_rename_uop``
+     - out
+     - 6 x ``lth_uop_t``
+     - Micro-ops, lane 0 oldest.
+   * - ``rename_ifu_ready``
+     - in
+     - 1
+     - Rename takes every valid lane in a cycle where ready is high. It
+       never takes part of them.
+
+Micro-ops reach rename in program order. The lanes change only after a cycle
+with ready high, or when a squash removes micro-ops. A squash may withdraw
+micro-ops that are valid and not yet taken.
+
+Back end
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 12 50
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``be_ifu_redirect_valid``
+     - in
+     - 1
+     - A redirect is presented.
+   * - ``be_ifu_redirect``
+     - in
+     - ``lth_redirect_t``
+     - The redirect, fields below.
+   * - ``ifu_be_redirect_ready``
+     - out
+     - 1
+     - High in every cycle out of reset. The redirect is taken in a cycle
+       with valid and ready.
+   * - ``be_ifu_commit_valid``
+     - in
+     - 1
+     - One FTQ entry commits.
+   * - ``be_ifu_commit_ftq_idx``
+     - in
+     - 5
+     - Its index, always the oldest uncommitted entry.
+   * - ``ifu_be_commit_ready``
+     - out
+     - 1
+     - High in every cycle out of reset.
+
+L2
+--
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 12 50
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``ifu_l2_req_valid``
+     - out
+     - 1
+     - A line read request. Held with its payload until ready.
+   * - ``ifu_l2_req``
+     - out
+     - ``lth_l2_req_t``
+     - ``line_addr`` (42 bits, physical address bits 47:6) and ``mshr``
+       (2 bits).
+   * - ``l2_ifu_req_ready``
+     - in
+     - 1
+     - The L2 takes the request.
+   * - ``l2_ifu_resp_valid``
+     - in
+     - 1
+     - A response beat.
+   * - ``l2_ifu_resp``
+     - in
+     - ``lth_l2_resp_t``
+     - ``data`` (256 bits, byte 0 in bits 7:0), ``beat`` (0 for line bytes
+       0 to 31, 1 for 32 to 63), ``mshr`` and ``poison``.
+   * - ``ifu_l2_resp_ready``
+     - out
+     - 1
+     - High in every cycle out of reset.
+   * - ``l2_ifu_inv_valid``
+     - in
+     - 1
+     - An invalidation request. Held until ready.
+   * - ``l2_ifu_inv_line``
+     - in
+     - 42
+     - Physical line address (bits 47:6).
+   * - ``ifu_l2_inv_ready``
+     - out
+     - 1
+     - The request is taken.
+   * - ``ifu_l2_inv_ack``
+     - out
+     - 1
+     - One-cycle pulse, one per taken invalidation, in the order they were
+       taken.
+
+L2 TLB
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 12 50
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``ifu_l2tlb_req_valid``
+     - out
+     - 1
+     - A translation request. Held until ready.
+   * - ``ifu_l2tlb_req``
+     - out
+     - ``lth_l2tlb_req_t``
+     - ``vpn`` (36 bits), ``mode`` (``SATP_BARE``, ``SATP_SV39``,
+       ``SATP_SV48``), ``asid`` (16 bits), ``priv`` (``PRIV_U``,
+       ``PRIV_S``, ``PRIV_M``).
+   * - ``l2tlb_ifu_req_ready``
+     - in
+     - 1
+     - The L2 TLB takes the request.
+   * - ``l2tlb_ifu_resp_valid``
+     - in
+     - 1
+     - The answer to the one outstanding request.
+   * - ``l2tlb_ifu_resp``
+     - in
+     - ``lth_l2tlb_resp_t``
+     - ``ppn`` (36 bits), ``page_size`` (``PAGE_4K`` to ``PAGE_512G``),
+       ``perm_x``, ``perm_u``, ``global_map``, ``page_fault``,
+       ``access_fault``.
+   * - ``ifu_l2tlb_resp_ready``
+     - out
+     - 1
+     - High in every cycle out of reset.
+
+APB and interrupt
+-----------------
+
+``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12 bits),
+``apb_pwdata`` (32), ``apb_pstrb`` (4), ``apb_prdata`` (32), ``apb_pready``
+and ``apb_pslverr`` follow the AMBA APB protocol (APB4, with strobes) on
+``clk``. ``ras_irq`` is a level interrupt. The RAS register bank is not built
+yet: every access completes in its access phase with ``apb_pslverr`` high,
+reads return zero, and ``ras_irq`` stays low.
+
+Micro-op format
+===============
+
+Every instruction becomes exactly one micro-op. The fields of ``lth_uop_t``
+are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``pc``
+     - 64
+     - Virtual address of the instruction. It is formed from a 48-bit
+       address, zero-extended when the fetch context is Bare (and in M-mode)
+       and sign-extended from bit 47 under Sv39 and Sv48. For a fetch at an
+       illegal address (below) it is the full address the redirect gave.
+   * - ``ftq_idx``
+     - 5
+     - FTQ entry of the instruction's fetch block.
+   * - ``offset``
+     - 6
+     - Byte offset of the instruction from the block's start address (0 to
+       30, even).
+   * - ``rvc``
+     - 1
+     - The instruction is 16 bits long. Its size is 2 when set and 4 when
+       clear.
+   * - ``raw``
+     - 32
+     - The instruction as fetched. A compressed instruction sits in bits
+       15:0 with bits 31:16 zero. Zero for a fetch fault.
+   * - ``end_of_block``
+     - 1
+     - Last instruction of its fetch block.
+   * - ``pred_taken``
+     - 1
+     - Predicted taken. Only the last instruction of a block can be set.
+   * - ``pred_next_pc``
+     - 64
+     - Predicted address of the next instruction: the block's predicted
+       target when ``pred_taken`` is set, otherwise ``pc`` plus the size.
+   * - ``dec``
+     - ``lth_decoded_t``
+     - Decoded fields, below.
+   * - ``exc``
+     - 2
+     - ``EXC_NONE``, ``EXC_PAGE_FAULT`` (instruction page fault),
+       ``EXC_ACCESS_FAULT`` (instruction access fault) or ``EXC_ILLEGAL``.
+   * - ``exc_second_half``
+     - 1
+     - The fetch fault belongs to the second half of a 32-bit instruction
+       that crosses a page. The trap value is then ``pc + 2``, otherwise it
+       is ``pc`` for a fetch fault and ``raw`` for an illegal instruction.
+
+The back end raises the exception only if the instruction commits. A fetch
+fault or a poisoned byte can therefore reach rename on a wrong path and
+leave no trace.
+
+Decoded fields
+--------------
+
+Decode is a function of the instruction bits alone. A compressed instruction
+is expanded to its 32-bit form as the RISC-V Unprivileged ISA ("C" Standard
+Extension, RV64C) defines it, and its micro-op is that of the expansion with
+``rvc`` set and ``raw`` holding the 16 bits. HINT encodings decode as their
+expansion. Every encoding that the "C" chapter marks reserved is illegal,
+among them ``c.addi4spn`` with a zero immediate, ``c.addi16sp`` and
+``c.lui`` with a zero immediate, ``c.lwsp`` and ``c.ldsp`` with rd = x0,
+``c.jr`` with rs1 = x0, ``c.addiw`` with rd = x0 and the all-zero halfword.
+RV32-only forms do not exist in RV64C; their encodings are ``c.addiw``,
+``c.ld``, ``c.sd``, ``c.ldsp`` and ``c.sdsp``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Rule
+   * - ``op`` (8 bits)
+     - The instruction's operation, numbered as in the table below.
+   * - ``rd_valid``, ``rd_fp``, ``rd``
+     - ``rd_valid`` is set when the instruction writes a destination and that
+       destination is not the integer register x0. ``rd_fp`` says the
+       destination is an FP register. ``rd`` is inst[11:7] when
+       ``rd_valid`` is set and zero otherwise.
+   * - ``rs1_valid``, ``rs1_fp``, ``rs1``
+     - Set when the instruction reads rs1 (x0 included). ``rs1`` is
+       inst[19:15] when valid, zero otherwise. CSRRWI, CSRRSI and CSRRCI
+       have ``rs1_valid`` clear and carry their 5-bit immediate in ``rs1``.
+   * - ``rs2_valid``, ``rs2_fp``, ``rs2``
+     - The same for inst[24:20]. Stores and SFENCE.VMA read rs2. FSQRT,
+       FCVT, FMV and FCLASS have no rs2.
+   * - ``rs3_valid``, ``rs3``
+     - The four fused multiply-add forms read rs3 = inst[31:27], an FP
+       register. Zero otherwise.
+   * - ``imm`` (32 bits)
+     - I-type (loads, register-immediate arithmetic, JALR, FLW, FLD): the
+       sign-extended inst[31:20]. S-type: the sign-extended
+       {inst[31:25], inst[11:7]}. B-type: the sign-extended
+       {inst[31], inst[7], inst[30:25], inst[11:8], 0}. U-type:
+       {inst[31:12], 12'b0}. J-type: the sign-extended
+       {inst[31], inst[19:12], inst[20], inst[30:21], 0}. SLLI, SRLI,
+       SRAI: inst[25:20] zero-extended. SLLIW, SRLIW, SRAIW: inst[24:20]
+       zero-extended. CSR instructions: the CSR number, inst[31:20]
+       zero-extended. FENCE and FENCE.I: inst[31:20] zero-extended. LR, SC
+       and AMOs: {aq, rl} = inst[26:25] zero-extended. Zero for everything
+       else.
+   * - ``rm`` (3 bits)
+     - inst[14:12] for FP instructions with a rounding-mode field (FADD,
+       FSUB, FMUL, FDIV, FSQRT, the fused multiply-adds, every FCVT). Zero
+       otherwise.
+
+Register roles follow the ISA. FP loads write an FP rd. FCVT to an integer
+format, FMV.X.W, FMV.X.D, FEQ, FLT, FLE and FCLASS read an FP rs1 and write an
+integer rd. FCVT from an integer format, FMV.W.X and FMV.D.X read an integer
+rs1 and write an FP rd. Other FP arithmetic reads FP sources and writes an FP
+rd. FSW and FSD read an integer rs1 and an FP rs2. FENCE, FENCE.I, ECALL,
+EBREAK, MRET, SRET and WFI use no register. LR reads rs1 only.
+
+An instruction is illegal unless it is exactly one of the covered
+instructions (RV64I, M, A, F, D, Zicsr, Zifencei, ECALL, EBREAK, MRET, SRET,
+WFI and SFENCE.VMA) with every fixed field matching: opcode, funct3, funct7,
+funct5 and fmt, the fixed rs2 values of FSQRT, FCVT, FMV and FCLASS, a zero
+shamt[5] in the word shifts, rs2 = x0 for LR, the fixed rd and rs1 of ECALL,
+EBREAK, MRET, SRET and WFI, and rd = x0 for SFENCE.VMA. A rounding mode of 5
+or 6 is illegal, while 7 (dynamic) is legal at decode. FENCE ignores its rd,
+rs1 and fm fields, so FENCE.TSO and PAUSE decode as FENCE, and FENCE.I
+ignores rd, rs1 and its immediate. Encodings with inst[4:2] = 111 (48 bits
+and longer) are illegal. An illegal micro-op, and one with a fetch fault, has
+``dec`` all zero (``op`` is ``none``). A fetch fault wins over illegal.
+
+Privilege, ``mstatus.FS`` and similar state are checked by the back end, not
+here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Value
+     - Operation
+   * - 0-7
+     - none, lui, auipc, jal, jalr, beq, bne, blt
+   * - 8-15
+     - bge, bltu, bgeu, lb, lh, lw, ld, lbu
+   * - 16-23
+     - lhu, lwu, sb, sh, sw, sd, addi, slti
+   * - 24-31
+     - sltiu, xori, ori, andi, slli, srli, srai, add
+   * - 32-39
+     - sub, sll, slt, sltu, xor, srl, sra, or
+   * - 40-47
+     - and, addiw, slliw, srliw, sraiw, addw, subw, sllw
+   * - 48-55
+     - srlw, sraw, fence, ecall, ebreak, fence.i, csrrw, csrrs
+   * - 56-63
+     - csrrc, csrrwi, csrrsi, csrrci, mret, sret, wfi, sfence.vma
+   * - 64-71
+     - mul, mulh, mulhsu, mulhu, div, divu, rem, remu
+   * - 72-79
+     - mulw, divw, divuw, remw, remuw, lr.w, sc.w, amoswap.w
+   * - 80-87
+     - amoadd.w, amoxor.w, amoand.w, amoor.w, amomin.w, amomax.w, amominu.w, amomaxu.w
+   * - 88-95
+     - lr.d, sc.d, amoswap.d, amoadd.d, amoxor.d, amoand.d, amoor.d, amomin.d
+   * - 96-103
+     - amomax.d, amominu.d, amomaxu.d, flw, fsw, fmadd.s, fmsub.s, fnmsub.s
+   * - 104-111
+     - fnmadd.s, fadd.s, fsub.s, fmul.s, fdiv.s, fsqrt.s, fsgnj.s, fsgnjn.s
+   * - 112-119
+     - fsgnjx.s, fmin.s, fmax.s, fcvt.w.s, fcvt.wu.s, fmv.x.w, feq.s, flt.s
+   * - 120-127
+     - fle.s, fclass.s, fcvt.s.w, fcvt.s.wu, fmv.w.x, fcvt.l.s, fcvt.lu.s, fcvt.s.l
+   * - 128-135
+     - fcvt.s.lu, fld, fsd, fmadd.d, fmsub.d, fnmsub.d, fnmadd.d, fadd.d
+   * - 136-143
+     - fsub.d, fmul.d, fdiv.d, fsqrt.d, fsgnj.d, fsgnjn.d, fsgnjx.d, fmin.d
+   * - 144-151
+     - fmax.d, fcvt.s.d, fcvt.d.s, feq.d, flt.d, fle.d, fclass.d, fcvt.w.d
+   * - 152-159
+     - fcvt.wu.d, fcvt.d.w, fcvt.d.wu, fcvt.l.d, fcvt.lu.d, fmv.x.d, fcvt.d.l, fcvt.d.lu
+   * - 160-160
+     - fmv.d.x
+
+Operation values follow the declaration order of ``lth_op_e``. A name with
+a dot is written with an underscore there (``fence.i`` is ``OP_FENCE_I``).
+
+Fetch blocks
+============
+
+The front end predicts and fetches in fetch blocks, and each block has one
+FTQ entry. A block starts at any 2-byte aligned address and holds at most 8
+instructions, all starting in the 32 bytes from its start, in program order.
+It ends after the first instruction predicted taken, after its eighth
+instruction, after the last instruction that starts in the 32-byte window,
+or just before a branch that its BTB entry has no slot for. A 32-bit
+instruction at offset 30 ends at offset 34, so the fall-through address is
+always an instruction boundary and no instruction belongs to two blocks.
+
+For example, a block at 0x8000_0010 holding sixteen compressed instructions
+ends after the eighth, at 0x8000_0020. A block at 0x8000_0040 holding 32-bit
+instructions, the third of which is a ``beq`` predicted taken, ends at
+0x8000_004c with ``pred_taken`` set on the ``beq``.
+
+The back end sees the blocks through ``ftq_idx``, ``offset`` and
+``end_of_block``. The FTQ has 32 entries and the index wraps. An index names
+one live entry at any time.
+
+Fetch addresses
+---------------
+
+A fetch address that is not legal for the current context is fetched as a
+block with one instruction, which carries the fault. Under Sv39 bits 63:38
+must all be equal and under Sv48 bits 63:47, otherwise the micro-op carries
+``EXC_PAGE_FAULT``. In Bare mode, which includes every M-mode fetch, bits
+63:48 must be zero, otherwise the micro-op carries ``EXC_ACCESS_FAULT``. Its
+``pc`` is the full 64-bit address. Prediction stops after such a block until
+the next redirect.
+
+Translation faults and PMP results come from the L2 TLB. A micro-op whose
+bytes lie in a page that the L2 TLB faults, or that the ITLB's own check
+refuses, carries the fault. The ITLB checks X on every fetch, and under Sv39
+and Sv48 it checks U against the privilege (a U-mode fetch needs U set, an
+S-mode fetch needs U clear). A fault is handed to the waiting fetch and never
+cached. After a fetch fault no later instruction of that block is delivered.
+
+Back-end redirect
+=================
+
+A redirect names an instruction by its ``ftq_idx`` and ``offset``, gives its
+size in ``rvc``, and tells the front end where to continue and in which
+context. The fields of ``lth_redirect_t``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``cause``
+     - 3
+     - ``CAUSE_MISPREDICT``, ``CAUSE_EXCEPTION`` (an exception or an
+       interrupt), ``CAUSE_REFETCH``, ``CAUSE_FENCE_I`` or
+       ``CAUSE_SFENCE_VMA``.
+   * - ``ftq_idx``, ``offset``, ``rvc``
+     - 5, 6, 1
+     - The instruction, as its micro-op carried them.
+   * - ``target``
+     - 64
+     - Address of the next instruction to fetch.
+   * - ``br_taken``, ``br_type``
+     - 1, 3
+     - For a mispredict, the resolved direction and the control-transfer
+       type (``BR_COND``, ``BR_JAL``, ``BR_JALR``, ``BR_CALL``,
+       ``BR_CALL_IND``, ``BR_RET``, or ``BR_NONE`` for an instruction that
+       is no control transfer).
+   * - ``sfence_rs1_valid``, ``sfence_rs2_valid``
+     - 1, 1
+     - For SFENCE.VMA, whether rs1 and rs2 are registers other than x0.
+   * - ``sfence_vaddr``, ``sfence_asid``
+     - 64, 16
+     - Their values.
+   * - ``ctx``
+     - ``lth_ctx_t``
+     - Privilege, ``satp`` mode and ASID for every fetch from ``target``
+       on.
+
+The redirect squashes the front end from a squash point onward, in every
+stage, and fetch continues at ``target`` in the new context. The context
+changes only with a redirect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Cause
+     - Squash point
+     - Use
+   * - Mispredict
+     - Just after the instruction
+     - A branch or jump whose direction or target was predicted wrongly, or
+       any instruction whose ``pred_next_pc`` was wrong.
+   * - Fence.i
+     - Just after the instruction
+     - FENCE.I commits. Every I-cache and micro-op cache line is dropped and
+       every outstanding fill is marked not to install.
+   * - SFENCE.VMA
+     - Just after the instruction
+     - SFENCE.VMA commits. ITLB entries are removed under the RISC-V rules,
+       every micro-op cache line is dropped, and a pending L2 TLB answer is
+       dropped and the walk retried.
+   * - Exception
+     - At the instruction
+     - The instruction traps or is interrupted and does not commit.
+   * - Refetch
+     - At the instruction
+     - The instruction is fetched again from ``target``. The offset may
+       also be the block's end offset, naming the position just after the
+       block's last instruction; the back end does this to restart after an
+       instruction that changed the context, such as MRET or a write of
+       ``satp``.
+
+Every instruction at or after the squash point is removed, and so is every
+younger block. The entry of the redirect is cut at the squash point. An
+entry that is left with no instruction (a squash at offset 0) is dropped
+and its index is used again by the next block. After a mispredict the
+entry's prediction becomes the resolved one, which the commit-time update
+uses.
+
+Under SFENCE.VMA, ``sfence_rs1_valid`` clear removes entries for every
+address and set removes those whose page holds ``sfence_vaddr``;
+``sfence_rs2_valid`` clear removes entries of every address space, global
+ones included, and set removes non-global entries of ``sfence_asid`` only.
+
+A redirect always names an instruction that was delivered and that survived
+every earlier redirect.
+
+Commit
+======
+
+The back end commits every FTQ entry of which at least one instruction
+committed, exactly once, in FTQ order, at most one a cycle. An entry commits
+once its last surviving instruction has committed. When a redirect cuts an
+entry after instructions that have all committed already (an exception on
+the fourth instruction, say, after the first three committed), the entry is
+committed in the redirect's cycle or later. An entry none of whose
+instructions committed, such as one whose first instruction traps, was
+dropped by the redirect and is never committed. FENCE.I and SFENCE.VMA
+commit, so their entry is committed.
+
+A commit frees the entry and sends its prediction, corrected by predecode
+and by any mispredict into it, to the predictor update.
+
+Rename port timing
+==================
+
+``pred_next_pc`` of a block's last micro-op is the block's prediction as it
+stands after every override. A block's micro-ops reach rename only after
+the block has left the last prediction stage (p3), so no later override can
+change them.
+
+L2 protocol
+===========
+
+Each request owns one of four MSHRs, named by ``mshr``, and at most one
+request per MSHR is outstanding. One MSHR is kept for demand misses. The L2
+answers each request with two beats, beat 0 (line bytes 0 to 31) and then
+beat 1 (bytes 32 to 63), each with the same ``mshr``. Beats of different
+MSHRs may interleave, and MSHRs may be answered in any order. The response
+channel is always ready out of reset. A beat's ``poison`` bit marks its 32
+bytes as unusable. An instruction that uses a poisoned byte becomes a
+micro-op with ``EXC_ACCESS_FAULT``, which the back end raises only if the
+instruction commits. A line with a poisoned beat is never installed.
+
+The fill is installed after its second beat unless the MSHR is marked. An
+MSHR is marked when an invalidation of its line is taken while it is
+outstanding, when a fence.i redirect is taken while it is outstanding, or
+when a beat is poisoned. Only a fetch that was waiting on the MSHR before it
+was marked takes the marked data, once. A fetch that misses later never
+attaches to a marked MSHR: it takes another MSHR, or waits for that one to
+free, and sends a fresh request.
+
+An invalidation names a physical line. The front end removes every copy of
+it from the I-cache (a physical line can sit in four sets, because the cache
+is indexed by virtual address bits 13:6) and from the micro-op cache, and
+marks every outstanding fill of it. ``ifu_l2_inv_ack`` then pulses. After
+the acknowledge no fetch that starts later returns data of the line from
+before the invalidation. The L2 must change the line in memory before it
+sends the invalidation, so a request sent after that returns the new data.
+
+L2 TLB protocol
+===============
+
+The ITLB has at most one request outstanding. The request carries the VPN,
+the effective mode (``SATP_BARE`` for every M-mode fetch), the ASID and the
+privilege. The answer gives the leaf's PPN and page size, its X, U and G
+bits, and a page fault or an access fault. In Bare mode the L2 TLB answers
+with an identity entry whose ``perm_x`` is the PMP result for that
+privilege. The ITLB tags Bare entries as M or S/U, because PMP treats M-mode
+differently, so an M-mode identity entry is never used for an S or U fetch.
+Faults are passed to the waiting fetch and never cached, so a later fetch of
+the same page asks again.
+
+An SFENCE.VMA taken while a request is outstanding does not cancel it. Its
+answer is dropped when it arrives and the walk is requested again if fetch
+still needs it.
+
+Where requests meet
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - Redirect and commit in one cycle
+     - Both take effect. The committed entry is at or older than the
+       redirect's entry, and survives it.
+   * - Two redirects in consecutive cycles
+     - Applied in order. The second names an instruction that survived the
+       first, so it is at or older than the first's squash point.
+   * - Redirect and invalidation in one cycle
+     - Independent. The invalidation completes and is acknowledged whatever
+       the redirect squashes.
+   * - Invalidation and an outstanding fill of the same line
+     - The fill is marked and not installed. A fetch that was waiting for it
+       before the invalidation takes the data once. The acknowledge does not
+       wait for the fill to return.
+   * - Fence.i and outstanding fills
+     - Every outstanding fill is marked and not installed. A fetch after the
+       fence.i that misses on the same line sends a fresh request.
+   * - SFENCE.VMA and a pending ITLB miss
+     - The pending answer is dropped and the walk is requested again if
+       fetch still needs it.
+   * - Parity error and redirect in one cycle
+     - The failing entry is invalidated and the error is recorded. The
+       redirect decides where fetch goes.
+   * - Invalidation and a micro-op cache build of the same line
+     - The build is dropped. The micro-op cache is not built in this
+       release.
+   * - Fence.i or SFENCE.VMA and a micro-op cache build
+     - Every build that is being collected or waiting to be written is
+       cancelled, including a write in the same cycle. Only blocks fetched
+       after the redirect build. The micro-op cache is not built in this
+       release.
+   * - Micro-op queue parity restart and a p2 or p3 override in one cycle
+     - Both take effect. The restart delivers again from its point and the
+       override corrects its entry and squashes what is younger. The queue
+       parity check is not built in this release.
+
+Targets and how they are measured
+=================================
+
+The targets are measured by the top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Target
+     - Limit
+     - Measurement
+   * - Micro-op cache delivery
+     - at least 5.5 micro-ops a cycle
+     - On loop kernels that fit in the micro-op cache, with a taken branch
+       every 12 instructions: micro-ops taken by rename divided by cycles,
+       counted over the kernel's steady state after the first two
+       iterations.
+   * - Redirect latency, micro-op cache hit
+     - at most 5 cycles
+     - From the cycle a redirect is presented to the cycle the target's
+       micro-op is valid at rename, with rename ready.
+   * - Redirect latency, I-cache hit
+     - at most 9 cycles
+     - The same, with the target's line in the I-cache and not in the
+       micro-op cache (8 cycles, or 9 when the first instruction crosses
+       two lines).
+   * - Error recovery
+     - within one L2 round trip plus 60 cycles
+     - With the L2 model at 20 cycles: from the cycle a parity error is
+       detected to the first correct micro-op of the refetched instruction
+       at rename, for every single-bit error injected into a protected
+       array, with no difference in the committed stream.

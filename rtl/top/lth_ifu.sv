@@ -1,0 +1,277 @@
+// Lethem-IFU top level
+//
+// Prediction writes fetch blocks into the FTQ, the fetch path turns them into
+// micro-ops through the ITLB, I-cache, predecode and decoder, and the micro-op
+// queue hands them to rename in program order. Recovery control arbitrates
+// every redirect and broadcasts the squash point to all stages.
+module lth_ifu
+  import lth_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Rename
+    output logic [RENAME_WIDTH-1:0] ifu_rename_valid,
+    output lth_uop_t [RENAME_WIDTH-1:0] ifu_rename_uop,
+    input logic rename_ifu_ready,
+
+    // Back-end redirect and commit
+    input logic be_ifu_redirect_valid,
+    input lth_redirect_t be_ifu_redirect,
+    output logic ifu_be_redirect_ready,
+    input logic be_ifu_commit_valid,
+    input logic [FTQ_IDX_W-1:0] be_ifu_commit_ftq_idx,
+    output logic ifu_be_commit_ready,
+
+    // L2 read request and response
+    output logic ifu_l2_req_valid,
+    output lth_l2_req_t ifu_l2_req,
+    input logic l2_ifu_req_ready,
+    input logic l2_ifu_resp_valid,
+    input lth_l2_resp_t l2_ifu_resp,
+    output logic ifu_l2_resp_ready,
+
+    // L2 invalidation request and acknowledge
+    input logic l2_ifu_inv_valid,
+    input logic [LINE_ADDR_W-1:0] l2_ifu_inv_line,
+    output logic ifu_l2_inv_ready,
+    output logic ifu_l2_inv_ack,
+
+    // L2 TLB
+    output logic ifu_l2tlb_req_valid,
+    output lth_l2tlb_req_t ifu_l2tlb_req,
+    input logic l2tlb_ifu_req_ready,
+    input logic l2tlb_ifu_resp_valid,
+    input lth_l2tlb_resp_t l2tlb_ifu_resp,
+    output logic ifu_l2tlb_resp_ready,
+
+    // APB register bank
+    input logic apb_psel,
+    input logic apb_penable,
+    input logic apb_pwrite,
+    input logic [APB_ADDR_W-1:0] apb_paddr,
+    input logic [APB_DATA_W-1:0] apb_pwdata,
+    input logic [APB_STRB_W-1:0] apb_pstrb,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic apb_pready,
+    output logic apb_pslverr,
+    output logic ras_irq
+);
+
+  logic rst_sync_n;
+
+  // Recovery broadcasts
+  lth_ctx_t recovery_all_ctx;
+  logic recovery_all_squash_valid;
+  lth_squash_t recovery_all_squash;
+  logic recovery_icache_fencei_valid;
+  logic recovery_itlb_sfence_valid;
+  lth_sfence_t recovery_itlb_sfence;
+
+  // FTQ to fetch
+  logic ftq_icache_req_valid_f0;
+  lth_fetch_req_t ftq_icache_req_f0;
+  logic icache_ftq_req_ready_f0;
+  logic ftq_icache_prefetch_valid;
+  logic [VA_W-1:0] ftq_icache_prefetch_va;
+  logic icache_ftq_prefetch_ready;
+
+  // I-cache and ITLB
+  logic icache_itlb_req_valid_f1;
+  logic [VPN_W-1:0] icache_itlb_vpn_f1;
+  lth_itlb_resp_t itlb_icache_resp_f1;
+  logic icache_itlb_pf_valid;
+  logic [VPN_W-1:0] icache_itlb_pf_vpn;
+  lth_itlb_resp_t itlb_icache_pf_resp;
+
+  // I-cache to predecode
+  logic icache_predecode_valid_f2;
+  lth_fetch_line_t icache_predecode_line_f2;
+  logic predecode_icache_ready_f2;
+
+  // Predecode to recovery, FTQ and decode
+  logic predecode_recovery_fix_valid_f4;
+  lth_fetch_fix_t predecode_recovery_fix_f4;
+  logic predecode_ftq_info_valid_f4;
+  lth_block_info_t predecode_ftq_info_f4;
+  logic [DECODE_WIDTH-1:0] predecode_decode_valid_f4;
+  lth_fetch_inst_t [DECODE_WIDTH-1:0] predecode_decode_inst_f4;
+  logic decode_predecode_ready_f4;
+
+  // Decode to the micro-op queue
+  logic [DECODE_WIDTH-1:0] decode_uq_valid_d1;
+  lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1;
+  logic uq_decode_ready_d1;
+
+  // Micro-op cache path into the queue (the micro-op cache is not built yet)
+  logic [UC_WIDTH-1:0] uc_uq_valid_u2;
+  lth_uq_entry_t [UC_WIDTH-1:0] uc_uq_entry_u2;
+  logic uq_uc_ready_u2;
+
+  // Queue output stage and the FTQ address table
+  logic [FTQ_IDX_W-1:0] uq_ftq_addr_idx_q[RENAME_WIDTH];
+  lth_ftq_addr_t ftq_uq_addr_q[RENAME_WIDTH];
+  logic [XLEN-1:0] ftq_uq_fault_pc;
+  logic uq_recovery_restart_valid;
+  lth_fetch_pos_t uq_recovery_restart_pos;
+
+  // Main predictors (not built yet)
+  logic fag_pred_req_valid_p0;
+  lth_pred_req_t fag_pred_req_p0;
+  logic pred_fag_resp_valid_p2;
+  lth_pred_resp_t pred_fag_resp_p2;
+  logic pred_fag_resp_valid_p3;
+  lth_pred_resp_t pred_fag_resp_p3;
+  logic pred_fag_init_done;
+  logic ftq_pred_update_valid;
+  lth_pred_update_t ftq_pred_update;
+
+  // Error injection from the register bank
+  lth_inject_t ras_all_inject;
+
+  lth_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_in_n  (rst_n),
+      .rst_out_n (rst_sync_n)
+  );
+
+  // PREDICTION SIDE: lth_fag, lth_ftq and lth_recovery instances go here
+
+  lth_itlb u_itlb (
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .recovery_itlb_ctx          (recovery_all_ctx),
+      .recovery_itlb_squash_valid (recovery_all_squash_valid),
+      .recovery_itlb_sfence_valid (recovery_itlb_sfence_valid),
+      .recovery_itlb_sfence       (recovery_itlb_sfence),
+      .icache_itlb_req_valid_f1   (icache_itlb_req_valid_f1),
+      .icache_itlb_vpn_f1         (icache_itlb_vpn_f1),
+      .itlb_icache_resp_f1        (itlb_icache_resp_f1),
+      .icache_itlb_pf_valid       (icache_itlb_pf_valid),
+      .icache_itlb_pf_vpn         (icache_itlb_pf_vpn),
+      .itlb_icache_pf_resp        (itlb_icache_pf_resp),
+      .itlb_l2tlb_req_valid       (ifu_l2tlb_req_valid),
+      .itlb_l2tlb_req             (ifu_l2tlb_req),
+      .l2tlb_itlb_req_ready       (l2tlb_ifu_req_ready),
+      .l2tlb_itlb_resp_valid      (l2tlb_ifu_resp_valid),
+      .l2tlb_itlb_resp            (l2tlb_ifu_resp),
+      .itlb_l2tlb_resp_ready      (ifu_l2tlb_resp_ready),
+      .ras_itlb_inject            (ras_all_inject)
+  );
+
+  lth_icache u_icache (
+      .clk                          (clk),
+      .rst_n                        (rst_sync_n),
+      .recovery_icache_ctx          (recovery_all_ctx),
+      .recovery_icache_squash_valid (recovery_all_squash_valid),
+      .recovery_icache_squash       (recovery_all_squash),
+      .recovery_icache_fencei_valid (recovery_icache_fencei_valid),
+      .ftq_icache_req_valid_f0      (ftq_icache_req_valid_f0),
+      .ftq_icache_req_f0            (ftq_icache_req_f0),
+      .icache_ftq_req_ready_f0      (icache_ftq_req_ready_f0),
+      .ftq_icache_prefetch_valid    (ftq_icache_prefetch_valid),
+      .ftq_icache_prefetch_va       (ftq_icache_prefetch_va),
+      .icache_ftq_prefetch_ready    (icache_ftq_prefetch_ready),
+      .icache_itlb_req_valid_f1     (icache_itlb_req_valid_f1),
+      .icache_itlb_vpn_f1           (icache_itlb_vpn_f1),
+      .itlb_icache_resp_f1          (itlb_icache_resp_f1),
+      .icache_itlb_pf_valid         (icache_itlb_pf_valid),
+      .icache_itlb_pf_vpn           (icache_itlb_pf_vpn),
+      .itlb_icache_pf_resp          (itlb_icache_pf_resp),
+      .icache_predecode_valid_f2    (icache_predecode_valid_f2),
+      .icache_predecode_line_f2     (icache_predecode_line_f2),
+      .predecode_icache_ready_f2    (predecode_icache_ready_f2),
+      .icache_l2_req_valid          (ifu_l2_req_valid),
+      .icache_l2_req                (ifu_l2_req),
+      .l2_icache_req_ready          (l2_ifu_req_ready),
+      .l2_icache_resp_valid         (l2_ifu_resp_valid),
+      .l2_icache_resp               (l2_ifu_resp),
+      .icache_l2_resp_ready         (ifu_l2_resp_ready),
+      .l2_icache_inv_valid          (l2_ifu_inv_valid),
+      .l2_icache_inv_line           (l2_ifu_inv_line),
+      .icache_l2_inv_ready          (ifu_l2_inv_ready),
+      .icache_l2_inv_ack            (ifu_l2_inv_ack),
+      .ras_icache_inject            (ras_all_inject)
+  );
+
+  lth_predecode u_predecode (
+      .clk                             (clk),
+      .rst_n                           (rst_sync_n),
+      .recovery_predecode_squash_valid (recovery_all_squash_valid),
+      .recovery_predecode_squash       (recovery_all_squash),
+      .icache_predecode_valid_f2       (icache_predecode_valid_f2),
+      .icache_predecode_line_f2        (icache_predecode_line_f2),
+      .predecode_icache_ready_f2       (predecode_icache_ready_f2),
+      .predecode_recovery_fix_valid_f4 (predecode_recovery_fix_valid_f4),
+      .predecode_recovery_fix_f4       (predecode_recovery_fix_f4),
+      .predecode_ftq_info_valid_f4     (predecode_ftq_info_valid_f4),
+      .predecode_ftq_info_f4           (predecode_ftq_info_f4),
+      .predecode_decode_valid_f4       (predecode_decode_valid_f4),
+      .predecode_decode_inst_f4        (predecode_decode_inst_f4),
+      .decode_predecode_ready_f4       (decode_predecode_ready_f4)
+  );
+
+  lth_decode u_decode (
+      .clk                          (clk),
+      .rst_n                        (rst_sync_n),
+      .recovery_decode_squash_valid (recovery_all_squash_valid),
+      .recovery_decode_squash       (recovery_all_squash),
+      .predecode_decode_valid_f4    (predecode_decode_valid_f4),
+      .predecode_decode_inst_f4     (predecode_decode_inst_f4),
+      .decode_predecode_ready_f4    (decode_predecode_ready_f4),
+      .decode_uq_valid_d1           (decode_uq_valid_d1),
+      .decode_uq_entry_d1           (decode_uq_entry_d1),
+      .uq_decode_ready_d1           (uq_decode_ready_d1)
+  );
+
+  // Micro-op cache path, idle until the micro-op cache lands
+  assign uc_uq_valid_u2 = '0;
+  assign uc_uq_entry_u2 = '0;
+
+  lth_uop_queue u_uop_queue (
+      .clk                       (clk),
+      .rst_n                     (rst_sync_n),
+      .recovery_uq_ctx           (recovery_all_ctx),
+      .recovery_uq_squash_valid  (recovery_all_squash_valid),
+      .recovery_uq_squash        (recovery_all_squash),
+      .decode_uq_valid_d1        (decode_uq_valid_d1),
+      .decode_uq_entry_d1        (decode_uq_entry_d1),
+      .uq_decode_ready_d1        (uq_decode_ready_d1),
+      .uc_uq_valid_u2            (uc_uq_valid_u2),
+      .uc_uq_entry_u2            (uc_uq_entry_u2),
+      .uq_uc_ready_u2            (uq_uc_ready_u2),
+      .uq_ftq_addr_idx_q         (uq_ftq_addr_idx_q),
+      .ftq_uq_addr_q             (ftq_uq_addr_q),
+      .ftq_uq_fault_pc           (ftq_uq_fault_pc),
+      .uq_recovery_restart_valid (uq_recovery_restart_valid),
+      .uq_recovery_restart_pos   (uq_recovery_restart_pos),
+      .uq_rename_valid           (ifu_rename_valid),
+      .uq_rename_uop             (ifu_rename_uop),
+      .rename_uq_ready           (rename_ifu_ready),
+      .ras_uq_inject             (ras_all_inject)
+  );
+
+  // Main predictors answer "no prediction" until they land
+  assign pred_fag_resp_valid_p2 = 1'b0;
+  assign pred_fag_resp_p2 = '0;
+  assign pred_fag_resp_valid_p3 = 1'b0;
+  assign pred_fag_resp_p3 = '0;
+  assign pred_fag_init_done = 1'b1;
+
+  lth_ras_regs u_ras_regs (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .apb_psel         (apb_psel),
+      .apb_penable      (apb_penable),
+      .apb_pwrite       (apb_pwrite),
+      .apb_paddr        (apb_paddr),
+      .apb_pwdata       (apb_pwdata),
+      .apb_pstrb        (apb_pstrb),
+      .apb_prdata       (apb_prdata),
+      .apb_pready       (apb_pready),
+      .apb_pslverr      (apb_pslverr),
+      .ras_irq          (ras_irq),
+      .ras_all_inject   (ras_all_inject)
+  );
+
+endmodule
