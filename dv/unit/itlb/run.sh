@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+# Builds the ITLB unit testbench with Verilator and runs it on three seeds
+set -euo pipefail
+
+here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
+root="$(cd "${here}/../../.." && pwd)"
+build="${BUILD_DIR:-${LTH_BUILD_DIR:-/tmp/lth_C}/itlb}"
+seeds="${SEEDS:-${LTH_SEEDS:-1 2 3}}"
+cycles="${LTH_CYCLES:-60000}"
+
+mkdir -p "${build}"
+verilator --binary --timing --assert -Wall -Wno-fatal \
+  --x-initial unique --x-assign unique \
+  --build-jobs "${JOBS:-2}" -Mdir "${build}" --top-module tb_lth_itlb \
+  "${root}/rtl/pkg/lth_pkg.sv" \
+  "${root}/rtl/itlb/lth_itlb_pkg.sv" \
+  "${root}/rtl/itlb/lth_itlb_lookup.sv" \
+  "${root}/rtl/itlb/lth_itlb.sv" \
+  "${root}/rtl/itlb/lth_itlb_checker.sv" \
+  "${here}/tb_lth_itlb.sv" >"${build}/build.log" 2>&1 || {
+  cat "${build}/build.log"
+  echo "FAIL: build"
+  exit 3
+}
+
+status=0
+for seed in ${seeds}; do
+  log="${build}/seed_${seed}.log"
+  if "${build}/Vtb_lth_itlb" +verilator+rand+reset+2 "+verilator+seed+${seed}" \
+    "+seed=${seed}" "+cycles=${cycles}" >"${log}" 2>&1 && grep -q '^PASS' "${log}"; then
+    echo "PASS: itlb seed ${seed}"
+  else
+    tail -n 30 "${log}"
+    echo "FAIL: itlb seed ${seed}"
+    status=1
+  fi
+done
+exit "${status}"

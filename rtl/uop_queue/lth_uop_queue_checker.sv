@@ -1,0 +1,215 @@
+// Assertions on micro-op queue order, conservation and handshakes
+//
+// Every property is one clocked boolean expression so the same set can be
+// proved on a small queue (DEPTH = 8) as well as simulated at full depth.
+module lth_uop_queue_checker
+  import lth_pkg::*;
+#(
+    parameter  int unsigned DEPTH = UQ_DEPTH,
+    localparam int unsigned IDX_W = $clog2(DEPTH),
+    localparam int unsigned PTR_W = IDX_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic recovery_uq_squash_valid,
+    input lth_fetch_pos_t recovery_uq_squash_pos,
+    input logic [DECODE_WIDTH-1:0] decode_uq_valid_d1,
+    input lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1,
+    input logic uq_decode_ready_d1,
+    input logic [UC_WIDTH-1:0] uc_uq_valid_u2,
+    input logic uq_uc_ready_u2,
+    input logic [RENAME_WIDTH-1:0] uq_rename_valid,
+    input logic rename_uq_ready,
+    input logic uq_recovery_restart_valid,
+    input logic [PTR_W-1:0] head_q,
+    input logic [PTR_W-1:0] tail_q,
+    input lth_fetch_pos_t slot_pos_q[DEPTH],
+    input lth_uq_entry_t out_entry[RENAME_WIDTH],
+    input logic [$clog2(UQ_WRITE_WIDTH+1)-1:0] write_count,
+    input logic write_in_order
+);
+
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned ROOM = BLOCK_MAX_INSTS;
+
+  logic [PTR_W-1:0] occupancy;
+  logic [COUNT_W-1:0] in_total_q;
+  logic [COUNT_W-1:0] out_total_q;
+  logic [COUNT_W-1:0] squashed_total_q;
+  logic [COUNT_W-1:0] written;
+  logic [COUNT_W-1:0] delivered;
+  logic [COUNT_W-1:0] squashed;
+  logic [RENAME_WIDTH-1:0] lane_delivered;
+  lth_fetch_pos_t last_pos_q;
+  logic last_valid_q;
+  lth_fetch_pos_t newest_pos;
+  logic out_of_order;
+  logic group_out_of_order;
+
+  // Strictly later position in FTQ order
+  function automatic logic pos_after(lth_fetch_pos_t a, lth_fetch_pos_t b);
+    return ftq_younger(a.ptr, b.ptr) || ((a.ptr == b.ptr) && (a.offset > b.offset));
+  endfunction
+
+  assign occupancy = tail_q - head_q;
+
+  // Micro-ops in, out and squashed this cycle
+  always_comb begin
+    written = '0;
+    if (uq_decode_ready_d1) begin
+      for (int lane = 0; lane < DECODE_WIDTH; lane++) begin
+        written = written + COUNT_W'(decode_uq_valid_d1[lane]);
+      end
+    end
+    if (uq_uc_ready_u2) begin
+      for (int lane = 0; lane < UC_WIDTH; lane++) begin
+        written = written + COUNT_W'(uc_uq_valid_u2[lane]);
+      end
+    end
+  end
+
+  always_comb begin
+    delivered = '0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      lane_delivered[k] = rename_uq_ready && uq_rename_valid[k] &&
+          !(recovery_uq_squash_valid && pos_squashed(out_entry[k].pos, recovery_uq_squash_pos));
+      delivered = delivered + COUNT_W'(lane_delivered[k]);
+    end
+  end
+
+  always_comb begin
+    squashed = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      logic [IDX_W-1:0] distance;
+      distance = IDX_W'(i) - head_q[IDX_W-1:0];
+      if (recovery_uq_squash_valid && (PTR_W'(distance) < occupancy) && pos_squashed(
+              slot_pos_q[i], recovery_uq_squash_pos
+          )) begin
+        squashed = squashed + 1'b1;
+      end
+    end
+  end
+
+  // Delivery order within one squash epoch
+  always_comb begin
+    logic have_previous;
+    out_of_order = 1'b0;
+    have_previous = last_valid_q;
+    newest_pos = last_pos_q;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (lane_delivered[k]) begin
+        if (have_previous && !pos_after(out_entry[k].pos, newest_pos)) begin
+          out_of_order = 1'b1;
+        end
+        have_previous = 1'b1;
+        newest_pos = out_entry[k].pos;
+      end
+    end
+  end
+
+  // Positions inside an accepted decode group
+  always_comb begin
+    group_out_of_order = 1'b0;
+    for (int lane = 1; lane < DECODE_WIDTH; lane++) begin
+      if (uq_decode_ready_d1 && decode_uq_valid_d1[lane] && !pos_after(
+              decode_uq_entry_d1[lane].pos, decode_uq_entry_d1[lane-1].pos
+          )) begin
+        group_out_of_order = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_total_q <= '0;
+      out_total_q <= '0;
+      squashed_total_q <= '0;
+      last_valid_q <= 1'b0;
+      last_pos_q <= '0;
+    end else begin
+      in_total_q <= in_total_q + written;
+      out_total_q <= out_total_q + delivered;
+      squashed_total_q <= squashed_total_q + squashed;
+      last_pos_q <= newest_pos;
+      if (delivered != '0) begin
+        last_valid_q <= 1'b1;
+      end else if (recovery_uq_squash_valid) begin
+        last_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Assertions sample the asynchronous reset as a disable condition
+  /* verilator lint_off SYNCASYNCNET */
+
+  a_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_total_q == out_total_q + squashed_total_q + COUNT_W'(occupancy));
+
+  a_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= PTR_W'(DEPTH));
+
+  a_delivery_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_of_order);
+
+  a_write_needs_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (write_count == '0) || (uq_decode_ready_d1 && decode_uq_valid_d1[0]) ||
+    (uq_uc_ready_u2 && uc_uq_valid_u2[0]));
+
+  a_ready_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(uq_decode_ready_d1 || uq_uc_ready_u2) ||
+    ((PTR_W'(DEPTH) - occupancy) >= PTR_W'(ROOM)));
+
+  a_no_write_in_squash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !recovery_uq_squash_valid || (write_count == '0));
+
+  a_write_in_ftq_order :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_count == '0) || write_in_order);
+
+  a_decode_group_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !group_out_of_order);
+
+  a_decode_lanes_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (decode_uq_valid_d1 & (decode_uq_valid_d1 + 1'b1)) == '0);
+
+  a_rename_lanes_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (uq_rename_valid & (uq_rename_valid + 1'b1)) == '0);
+
+  a_restart_held_low :
+  assert property (@(posedge clk) disable iff (!rst_n) !uq_recovery_restart_valid);
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
+    rst_n || (!uq_decode_ready_d1 && !uq_uc_ready_u2 && (uq_rename_valid == '0)));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind lth_uop_queue lth_uop_queue_checker #(
+    .DEPTH(DEPTH)
+) u_lth_uop_queue_checker (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .recovery_uq_squash_valid (recovery_uq_squash_valid),
+    .recovery_uq_squash_pos   (recovery_uq_squash.pos),
+    .decode_uq_valid_d1       (decode_uq_valid_d1),
+    .decode_uq_entry_d1       (decode_uq_entry_d1),
+    .uq_decode_ready_d1       (uq_decode_ready_d1),
+    .uc_uq_valid_u2           (uc_uq_valid_u2),
+    .uq_uc_ready_u2           (uq_uc_ready_u2),
+    .uq_rename_valid          (uq_rename_valid),
+    .rename_uq_ready          (rename_uq_ready),
+    .uq_recovery_restart_valid(uq_recovery_restart_valid),
+    .head_q                   (head_q),
+    .tail_q                   (tail_q),
+    .slot_pos_q               (slot_pos_q),
+    .out_entry                (out_entry),
+    .write_count              (write_count),
+    .write_in_order           (write_in_order)
+);

@@ -1,0 +1,61 @@
+// PC forming for one rename lane of the micro-op queue
+//
+// The fall-through PC is computed from the block start in parallel with the
+// PC itself rather than by adding the size to the PC, so the two 48-bit adds
+// sit side by side. Only the carry into the upper 16 bits is serial.
+module lth_uop_queue_lane
+  import lth_pkg::*;
+(
+    input lth_uq_entry_t entry,
+    input lth_ftq_addr_t addr,
+    input logic [XLEN-1:0] fault_pc,
+    input lth_satp_mode_e mode,
+    output lth_uop_t uop
+);
+
+  localparam int unsigned UPPER_W = XLEN - VA_W;
+
+  logic [BLOCK_OFFSET_W:0] size;
+  logic [BLOCK_OFFSET_W:0] next_offset;
+  logic [VA_W:0] pc_sum;
+  logic [VA_W:0] next_sum;
+  logic [XLEN-1:0] pc_block;
+  logic [UPPER_W-1:0] next_upper;
+  logic [XLEN-1:0] next_block;
+  logic taken;
+
+  assign size = entry.rvc ? (BLOCK_OFFSET_W + 1)'(2) : (BLOCK_OFFSET_W + 1)'(4);
+  assign next_offset = {1'b0, entry.pos.offset} + size;
+
+  // PC and fall-through from the block start
+  assign pc_sum = {1'b0, addr.start_va} + (VA_W + 1)'(entry.pos.offset);
+  assign next_sum = {1'b0, addr.start_va} + (VA_W + 1)'(next_offset);
+  assign pc_block = va_extend(pc_sum[VA_W-1:0], mode);
+
+  // pc + size in 64 bits: the carry out of the low 48 bits moves the upper bits
+  assign next_upper = pc_block[XLEN-1:VA_W] + UPPER_W'(pc_sum[VA_W] ^ next_sum[VA_W]);
+  assign next_block = {next_upper, next_sum[VA_W-1:0]};
+
+  assign taken = entry.end_of_block && addr.taken;
+
+  always_comb begin
+    uop.pc = addr.addr_fault ? fault_pc : pc_block;
+    uop.ftq_idx = entry.pos.ptr.idx;
+    uop.offset = entry.pos.offset;
+    uop.rvc = entry.rvc;
+    uop.raw = entry.raw;
+    uop.end_of_block = entry.end_of_block;
+    uop.pred_taken = taken;
+    if (taken) begin
+      uop.pred_next_pc = va_extend(addr.next_va, mode);
+    end else if (addr.addr_fault) begin
+      uop.pred_next_pc = fault_pc + XLEN'(size);
+    end else begin
+      uop.pred_next_pc = next_block;
+    end
+    uop.dec = entry.dec;
+    uop.exc = entry.exc;
+    uop.exc_second_half = entry.exc_second_half;
+  end
+
+endmodule

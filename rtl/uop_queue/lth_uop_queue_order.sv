@@ -1,0 +1,76 @@
+// Write order of the micro-op queue: the oldest block not yet completely written
+//
+// A block is complete once its end-of-block micro-op is written. A squash
+// inside a block can also end it early (the FTQ truncates the entry and goes
+// on with the next one), so we keep one "cut" bit per FTQ entry: the next
+// block may then start without an end-of-block micro-op from the cut one. A
+// refetch from the squash offset is accepted as well, because it stays in
+// the expected block.
+module lth_uop_queue_order
+  import lth_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic squash_valid,
+    input lth_ftq_ptr_t squash_ptr,
+    input logic write_valid,
+    input lth_ftq_ptr_t first_ptr,
+    input lth_ftq_ptr_t last_ptr,
+    input logic last_end,
+    output logic in_order
+);
+
+  lth_ftq_ptr_t expect_ptr_q;
+  logic [FTQ_DEPTH-1:0] cut_q;
+  lth_ftq_ptr_t first_distance;
+  lth_ftq_ptr_t expect_next;
+  logic [FTQ_IDX_W-1:0] passed_distance;
+  logic [FTQ_IDX_W-1:0] squash_distance;
+  logic [FTQ_DEPTH-1:0] cut_passed;
+  logic [FTQ_DEPTH-1:0] cut_younger;
+
+  assign first_distance = first_ptr - expect_ptr_q;
+  assign expect_next = last_end ? (last_ptr + 1'b1) : last_ptr;
+  assign passed_distance = expect_next.idx - expect_ptr_q.idx;
+  assign squash_distance = squash_ptr.idx - expect_ptr_q.idx;
+
+  // Every block between the expected one and the group's first must be cut
+  always_comb begin
+    in_order = (first_distance.wrap == 1'b0);
+    for (int step = 0; step < FTQ_DEPTH; step++) begin
+      logic [FTQ_IDX_W-1:0] idx;
+      idx = expect_ptr_q.idx + FTQ_IDX_W'(step);
+      if ((FTQ_IDX_W'(step) < first_distance.idx) && !cut_q[idx]) begin
+        in_order = 1'b0;
+      end
+    end
+  end
+
+  // Entries left behind by a write, and entries younger than a squash
+  always_comb begin
+    for (int step = 0; step < FTQ_DEPTH; step++) begin
+      logic [FTQ_IDX_W-1:0] idx;
+      idx = expect_ptr_q.idx + FTQ_IDX_W'(step);
+      cut_passed[idx] = (FTQ_IDX_W'(step) < passed_distance);
+      cut_younger[idx] = (FTQ_IDX_W'(step) > squash_distance);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_ptr_q <= '0;
+      cut_q <= '0;
+    end else if (squash_valid) begin
+      if (!ftq_younger(squash_ptr, expect_ptr_q)) begin
+        expect_ptr_q <= squash_ptr;
+        cut_q <= FTQ_DEPTH'(1) << squash_ptr.idx;
+      end else begin
+        cut_q <= (cut_q & ~cut_younger) | (FTQ_DEPTH'(1) << squash_ptr.idx);
+      end
+    end else if (write_valid) begin
+      expect_ptr_q <= expect_next;
+      cut_q <= cut_q & ~cut_passed;
+    end
+  end
+
+endmodule
