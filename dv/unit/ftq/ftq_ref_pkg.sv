@@ -1,0 +1,372 @@
+// Reference model of the FTQ, recovery arbitration and block generation,
+// written from the interface rules. Entries are named by a sequence number
+// that only grows, except that a cut gives the dropped numbers back.
+package ftq_ref_pkg;
+  import lth_pkg::*;
+
+  localparam int MODEL_DEPTH = FTQ_DEPTH;
+  localparam int PTR_SPAN = 2 * FTQ_DEPTH;
+
+  typedef struct {
+    int uid;
+    logic [VA_W-1:0] start_va;
+    lth_block_pred_t pred;
+    lth_exc_e exc;
+    logic [XLEN-1:0] fault_pc;
+    bit facts_valid;
+    lth_block_info_t facts;
+    bit mispredict;
+    logic [BLOCK_OFFSET_W-1:0] mispredict_offset;
+    lth_ckpt_t ckpt;
+    logic [PRED_META_W-1:0] meta;
+    // Environment view: bytes delivered to the back end so far
+    int delivered_end;
+  } model_entry_t;
+
+  // Correction of one entry by predecode or by a predictor override
+  typedef struct {
+    int seq;
+    lth_fetch_fix_t fix;
+  } model_correction_t;
+
+  // Recovery action chosen in one cycle and applied in the next
+  typedef struct {
+    bit be_valid;
+    lth_redirect_t be;
+    int be_seq;
+    int be_point;
+    bit uq_valid;
+    int uq_seq;
+    int uq_offset;
+    bit corr_valid;
+    bit corr_is_fix;
+    model_correction_t corr;
+  } model_action_t;
+
+  // Squash seen by the stages, in sequence numbers
+  typedef struct {
+    bit valid;
+    int seq;
+    int offset;
+    bit delivery_only;
+  } model_squash_t;
+
+  function automatic model_action_t no_action();
+    model_action_t act;
+    act.be_valid = 0;
+    act.be = '0;
+    act.be_seq = 0;
+    act.be_point = 0;
+    act.uq_valid = 0;
+    act.uq_seq = 0;
+    act.uq_offset = 0;
+    act.corr_valid = 0;
+    act.corr_is_fix = 0;
+    act.corr.seq = 0;
+    act.corr.fix = '0;
+    return act;
+  endfunction
+
+  function automatic int size_of(bit rvc);
+    return rvc ? 2 : 4;
+  endfunction
+
+  function automatic bit cause_after(lth_cause_e cause);
+    return (cause == CAUSE_MISPREDICT) || (cause == CAUSE_FENCE_I) || (cause == CAUSE_SFENCE_VMA);
+  endfunction
+
+  // Legal fetch address: Sv39 bits 63:38 equal, Sv48 bits 63:47 equal,
+  // Bare bits 63:48 clear
+  function automatic bit fetch_legal(logic [XLEN-1:0] va, lth_satp_mode_e mode);
+    logic [XLEN-1:0] upper;
+    case (mode)
+      SATP_SV39: begin
+        upper = va >> 38;
+        return (upper == 0) || (upper == (64'hFFFF_FFFF_FFFF_FFFF >> 38));
+      end
+      SATP_SV48: begin
+        upper = va >> 47;
+        return (upper == 0) || (upper == (64'hFFFF_FFFF_FFFF_FFFF >> 47));
+      end
+      default: return (va >> 48) == 0;
+    endcase
+  endfunction
+
+  function automatic bit pos_before(int seq_a, int off_a, int seq_b, int off_b);
+    return (seq_a < seq_b) || ((seq_a == seq_b) && (off_a < off_b));
+  endfunction
+
+  class ftq_model;
+    model_entry_t ent[int];
+    int head;
+    int tail;
+    int fetch_seq;
+    int fetch_begin;
+    int next_uid;
+
+    logic [XLEN-1:0] gen_pc;
+    bit gen_running;
+    lth_ctx_t ctx;
+
+    model_action_t pending;
+    model_squash_t squash_now;
+    model_squash_t cut_now;
+    bit restart_now;
+
+    int errors;
+
+    function new();
+      errors = 0;
+      reset();
+    endfunction
+
+    function void reset();
+      ent.delete();
+      head = 0;
+      tail = 0;
+      fetch_seq = 0;
+      fetch_begin = 0;
+      gen_pc = '0;
+      gen_running = 0;
+      ctx.priv = PRIV_M;
+      ctx.mode = SATP_BARE;
+      ctx.asid = '0;
+      pending = no_action();
+      squash_now = '{default: '0};
+      cut_now = '{default: '0};
+      restart_now = 0;
+    endfunction
+
+    function void fail(string msg);
+      errors++;
+      $display("ERROR %0t: %s", $time, msg);
+    endfunction
+
+    function lth_ftq_ptr_t ptr_of(int seq);
+      lth_ftq_ptr_t ptr;
+      ptr.idx  = FTQ_IDX_W'(seq % MODEL_DEPTH);
+      ptr.wrap = ((seq / MODEL_DEPTH) % 2) != 0;
+      return ptr;
+    endfunction
+
+    // A 5-bit index names the entry in the window starting at the head
+    function int seq_of_idx(logic [FTQ_IDX_W-1:0] idx);
+      return head + ((int'(idx) - (head % MODEL_DEPTH) + MODEL_DEPTH) % MODEL_DEPTH);
+    endfunction
+
+    function bit held(int seq);
+      return ent.exists(seq) && (seq < tail);
+    endfunction
+
+    function bit alive(int seq, int uid);
+      return held(seq) && (ent[seq].uid == uid);
+    endfunction
+
+    function lth_satp_mode_e mode();
+      return ctx_mode(ctx);
+    endfunction
+
+    // Cut at (seq, offset): the entry keeps its bytes below the offset,
+    // younger entries go, an entry left empty is reused. An extended entry
+    // that was already fetched is fetched again from the offset.
+    function void cut(int seq, int offset, bit extend);
+      int new_tail;
+      new_tail = (offset == 0) ? seq : seq + 1;
+      for (int s = new_tail; s < tail; s++) begin
+        ent.delete(s);
+      end
+      if ((fetch_seq > seq) || ((fetch_seq == seq) && (offset <= fetch_begin))) begin
+        if (extend) begin
+          fetch_seq   = seq;
+          fetch_begin = offset;
+        end else begin
+          fetch_seq   = new_tail;
+          fetch_begin = 0;
+        end
+      end
+      tail = new_tail;
+    endfunction
+
+    // Apply the action chosen last cycle; fills squash_now and cut_now
+    function void apply_pending();
+      model_action_t act;
+      act = pending;
+      pending = no_action();
+      squash_now = '{default: '0};
+      cut_now = '{default: '0};
+      restart_now = 0;
+      if (act.be_valid) begin
+        squash_now = '{1, act.be_seq, act.be_point, 0};
+        cut_now = squash_now;
+        if (held(act.be_seq)) begin
+          if (act.be.cause == CAUSE_MISPREDICT) begin
+            ent[act.be_seq].pred.end_offset = BLOCK_OFFSET_W'(act.be_point);
+            ent[act.be_seq].pred.taken = act.be.br_taken;
+            ent[act.be_seq].pred.br_type = act.be.br_type;
+            ent[act.be_seq].pred.next_va = act.be.target[VA_W-1:0];
+            ent[act.be_seq].mispredict = 1;
+            ent[act.be_seq].mispredict_offset = act.be.offset;
+          end else begin
+            ent[act.be_seq].pred.end_offset = BLOCK_OFFSET_W'(act.be_point);
+            if (ent[act.be_seq].mispredict &&
+                (act.be_point <= int'(ent[act.be_seq].mispredict_offset))) begin
+              ent[act.be_seq].mispredict = 0;
+            end
+          end
+          cut(act.be_seq, act.be_point, 0);
+        end
+        ctx = act.be.ctx;
+        gen_pc = act.be.target;
+        gen_running = 1;
+        restart_now = 1;
+      end
+      if (act.corr_valid) begin
+        int point;
+        point = act.corr.fix.extend ? int'(act.corr.fix.old_end_offset) :
+            int'(act.corr.fix.pred.end_offset);
+        cut_now = '{1, act.corr.seq, point, 0};
+        squash_now = cut_now;
+        if (!held(act.corr.seq)) begin
+          fail($sformatf("model: correction of entry %0d that is not held", act.corr.seq));
+        end else begin
+          ent[act.corr.seq].pred = act.corr.fix.pred;
+          cut(act.corr.seq, point, act.corr.fix.extend);
+        end
+        gen_pc = va_extend(act.corr.fix.pred.next_va, mode());
+        gen_running = 1;
+        restart_now = 1;
+      end
+      if (act.uq_valid) begin
+        squash_now = '{1, act.uq_seq, act.uq_offset, 1};
+        if (act.uq_seq >= tail) begin
+          fetch_seq   = tail;
+          fetch_begin = 0;
+        end else begin
+          fetch_seq   = act.uq_seq;
+          fetch_begin = act.uq_offset;
+        end
+      end
+    endfunction
+
+    // Block expected from the generator at p0
+    function void expected_block(output lth_ftq_alloc_t blk, output bit legal);
+      legal = fetch_legal(gen_pc, mode());
+      blk.start_va = gen_pc[VA_W-1:0];
+      if (legal) begin
+        blk.pred.end_offset = BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES);
+        blk.pred.taken = 1'b0;
+        blk.pred.br_type = BR_NONE;
+        blk.pred.next_va = gen_pc[VA_W-1:0] + VA_W'(BLOCK_WINDOW_BYTES);
+        blk.addr_exc = EXC_NONE;
+      end else begin
+        blk.pred.end_offset = BLOCK_OFFSET_W'(2);
+        blk.pred.taken = 1'b0;
+        blk.pred.br_type = BR_NONE;
+        blk.pred.next_va = '0;
+        blk.addr_exc = ((mode() == SATP_SV39) || (mode() == SATP_SV48)) ?
+            EXC_PAGE_FAULT : EXC_ACCESS_FAULT;
+      end
+    endfunction
+
+    // p0 allocation seen on the FTQ write port
+    function int allocate(lth_ftq_ptr_t ptr, lth_ftq_alloc_t blk);
+      lth_ftq_alloc_t exp_blk;
+      bit legal;
+      model_entry_t e;
+      if (!gen_running) begin
+        fail("alloc while prediction is stopped");
+      end
+      if ((tail - head) >= MODEL_DEPTH) begin
+        fail($sformatf("alloc into a full queue (head %0d tail %0d)", head, tail));
+      end
+      if (ptr != ptr_of(tail)) begin
+        fail($sformatf("alloc ptr %0h, expected %0h", ptr, ptr_of(tail)));
+      end
+      expected_block(exp_blk, legal);
+      if (blk != exp_blk) begin
+        fail($sformatf("alloc block %0h, expected %0h (gen_pc %0h)", blk, exp_blk, gen_pc));
+      end
+      e.uid = next_uid++;
+      e.start_va = exp_blk.start_va;
+      e.pred = exp_blk.pred;
+      e.exc = exp_blk.addr_exc;
+      e.fault_pc = gen_pc;
+      e.facts_valid = 0;
+      e.facts = '0;
+      e.mispredict = 0;
+      e.mispredict_offset = '0;
+      e.ckpt = '0;
+      e.meta = '0;
+      e.delivered_end = 0;
+      ent[tail] = e;
+      tail++;
+      if (legal) begin
+        gen_pc = gen_pc + XLEN'(BLOCK_WINDOW_BYTES);
+      end else begin
+        gen_running = 0;
+      end
+      return tail - 1;
+    endfunction
+
+    // Block the FTQ must present at f0
+    function void check_fetch(lth_fetch_req_t req);
+      lth_fetch_req_t exp_req;
+      if (!held(fetch_seq)) begin
+        fail($sformatf("f0 valid with an empty fetch queue (fetch %0d tail %0d)", fetch_seq, tail));
+        return;
+      end
+      exp_req.ptr = ptr_of(fetch_seq);
+      exp_req.start_va = ent[fetch_seq].start_va;
+      exp_req.begin_offset = BLOCK_OFFSET_W'(fetch_begin);
+      exp_req.pred = ent[fetch_seq].pred;
+      exp_req.addr_exc = ent[fetch_seq].exc;
+      if (req != exp_req) begin
+        fail($sformatf("f0 block %0h, expected %0h", req, exp_req));
+      end
+    endfunction
+
+    // Arbitration of the sources presented this cycle
+    function void arbitrate(bit be_valid, lth_redirect_t be, bit uq_valid, lth_fetch_pos_t uq_pos,
+                            int uq_seq, bit fix_valid, lth_fetch_fix_t fix, int fix_seq,
+                            bit ovr_valid, lth_fetch_fix_t ovr, int ovr_seq);
+      bit uq_alive;
+      bit fix_alive;
+      int fix_point;
+      model_action_t act;
+      act = no_action();
+      fix_point = fix.extend ? int'(fix.old_end_offset) : int'(fix.pred.end_offset);
+      uq_alive = uq_valid && !(squash_now.valid && !pos_before(
+                               uq_seq, int'(uq_pos.offset), squash_now.seq, squash_now.offset)) &&
+          !(cut_now.valid && !pos_before(uq_seq, int'(uq_pos.offset), cut_now.seq, cut_now.offset));
+      fix_alive = fix_valid && !(
+          squash_now.valid && !pos_before(fix_seq, fix_point, squash_now.seq, squash_now.offset)) &&
+          !(cut_now.valid && !pos_before(fix_seq, fix_point, cut_now.seq, cut_now.offset));
+      if (be_valid) begin
+        act.be_valid = 1;
+        act.be = be;
+        act.be_seq = seq_of_idx(be.ftq_idx);
+        act.be_point = int'(be.offset) + (cause_after(be.cause) ? size_of(be.rvc) : 0);
+      end else begin
+        if (uq_alive) begin
+          act.uq_valid = 1;
+          act.uq_seq = uq_seq;
+          act.uq_offset = int'(uq_pos.offset);
+        end
+        if (!uq_alive && fix_alive) begin
+          act.corr_valid = 1;
+          act.corr_is_fix = 1;
+          act.corr.seq = fix_seq;
+          act.corr.fix = fix;
+        end else if (ovr_valid) begin
+          act.corr_valid = 1;
+          act.corr_is_fix = 0;
+          act.corr.seq = ovr_seq;
+          act.corr.fix = ovr;
+        end
+      end
+      pending = act;
+    endfunction
+
+  endclass
+
+endpackage

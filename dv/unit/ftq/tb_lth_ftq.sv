@@ -1,0 +1,1258 @@
+// Random testbench for lth_fag, lth_ftq and lth_recovery together
+module tb_lth_ftq;
+  import lth_pkg::*;
+  import ftq_ref_pkg::*;
+
+  localparam int CLOCK_HALF = 5;
+  localparam int WATCHDOG_CYCLES = 3000;
+  localparam int UPDATE_DEADLINE = 12;
+  localparam int BYPASS_SLACK = 24;
+
+  // Item between the I-cache and predecode stand-ins
+  typedef struct {
+    int seq;
+    int uid;
+    int begin_offset;
+    int end_offset;
+    int ready_cycle;
+  } fetch_item_t;
+
+  // Predictor request history, by cycle modulo 4
+  typedef struct {
+    bit valid;
+    int seq;
+    int uid;
+    lth_block_pred_t carried;
+  } request_t;
+
+  typedef struct {
+    int seq;
+    int cycle;
+  } update_item_t;
+
+  logic clk;
+  logic rst_n;
+
+  // Back end
+  logic be_ifu_redirect_valid;
+  lth_redirect_t be_ifu_redirect;
+  logic ifu_be_redirect_ready;
+  logic be_ifu_commit_valid;
+  logic [FTQ_IDX_W-1:0] be_ifu_commit_ftq_idx;
+  logic ifu_be_commit_ready;
+
+  // Other sources
+  logic uq_recovery_restart_valid;
+  lth_fetch_pos_t uq_recovery_restart_pos;
+  logic predecode_recovery_fix_valid_f4;
+  lth_fetch_fix_t predecode_recovery_fix_f4;
+  logic predecode_ftq_info_valid_f4;
+  lth_block_info_t predecode_ftq_info_f4;
+
+  // Broadcasts
+  lth_ctx_t recovery_all_ctx;
+  logic recovery_all_squash_valid;
+  lth_squash_t recovery_all_squash;
+  logic recovery_icache_fencei_valid;
+  logic recovery_itlb_sfence_valid;
+  lth_sfence_t recovery_itlb_sfence;
+
+  // I-cache
+  logic ftq_icache_req_valid_f0;
+  lth_fetch_req_t ftq_icache_req_f0;
+  logic icache_ftq_req_ready_f0;
+  logic ftq_icache_prefetch_valid;
+  logic [VA_W-1:0] ftq_icache_prefetch_va;
+  logic icache_ftq_prefetch_ready;
+
+  // Micro-op queue
+  logic [FTQ_IDX_W-1:0] uq_ftq_addr_idx_q[RENAME_WIDTH];
+  lth_ftq_addr_t ftq_uq_addr_q[RENAME_WIDTH];
+  logic [XLEN-1:0] ftq_uq_fault_pc;
+
+  // Predictors
+  logic fag_pred_req_valid_p0;
+  lth_pred_req_t fag_pred_req_p0;
+  logic pred_fag_resp_valid_p2;
+  lth_pred_resp_t pred_fag_resp_p2;
+  logic pred_fag_resp_valid_p3;
+  lth_pred_resp_t pred_fag_resp_p3;
+  logic pred_fag_init_done;
+  logic ftq_pred_update_valid;
+  lth_pred_update_t ftq_pred_update;
+  lth_inject_t ras_all_inject;
+
+  // Among the three units
+  lth_ftq_ptr_t ftq_recovery_head;
+  logic recovery_ftq_commit_valid;
+  logic recovery_ftq_restore_valid;
+  logic [FTQ_IDX_W-1:0] recovery_ftq_restore_idx;
+  logic recovery_ftq_cut_valid;
+  lth_fetch_pos_t recovery_ftq_cut_pos;
+  logic recovery_ftq_cut_pred_valid;
+  lth_block_pred_t recovery_ftq_cut_pred;
+  logic recovery_ftq_mispredict_valid;
+  logic [BLOCK_OFFSET_W-1:0] recovery_ftq_mispredict_offset;
+  logic recovery_ftq_rewind_valid;
+  lth_fetch_pos_t recovery_ftq_rewind_pos;
+  logic recovery_fag_restart_valid;
+  logic [XLEN-1:0] recovery_fag_restart_va;
+  logic recovery_fag_cut_valid;
+  lth_fetch_pos_t recovery_fag_cut_pos;
+  logic fag_recovery_override_valid;
+  lth_fetch_fix_t fag_recovery_override;
+  logic ftq_fag_alloc_ready;
+  lth_ftq_ptr_t ftq_fag_alloc_ptr;
+  logic fag_ftq_alloc_valid_p0;
+  lth_ftq_alloc_t fag_ftq_alloc_p0;
+  logic [XLEN-1:0] fag_ftq_fault_pc_p0;
+  logic fag_ftq_final_valid;
+  lth_ftq_final_t fag_ftq_final;
+  logic ftq_fag_restore_valid;
+  lth_ckpt_t ftq_fag_restore_ckpt;
+
+  lth_recovery u_recovery (
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .be_ifu_redirect_valid          (be_ifu_redirect_valid),
+      .be_ifu_redirect                (be_ifu_redirect),
+      .ifu_be_redirect_ready          (ifu_be_redirect_ready),
+      .be_ifu_commit_valid            (be_ifu_commit_valid),
+      .be_ifu_commit_ftq_idx          (be_ifu_commit_ftq_idx),
+      .ifu_be_commit_ready            (ifu_be_commit_ready),
+      .uq_recovery_restart_valid      (uq_recovery_restart_valid),
+      .uq_recovery_restart_pos        (uq_recovery_restart_pos),
+      .predecode_recovery_fix_valid_f4(predecode_recovery_fix_valid_f4),
+      .predecode_recovery_fix_f4      (predecode_recovery_fix_f4),
+      .fag_recovery_override_valid    (fag_recovery_override_valid),
+      .fag_recovery_override          (fag_recovery_override),
+      .recovery_all_ctx               (recovery_all_ctx),
+      .recovery_all_squash_valid      (recovery_all_squash_valid),
+      .recovery_all_squash            (recovery_all_squash),
+      .recovery_icache_fencei_valid   (recovery_icache_fencei_valid),
+      .recovery_itlb_sfence_valid     (recovery_itlb_sfence_valid),
+      .recovery_itlb_sfence           (recovery_itlb_sfence),
+      .ftq_recovery_head              (ftq_recovery_head),
+      .recovery_ftq_commit_valid      (recovery_ftq_commit_valid),
+      .recovery_ftq_restore_valid     (recovery_ftq_restore_valid),
+      .recovery_ftq_restore_idx       (recovery_ftq_restore_idx),
+      .recovery_ftq_cut_valid         (recovery_ftq_cut_valid),
+      .recovery_ftq_cut_pos           (recovery_ftq_cut_pos),
+      .recovery_ftq_cut_pred_valid    (recovery_ftq_cut_pred_valid),
+      .recovery_ftq_cut_pred          (recovery_ftq_cut_pred),
+      .recovery_ftq_mispredict_valid  (recovery_ftq_mispredict_valid),
+      .recovery_ftq_mispredict_offset (recovery_ftq_mispredict_offset),
+      .recovery_ftq_rewind_valid      (recovery_ftq_rewind_valid),
+      .recovery_ftq_rewind_pos        (recovery_ftq_rewind_pos),
+      .recovery_fag_restart_valid     (recovery_fag_restart_valid),
+      .recovery_fag_restart_va        (recovery_fag_restart_va),
+      .recovery_fag_cut_valid         (recovery_fag_cut_valid),
+      .recovery_fag_cut_pos           (recovery_fag_cut_pos)
+  );
+
+  lth_ftq u_ftq (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .ftq_recovery_head             (ftq_recovery_head),
+      .recovery_ftq_commit_valid     (recovery_ftq_commit_valid),
+      .recovery_ftq_restore_valid    (recovery_ftq_restore_valid),
+      .recovery_ftq_restore_idx      (recovery_ftq_restore_idx),
+      .recovery_ftq_cut_valid        (recovery_ftq_cut_valid),
+      .recovery_ftq_cut_pos          (recovery_ftq_cut_pos),
+      .recovery_ftq_cut_pred_valid   (recovery_ftq_cut_pred_valid),
+      .recovery_ftq_cut_pred         (recovery_ftq_cut_pred),
+      .recovery_ftq_mispredict_valid (recovery_ftq_mispredict_valid),
+      .recovery_ftq_mispredict_offset(recovery_ftq_mispredict_offset),
+      .recovery_ftq_rewind_valid     (recovery_ftq_rewind_valid),
+      .recovery_ftq_rewind_pos       (recovery_ftq_rewind_pos),
+      .ftq_fag_alloc_ready           (ftq_fag_alloc_ready),
+      .ftq_fag_alloc_ptr             (ftq_fag_alloc_ptr),
+      .fag_ftq_alloc_valid_p0        (fag_ftq_alloc_valid_p0),
+      .fag_ftq_alloc_p0              (fag_ftq_alloc_p0),
+      .fag_ftq_fault_pc_p0           (fag_ftq_fault_pc_p0),
+      .fag_ftq_final_valid           (fag_ftq_final_valid),
+      .fag_ftq_final                 (fag_ftq_final),
+      .ftq_fag_restore_valid         (ftq_fag_restore_valid),
+      .ftq_fag_restore_ckpt          (ftq_fag_restore_ckpt),
+      .ftq_icache_req_valid_f0       (ftq_icache_req_valid_f0),
+      .ftq_icache_req_f0             (ftq_icache_req_f0),
+      .icache_ftq_req_ready_f0       (icache_ftq_req_ready_f0),
+      .ftq_icache_prefetch_valid     (ftq_icache_prefetch_valid),
+      .ftq_icache_prefetch_va        (ftq_icache_prefetch_va),
+      .icache_ftq_prefetch_ready     (icache_ftq_prefetch_ready),
+      .predecode_ftq_info_valid_f4   (predecode_ftq_info_valid_f4),
+      .predecode_ftq_info_f4         (predecode_ftq_info_f4),
+      .uq_ftq_addr_idx_q             (uq_ftq_addr_idx_q),
+      .ftq_uq_addr_q                 (ftq_uq_addr_q),
+      .ftq_uq_fault_pc               (ftq_uq_fault_pc),
+      .ftq_pred_update_valid         (ftq_pred_update_valid),
+      .ftq_pred_update               (ftq_pred_update),
+      .ras_ftq_inject                (ras_all_inject)
+  );
+
+  lth_fag u_fag (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .recovery_fag_ctx           (recovery_all_ctx),
+      .recovery_fag_restart_valid (recovery_fag_restart_valid),
+      .recovery_fag_restart_va    (recovery_fag_restart_va),
+      .recovery_fag_cut_valid     (recovery_fag_cut_valid),
+      .recovery_fag_cut_pos       (recovery_fag_cut_pos),
+      .fag_recovery_override_valid(fag_recovery_override_valid),
+      .fag_recovery_override      (fag_recovery_override),
+      .ftq_fag_alloc_ready        (ftq_fag_alloc_ready),
+      .ftq_fag_alloc_ptr          (ftq_fag_alloc_ptr),
+      .fag_ftq_alloc_valid_p0     (fag_ftq_alloc_valid_p0),
+      .fag_ftq_alloc_p0           (fag_ftq_alloc_p0),
+      .fag_ftq_fault_pc_p0        (fag_ftq_fault_pc_p0),
+      .fag_ftq_final_valid        (fag_ftq_final_valid),
+      .fag_ftq_final              (fag_ftq_final),
+      .ftq_fag_restore_valid      (ftq_fag_restore_valid),
+      .ftq_fag_restore_ckpt       (ftq_fag_restore_ckpt),
+      .fag_pred_req_valid_p0      (fag_pred_req_valid_p0),
+      .fag_pred_req_p0            (fag_pred_req_p0),
+      .pred_fag_resp_valid_p2     (pred_fag_resp_valid_p2),
+      .pred_fag_resp_p2           (pred_fag_resp_p2),
+      .pred_fag_resp_valid_p3     (pred_fag_resp_valid_p3),
+      .pred_fag_resp_p3           (pred_fag_resp_p3),
+      .pred_fag_init_done         (pred_fag_init_done)
+  );
+
+  // Test state
+  ftq_model model;
+  fetch_item_t fetch_items[$];
+  update_item_t updates[$];
+  request_t requests[4];
+  int cycle;
+  int last_commit_cycle;
+  int init_wait;
+  int commit_phase;
+  int ready_phase;
+  bit redirect_hold;
+  bit redirect_prev;
+  lth_redirect_t held_redirect;
+  int fix_seq;
+  int uq_seq;
+  int info_seq;
+  int info_uid;
+  bit info_driven;
+  int fetch_seq_before;
+  bit stale_valid;
+  fetch_item_t stale_item;
+  bit last_redirect_valid;
+  int last_redirect_seq;
+  lth_redirect_t last_redirect;
+  bit rewind_now;
+  int rewind_seq;
+  int rewind_offset;
+  bit inject_pending;
+  int inject_bit;
+  int inject_entry;
+
+  // Coverage
+  int cover_cause[5];
+  int cover_same_cycle_commit;
+  int cover_back_to_back;
+  int cover_fix_shrink;
+  int cover_fix_extend;
+  int cover_uq_restart;
+  int cover_override;
+  int cover_fault_block;
+  int cover_updates;
+  int cover_full;
+  int cover_bypass;
+  int cover_prefetch;
+  int cover_resets;
+  int cover_empty_redirect;
+  int cover_stale;
+  int cover_rewind_redirect;
+  int cover_same_instruction;
+  int cover_inject;
+  int cover_restore;
+  int max_occupancy;
+
+  initial clk = 1'b0;
+  always #CLOCK_HALF clk = ~clk;
+
+  function automatic request_t no_request();
+    request_t req;
+    req.valid = 0;
+    req.seq = 0;
+    req.uid = 0;
+    req.carried = '0;
+    return req;
+  endfunction
+
+  function automatic int unsigned pick(int unsigned n);
+    return (n <= 1) ? 0 : $urandom_range(n - 1, 0);
+  endfunction
+
+  function automatic bit chance(int unsigned percent_x10);
+    return $urandom_range(999, 0) < percent_x10;
+  endfunction
+
+  // Target for a redirect or a taken prediction in a mode
+  function automatic logic [XLEN-1:0] random_target(lth_satp_mode_e mode);
+    logic [XLEN-1:0] va;
+    int unsigned kind;
+    kind = pick(100);
+    va = {$urandom(), $urandom()};
+    va[0] = 1'b0;
+    case (mode)
+      SATP_SV39: begin
+        if (kind < 80) va = {{25{va[38]}}, va[38:0]};
+        else if (kind < 92) va = 64'h0000_003F_FFFF_FF00 + XLEN'(2 * pick(64));
+        else va = 64'h0000_0040_0000_0000 | {32'h0, va[31:0]};
+      end
+      SATP_SV48: begin
+        if (kind < 80) va = {{16{va[47]}}, va[47:0]};
+        else if (kind < 92) va = 64'h0000_7FFF_FFFF_FF00 + XLEN'(2 * pick(64));
+        else va = 64'h0001_0000_0000_0000 | {32'h0, va[31:0]};
+      end
+      default: begin
+        if (kind < 80) va = {16'h0, va[47:0]};
+        else if (kind < 92) va = 64'h0000_FFFF_FFFF_FF00 + XLEN'(2 * pick(64));
+        else va = 64'h0004_0000_0000_0000 | {32'h0, va[31:0]};
+      end
+    endcase
+    return va;
+  endfunction
+
+  function automatic lth_ctx_t random_ctx();
+    lth_ctx_t ctx;
+    int unsigned kind;
+    kind = pick(4);
+    ctx.priv = (kind == 0) ? PRIV_M : (kind == 1) ? PRIV_S : PRIV_U;
+    kind = pick(3);
+    ctx.mode = (kind == 0) ? SATP_BARE : (kind == 1) ? SATP_SV39 : SATP_SV48;
+    ctx.asid = ASID_W'($urandom());
+    return ctx;
+  endfunction
+
+  function automatic lth_block_pred_t random_pred(logic [VA_W-1:0] start_va, int min_end,
+                                                  int max_end);
+    lth_block_pred_t pred;
+    int unsigned kind;
+    pred.end_offset = BLOCK_OFFSET_W'(min_end + 2 * pick((max_end - min_end) / 2 + 1));
+    pred.taken = chance(500);
+    kind = pick(5);
+    if (pred.taken) begin
+      pred.br_type = (kind == 0) ? BR_JAL : (kind == 1) ? BR_COND : (kind == 2) ? BR_CALL :
+          (kind == 3) ? BR_RET : BR_JALR;
+      pred.next_va = random_target(ctx_mode(model.ctx)) [VA_W-1:0];
+    end else begin
+      pred.br_type = (kind == 0) ? BR_COND : BR_NONE;
+      pred.next_va = start_va + VA_W'(pred.end_offset);
+    end
+    return pred;
+  endfunction
+
+  function automatic lth_pred_resp_t random_resp();
+    lth_pred_resp_t resp;
+    resp.hit  = 1'b0;
+    resp.pred = '0;
+    resp.ckpt = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+    resp.meta = {$urandom(), $urandom(), $urandom(), $urandom()};
+    return resp;
+  endfunction
+
+  // First position not yet delivered to the back end
+  function automatic void frontier(output int seq, output int offset);
+    seq = model.tail;
+    offset = 0;
+    for (int s = model.head; s < model.tail; s++) begin
+      if (model.ent[s].delivered_end < int'(model.ent[s].pred.end_offset)) begin
+        seq = s;
+        offset = model.ent[s].delivered_end;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic bit complete(int seq);
+    return model.held(seq) &&
+        (model.ent[seq].delivered_end == int'(model.ent[seq].pred.end_offset));
+  endfunction
+
+  // Every stage drops what the squash covers; a block kept at the squash
+  // entry loses its bytes from the squash offset
+  function automatic void apply_squash_to_stand_ins(model_squash_t sq);
+    fetch_item_t kept[$];
+    foreach (fetch_items[i]) begin
+      fetch_item_t item;
+      item = fetch_items[i];
+      if ((item.seq < sq.seq) || ((item.seq == sq.seq) && (item.begin_offset < sq.offset))) begin
+        if ((item.seq == sq.seq) && (item.end_offset > sq.offset)) begin
+          item.end_offset = sq.offset;
+        end
+        kept.push_back(item);
+      end else if ((i == 0) && (item.ready_cycle <= cycle) && chance(300)) begin
+        // Predecode was presenting this block when the squash came: its
+        // outputs in this cycle must be ignored
+        stale_valid = 1;
+        stale_item  = item;
+      end
+    end
+    fetch_items = kept;
+    foreach (model.ent[s]) begin
+      if (s > sq.seq) begin
+        model.ent[s].delivered_end = 0;
+      end else if ((s == sq.seq) && (model.ent[s].delivered_end > sq.offset)) begin
+        model.ent[s].delivered_end = sq.offset;
+      end
+    end
+  endfunction
+
+  task automatic clear_inputs();
+    be_ifu_redirect_valid = 1'b0;
+    be_ifu_redirect = '0;
+    be_ifu_commit_valid = 1'b0;
+    be_ifu_commit_ftq_idx = '0;
+    uq_recovery_restart_valid = 1'b0;
+    uq_recovery_restart_pos = '0;
+    predecode_recovery_fix_valid_f4 = 1'b0;
+    predecode_recovery_fix_f4 = '0;
+    predecode_ftq_info_valid_f4 = 1'b0;
+    predecode_ftq_info_f4 = '0;
+    icache_ftq_req_ready_f0 = 1'b0;
+    icache_ftq_prefetch_ready = 1'b0;
+    pred_fag_resp_valid_p2 = 1'b0;
+    pred_fag_resp_p2 = '0;
+    pred_fag_resp_valid_p3 = 1'b0;
+    pred_fag_resp_p3 = '0;
+    ras_all_inject = '0;
+  endtask
+
+  task automatic reset_test_state();
+    model.reset();
+    fetch_items.delete();
+    updates.delete();
+    foreach (requests[i]) requests[i] = no_request();
+    redirect_hold = 0;
+    redirect_prev = 0;
+    stale_valid = 0;
+    last_redirect_valid = 0;
+    rewind_now = 0;
+    inject_pending = 0;
+    inject_entry = -1;
+    init_wait = int'(pick(20));
+    last_commit_cycle = cycle;
+  endtask
+
+  // Outputs that must be low while reset is held
+  task automatic check_reset_outputs();
+    if (ifu_be_redirect_ready || ifu_be_commit_ready || ftq_icache_req_valid_f0 ||
+        ftq_icache_prefetch_valid || fag_pred_req_valid_p0 || ftq_pred_update_valid ||
+        recovery_all_squash_valid || recovery_icache_fencei_valid ||
+        recovery_itlb_sfence_valid || fag_ftq_alloc_valid_p0) begin
+      model.fail("valid or ready output high in reset");
+    end
+  endtask
+
+  // Address table for the queue, against the entries held before this cycle
+  task automatic check_address_table();
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      int seq;
+      seq = model.seq_of_idx(uq_ftq_addr_idx_q[k]);
+      if (model.held(seq)) begin
+        lth_ftq_addr_t exp_addr;
+        exp_addr.start_va = model.ent[seq].start_va;
+        exp_addr.taken = model.ent[seq].pred.taken;
+        exp_addr.next_va = model.ent[seq].pred.next_va;
+        exp_addr.addr_fault = model.ent[seq].exc != EXC_NONE;
+        if (ftq_uq_addr_q[k] != exp_addr) begin
+          model.fail($sformatf(
+                     "address table port %0d entry %0d: %0h, expected %0h",
+                     k,
+                     seq,
+                     ftq_uq_addr_q[k],
+                     exp_addr
+                     ));
+        end
+        if (exp_addr.addr_fault && (ftq_uq_fault_pc != model.ent[seq].fault_pc)) begin
+          model.fail($sformatf(
+                     "fault pc %0h, expected %0h", ftq_uq_fault_pc, model.ent[seq].fault_pc));
+        end
+      end
+    end
+  endtask
+
+  // Broadcast expected from the action chosen last cycle
+  task automatic check_broadcast(model_action_t act);
+    if (recovery_all_squash_valid != model.squash_now.valid) begin
+      model.fail($sformatf(
+                 "squash valid %0b, expected %0b", recovery_all_squash_valid, model.squash_now.valid
+                 ));
+    end else if (model.squash_now.valid) begin
+      if ((recovery_all_squash.pos.ptr != model.ptr_of(
+              model.squash_now.seq
+          )) || (int'(recovery_all_squash.pos.offset) != model.squash_now.offset) ||
+              (recovery_all_squash.delivery_only != model.squash_now.delivery_only)) begin
+        model.fail($sformatf(
+                   "squash %0h, expected entry %0d offset %0d delivery_only %0b",
+                   recovery_all_squash,
+                   model.squash_now.seq,
+                   model.squash_now.offset,
+                   model.squash_now.delivery_only
+                   ));
+      end
+    end
+    if (recovery_all_ctx != model.ctx) begin
+      model.fail($sformatf("ctx %0h, expected %0h", recovery_all_ctx, model.ctx));
+    end
+    if (recovery_icache_fencei_valid != (act.be_valid && (act.be.cause == CAUSE_FENCE_I))) begin
+      model.fail("fence.i pulse mismatch");
+    end
+    if (recovery_itlb_sfence_valid != (act.be_valid && (act.be.cause == CAUSE_SFENCE_VMA))) begin
+      model.fail("sfence pulse mismatch");
+    end else if (recovery_itlb_sfence_valid) begin
+      if ((recovery_itlb_sfence.rs1_valid != act.be.sfence_rs1_valid) ||
+          (recovery_itlb_sfence.rs2_valid != act.be.sfence_rs2_valid) ||
+          (recovery_itlb_sfence.vaddr != act.be.sfence_vaddr[VA_W-1:0]) ||
+          (recovery_itlb_sfence.asid != act.be.sfence_asid)) begin
+        model.fail("sfence operands mismatch");
+      end
+    end
+  endtask
+
+  // Predictor stand-in: answers at p2 and p3 for the blocks requested at p0
+  task automatic drive_predictor_answers();
+    request_t req2;
+    request_t req3;
+    req2 = requests[(cycle+2)%4];
+    req3 = requests[(cycle+1)%4];
+    pred_fag_resp_valid_p2 = 1'b0;
+    pred_fag_resp_p2 = random_resp();
+    pred_fag_resp_valid_p3 = 1'b0;
+    pred_fag_resp_p3 = random_resp();
+    if (req2.valid) begin
+      pred_fag_resp_valid_p2 = chance(900);
+      if (pred_fag_resp_valid_p2 && chance(250)) begin
+        pred_fag_resp_p2.hit  = 1'b1;
+        pred_fag_resp_p2.pred = req2.carried;
+        if (chance(200) && model.held(req2.seq)) begin
+          pred_fag_resp_p2.pred = random_pred(model.ent[req2.seq].start_va, 2, 34);
+        end
+        requests[(cycle+2)%4].carried = pred_fag_resp_p2.pred;
+      end
+    end
+    if (req3.valid) begin
+      pred_fag_resp_valid_p3 = chance(900);
+      if (pred_fag_resp_valid_p3 && chance(250)) begin
+        pred_fag_resp_p3.hit  = 1'b1;
+        pred_fag_resp_p3.pred = req3.carried;
+        if (chance(120) && model.held(req3.seq)) begin
+          pred_fag_resp_p3.pred = random_pred(model.ent[req3.seq].start_va, 2, 34);
+        end
+      end
+    end
+  endtask
+
+  // Predecode stand-in: one block part a cycle, with fixes and block facts
+  task automatic drive_predecode();
+    fetch_item_t item;
+    lth_block_pred_t pred;
+    int entry_end;
+    predecode_recovery_fix_valid_f4 = 1'b0;
+    predecode_recovery_fix_f4 = '0;
+    predecode_ftq_info_valid_f4 = 1'b0;
+    predecode_ftq_info_f4 = '0;
+    info_driven = 0;
+    if (stale_valid) begin
+      stale_valid = 0;
+      if ((stale_item.end_offset - stale_item.begin_offset) >= 4) begin
+        predecode_recovery_fix_valid_f4 = 1'b1;
+        predecode_recovery_fix_f4.ptr = model.ptr_of(stale_item.seq);
+        predecode_recovery_fix_f4.old_end_offset = BLOCK_OFFSET_W'(stale_item.end_offset);
+        predecode_recovery_fix_f4.pred =
+            random_pred('0, stale_item.begin_offset + 2, stale_item.end_offset - 2);
+        predecode_recovery_fix_f4.extend = 1'b0;
+        fix_seq = stale_item.seq;
+      end
+      predecode_ftq_info_valid_f4 = 1'b1;
+      predecode_ftq_info_f4.ptr = model.ptr_of(stale_item.seq);
+      predecode_ftq_info_f4.end_offset = BLOCK_OFFSET_W'(stale_item.end_offset);
+      predecode_ftq_info_f4.last_br_target = {$urandom(), $urandom()};
+      info_driven = 1;
+      info_seq = stale_item.seq;
+      info_uid = stale_item.uid;
+      cover_stale++;
+      return;
+    end
+    while ((fetch_items.size() > 0) && (!model.alive(
+        fetch_items[0].seq, fetch_items[0].uid
+    ) || (fetch_items[0].begin_offset >= fetch_items[0].end_offset))) begin
+      void'(fetch_items.pop_front());
+    end
+    if ((fetch_items.size() == 0) || (fetch_items[0].ready_cycle > cycle)) begin
+      return;
+    end
+    item = fetch_items.pop_front();
+    entry_end = int'(model.ent[item.seq].pred.end_offset);
+    if (model.ent[item.seq].exc != EXC_NONE) begin
+      model.ent[item.seq].delivered_end = item.end_offset;
+      return;
+    end
+    if ((item.end_offset == entry_end) && ((entry_end - item.begin_offset) >= 4) && chance(
+            60
+        )) begin
+      // Shrink: the block ends earlier
+      pred = random_pred(model.ent[item.seq].start_va, item.begin_offset + 2, entry_end - 2);
+      predecode_recovery_fix_valid_f4 = 1'b1;
+      predecode_recovery_fix_f4.ptr = model.ptr_of(item.seq);
+      predecode_recovery_fix_f4.old_end_offset = BLOCK_OFFSET_W'(entry_end);
+      predecode_recovery_fix_f4.pred = pred;
+      predecode_recovery_fix_f4.extend = 1'b0;
+      fix_seq = item.seq;
+      model.ent[item.seq].delivered_end = int'(pred.end_offset);
+      entry_end = int'(pred.end_offset);
+    end else if ((item.end_offset == BLOCK_WINDOW_BYTES) && (entry_end == BLOCK_WINDOW_BYTES) &&
+                 (item.begin_offset < BLOCK_WINDOW_BYTES - 2) && chance(
+            40
+        )) begin
+      // Extend: a 32-bit instruction starts 2 bytes before the end
+      pred =
+          random_pred(model.ent[item.seq].start_va, BLOCK_WINDOW_BYTES + 2, BLOCK_WINDOW_BYTES + 2);
+      predecode_recovery_fix_valid_f4 = 1'b1;
+      predecode_recovery_fix_f4.ptr = model.ptr_of(item.seq);
+      predecode_recovery_fix_f4.old_end_offset = BLOCK_OFFSET_W'(entry_end);
+      predecode_recovery_fix_f4.pred = pred;
+      predecode_recovery_fix_f4.extend = 1'b1;
+      fix_seq = item.seq;
+      model.ent[item.seq].delivered_end = BLOCK_WINDOW_BYTES - 2;
+      return;
+    end else begin
+      model.ent[item.seq].delivered_end = item.end_offset;
+      if (item.end_offset != entry_end) begin
+        return;
+      end
+    end
+    // Facts of the completed block
+    predecode_ftq_info_valid_f4 = 1'b1;
+    predecode_ftq_info_f4.ptr = model.ptr_of(item.seq);
+    predecode_ftq_info_f4.end_offset = BLOCK_OFFSET_W'(entry_end);
+    predecode_ftq_info_f4.cond_mask = BLOCK_HALFWORDS'($urandom());
+    predecode_ftq_info_f4.last_br_type = lth_br_type_e'(pick(7));
+    predecode_ftq_info_f4.last_br_offset = BLOCK_OFFSET_W'(entry_end - 2);
+    predecode_ftq_info_f4.last_br_target = {$urandom(), $urandom()};
+    info_driven = 1;
+    info_seq = item.seq;
+    info_uid = item.uid;
+  endtask
+
+  // Micro-op queue stand-in: an occasional restart from the first position
+  // not yet delivered
+  task automatic drive_queue_restart();
+    int seq;
+    int offset;
+    uq_recovery_restart_valid = 1'b0;
+    uq_recovery_restart_pos   = '0;
+    if (chance(model.squash_now.valid ? 50 : 4)) begin
+      frontier(seq, offset);
+      uq_recovery_restart_valid = 1'b1;
+      uq_recovery_restart_pos.ptr = model.ptr_of(seq);
+      uq_recovery_restart_pos.offset = BLOCK_OFFSET_W'(offset);
+      uq_seq = seq;
+    end
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      uq_ftq_addr_idx_q[k] = FTQ_IDX_W'($urandom());
+    end
+  endtask
+
+  // Back end: commits in order, redirects at delivered instructions
+  task automatic drive_back_end();
+    bit commit;
+    int head_seq;
+    int seq;
+    int delivered;
+    lth_redirect_t redirect;
+    int unsigned kind;
+    int size;
+    int point;
+    bit want;
+    lth_satp_mode_e mode;
+
+    be_ifu_commit_valid = 1'b0;
+    be_ifu_commit_ftq_idx = model.ptr_of(model.head).idx;
+    head_seq = model.head;
+    seq = model.tail;
+
+    // Commit rate by phase, so the queue fills at times
+    commit = complete(head_seq) && (model.ent[head_seq].exc == EXC_NONE) &&
+        chance((commit_phase == 0) ? 600 : (commit_phase == 1) ? 950 : 20);
+    if (commit) begin
+      be_ifu_commit_valid = 1'b1;
+    end
+
+    if (redirect_hold) begin
+      be_ifu_redirect_valid = 1'b1;
+      be_ifu_redirect = held_redirect;
+      return;
+    end
+    be_ifu_redirect_valid = 1'b0;
+
+    // Pick an instruction already delivered and not committed
+    want = chance(redirect_prev ? 300 : 20);
+    redirect = '0;
+    redirect.ctx = chance(800) ? model.ctx : random_ctx();
+    mode = ctx_mode(redirect.ctx);
+    redirect.target = random_target(mode);
+    redirect.sfence_rs1_valid = chance(500);
+    redirect.sfence_rs2_valid = chance(500);
+    redirect.sfence_vaddr = {$urandom(), $urandom()};
+    redirect.sfence_asid = ASID_W'($urandom());
+
+    if ((model.head == model.tail) && !model.gen_running) begin
+      // Empty and stopped: restart from any index
+      if (chance(200)) begin
+        redirect.cause   = CAUSE_REFETCH;
+        redirect.ftq_idx = FTQ_IDX_W'($urandom());
+        redirect.offset  = '0;
+        cover_empty_redirect++;
+        be_ifu_redirect_valid = 1'b1;
+      end
+    end else if (model.held(
+            head_seq
+        ) && (model.ent[head_seq].exc != EXC_NONE) && (model.ent[head_seq].delivered_end > 0) &&
+            chance(
+            200
+        )) begin
+      // A fault block at the head takes its exception
+      redirect.cause = CAUSE_EXCEPTION;
+      redirect.ftq_idx = model.ptr_of(head_seq).idx;
+      redirect.offset = '0;
+      be_ifu_redirect_valid = !commit;
+    end else if (rewind_now && (rewind_offset >= 4) && model.held(
+            rewind_seq
+        ) && (rewind_seq >= model.head) && (model.ent[rewind_seq].exc == EXC_NONE) && chance(
+            500
+        )) begin
+      // The instruction just before a queue restart point is redirected
+      // while fetch is being rewound there
+      redirect.cause = CAUSE_MISPREDICT;
+      redirect.ftq_idx = model.ptr_of(rewind_seq).idx;
+      redirect.rvc = 1'b0;
+      redirect.offset = BLOCK_OFFSET_W'(rewind_offset - 4);
+      redirect.br_taken = 1'b1;
+      redirect.br_type = BR_JAL;
+      seq = rewind_seq;
+      be_ifu_redirect_valid = !(commit && (seq == head_seq) && (rewind_offset == 0));
+      cover_rewind_redirect++;
+    end else if (redirect_prev && last_redirect_valid && model.held(
+            last_redirect_seq
+        ) && (last_redirect_seq >= model.head) && cause_after(
+            last_redirect.cause
+        ) && chance(
+            500
+        )) begin
+      // The same instruction again: a second mispredict or an interrupt
+      redirect.cause = chance(500) ? CAUSE_EXCEPTION : CAUSE_MISPREDICT;
+      redirect.ftq_idx = model.ptr_of(last_redirect_seq).idx;
+      redirect.rvc = last_redirect.rvc;
+      redirect.offset = last_redirect.offset;
+      redirect.br_taken = 1'b1;
+      redirect.br_type = BR_JALR;
+      seq = last_redirect_seq;
+      point = int'(redirect.offset) + (cause_after(redirect.cause) ? size_of(redirect.rvc) : 0);
+      be_ifu_redirect_valid = !(commit && (seq == head_seq) && (point == 0));
+      cover_same_instruction++;
+    end else if (want && (model.tail > model.head)) begin
+      seq = model.head + int'(pick(model.tail - model.head));
+      delivered = model.ent[seq].delivered_end;
+      kind = pick(100);
+      redirect.ftq_idx = model.ptr_of(seq).idx;
+      redirect.rvc = chance(500);
+      size = size_of(redirect.rvc);
+      if (model.ent[seq].exc != EXC_NONE) begin
+        // The only instruction of a fault block takes the exception
+        redirect.cause = CAUSE_EXCEPTION;
+      end else if (kind < 45) begin
+        redirect.cause = CAUSE_MISPREDICT;
+      end else if (kind < 65) begin
+        redirect.cause = CAUSE_EXCEPTION;
+      end else if (kind < 85) begin
+        redirect.cause = CAUSE_REFETCH;
+      end else if (kind < 92) begin
+        redirect.cause = CAUSE_FENCE_I;
+        redirect.rvc = 1'b0;
+        size = 4;
+      end else begin
+        redirect.cause = CAUSE_SFENCE_VMA;
+        redirect.rvc = 1'b0;
+        size = 4;
+      end
+      if (redirect.cause == CAUSE_REFETCH) begin
+        if (delivered >= 2) begin
+          redirect.offset = BLOCK_OFFSET_W'(2 * pick(delivered / 2 + 1));
+          be_ifu_redirect_valid = 1'b1;
+        end
+      end else if (redirect.cause == CAUSE_EXCEPTION) begin
+        if (delivered >= 2) begin
+          redirect.offset = BLOCK_OFFSET_W'(2 * pick(delivered / 2));
+          be_ifu_redirect_valid = 1'b1;
+        end
+      end else if (delivered >= size) begin
+        redirect.offset = BLOCK_OFFSET_W'(2 * pick((delivered - size) / 2 + 1));
+        be_ifu_redirect_valid = 1'b1;
+        if (redirect.cause == CAUSE_MISPREDICT) begin
+          redirect.br_taken = chance(600);
+          redirect.br_type  = redirect.br_taken ? BR_JAL : BR_COND;
+          if (!redirect.br_taken) begin
+            redirect.target = va_extend(model.ent[seq].start_va, mode) +
+                XLEN'(int'(redirect.offset) + size);
+          end
+        end
+      end
+      // A redirect at the entry committed in the same cycle leaves it alive
+      point = int'(redirect.offset) + (cause_after(redirect.cause) ? size : 0);
+      if (be_ifu_redirect_valid && commit && (seq == head_seq)) begin
+        if (point == 0) begin
+          be_ifu_redirect_valid = 1'b0;
+        end else begin
+          cover_same_cycle_commit++;
+        end
+      end
+    end
+
+    if (be_ifu_redirect_valid) begin
+      be_ifu_redirect = redirect;
+      last_redirect = redirect;
+      last_redirect_seq = seq;
+      last_redirect_valid = (redirect.ftq_idx == model.ptr_of(seq).idx);
+    end
+  endtask
+
+  // Blocks written at p0 and their predictor requests
+  task automatic observe_allocation();
+    requests[cycle%4] = no_request();
+    if (fag_ftq_alloc_valid_p0) begin
+      int seq;
+      seq = model.allocate(ftq_fag_alloc_ptr, fag_ftq_alloc_p0);
+      if ((seq - model.head + 1) > max_occupancy) begin
+        max_occupancy = seq - model.head + 1;
+      end
+      if ((seq - model.head + 1) >= FTQ_DEPTH - 2) begin
+        cover_full++;
+      end
+      if (model.ent[seq].exc != EXC_NONE) begin
+        cover_fault_block++;
+        if (fag_pred_req_valid_p0) begin
+          model.fail("predictor request for a fault block");
+        end
+      end else begin
+        if (!fag_pred_req_valid_p0 || (fag_pred_req_p0.ptr != model.ptr_of(
+                seq
+            )) || (fag_pred_req_p0.pc != model.ent[seq].start_va)) begin
+          model.fail("predictor request does not match the block written");
+        end
+        requests[cycle%4] = '{1, seq, model.ent[seq].uid, model.ent[seq].pred};
+      end
+    end else if (fag_pred_req_valid_p0) begin
+      model.fail("predictor request without a block");
+    end
+  endtask
+
+  // An armed injection flips one stored bit of the next checkpoint and
+  // metadata word written. Slices hold 45 data bits and one parity bit.
+  function automatic void apply_injection(int seq);
+    int slice;
+    int slice_offset;
+    int data_bit;
+    logic [$bits(lth_ckpt_t)+PRED_META_W-1:0] word;
+    if (!inject_pending) begin
+      return;
+    end
+    inject_pending = 0;
+    slice = inject_bit / 46;
+    slice_offset = inject_bit % 46;
+    data_bit = slice * 45 + slice_offset;
+    if ((slice_offset < 45) && (data_bit < $bits(word))) begin
+      word = {model.ent[seq].meta, model.ent[seq].ckpt};
+      word[data_bit] = ~word[data_bit];
+      {model.ent[seq].meta, model.ent[seq].ckpt} = word;
+      inject_entry = seq;
+    end
+  endfunction
+
+  // Overrides expected from the answers given this cycle, and the final
+  // prediction written into the entry
+  task automatic observe_override(output bit valid, output lth_fetch_fix_t ovr, output int ovr_seq);
+    request_t req2;
+    request_t req3;
+    bit alive2;
+    bit alive3;
+    req2 = requests[(cycle+2)%4];
+    req3 = requests[(cycle+1)%4];
+    alive2 = req2.valid && model.alive(req2.seq, req2.uid);
+    alive3 = req3.valid && model.alive(req3.seq, req3.uid);
+    valid = 0;
+    ovr = '0;
+    ovr_seq = 0;
+    if (alive3 && pred_fag_resp_valid_p3 && pred_fag_resp_p3.hit &&
+        (pred_fag_resp_p3.pred != model.ent[req3.seq].pred)) begin
+      valid = 1;
+      ovr_seq = req3.seq;
+      ovr.ptr = model.ptr_of(req3.seq);
+      ovr.old_end_offset = model.ent[req3.seq].pred.end_offset;
+      ovr.pred = pred_fag_resp_p3.pred;
+      model.ent[req3.seq].ckpt = pred_fag_resp_p3.ckpt;
+      model.ent[req3.seq].meta = pred_fag_resp_p3.meta;
+      apply_injection(req3.seq);
+    end else begin
+      if (alive2 && pred_fag_resp_valid_p2 && pred_fag_resp_p2.hit &&
+          (pred_fag_resp_p2.pred != model.ent[req2.seq].pred)) begin
+        valid = 1;
+        ovr_seq = req2.seq;
+        ovr.ptr = model.ptr_of(req2.seq);
+        ovr.old_end_offset = model.ent[req2.seq].pred.end_offset;
+        ovr.pred = pred_fag_resp_p2.pred;
+      end
+      if (alive2) begin
+        model.ent[req2.seq].ckpt = pred_fag_resp_valid_p2 ? pred_fag_resp_p2.ckpt : '0;
+        model.ent[req2.seq].meta = pred_fag_resp_valid_p2 ? pred_fag_resp_p2.meta : '0;
+        apply_injection(req2.seq);
+      end
+    end
+    ovr.extend = ovr.pred.end_offset > ovr.old_end_offset;
+    if (fag_recovery_override_valid != valid) begin
+      model.fail($sformatf("override valid %0b, expected %0b", fag_recovery_override_valid, valid));
+    end else if (valid && (fag_recovery_override != ovr)) begin
+      model.fail($sformatf("override %0h, expected %0h", fag_recovery_override, ovr));
+    end
+  endtask
+
+  task automatic observe_fetch();
+    if (ftq_icache_req_valid_f0) begin
+      model.check_fetch(ftq_icache_req_f0);
+      if (icache_ftq_req_ready_f0 && model.held(model.fetch_seq)) begin
+        int ready_cycle;
+        ready_cycle = cycle + 5 + int'(pick(4));
+        if ((fetch_items.size() > 0) && (fetch_items[$].ready_cycle > ready_cycle)) begin
+          ready_cycle = fetch_items[$].ready_cycle;
+        end
+        fetch_items.push_back('{model.fetch_seq, model.ent[model.fetch_seq].uid, model.fetch_begin,
+                              int'(model.ent[model.fetch_seq].pred.end_offset), ready_cycle});
+        model.fetch_seq++;
+        model.fetch_begin = 0;
+      end
+    end
+  endtask
+
+  // A prefetch names an entry between the fetch pointer and the tail
+  task automatic observe_prefetch();
+    bit found;
+    if (!ftq_icache_prefetch_valid) begin
+      return;
+    end
+    found = 0;
+    for (int s = fetch_seq_before; s < model.tail; s++) begin
+      logic [VA_W-1:0] start;
+      start = model.ent[s].start_va;
+      if ((ftq_icache_prefetch_va == start) ||
+          ((ftq_icache_prefetch_va == {start[VA_W-1:LINE_OFFSET_W] + 1'b1, 6'b0}) &&
+           ((int'(start[LINE_OFFSET_W-1:0]) + int'(model.ent[s].pred.end_offset)) >
+            LINE_BYTES))) begin
+        found = 1;
+      end
+    end
+    if (!found) begin
+      model.fail($sformatf("prefetch %0h names no entry ahead of fetch", ftq_icache_prefetch_va));
+    end
+    if (icache_ftq_prefetch_ready) begin
+      cover_prefetch++;
+    end
+  endtask
+
+  task automatic observe_update();
+    if (updates.size() > 0) begin
+      if ((cycle - updates[0].cycle) > UPDATE_DEADLINE) begin
+        model.fail($sformatf("update of entry %0d missing", updates[0].seq));
+        void'(updates.pop_front());
+      end
+    end
+    if (ftq_pred_update_valid) begin
+      lth_pred_update_t exp_update;
+      model_entry_t e;
+      update_item_t item;
+      if (updates.size() == 0) begin
+        model.fail("update without a commit");
+        return;
+      end
+      item = updates.pop_front();
+      e = model.ent[item.seq];
+      exp_update.start_va = e.start_va;
+      exp_update.pred = e.pred;
+      exp_update.info = e.facts_valid ? e.facts : '0;
+      exp_update.info.ptr = model.ptr_of(item.seq);
+      exp_update.mispredict = e.mispredict;
+      exp_update.mispredict_offset = e.mispredict ? e.mispredict_offset : '0;
+      exp_update.actual_taken = e.pred.taken;
+      exp_update.actual_target = e.pred.next_va;
+      exp_update.ckpt = e.ckpt;
+      exp_update.meta = e.meta;
+      if (ftq_pred_update != exp_update) begin
+        model.fail($sformatf(
+                   "update of entry %0d: %0h, expected %0h", item.seq, ftq_pred_update, exp_update
+                   ));
+      end
+      if (item.seq == inject_entry) begin
+        cover_inject++;
+      end
+      model.ent.delete(item.seq);
+      cover_updates++;
+    end
+  endtask
+
+  // One cycle of stimulus and checks; inputs are driven after the clock edge
+  task automatic run_cycle();
+    model_action_t act;
+    bit ovr_valid;
+    lth_fetch_fix_t ovr;
+    int ovr_seq;
+    bit redirect_accepted;
+    bit expect_bypass;
+
+    @(posedge clk);
+    #1;
+    cycle++;
+
+    // State of the previous cycle
+    check_address_table();
+    act = model.pending;
+    model.apply_pending();
+    check_broadcast(act);
+    if (model.squash_now.valid) begin
+      apply_squash_to_stand_ins(model.squash_now);
+    end
+    if (act.be_valid) cover_cause[act.be.cause]++;
+    if (act.corr_valid && act.corr_is_fix && !act.corr.fix.extend) cover_fix_shrink++;
+    if (act.corr_valid && act.corr_is_fix && act.corr.fix.extend) cover_fix_extend++;
+    if (act.corr_valid && !act.corr_is_fix) cover_override++;
+    if (act.uq_valid) cover_uq_restart++;
+    rewind_now = act.uq_valid;
+    rewind_seq = act.uq_seq;
+    rewind_offset = act.uq_offset;
+
+    // Checkpoint read for the redirect or fix that won last cycle
+    if (ftq_fag_restore_valid != (act.be_valid || (act.corr_valid && act.corr_is_fix))) begin
+      model.fail("checkpoint restore valid mismatch");
+    end else if (ftq_fag_restore_valid) begin
+      int restore_seq;
+      restore_seq = act.be_valid ? act.be_seq : act.corr.seq;
+      if (model.ent.exists(restore_seq) && (restore_seq < model.tail + 1)) begin
+        if (ftq_fag_restore_ckpt != model.ent[restore_seq].ckpt) begin
+          model.fail($sformatf("restored checkpoint of entry %0d mismatch", restore_seq));
+        end else begin
+          cover_restore++;
+        end
+      end
+    end
+
+    expect_bypass = model.restart_now && (model.fetch_seq == model.tail) &&
+        (init_wait == 0) && ((model.tail - model.head) <= BYPASS_SLACK);
+
+    // Stimulus
+    if (init_wait > 0) init_wait--;
+    pred_fag_init_done = (init_wait == 0);
+    if ((cycle % 1500) == 0) commit_phase = int'(pick(3));
+    if ((cycle % 700) == 0) ready_phase = int'(pick(4));
+    icache_ftq_req_ready_f0 = (ready_phase == 0) ? chance(300) : chance(900);
+    icache_ftq_prefetch_ready = chance(500);
+    ras_all_inject = '0;
+    if (chance(2)) begin
+      ras_all_inject.arm = 1'b1;
+      ras_all_inject.array = chance(800) ? ARRAY_FTQ : ARRAY_UQ;
+      ras_all_inject.bit_index = 10'(pick(7 * 46));
+    end
+    drive_predictor_answers();
+    drive_queue_restart();
+    drive_back_end();
+    drive_predecode();
+
+    #1;
+
+    // Outputs of this cycle
+    observe_allocation();
+    if (expect_bypass) begin
+      if (!fag_ftq_alloc_valid_p0 || !ftq_icache_req_valid_f0 ||
+          (ftq_icache_req_f0.ptr != model.ptr_of(
+              model.tail - 1
+          ))) begin
+        model.fail("first block after a restart not bypassed to f0 in the restart cycle");
+      end else begin
+        cover_bypass++;
+      end
+    end
+    fetch_seq_before = model.fetch_seq;
+    observe_prefetch();
+    observe_fetch();
+    observe_override(ovr_valid, ovr, ovr_seq);
+
+    if (ras_all_inject.arm && (ras_all_inject.array == ARRAY_FTQ)) begin
+      inject_pending = 1;
+      inject_bit = int'(ras_all_inject.bit_index);
+    end
+
+    // Ready is high from the second cycle after reset on
+    if (!ifu_be_redirect_ready || !ifu_be_commit_ready) begin
+      model.fail("back-end ready low out of reset");
+    end
+    redirect_accepted = be_ifu_redirect_valid && ifu_be_redirect_ready;
+    if ($test$plusargs("trace")) begin
+      $display({"T %0t c%0d head %0d tail %0d fetch %0d/%0d be %0b %0h uq %0b %0h fix %0b %0h",
+                " ovr %0b %0h sq %0b %0h cut %0b %0h"}, $time, cycle, model.head, model.tail,
+                 model.fetch_seq, model.fetch_begin, redirect_accepted, be_ifu_redirect,
+                 uq_recovery_restart_valid, uq_recovery_restart_pos,
+                 predecode_recovery_fix_valid_f4, predecode_recovery_fix_f4, ovr_valid, ovr,
+                 recovery_all_squash_valid, recovery_all_squash, recovery_ftq_cut_valid,
+                 recovery_ftq_cut_pos);
+    end
+    model.arbitrate(redirect_accepted, be_ifu_redirect, uq_recovery_restart_valid,
+                    uq_recovery_restart_pos, uq_seq, predecode_recovery_fix_valid_f4,
+                    predecode_recovery_fix_f4, fix_seq, ovr_valid, ovr, ovr_seq);
+    if (be_ifu_redirect_valid && !ifu_be_redirect_ready) begin
+      redirect_hold = 1;
+      held_redirect = be_ifu_redirect;
+    end else begin
+      redirect_hold = 0;
+    end
+    if (redirect_accepted && redirect_prev) cover_back_to_back++;
+    redirect_prev = redirect_accepted;
+
+    if (info_driven && model.alive(info_seq, info_uid)) begin
+      model.ent[info_seq].facts_valid = 1;
+      model.ent[info_seq].facts = predecode_ftq_info_f4;
+    end
+
+    if (be_ifu_commit_valid && ifu_be_commit_ready) begin
+      updates.push_back('{model.head, cycle});
+      model.head++;
+      last_commit_cycle = cycle;
+    end
+    observe_update();
+
+    if ((cycle - last_commit_cycle) > WATCHDOG_CYCLES) begin
+      model.fail("watchdog: no commit");
+      last_commit_cycle = cycle;
+    end
+  endtask
+
+  // Reset in the middle of traffic; the first cycle after it carries a
+  // redirect, held until ready
+  task automatic run_reset();
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    clear_inputs();
+    for (int i = 0; i < 3; i++) begin
+      @(posedge clk);
+      #1;
+      cycle++;
+      check_reset_outputs();
+    end
+    @(posedge clk);
+    #1;
+    cycle++;
+    reset_test_state();
+    rst_n = 1'b1;
+    cover_resets++;
+    cover_empty_redirect++;
+    redirect_hold = 1;
+    held_redirect = '0;
+    held_redirect.cause = CAUSE_REFETCH;
+    held_redirect.ftq_idx = FTQ_IDX_W'($urandom());
+    held_redirect.target = 64'h0000_0000_8000_0000;
+    held_redirect.ctx.priv = PRIV_M;
+    held_redirect.ctx.mode = SATP_BARE;
+    be_ifu_redirect_valid = 1'b1;
+    be_ifu_redirect = held_redirect;
+    #1;
+    if (ifu_be_redirect_ready) begin
+      model.arbitrate(1'b1, held_redirect, 1'b0, '0, 0, 1'b0, '0, 0, 1'b0, '0, 0);
+      redirect_hold = 0;
+    end
+  endtask
+
+  initial begin
+    int seed;
+    int cycles;
+    int reset_points[3];
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 30000;
+    void'($urandom(seed));
+    model = new();
+    cycle = 0;
+    commit_phase = 0;
+    ready_phase = 0;
+    max_occupancy = 0;
+    foreach (cover_cause[i]) cover_cause[i] = 0;
+    {cover_same_cycle_commit, cover_back_to_back, cover_fix_shrink, cover_fix_extend,
+     cover_uq_restart, cover_override, cover_fault_block, cover_updates, cover_full,
+     cover_bypass, cover_prefetch, cover_resets, cover_empty_redirect, cover_stale,
+     cover_rewind_redirect, cover_same_instruction, cover_inject, cover_restore} = '0;
+    inject_pending = 0;
+    inject_entry = -1;
+    stale_valid = 0;
+    last_redirect_valid = 0;
+    rewind_now = 0;
+    for (int i = 0; i < 3; i++) begin
+      reset_points[i] = (i + 1) * cycles / 4 + int'(pick(100));
+    end
+
+    // Reset is asserted with an edge so that the asynchronous reset acts
+    rst_n = 1'b1;
+    clear_inputs();
+    pred_fag_init_done = 1'b0;
+    #1;
+    rst_n = 1'b0;
+    for (int k = 0; k < RENAME_WIDTH; k++) uq_ftq_addr_idx_q[k] = '0;
+    repeat (3) begin
+      @(posedge clk);
+      #1;
+      check_reset_outputs();
+    end
+    cover_resets--;
+    run_reset();
+
+    while (cycle < cycles) begin
+      if ((cycle == reset_points[0]) || (cycle == reset_points[1]) ||
+          (cycle == reset_points[2])) begin
+        run_reset();
+      end else begin
+        run_cycle();
+      end
+      if (model.errors > 20) begin
+        break;
+      end
+    end
+
+    $display("COVER causes mispredict %0d exception %0d refetch %0d fence_i %0d sfence %0d",
+             cover_cause[CAUSE_MISPREDICT], cover_cause[CAUSE_EXCEPTION],
+             cover_cause[CAUSE_REFETCH], cover_cause[CAUSE_FENCE_I], cover_cause[CAUSE_SFENCE_VMA]);
+    $display("COVER commit_with_redirect %0d back_to_back %0d empty_redirect %0d",
+             cover_same_cycle_commit, cover_back_to_back, cover_empty_redirect);
+    $display("COVER fix_shrink %0d fix_extend %0d uq_restart %0d override %0d fault_block %0d",
+             cover_fix_shrink, cover_fix_extend, cover_uq_restart, cover_override,
+             cover_fault_block);
+    $display("COVER injected_updates %0d restores %0d", cover_inject, cover_restore);
+    $display("COVER stale_outputs %0d redirect_at_rewind %0d same_instruction %0d", cover_stale,
+             cover_rewind_redirect, cover_same_instruction);
+    $display("COVER updates %0d near_full %0d max_occupancy %0d bypass %0d prefetch %0d resets %0d",
+             cover_updates, cover_full, max_occupancy, cover_bypass, cover_prefetch, cover_resets);
+    if ((cover_fix_shrink == 0) || (cover_fix_extend == 0) || (cover_uq_restart == 0) ||
+        (cover_override == 0) || (cover_fault_block == 0) || (cover_same_cycle_commit == 0) ||
+        (cover_back_to_back == 0) || (max_occupancy < FTQ_DEPTH - 2) || (cover_bypass == 0) ||
+        (cover_cause[CAUSE_FENCE_I] == 0) || (cover_cause[CAUSE_SFENCE_VMA] == 0) ||
+        (cover_stale == 0) || (cover_inject == 0) || (cover_restore == 0) ||
+        (cover_rewind_redirect == 0) || (cover_same_instruction == 0)) begin
+      model.fail("a required case was not reached");
+    end
+    if (model.errors != 0) begin
+      $display("FAIL tb_lth_ftq seed %0d: %0d errors", seed, model.errors);
+      $fatal(1, "tb_lth_ftq failed");
+    end
+    $display("PASS tb_lth_ftq seed %0d cycles %0d", seed, cycle);
+    $finish;
+  end
+
+endmodule

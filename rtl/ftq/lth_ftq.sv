@@ -1,0 +1,534 @@
+// Fetch target queue
+//
+// Blocks are written at the tail by p0, handed to the I-cache from the fetch
+// pointer, offered for prefetch from the prefetch pointer, and committed at
+// the head. A committed entry is released a few cycles later, when its
+// predictor update has been read out, so the tail may only reuse released
+// entries. Recovery cuts the queue at a squash point (the cut entry keeps the
+// bytes before the squash offset) or rewinds only the fetch pointer.
+module lth_ftq
+  import lth_pkg::*;
+#(
+    parameter int unsigned DEPTH = FTQ_DEPTH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Recovery
+    output lth_ftq_ptr_t ftq_recovery_head,
+    input logic recovery_ftq_commit_valid,
+    input logic recovery_ftq_restore_valid,
+    input logic [FTQ_IDX_W-1:0] recovery_ftq_restore_idx,
+    input logic recovery_ftq_cut_valid,
+    input lth_fetch_pos_t recovery_ftq_cut_pos,
+    input logic recovery_ftq_cut_pred_valid,
+    input lth_block_pred_t recovery_ftq_cut_pred,
+    input logic recovery_ftq_mispredict_valid,
+    input logic [BLOCK_OFFSET_W-1:0] recovery_ftq_mispredict_offset,
+    input logic recovery_ftq_rewind_valid,
+    input lth_fetch_pos_t recovery_ftq_rewind_pos,
+
+    // Fetch address generation
+    output logic ftq_fag_alloc_ready,
+    output lth_ftq_ptr_t ftq_fag_alloc_ptr,
+    input logic fag_ftq_alloc_valid_p0,
+    input lth_ftq_alloc_t fag_ftq_alloc_p0,
+    input logic [XLEN-1:0] fag_ftq_fault_pc_p0,
+    input logic fag_ftq_final_valid,
+    // The final prediction reaches the entry through the recovery cut, which
+    // is applied together with its squash, so only the index, checkpoint and
+    // metadata are taken here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lth_ftq_final_t fag_ftq_final,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic ftq_fag_restore_valid,
+    output lth_ckpt_t ftq_fag_restore_ckpt,
+
+    // I-cache
+    output logic ftq_icache_req_valid_f0,
+    output lth_fetch_req_t ftq_icache_req_f0,
+    input logic icache_ftq_req_ready_f0,
+    output logic ftq_icache_prefetch_valid,
+    output logic [VA_W-1:0] ftq_icache_prefetch_va,
+    input logic icache_ftq_prefetch_ready,
+
+    // Predecode
+    input logic predecode_ftq_info_valid_f4,
+    input lth_block_info_t predecode_ftq_info_f4,
+
+    // Micro-op queue address table
+    input logic [FTQ_IDX_W-1:0] uq_ftq_addr_idx_q[RENAME_WIDTH],
+    output lth_ftq_addr_t ftq_uq_addr_q[RENAME_WIDTH],
+    output logic [XLEN-1:0] ftq_uq_fault_pc,
+
+    // Predictor update
+    output logic ftq_pred_update_valid,
+    output lth_pred_update_t ftq_pred_update,
+
+    input lth_inject_t ras_ftq_inject
+);
+
+  localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned CKPT_W = $bits(lth_ckpt_t);
+  localparam int unsigned META_W = CKPT_W + PRED_META_W;
+  localparam int unsigned INJECT_W = $bits(lth_inject_t) - $bits(lth_array_e) - 1;
+  localparam int unsigned META_SLICE_W = 45;
+  localparam int unsigned META_SLICES = (META_W + META_SLICE_W - 1) / META_SLICE_W;
+
+  // Queue pointer with a wrap bit above the index
+  typedef logic [IDX_W:0] ptr_t;
+
+  // Block facts from predecode, without the pointer
+  typedef struct packed {
+    logic [BLOCK_OFFSET_W-1:0] end_offset;
+    logic [BLOCK_HALFWORDS-1:0] cond_mask;
+    lth_br_type_e last_br_type;
+    logic [BLOCK_OFFSET_W-1:0] last_br_offset;
+    logic [VA_W-1:0] last_br_target;
+  } block_facts_t;
+
+  function automatic ptr_t to_ptr(lth_ftq_ptr_t ptr);
+    return {ptr.wrap, ptr.idx[IDX_W-1:0]};
+  endfunction
+
+  function automatic lth_ftq_ptr_t from_ptr(ptr_t ptr);
+    lth_ftq_ptr_t result;
+    result.wrap = ptr[IDX_W];
+    result.idx  = FTQ_IDX_W'(ptr[IDX_W-1:0]);
+    return result;
+  endfunction
+
+  // Pointers
+  ptr_t tail_q;
+  ptr_t fetch_q;
+  ptr_t prefetch_q;
+  ptr_t head_q;
+  ptr_t head_seen_q;
+  ptr_t release_q;
+  logic [BLOCK_OFFSET_W-1:0] begin_q;
+  logic prefetch_second_q;
+
+  // Entries
+  logic [VA_W-1:0] start_q[DEPTH];
+  lth_block_pred_t pred_q[DEPTH];
+  lth_exc_e exc_q[DEPTH];
+  block_facts_t facts_q[DEPTH];
+  logic [DEPTH-1:0] facts_valid_q;
+  logic [DEPTH-1:0] mispredict_q;
+  logic [BLOCK_OFFSET_W-1:0] mispredict_offset_q[DEPTH];
+  logic [XLEN-1:0] fault_pc_q;
+
+  // Distances from the oldest entry still held, which order every pointer
+  ptr_t tail_age;
+  ptr_t fetch_age;
+  ptr_t cut_age;
+  ptr_t tail_cut_age;
+  ptr_t rewind_age;
+  ptr_t prefetch_age;
+  ptr_t prefetch_candidate_age;
+  ptr_t fetch_next_age;
+  ptr_t facts_age;
+
+  // Cut and rewind
+  ptr_t cut_ptr;
+  logic [IDX_W-1:0] cut_idx;
+  logic [BLOCK_OFFSET_W-1:0] cut_offset;
+  logic [BLOCK_OFFSET_W-1:0] cut_end;
+  logic cut_live;
+  logic cut_extend;
+  logic cut_reaches_fetch;
+  logic fetch_past_cut;
+  ptr_t tail_cut;
+  ptr_t rewind_ptr;
+  logic [BLOCK_OFFSET_W-1:0] rewind_offset;
+  logic squash_now;
+
+  // Allocation and fetch
+  logic alloc;
+  logic [IDX_W-1:0] alloc_idx;
+  ptr_t tail_next;
+  ptr_t fetch_base;
+  logic [BLOCK_OFFSET_W-1:0] begin_base;
+  logic [IDX_W-1:0] fetch_idx;
+  logic fetch_held;
+  logic fetch_bypass;
+  logic fetch_fire;
+  ptr_t fetch_next;
+  logic [BLOCK_OFFSET_W-1:0] begin_next;
+
+  // Prefetch
+  logic [IDX_W-1:0] prefetch_idx;
+  logic [VA_W-1:0] prefetch_start;
+  logic prefetch_live;
+  logic prefetch_fault;
+  logic prefetch_crosses;
+  logic prefetch_fire;
+  logic prefetch_step;
+  ptr_t prefetch_advanced;
+  ptr_t prefetch_candidate;
+  ptr_t prefetch_next;
+  logic prefetch_second_next;
+
+  // Commit, release and update
+  ptr_t head_next;
+  ptr_t release_next;
+  logic update_issue;
+  logic [IDX_W-1:0] release_idx;
+  logic update_valid_q;
+  ptr_t update_ptr_q;
+  logic [VA_W-1:0] update_start_q;
+  lth_block_pred_t update_pred_q;
+  logic update_facts_valid_q;
+  block_facts_t update_facts_q;
+  logic update_mispredict_q;
+  logic [BLOCK_OFFSET_W-1:0] update_mispredict_offset_q;
+
+  // Predecode facts
+  ptr_t facts_ptr;
+  logic [IDX_W-1:0] facts_idx;
+  logic facts_write;
+  block_facts_t facts_in;
+
+  // Checkpoint and metadata store
+  logic meta_rd_en;
+  logic [IDX_W-1:0] meta_rd_addr;
+  logic [META_W-1:0] meta_rd_data;
+  logic restore_valid_q;
+  logic inject_armed_q;
+  logic [INJECT_W-1:0] inject_bit_q;
+  logic inject_done;
+  // Parity is stored now and acted on when FTQ read recovery lands
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [META_SLICES-1:0] meta_parity_error;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tail_age = tail_q - release_q;
+  assign fetch_age = fetch_q - release_q;
+  assign cut_age = cut_ptr - release_q;
+  assign tail_cut_age = tail_cut - release_q;
+  assign rewind_age = rewind_ptr - release_q;
+  assign prefetch_age = prefetch_q - release_q;
+  assign prefetch_candidate_age = prefetch_candidate - release_q;
+  assign fetch_next_age = fetch_next - release_q;
+  assign facts_age = facts_ptr - release_q;
+
+  // Cut: the entry keeps its bytes below the cut offset, younger entries go,
+  // and an entry left empty is reused
+  assign cut_ptr = to_ptr(recovery_ftq_cut_pos.ptr);
+  assign cut_idx = cut_ptr[IDX_W-1:0];
+  assign cut_offset = recovery_ftq_cut_pos.offset;
+  assign cut_live = recovery_ftq_cut_valid && (cut_age < tail_age);
+  assign cut_end = recovery_ftq_cut_pred_valid ? recovery_ftq_cut_pred.end_offset : cut_offset;
+  assign cut_extend = cut_end > cut_offset;
+  assign cut_reaches_fetch = cut_live && (fetch_age >= cut_age);
+  assign fetch_past_cut = cut_live &&
+      ((fetch_age > cut_age) || ((fetch_q == cut_ptr) && (cut_offset <= begin_q)));
+
+  always_comb begin
+    tail_cut = tail_q;
+    if (cut_live) begin
+      tail_cut = (cut_offset == '0) ? cut_ptr : cut_ptr + 1'b1;
+    end
+  end
+
+  assign rewind_ptr = to_ptr(recovery_ftq_rewind_pos.ptr);
+  assign rewind_offset = recovery_ftq_rewind_pos.offset;
+  assign squash_now = cut_live || recovery_ftq_rewind_valid;
+
+  // Fetch pointer after the cut or rewind. A fetch pointer at the cut entry
+  // whose remaining bytes all lie past the cut moves on; an extended entry
+  // is fetched again from the old end. A rewind names the next micro-op not
+  // yet delivered, or the tail when every held entry was delivered.
+  always_comb begin
+    fetch_base = fetch_q;
+    begin_base = begin_q;
+    if (fetch_past_cut) begin
+      if (cut_extend) begin
+        fetch_base = cut_ptr;
+        begin_base = cut_offset;
+      end else begin
+        fetch_base = tail_cut;
+        begin_base = '0;
+      end
+    end
+    if (recovery_ftq_rewind_valid) begin
+      if (rewind_age >= tail_cut_age) begin
+        fetch_base = tail_cut;
+        begin_base = '0;
+      end else begin
+        fetch_base = rewind_ptr;
+        begin_base = rewind_offset;
+      end
+    end
+  end
+
+  // Allocation at the tail left by the cut
+  assign ftq_fag_alloc_ptr = from_ptr(tail_cut);
+  assign ftq_fag_alloc_ready = tail_cut_age < ptr_t'(DEPTH);
+  assign alloc = fag_ftq_alloc_valid_p0;
+  assign alloc_idx = tail_cut[IDX_W-1:0];
+  assign tail_next = alloc ? tail_cut + 1'b1 : tail_cut;
+
+  // f0: the entry at the fetch pointer, or the block being written when the
+  // fetch queue is empty. In a cut or rewind cycle only an entry older than
+  // the cut, or the first new block, is presented.
+  assign fetch_idx = fetch_q[IDX_W-1:0];
+  assign fetch_held = !recovery_ftq_rewind_valid && !cut_reaches_fetch && (fetch_age < tail_age);
+  assign fetch_bypass = alloc && !recovery_ftq_rewind_valid && (fetch_base == tail_cut);
+
+  always_comb begin
+    ftq_icache_req_f0.ptr = from_ptr(fetch_q);
+    ftq_icache_req_f0.start_va = start_q[fetch_idx];
+    ftq_icache_req_f0.begin_offset = begin_q;
+    ftq_icache_req_f0.pred = pred_q[fetch_idx];
+    ftq_icache_req_f0.addr_exc = exc_q[fetch_idx];
+    if (fetch_bypass) begin
+      ftq_icache_req_f0.ptr = from_ptr(tail_cut);
+      ftq_icache_req_f0.start_va = fag_ftq_alloc_p0.start_va;
+      ftq_icache_req_f0.begin_offset = '0;
+      ftq_icache_req_f0.pred = fag_ftq_alloc_p0.pred;
+      ftq_icache_req_f0.addr_exc = fag_ftq_alloc_p0.addr_exc;
+    end
+  end
+
+  assign ftq_icache_req_valid_f0 = fetch_held || fetch_bypass;
+  assign fetch_fire = ftq_icache_req_valid_f0 && icache_ftq_req_ready_f0;
+  assign fetch_next = fetch_fire ? fetch_base + 1'b1 : fetch_base;
+  assign begin_next = fetch_fire ? '0 : begin_base;
+
+  // Prefetch: each entry's start line, and the next line when the block
+  // crosses it. Fault blocks are skipped.
+  assign prefetch_idx = prefetch_q[IDX_W-1:0];
+  assign prefetch_start = start_q[prefetch_idx];
+  assign prefetch_live = !squash_now && (prefetch_age < tail_age);
+  assign prefetch_fault = exc_q[prefetch_idx] != EXC_NONE;
+  assign prefetch_crosses = ({1'b0, prefetch_start[LINE_OFFSET_W-1:0]} +
+                             (LINE_OFFSET_W + 1)'(pred_q[prefetch_idx].end_offset)) >
+      (LINE_OFFSET_W + 1)'(LINE_BYTES);
+
+  assign ftq_icache_prefetch_valid = prefetch_live && !prefetch_fault;
+  assign ftq_icache_prefetch_va = prefetch_second_q ?
+      {prefetch_start[VA_W-1:LINE_OFFSET_W] + 1'b1, {LINE_OFFSET_W{1'b0}}} : prefetch_start;
+  assign prefetch_fire = ftq_icache_prefetch_valid && icache_ftq_prefetch_ready;
+  assign prefetch_step = prefetch_live &&
+      (prefetch_fault || (prefetch_fire && (prefetch_second_q || !prefetch_crosses)));
+  assign prefetch_advanced = prefetch_step ? prefetch_q + 1'b1 : prefetch_q;
+  assign prefetch_candidate = squash_now ? fetch_base : prefetch_advanced;
+
+  // The prefetch pointer never falls behind the fetch pointer
+  always_comb begin
+    prefetch_next = prefetch_candidate;
+    prefetch_second_next = prefetch_second_q;
+    if (squash_now || prefetch_step) begin
+      prefetch_second_next = 1'b0;
+    end else if (prefetch_fire) begin
+      prefetch_second_next = 1'b1;
+    end
+    if (prefetch_candidate_age < fetch_next_age) begin
+      prefetch_next = fetch_next;
+      prefetch_second_next = 1'b0;
+    end
+  end
+
+  // Commit and release. An entry is read out for its update one cycle after
+  // the head passed it, so that a cut from a redirect presented with the
+  // commit has reached the entry first.
+  assign head_next = recovery_ftq_commit_valid ? head_q + 1'b1 : head_q;
+  assign update_issue = (release_q != head_seen_q) && !recovery_ftq_restore_valid;
+  assign release_next = update_issue ? release_q + 1'b1 : release_q;
+  assign release_idx = release_q[IDX_W-1:0];
+  assign ftq_recovery_head = from_ptr(head_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q <= '0;
+      fetch_q <= '0;
+      begin_q <= '0;
+      prefetch_q <= '0;
+      prefetch_second_q <= 1'b0;
+      head_q <= '0;
+      head_seen_q <= '0;
+      release_q <= '0;
+    end else begin
+      tail_q <= tail_next;
+      fetch_q <= fetch_next;
+      begin_q <= begin_next;
+      prefetch_q <= prefetch_next;
+      prefetch_second_q <= prefetch_second_next;
+      head_q <= head_next;
+      head_seen_q <= head_q;
+      release_q <= release_next;
+    end
+  end
+
+  // Predecode facts of a held entry. Facts of an entry dropped in this cycle
+  // may still be written, because its next allocation clears them.
+  assign facts_ptr = to_ptr(predecode_ftq_info_f4.ptr);
+  assign facts_idx = facts_ptr[IDX_W-1:0];
+  assign facts_write = predecode_ftq_info_valid_f4 && (facts_age < tail_age);
+
+  assign facts_in.end_offset = predecode_ftq_info_f4.end_offset;
+  assign facts_in.cond_mask = predecode_ftq_info_f4.cond_mask;
+  assign facts_in.last_br_type = predecode_ftq_info_f4.last_br_type;
+  assign facts_in.last_br_offset = predecode_ftq_info_f4.last_br_offset;
+  assign facts_in.last_br_target = predecode_ftq_info_f4.last_br_target;
+
+  // Entry fields
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (alloc && (alloc_idx == IDX_W'(e))) begin
+        start_q[e] <= fag_ftq_alloc_p0.start_va;
+        pred_q[e]  <= fag_ftq_alloc_p0.pred;
+        exc_q[e]   <= fag_ftq_alloc_p0.addr_exc;
+      end else if (cut_live && (cut_idx == IDX_W'(e))) begin
+        if (recovery_ftq_cut_pred_valid) begin
+          pred_q[e] <= recovery_ftq_cut_pred;
+        end else begin
+          pred_q[e].end_offset <= cut_offset;
+        end
+      end
+      if (facts_write && (facts_idx == IDX_W'(e))) begin
+        facts_q[e] <= facts_in;
+      end
+      if (cut_live && recovery_ftq_mispredict_valid && (cut_idx == IDX_W'(e))) begin
+        mispredict_offset_q[e] <= recovery_ftq_mispredict_offset;
+      end
+    end
+  end
+
+  // A later cut at or before the mispredicted instruction removes the record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      facts_valid_q <= '0;
+      mispredict_q  <= '0;
+    end else begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (alloc && (alloc_idx == IDX_W'(e))) begin
+          facts_valid_q[e] <= 1'b0;
+          mispredict_q[e]  <= 1'b0;
+        end else begin
+          if (facts_write && (facts_idx == IDX_W'(e))) begin
+            facts_valid_q[e] <= 1'b1;
+          end
+          if (cut_live && (cut_idx == IDX_W'(e))) begin
+            if (recovery_ftq_mispredict_valid) begin
+              mispredict_q[e] <= 1'b1;
+            end else if (cut_offset <= mispredict_offset_q[e]) begin
+              mispredict_q[e] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc && (fag_ftq_alloc_p0.addr_exc != EXC_NONE)) begin
+      fault_pc_q <= fag_ftq_fault_pc_p0;
+    end
+  end
+
+  // Address table for the micro-op queue
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      ftq_uq_addr_q[k].start_va = start_q[uq_ftq_addr_idx_q[k][IDX_W-1:0]];
+      ftq_uq_addr_q[k].taken = pred_q[uq_ftq_addr_idx_q[k][IDX_W-1:0]].taken;
+      ftq_uq_addr_q[k].next_va = pred_q[uq_ftq_addr_idx_q[k][IDX_W-1:0]].next_va;
+      ftq_uq_addr_q[k].addr_fault = exc_q[uq_ftq_addr_idx_q[k][IDX_W-1:0]] != EXC_NONE;
+    end
+  end
+
+  assign ftq_uq_fault_pc = fault_pc_q;
+
+  // Checkpoint and metadata: written at p2 and p3, read for a restore when a
+  // redirect or fix is presented and otherwise for the update
+  assign meta_rd_en = recovery_ftq_restore_valid || update_issue;
+  assign meta_rd_addr = recovery_ftq_restore_valid ?
+      recovery_ftq_restore_idx[IDX_W-1:0] : release_idx;
+
+  lth_ftq_meta_store #(
+      .DEPTH  (DEPTH),
+      .WIDTH  (META_W),
+      .SLICE_W(META_SLICE_W)
+  ) u_meta_store (
+      .clk            (clk),
+      .rd_en          (meta_rd_en),
+      .rd_addr        (meta_rd_addr),
+      .rd_data        (meta_rd_data),
+      .rd_parity_error(meta_parity_error),
+      .wr_en          (fag_ftq_final_valid),
+      .wr_addr        (fag_ftq_final.ptr.idx[IDX_W-1:0]),
+      .wr_data        ({fag_ftq_final.meta, fag_ftq_final.ckpt}),
+      .inject_arm     (inject_armed_q),
+      .inject_bit     (inject_bit_q),
+      .inject_done    (inject_done)
+  );
+
+  // One-shot error injection
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_armed_q <= 1'b0;
+      inject_bit_q   <= '0;
+    end else if (ras_ftq_inject.arm && (ras_ftq_inject.array == ARRAY_FTQ)) begin
+      inject_armed_q <= 1'b1;
+      inject_bit_q   <= ras_ftq_inject.bit_index;
+    end else if (inject_done) begin
+      inject_armed_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_valid_q <= 1'b0;
+    end else begin
+      restore_valid_q <= recovery_ftq_restore_valid;
+    end
+  end
+
+  assign ftq_fag_restore_valid = restore_valid_q;
+  assign ftq_fag_restore_ckpt  = meta_rd_data[CKPT_W-1:0];
+
+  // Update read-out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid_q <= 1'b0;
+    end else begin
+      update_valid_q <= update_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_issue) begin
+      update_ptr_q <= release_q;
+      update_start_q <= start_q[release_idx];
+      update_pred_q <= pred_q[release_idx];
+      update_facts_valid_q <= facts_valid_q[release_idx];
+      update_facts_q <= facts_q[release_idx];
+      update_mispredict_q <= mispredict_q[release_idx];
+      update_mispredict_offset_q <= mispredict_offset_q[release_idx];
+    end
+  end
+
+  always_comb begin
+    ftq_pred_update.start_va = update_start_q;
+    ftq_pred_update.pred = update_pred_q;
+    ftq_pred_update.info = '0;
+    ftq_pred_update.info.ptr = from_ptr(update_ptr_q);
+    if (update_facts_valid_q) begin
+      ftq_pred_update.info.end_offset = update_facts_q.end_offset;
+      ftq_pred_update.info.cond_mask = update_facts_q.cond_mask;
+      ftq_pred_update.info.last_br_type = update_facts_q.last_br_type;
+      ftq_pred_update.info.last_br_offset = update_facts_q.last_br_offset;
+      ftq_pred_update.info.last_br_target = update_facts_q.last_br_target;
+    end
+    ftq_pred_update.mispredict = update_mispredict_q;
+    ftq_pred_update.mispredict_offset = update_mispredict_q ? update_mispredict_offset_q : '0;
+    ftq_pred_update.actual_taken = update_pred_q.taken;
+    ftq_pred_update.actual_target = update_pred_q.next_va;
+    ftq_pred_update.ckpt = meta_rd_data[CKPT_W-1:0];
+    ftq_pred_update.meta = meta_rd_data[META_W-1:CKPT_W];
+  end
+
+  assign ftq_pred_update_valid = update_valid_q;
+
+endmodule

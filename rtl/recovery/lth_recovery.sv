@@ -1,0 +1,264 @@
+// Recovery control
+//
+// Every redirect source is arbitrated in the cycle it is presented, and the
+// winner is registered. In the next cycle its squash point goes to every
+// stage, the FTQ cuts or rewinds, and prediction restarts. The sources, oldest
+// first, are the back-end redirect, the micro-op queue restart, the predecode
+// fix and the predictor override. A source whose own position is already
+// squashed, by the squash in effect or by an older source, is dropped.
+module lth_recovery
+  import lth_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Back end
+    input logic be_ifu_redirect_valid,
+    input lth_redirect_t be_ifu_redirect,
+    output logic ifu_be_redirect_ready,
+    input logic be_ifu_commit_valid,
+    // The commit index is always the head and is only checked by assertions
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [FTQ_IDX_W-1:0] be_ifu_commit_ftq_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic ifu_be_commit_ready,
+
+    // Other sources
+    input logic uq_recovery_restart_valid,
+    input lth_fetch_pos_t uq_recovery_restart_pos,
+    input logic predecode_recovery_fix_valid_f4,
+    input lth_fetch_fix_t predecode_recovery_fix_f4,
+    input logic fag_recovery_override_valid,
+    input lth_fetch_fix_t fag_recovery_override,
+
+    // Broadcasts
+    output lth_ctx_t recovery_all_ctx,
+    output logic recovery_all_squash_valid,
+    output lth_squash_t recovery_all_squash,
+    output logic recovery_icache_fencei_valid,
+    output logic recovery_itlb_sfence_valid,
+    output lth_sfence_t recovery_itlb_sfence,
+
+    // FTQ
+    input lth_ftq_ptr_t ftq_recovery_head,
+    output logic recovery_ftq_commit_valid,
+    output logic recovery_ftq_restore_valid,
+    output logic [FTQ_IDX_W-1:0] recovery_ftq_restore_idx,
+    output logic recovery_ftq_cut_valid,
+    output lth_fetch_pos_t recovery_ftq_cut_pos,
+    output logic recovery_ftq_cut_pred_valid,
+    output lth_block_pred_t recovery_ftq_cut_pred,
+    output logic recovery_ftq_mispredict_valid,
+    output logic [BLOCK_OFFSET_W-1:0] recovery_ftq_mispredict_offset,
+    output logic recovery_ftq_rewind_valid,
+    output lth_fetch_pos_t recovery_ftq_rewind_pos,
+
+    // Fetch address generation
+    output logic recovery_fag_restart_valid,
+    output logic [XLEN-1:0] recovery_fag_restart_va,
+    output logic recovery_fag_cut_valid,
+    output lth_fetch_pos_t recovery_fag_cut_pos
+);
+
+  localparam logic [BLOCK_OFFSET_W-1:0] RVC_BYTES = BLOCK_OFFSET_W'(2);
+  localparam logic [BLOCK_OFFSET_W-1:0] INST_BYTES = BLOCK_OFFSET_W'(4);
+
+  // Squash point of a fetch-side correction
+  function automatic lth_fetch_pos_t fix_point(lth_fetch_fix_t fix);
+    lth_fetch_pos_t pos;
+    pos.ptr = fix.ptr;
+    pos.offset = fix.extend ? fix.old_end_offset : fix.pred.end_offset;
+    return pos;
+  endfunction
+
+  logic ready_q;
+
+  lth_ctx_t ctx_q;
+  logic squash_valid_q;
+  lth_squash_t squash_q;
+  logic cut_valid_q;
+  lth_fetch_pos_t cut_pos_q;
+  logic cut_pred_valid_q;
+  lth_block_pred_t cut_pred_q;
+  logic mispredict_valid_q;
+  logic [BLOCK_OFFSET_W-1:0] mispredict_offset_q;
+  logic rewind_valid_q;
+  lth_fetch_pos_t rewind_pos_q;
+  logic restart_valid_q;
+  logic [XLEN-1:0] restart_va_q;
+  logic fencei_valid_q;
+  logic sfence_valid_q;
+  lth_sfence_t sfence_q;
+
+  logic be_valid;
+  logic be_after;
+  lth_ftq_ptr_t be_ptr;
+  lth_fetch_pos_t be_point;
+  lth_block_pred_t be_pred;
+  lth_fetch_pos_t fix_pos;
+  lth_fetch_pos_t override_pos;
+
+  logic uq_covered;
+  logic fix_covered;
+  logic uq_alive;
+  logic fix_alive;
+  logic take_be;
+  logic take_uq;
+  logic take_fix;
+  logic take_override;
+  lth_block_pred_t correction_pred;
+  lth_fetch_pos_t correction_pos;
+
+  // Handshakes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign ifu_be_redirect_ready = ready_q;
+  assign ifu_be_commit_ready = ready_q;
+  assign be_valid = be_ifu_redirect_valid && ready_q;
+  assign recovery_ftq_commit_valid = be_ifu_commit_valid && ready_q;
+
+  // Back-end squash point. The 5-bit index is placed in the window of
+  // entries at or after the head.
+  assign be_after = (be_ifu_redirect.cause == CAUSE_MISPREDICT) ||
+      (be_ifu_redirect.cause == CAUSE_FENCE_I) || (be_ifu_redirect.cause == CAUSE_SFENCE_VMA);
+  assign be_ptr.idx = be_ifu_redirect.ftq_idx;
+  assign be_ptr.wrap = (be_ifu_redirect.ftq_idx < ftq_recovery_head.idx) ?
+      !ftq_recovery_head.wrap : ftq_recovery_head.wrap;
+
+  always_comb begin
+    be_point.ptr = be_ptr;
+    be_point.offset = be_ifu_redirect.offset;
+    if (be_after) begin
+      be_point.offset = be_ifu_redirect.offset + (be_ifu_redirect.rvc ? RVC_BYTES : INST_BYTES);
+    end
+  end
+
+  assign be_pred.end_offset = be_point.offset;
+  assign be_pred.taken = be_ifu_redirect.br_taken;
+  assign be_pred.br_type = be_ifu_redirect.br_type;
+  assign be_pred.next_va = be_ifu_redirect.target[VA_W-1:0];
+
+  assign fix_pos = fix_point(predecode_recovery_fix_f4);
+  assign override_pos = fix_point(fag_recovery_override);
+
+  // Sources already squashed by the squash in effect are dropped. Overrides
+  // arrive filtered by the prediction stages.
+  always_comb begin
+    uq_covered  = 1'b0;
+    fix_covered = 1'b0;
+    if (squash_valid_q) begin
+      uq_covered  = pos_squashed(uq_recovery_restart_pos, squash_q.pos);
+      fix_covered = pos_squashed(fix_pos, squash_q.pos);
+    end
+    if (cut_valid_q) begin
+      uq_covered  = uq_covered || pos_squashed(uq_recovery_restart_pos, cut_pos_q);
+      fix_covered = fix_covered || pos_squashed(fix_pos, cut_pos_q);
+    end
+  end
+
+  assign uq_alive = uq_recovery_restart_valid && !uq_covered;
+  assign fix_alive = predecode_recovery_fix_valid_f4 && !fix_covered;
+
+  // Arbitration. A queue restart never predicts again, so an override in the
+  // same cycle still takes effect alongside it.
+  assign take_be = be_valid;
+  assign take_uq = !take_be && uq_alive;
+  assign take_fix = !take_be && !take_uq && fix_alive;
+  assign take_override = !take_be && !take_fix && fag_recovery_override_valid;
+
+  assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : fag_recovery_override.pred;
+  assign correction_pos = take_fix ? fix_pos : override_pos;
+
+  // Checkpoint read for the winner that restarts prediction from an entry
+  assign recovery_ftq_restore_valid = take_be || take_fix;
+  assign recovery_ftq_restore_idx = take_be ? be_ptr.idx : predecode_recovery_fix_f4.ptr.idx;
+
+  // Control state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_q.priv <= PRIV_M;
+      ctx_q.mode <= SATP_BARE;
+      ctx_q.asid <= '0;
+      squash_valid_q <= 1'b0;
+      cut_valid_q <= 1'b0;
+      cut_pred_valid_q <= 1'b0;
+      mispredict_valid_q <= 1'b0;
+      rewind_valid_q <= 1'b0;
+      restart_valid_q <= 1'b0;
+      fencei_valid_q <= 1'b0;
+      sfence_valid_q <= 1'b0;
+    end else begin
+      if (take_be) begin
+        ctx_q <= be_ifu_redirect.ctx;
+      end
+      squash_valid_q <= take_be || take_uq || take_fix || take_override;
+      cut_valid_q <= take_be || take_fix || take_override;
+      cut_pred_valid_q <= take_be ? (be_ifu_redirect.cause == CAUSE_MISPREDICT) : 1'b1;
+      mispredict_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_MISPREDICT);
+      rewind_valid_q <= take_uq;
+      restart_valid_q <= take_be || take_fix || take_override;
+      fencei_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_FENCE_I);
+      sfence_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_SFENCE_VMA);
+    end
+  end
+
+  // Squash, cut and restart payloads
+  always_ff @(posedge clk) begin
+    if (take_be) begin
+      squash_q.pos <= be_point;
+      squash_q.delivery_only <= 1'b0;
+      cut_pos_q <= be_point;
+      cut_pred_q <= be_pred;
+      mispredict_offset_q <= be_ifu_redirect.offset;
+      restart_va_q <= be_ifu_redirect.target;
+      sfence_q.rs1_valid <= be_ifu_redirect.sfence_rs1_valid;
+      sfence_q.rs2_valid <= be_ifu_redirect.sfence_rs2_valid;
+      sfence_q.vaddr <= be_ifu_redirect.sfence_vaddr[VA_W-1:0];
+      sfence_q.asid <= be_ifu_redirect.sfence_asid;
+    end else begin
+      if (take_uq) begin
+        squash_q.pos <= uq_recovery_restart_pos;
+        squash_q.delivery_only <= 1'b1;
+      end else if (take_fix || take_override) begin
+        squash_q.pos <= correction_pos;
+        squash_q.delivery_only <= 1'b0;
+      end
+      if (take_fix || take_override) begin
+        cut_pos_q <= correction_pos;
+        cut_pred_q <= correction_pred;
+        restart_va_q <= va_extend(correction_pred.next_va, ctx_mode(ctx_q));
+      end
+    end
+    if (take_uq) begin
+      rewind_pos_q <= uq_recovery_restart_pos;
+    end
+  end
+
+  assign recovery_all_ctx = ctx_q;
+  assign recovery_all_squash_valid = squash_valid_q;
+  assign recovery_all_squash = squash_q;
+  assign recovery_icache_fencei_valid = fencei_valid_q;
+  assign recovery_itlb_sfence_valid = sfence_valid_q;
+  assign recovery_itlb_sfence = sfence_q;
+
+  assign recovery_ftq_cut_valid = cut_valid_q;
+  assign recovery_ftq_cut_pos = cut_pos_q;
+  assign recovery_ftq_cut_pred_valid = cut_pred_valid_q;
+  assign recovery_ftq_cut_pred = cut_pred_q;
+  assign recovery_ftq_mispredict_valid = mispredict_valid_q;
+  assign recovery_ftq_mispredict_offset = mispredict_offset_q;
+  assign recovery_ftq_rewind_valid = rewind_valid_q;
+  assign recovery_ftq_rewind_pos = rewind_pos_q;
+
+  assign recovery_fag_restart_valid = restart_valid_q;
+  assign recovery_fag_restart_va = restart_va_q;
+  assign recovery_fag_cut_valid = cut_valid_q;
+  assign recovery_fag_cut_pos = cut_pos_q;
+
+endmodule
