@@ -575,6 +575,12 @@ was marked takes the marked data, once. A fetch that misses later never
 attaches to a marked MSHR: it takes another MSHR, or waits for that one to
 free, and sends a fresh request.
 
+The L2 must make a store at its memory before it sends the invalidation of
+the store's line, and no earlier than the cycle after the store, and the
+back end sends a fence.i redirect only after every older store has been made
+at the L2. ``ifu_l2_inv_ready`` stays low from the cycle an invalidation is
+taken until its acknowledge, so one invalidation is in progress at a time.
+
 An invalidation names a physical line. The front end removes every copy of
 it from the I-cache (a physical line can sit in four sets, because the cache
 is indexed by virtual address bits 13:6) and from the micro-op cache, and
