@@ -14,7 +14,10 @@ module lth_decode
 
     // Squash point
     input logic recovery_decode_squash_valid,
+    // A delivery-only squash is handled like any other here
+    // verilator lint_off UNUSEDSIGNAL
     input lth_squash_t recovery_decode_squash,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Instructions from predecode
     input logic [DECODE_WIDTH-1:0] predecode_decode_valid_f4,

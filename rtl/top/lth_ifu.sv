@@ -103,10 +103,12 @@ module lth_ifu
   lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1;
   logic uq_decode_ready_d1;
 
-  // Micro-op cache path into the queue (the micro-op cache is not built yet)
+  // Micro-op cache path into the queue, idle until the micro-op cache lands
   logic [UC_WIDTH-1:0] uc_uq_valid_u2;
   lth_uq_entry_t [UC_WIDTH-1:0] uc_uq_entry_u2;
+  // verilator lint_off UNUSEDSIGNAL
   logic uq_uc_ready_u2;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Queue output stage and the FTQ address table
   logic [FTQ_IDX_W-1:0] uq_ftq_addr_idx_q[RENAME_WIDTH];
@@ -115,113 +117,255 @@ module lth_ifu
   logic uq_recovery_restart_valid;
   lth_fetch_pos_t uq_recovery_restart_pos;
 
-  // Main predictors (not built yet)
+  // Main predictors, not built yet: their lookup and update go nowhere
+  // verilator lint_off UNUSEDSIGNAL
   logic fag_pred_req_valid_p0;
   lth_pred_req_t fag_pred_req_p0;
+  // verilator lint_on UNUSEDSIGNAL
   logic pred_fag_resp_valid_p2;
   lth_pred_resp_t pred_fag_resp_p2;
   logic pred_fag_resp_valid_p3;
   lth_pred_resp_t pred_fag_resp_p3;
   logic pred_fag_init_done;
+  // verilator lint_off UNUSEDSIGNAL
   logic ftq_pred_update_valid;
   lth_pred_update_t ftq_pred_update;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Error injection from the register bank
   lth_inject_t ras_all_inject;
 
   lth_reset_sync u_reset_sync (
-      .clk       (clk),
-      .rst_in_n  (rst_n),
-      .rst_out_n (rst_sync_n)
+      .clk      (clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(rst_sync_n)
   );
 
-  // PREDICTION SIDE: lth_fag, lth_ftq and lth_recovery instances go here
+  // Prediction side
+
+  // Recovery to the FTQ and fetch address generation
+  lth_ftq_ptr_t ftq_recovery_head;
+  logic recovery_ftq_commit_valid;
+  logic recovery_ftq_restore_valid;
+  logic [FTQ_IDX_W-1:0] recovery_ftq_restore_idx;
+  logic recovery_ftq_cut_valid;
+  lth_fetch_pos_t recovery_ftq_cut_pos;
+  logic recovery_ftq_cut_pred_valid;
+  lth_block_pred_t recovery_ftq_cut_pred;
+  logic recovery_ftq_mispredict_valid;
+  logic [BLOCK_OFFSET_W-1:0] recovery_ftq_mispredict_offset;
+  logic recovery_ftq_rewind_valid;
+  lth_fetch_pos_t recovery_ftq_rewind_pos;
+  logic recovery_fag_restart_valid;
+  logic [XLEN-1:0] recovery_fag_restart_va;
+  logic recovery_fag_cut_valid;
+  lth_fetch_pos_t recovery_fag_cut_pos;
+  logic fag_recovery_override_valid;
+  lth_fetch_fix_t fag_recovery_override;
+
+  // Fetch address generation to the FTQ
+  logic ftq_fag_alloc_ready;
+  lth_ftq_ptr_t ftq_fag_alloc_ptr;
+  logic fag_ftq_alloc_valid_p0;
+  lth_ftq_alloc_t fag_ftq_alloc_p0;
+  logic [XLEN-1:0] fag_ftq_fault_pc_p0;
+  logic fag_ftq_final_valid;
+  lth_ftq_final_t fag_ftq_final;
+  logic ftq_fag_restore_valid;
+  lth_ckpt_t ftq_fag_restore_ckpt;
+
+  lth_recovery u_recovery (
+      .clk                            (clk),
+      .rst_n                          (rst_sync_n),
+      .be_ifu_redirect_valid          (be_ifu_redirect_valid),
+      .be_ifu_redirect                (be_ifu_redirect),
+      .ifu_be_redirect_ready          (ifu_be_redirect_ready),
+      .be_ifu_commit_valid            (be_ifu_commit_valid),
+      .be_ifu_commit_ftq_idx          (be_ifu_commit_ftq_idx),
+      .ifu_be_commit_ready            (ifu_be_commit_ready),
+      .uq_recovery_restart_valid      (uq_recovery_restart_valid),
+      .uq_recovery_restart_pos        (uq_recovery_restart_pos),
+      .predecode_recovery_fix_valid_f4(predecode_recovery_fix_valid_f4),
+      .predecode_recovery_fix_f4      (predecode_recovery_fix_f4),
+      .fag_recovery_override_valid    (fag_recovery_override_valid),
+      .fag_recovery_override          (fag_recovery_override),
+      .recovery_all_ctx               (recovery_all_ctx),
+      .recovery_all_squash_valid      (recovery_all_squash_valid),
+      .recovery_all_squash            (recovery_all_squash),
+      .recovery_icache_fencei_valid   (recovery_icache_fencei_valid),
+      .recovery_itlb_sfence_valid     (recovery_itlb_sfence_valid),
+      .recovery_itlb_sfence           (recovery_itlb_sfence),
+      .ftq_recovery_head              (ftq_recovery_head),
+      .recovery_ftq_commit_valid      (recovery_ftq_commit_valid),
+      .recovery_ftq_restore_valid     (recovery_ftq_restore_valid),
+      .recovery_ftq_restore_idx       (recovery_ftq_restore_idx),
+      .recovery_ftq_cut_valid         (recovery_ftq_cut_valid),
+      .recovery_ftq_cut_pos           (recovery_ftq_cut_pos),
+      .recovery_ftq_cut_pred_valid    (recovery_ftq_cut_pred_valid),
+      .recovery_ftq_cut_pred          (recovery_ftq_cut_pred),
+      .recovery_ftq_mispredict_valid  (recovery_ftq_mispredict_valid),
+      .recovery_ftq_mispredict_offset (recovery_ftq_mispredict_offset),
+      .recovery_ftq_rewind_valid      (recovery_ftq_rewind_valid),
+      .recovery_ftq_rewind_pos        (recovery_ftq_rewind_pos),
+      .recovery_fag_restart_valid     (recovery_fag_restart_valid),
+      .recovery_fag_restart_va        (recovery_fag_restart_va),
+      .recovery_fag_cut_valid         (recovery_fag_cut_valid),
+      .recovery_fag_cut_pos           (recovery_fag_cut_pos)
+  );
+
+  lth_fag u_fag (
+      .clk                         (clk),
+      .rst_n                       (rst_sync_n),
+      .recovery_fag_ctx            (recovery_all_ctx),
+      .recovery_fag_restart_valid  (recovery_fag_restart_valid),
+      .recovery_fag_restart_va     (recovery_fag_restart_va),
+      .recovery_fag_cut_valid      (recovery_fag_cut_valid),
+      .recovery_fag_cut_pos        (recovery_fag_cut_pos),
+      .fag_recovery_override_valid (fag_recovery_override_valid),
+      .fag_recovery_override       (fag_recovery_override),
+      .ftq_fag_alloc_ready         (ftq_fag_alloc_ready),
+      .ftq_fag_alloc_ptr           (ftq_fag_alloc_ptr),
+      .fag_ftq_alloc_valid_p0      (fag_ftq_alloc_valid_p0),
+      .fag_ftq_alloc_p0            (fag_ftq_alloc_p0),
+      .fag_ftq_fault_pc_p0         (fag_ftq_fault_pc_p0),
+      .fag_ftq_final_valid         (fag_ftq_final_valid),
+      .fag_ftq_final               (fag_ftq_final),
+      .ftq_fag_restore_valid       (ftq_fag_restore_valid),
+      .ftq_fag_restore_ckpt        (ftq_fag_restore_ckpt),
+      .fag_pred_req_valid_p0       (fag_pred_req_valid_p0),
+      .fag_pred_req_p0             (fag_pred_req_p0),
+      .pred_fag_resp_valid_p2      (pred_fag_resp_valid_p2),
+      .pred_fag_resp_p2            (pred_fag_resp_p2),
+      .pred_fag_resp_valid_p3      (pred_fag_resp_valid_p3),
+      .pred_fag_resp_p3            (pred_fag_resp_p3),
+      .pred_fag_init_done          (pred_fag_init_done)
+  );
+
+  lth_ftq u_ftq (
+      .clk                            (clk),
+      .rst_n                          (rst_sync_n),
+      .ftq_recovery_head              (ftq_recovery_head),
+      .recovery_ftq_commit_valid      (recovery_ftq_commit_valid),
+      .recovery_ftq_restore_valid     (recovery_ftq_restore_valid),
+      .recovery_ftq_restore_idx       (recovery_ftq_restore_idx),
+      .recovery_ftq_cut_valid         (recovery_ftq_cut_valid),
+      .recovery_ftq_cut_pos           (recovery_ftq_cut_pos),
+      .recovery_ftq_cut_pred_valid    (recovery_ftq_cut_pred_valid),
+      .recovery_ftq_cut_pred          (recovery_ftq_cut_pred),
+      .recovery_ftq_mispredict_valid  (recovery_ftq_mispredict_valid),
+      .recovery_ftq_mispredict_offset (recovery_ftq_mispredict_offset),
+      .recovery_ftq_rewind_valid      (recovery_ftq_rewind_valid),
+      .recovery_ftq_rewind_pos        (recovery_ftq_rewind_pos),
+      .ftq_fag_alloc_ready            (ftq_fag_alloc_ready),
+      .ftq_fag_alloc_ptr              (ftq_fag_alloc_ptr),
+      .fag_ftq_alloc_valid_p0         (fag_ftq_alloc_valid_p0),
+      .fag_ftq_alloc_p0               (fag_ftq_alloc_p0),
+      .fag_ftq_fault_pc_p0            (fag_ftq_fault_pc_p0),
+      .fag_ftq_final_valid            (fag_ftq_final_valid),
+      .fag_ftq_final                  (fag_ftq_final),
+      .ftq_fag_restore_valid          (ftq_fag_restore_valid),
+      .ftq_fag_restore_ckpt           (ftq_fag_restore_ckpt),
+      .ftq_icache_req_valid_f0        (ftq_icache_req_valid_f0),
+      .ftq_icache_req_f0              (ftq_icache_req_f0),
+      .icache_ftq_req_ready_f0        (icache_ftq_req_ready_f0),
+      .ftq_icache_prefetch_valid      (ftq_icache_prefetch_valid),
+      .ftq_icache_prefetch_va         (ftq_icache_prefetch_va),
+      .icache_ftq_prefetch_ready      (icache_ftq_prefetch_ready),
+      .predecode_ftq_info_valid_f4    (predecode_ftq_info_valid_f4),
+      .predecode_ftq_info_f4          (predecode_ftq_info_f4),
+      .uq_ftq_addr_idx_q              (uq_ftq_addr_idx_q),
+      .ftq_uq_addr_q                  (ftq_uq_addr_q),
+      .ftq_uq_fault_pc                (ftq_uq_fault_pc),
+      .ftq_pred_update_valid          (ftq_pred_update_valid),
+      .ftq_pred_update                (ftq_pred_update),
+      .ras_ftq_inject                 (ras_all_inject)
+  );
 
   lth_itlb u_itlb (
-      .clk                        (clk),
-      .rst_n                      (rst_sync_n),
-      .recovery_itlb_ctx          (recovery_all_ctx),
-      .recovery_itlb_squash_valid (recovery_all_squash_valid),
-      .recovery_itlb_sfence_valid (recovery_itlb_sfence_valid),
-      .recovery_itlb_sfence       (recovery_itlb_sfence),
-      .icache_itlb_req_valid_f1   (icache_itlb_req_valid_f1),
-      .icache_itlb_vpn_f1         (icache_itlb_vpn_f1),
-      .itlb_icache_resp_f1        (itlb_icache_resp_f1),
-      .icache_itlb_pf_valid       (icache_itlb_pf_valid),
-      .icache_itlb_pf_vpn         (icache_itlb_pf_vpn),
-      .itlb_icache_pf_resp        (itlb_icache_pf_resp),
-      .itlb_l2tlb_req_valid       (ifu_l2tlb_req_valid),
-      .itlb_l2tlb_req             (ifu_l2tlb_req),
-      .l2tlb_itlb_req_ready       (l2tlb_ifu_req_ready),
-      .l2tlb_itlb_resp_valid      (l2tlb_ifu_resp_valid),
-      .l2tlb_itlb_resp            (l2tlb_ifu_resp),
-      .itlb_l2tlb_resp_ready      (ifu_l2tlb_resp_ready),
-      .ras_itlb_inject            (ras_all_inject)
+      .clk                       (clk),
+      .rst_n                     (rst_sync_n),
+      .recovery_itlb_ctx         (recovery_all_ctx),
+      .recovery_itlb_squash_valid(recovery_all_squash_valid),
+      .recovery_itlb_sfence_valid(recovery_itlb_sfence_valid),
+      .recovery_itlb_sfence      (recovery_itlb_sfence),
+      .icache_itlb_req_valid_f1  (icache_itlb_req_valid_f1),
+      .icache_itlb_vpn_f1        (icache_itlb_vpn_f1),
+      .itlb_icache_resp_f1       (itlb_icache_resp_f1),
+      .icache_itlb_pf_valid      (icache_itlb_pf_valid),
+      .icache_itlb_pf_vpn        (icache_itlb_pf_vpn),
+      .itlb_icache_pf_resp       (itlb_icache_pf_resp),
+      .itlb_l2tlb_req_valid      (ifu_l2tlb_req_valid),
+      .itlb_l2tlb_req            (ifu_l2tlb_req),
+      .l2tlb_itlb_req_ready      (l2tlb_ifu_req_ready),
+      .l2tlb_itlb_resp_valid     (l2tlb_ifu_resp_valid),
+      .l2tlb_itlb_resp           (l2tlb_ifu_resp),
+      .itlb_l2tlb_resp_ready     (ifu_l2tlb_resp_ready),
+      .ras_itlb_inject           (ras_all_inject)
   );
 
   lth_icache u_icache (
-      .clk                          (clk),
-      .rst_n                        (rst_sync_n),
-      .recovery_icache_ctx          (recovery_all_ctx),
-      .recovery_icache_squash_valid (recovery_all_squash_valid),
-      .recovery_icache_squash       (recovery_all_squash),
-      .recovery_icache_fencei_valid (recovery_icache_fencei_valid),
-      .ftq_icache_req_valid_f0      (ftq_icache_req_valid_f0),
-      .ftq_icache_req_f0            (ftq_icache_req_f0),
-      .icache_ftq_req_ready_f0      (icache_ftq_req_ready_f0),
-      .ftq_icache_prefetch_valid    (ftq_icache_prefetch_valid),
-      .ftq_icache_prefetch_va       (ftq_icache_prefetch_va),
-      .icache_ftq_prefetch_ready    (icache_ftq_prefetch_ready),
-      .icache_itlb_req_valid_f1     (icache_itlb_req_valid_f1),
-      .icache_itlb_vpn_f1           (icache_itlb_vpn_f1),
-      .itlb_icache_resp_f1          (itlb_icache_resp_f1),
-      .icache_itlb_pf_valid         (icache_itlb_pf_valid),
-      .icache_itlb_pf_vpn           (icache_itlb_pf_vpn),
-      .itlb_icache_pf_resp          (itlb_icache_pf_resp),
-      .icache_predecode_valid_f2    (icache_predecode_valid_f2),
-      .icache_predecode_line_f2     (icache_predecode_line_f2),
-      .predecode_icache_ready_f2    (predecode_icache_ready_f2),
-      .icache_l2_req_valid          (ifu_l2_req_valid),
-      .icache_l2_req                (ifu_l2_req),
-      .l2_icache_req_ready          (l2_ifu_req_ready),
-      .l2_icache_resp_valid         (l2_ifu_resp_valid),
-      .l2_icache_resp               (l2_ifu_resp),
-      .icache_l2_resp_ready         (ifu_l2_resp_ready),
-      .l2_icache_inv_valid          (l2_ifu_inv_valid),
-      .l2_icache_inv_line           (l2_ifu_inv_line),
-      .icache_l2_inv_ready          (ifu_l2_inv_ready),
-      .icache_l2_inv_ack            (ifu_l2_inv_ack),
-      .ras_icache_inject            (ras_all_inject)
+      .clk                         (clk),
+      .rst_n                       (rst_sync_n),
+      .recovery_icache_ctx         (recovery_all_ctx),
+      .recovery_icache_squash_valid(recovery_all_squash_valid),
+      .recovery_icache_squash      (recovery_all_squash),
+      .recovery_icache_fencei_valid(recovery_icache_fencei_valid),
+      .ftq_icache_req_valid_f0     (ftq_icache_req_valid_f0),
+      .ftq_icache_req_f0           (ftq_icache_req_f0),
+      .icache_ftq_req_ready_f0     (icache_ftq_req_ready_f0),
+      .ftq_icache_prefetch_valid   (ftq_icache_prefetch_valid),
+      .ftq_icache_prefetch_va      (ftq_icache_prefetch_va),
+      .icache_ftq_prefetch_ready   (icache_ftq_prefetch_ready),
+      .icache_itlb_req_valid_f1    (icache_itlb_req_valid_f1),
+      .icache_itlb_vpn_f1          (icache_itlb_vpn_f1),
+      .itlb_icache_resp_f1         (itlb_icache_resp_f1),
+      .icache_itlb_pf_valid        (icache_itlb_pf_valid),
+      .icache_itlb_pf_vpn          (icache_itlb_pf_vpn),
+      .itlb_icache_pf_resp         (itlb_icache_pf_resp),
+      .icache_predecode_valid_f2   (icache_predecode_valid_f2),
+      .icache_predecode_line_f2    (icache_predecode_line_f2),
+      .predecode_icache_ready_f2   (predecode_icache_ready_f2),
+      .icache_l2_req_valid         (ifu_l2_req_valid),
+      .icache_l2_req               (ifu_l2_req),
+      .l2_icache_req_ready         (l2_ifu_req_ready),
+      .l2_icache_resp_valid        (l2_ifu_resp_valid),
+      .l2_icache_resp              (l2_ifu_resp),
+      .icache_l2_resp_ready        (ifu_l2_resp_ready),
+      .l2_icache_inv_valid         (l2_ifu_inv_valid),
+      .l2_icache_inv_line          (l2_ifu_inv_line),
+      .icache_l2_inv_ready         (ifu_l2_inv_ready),
+      .icache_l2_inv_ack           (ifu_l2_inv_ack),
+      .ras_icache_inject           (ras_all_inject)
   );
 
   lth_predecode u_predecode (
-      .clk                             (clk),
-      .rst_n                           (rst_sync_n),
-      .recovery_predecode_squash_valid (recovery_all_squash_valid),
-      .recovery_predecode_squash       (recovery_all_squash),
-      .icache_predecode_valid_f2       (icache_predecode_valid_f2),
-      .icache_predecode_line_f2        (icache_predecode_line_f2),
-      .predecode_icache_ready_f2       (predecode_icache_ready_f2),
-      .predecode_recovery_fix_valid_f4 (predecode_recovery_fix_valid_f4),
-      .predecode_recovery_fix_f4       (predecode_recovery_fix_f4),
-      .predecode_ftq_info_valid_f4     (predecode_ftq_info_valid_f4),
-      .predecode_ftq_info_f4           (predecode_ftq_info_f4),
-      .predecode_decode_valid_f4       (predecode_decode_valid_f4),
-      .predecode_decode_inst_f4        (predecode_decode_inst_f4),
-      .decode_predecode_ready_f4       (decode_predecode_ready_f4)
+      .clk                            (clk),
+      .rst_n                          (rst_sync_n),
+      .recovery_predecode_squash_valid(recovery_all_squash_valid),
+      .recovery_predecode_squash      (recovery_all_squash),
+      .icache_predecode_valid_f2      (icache_predecode_valid_f2),
+      .icache_predecode_line_f2       (icache_predecode_line_f2),
+      .predecode_icache_ready_f2      (predecode_icache_ready_f2),
+      .predecode_recovery_fix_valid_f4(predecode_recovery_fix_valid_f4),
+      .predecode_recovery_fix_f4      (predecode_recovery_fix_f4),
+      .predecode_ftq_info_valid_f4    (predecode_ftq_info_valid_f4),
+      .predecode_ftq_info_f4          (predecode_ftq_info_f4),
+      .predecode_decode_valid_f4      (predecode_decode_valid_f4),
+      .predecode_decode_inst_f4       (predecode_decode_inst_f4),
+      .decode_predecode_ready_f4      (decode_predecode_ready_f4)
   );
 
   lth_decode u_decode (
-      .clk                          (clk),
-      .rst_n                        (rst_sync_n),
-      .recovery_decode_squash_valid (recovery_all_squash_valid),
-      .recovery_decode_squash       (recovery_all_squash),
-      .predecode_decode_valid_f4    (predecode_decode_valid_f4),
-      .predecode_decode_inst_f4     (predecode_decode_inst_f4),
-      .decode_predecode_ready_f4    (decode_predecode_ready_f4),
-      .decode_uq_valid_d1           (decode_uq_valid_d1),
-      .decode_uq_entry_d1           (decode_uq_entry_d1),
-      .uq_decode_ready_d1           (uq_decode_ready_d1)
+      .clk                         (clk),
+      .rst_n                       (rst_sync_n),
+      .recovery_decode_squash_valid(recovery_all_squash_valid),
+      .recovery_decode_squash      (recovery_all_squash),
+      .predecode_decode_valid_f4   (predecode_decode_valid_f4),
+      .predecode_decode_inst_f4    (predecode_decode_inst_f4),
+      .decode_predecode_ready_f4   (decode_predecode_ready_f4),
+      .decode_uq_valid_d1          (decode_uq_valid_d1),
+      .decode_uq_entry_d1          (decode_uq_entry_d1),
+      .uq_decode_ready_d1          (uq_decode_ready_d1)
   );
 
   // Micro-op cache path, idle until the micro-op cache lands
@@ -229,26 +373,26 @@ module lth_ifu
   assign uc_uq_entry_u2 = '0;
 
   lth_uop_queue u_uop_queue (
-      .clk                       (clk),
-      .rst_n                     (rst_sync_n),
-      .recovery_uq_ctx           (recovery_all_ctx),
-      .recovery_uq_squash_valid  (recovery_all_squash_valid),
-      .recovery_uq_squash        (recovery_all_squash),
-      .decode_uq_valid_d1        (decode_uq_valid_d1),
-      .decode_uq_entry_d1        (decode_uq_entry_d1),
-      .uq_decode_ready_d1        (uq_decode_ready_d1),
-      .uc_uq_valid_u2            (uc_uq_valid_u2),
-      .uc_uq_entry_u2            (uc_uq_entry_u2),
-      .uq_uc_ready_u2            (uq_uc_ready_u2),
-      .uq_ftq_addr_idx_q         (uq_ftq_addr_idx_q),
-      .ftq_uq_addr_q             (ftq_uq_addr_q),
-      .ftq_uq_fault_pc           (ftq_uq_fault_pc),
-      .uq_recovery_restart_valid (uq_recovery_restart_valid),
-      .uq_recovery_restart_pos   (uq_recovery_restart_pos),
-      .uq_rename_valid           (ifu_rename_valid),
-      .uq_rename_uop             (ifu_rename_uop),
-      .rename_uq_ready           (rename_ifu_ready),
-      .ras_uq_inject             (ras_all_inject)
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .recovery_uq_ctx          (recovery_all_ctx),
+      .recovery_uq_squash_valid (recovery_all_squash_valid),
+      .recovery_uq_squash       (recovery_all_squash),
+      .decode_uq_valid_d1       (decode_uq_valid_d1),
+      .decode_uq_entry_d1       (decode_uq_entry_d1),
+      .uq_decode_ready_d1       (uq_decode_ready_d1),
+      .uc_uq_valid_u2           (uc_uq_valid_u2),
+      .uc_uq_entry_u2           (uc_uq_entry_u2),
+      .uq_uc_ready_u2           (uq_uc_ready_u2),
+      .uq_ftq_addr_idx_q        (uq_ftq_addr_idx_q),
+      .ftq_uq_addr_q            (ftq_uq_addr_q),
+      .ftq_uq_fault_pc          (ftq_uq_fault_pc),
+      .uq_recovery_restart_valid(uq_recovery_restart_valid),
+      .uq_recovery_restart_pos  (uq_recovery_restart_pos),
+      .uq_rename_valid          (ifu_rename_valid),
+      .uq_rename_uop            (ifu_rename_uop),
+      .rename_uq_ready          (rename_ifu_ready),
+      .ras_uq_inject            (ras_all_inject)
   );
 
   // Main predictors answer "no prediction" until they land
@@ -259,19 +403,19 @@ module lth_ifu
   assign pred_fag_init_done = 1'b1;
 
   lth_ras_regs u_ras_regs (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .apb_psel         (apb_psel),
-      .apb_penable      (apb_penable),
-      .apb_pwrite       (apb_pwrite),
-      .apb_paddr        (apb_paddr),
-      .apb_pwdata       (apb_pwdata),
-      .apb_pstrb        (apb_pstrb),
-      .apb_prdata       (apb_prdata),
-      .apb_pready       (apb_pready),
-      .apb_pslverr      (apb_pslverr),
-      .ras_irq          (ras_irq),
-      .ras_all_inject   (ras_all_inject)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .apb_psel      (apb_psel),
+      .apb_penable   (apb_penable),
+      .apb_pwrite    (apb_pwrite),
+      .apb_paddr     (apb_paddr),
+      .apb_pwdata    (apb_pwdata),
+      .apb_pstrb     (apb_pstrb),
+      .apb_prdata    (apb_prdata),
+      .apb_pready    (apb_pready),
+      .apb_pslverr   (apb_pslverr),
+      .ras_irq       (ras_irq),
+      .ras_all_inject(ras_all_inject)
   );
 
 endmodule

@@ -1,0 +1,90 @@
+// Squash points kept for line accesses already on their way. The I-cache
+// keeps an access whose first byte lies before a squash point, so its
+// instructions at and after that point must still be dropped when it
+// arrives, possibly many cycles later. A point is kept for as long as an
+// access of its block from before the squash can arrive: a later access of
+// the block from at or after the point, or an access of a younger block,
+// retires it because the I-cache answers in order. A block can hold two
+// points when it was fetched again from the first one and squashed again.
+// A squash at offset 0 leaves no access of its block behind.
+module lth_predecode_cut
+  import lth_pkg::*;
+  import lth_predecode_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic recovery_cut_squash_valid,
+    input lth_fetch_pos_t recovery_cut_squash_pos,
+    input logic bound_cut_take_f3,
+    input lth_fetch_pos_t bound_cut_first_f3,
+    output logic [BLOCK_OFFSET_W:0] cut_bound_keep_offset_f3,
+    output logic cut_overflow
+);
+
+  logic [CUT_DEPTH-1:0] cut_valid_q;
+  lth_fetch_pos_t [CUT_DEPTH-1:0] cut_pos_q;
+  logic [CUT_DEPTH-1:0] cut_valid_next;
+  logic [CUT_DEPTH-1:0] cut_load;
+  logic [CUT_DEPTH-1:0] cut_free;
+  logic cut_record;
+
+  assign cut_record = recovery_cut_squash_valid && (recovery_cut_squash_pos.offset != '0);
+
+  // Points that apply to the access
+  always_comb begin
+    cut_bound_keep_offset_f3 = '1;
+    for (int c = 0; c < CUT_DEPTH; c++) begin
+      if (cut_valid_q[c] && (cut_pos_q[c].ptr == bound_cut_first_f3.ptr) &&
+          (bound_cut_first_f3.offset < cut_pos_q[c].offset) &&
+          ({1'b0, cut_pos_q[c].offset} < cut_bound_keep_offset_f3)) begin
+        cut_bound_keep_offset_f3 = {1'b0, cut_pos_q[c].offset};
+      end
+    end
+  end
+
+  // Retire, then record the new squash point
+  always_comb begin
+    cut_valid_next = cut_valid_q;
+    for (int c = 0; c < CUT_DEPTH; c++) begin
+      if (bound_cut_take_f3 && (ftq_younger(
+              bound_cut_first_f3.ptr, cut_pos_q[c].ptr
+          ) || ((bound_cut_first_f3.ptr == cut_pos_q[c].ptr) &&
+                (bound_cut_first_f3.offset >= cut_pos_q[c].offset)))) begin
+        cut_valid_next[c] = 1'b0;
+      end
+      if (recovery_cut_squash_valid && pos_squashed(cut_pos_q[c], recovery_cut_squash_pos)) begin
+        cut_valid_next[c] = 1'b0;
+      end
+    end
+
+    cut_free = ~cut_valid_next;
+    cut_load = '0;
+    if (cut_record) begin
+      if (cut_free == '0) begin
+        cut_load[0] = 1'b1;
+      end else begin
+        cut_load = cut_free & (~cut_free + 1'b1);
+      end
+    end
+    cut_valid_next = cut_valid_next | cut_load;
+  end
+
+  assign cut_overflow = cut_record && (cut_free == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_valid_q <= '0;
+    end else begin
+      cut_valid_q <= cut_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CUT_DEPTH; c++) begin
+      if (cut_load[c]) begin
+        cut_pos_q[c] <= recovery_cut_squash_pos;
+      end
+    end
+  end
+
+endmodule
