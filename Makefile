@@ -5,15 +5,22 @@ JOBS ?= 2
 SEEDS ?= 1 2 3
 export BUILD JOBS SEEDS
 
+# Verilator builds of the same testbench share compiled objects through ccache
+OBJCACHE ?= $(shell command -v ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= /
+CCACHE_NOHASHDIR ?= 1
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR
+
 TOP := lth_ifu
 RTL_F := rtl/lth_ifu.f
 SVA_F := rtl/lth_ifu_sva.f
 
-.PHONY: all ci lint elab test test-unit test-top model traces synth pnr clean
+.PHONY: all ci lint elab test test-unit test-top mutants model traces clean
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants
 
 lint:
 	dv/scripts/lint.sh
@@ -29,6 +36,11 @@ test-unit:
 	dv/scripts/run_unit_tests.sh
 
 -include dv/tests/top.mk
+-include dv/formal/formal.mk
+-include syn/syn.mk
+
+mutants:
+	BUILD=$(BUILD) JOBS=$(JOBS) python3 dv/mutants/run.py
 
 model:
 	dv/protocol/run.sh

@@ -64,9 +64,12 @@ Rename
      - Rename takes every valid lane in a cycle where ready is high. It
        never takes part of them.
 
-Micro-ops reach rename in program order. The lanes change only after a cycle
-with ready high, or when a squash removes micro-ops. A squash may withdraw
-micro-ops that are valid and not yet taken.
+Micro-ops reach rename in program order. While ready is low a valid lane
+keeps its micro-op, and more lanes may become valid behind the valid ones. A
+squash may withdraw micro-ops that are valid and not yet taken. From the cycle
+after a redirect is taken, no micro-op at or after its squash point is
+presented, so micro-ops that rename takes in that cycle or later are all on
+the redirect's side of it.
 
 Back end
 --------

@@ -13,6 +13,7 @@ module lth_fag_checker
     input logic recovery_fag_restart_valid,
     input logic recovery_fag_cut_valid,
     input lth_fetch_pos_t recovery_fag_cut_pos,
+    input logic valid_p1_q,
     input logic valid_p3_q,
     input lth_ftq_ptr_t ptr_p3_q,
     input logic running_q
@@ -67,6 +68,10 @@ module lth_fag_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     !fag_ftq_alloc_valid_p0 || ftq_fag_alloc_ready);
 
+  // Every block in p1 was requested at p0 in the cycle before
+  a_p1_from_p0 :
+  assert property (@(posedge clk) disable iff (!rst_n) !valid_p1_q || shadow_p1_q);
+
   // A block reaches p3 exactly three cycles after p0, so it has passed p3
   // long before its micro-ops can reach rename
   a_p3_three_cycles :
@@ -102,6 +107,7 @@ bind lth_fag lth_fag_checker u_lth_fag_checker (
     .recovery_fag_restart_valid(recovery_fag_restart_valid),
     .recovery_fag_cut_valid    (recovery_fag_cut_valid),
     .recovery_fag_cut_pos      (recovery_fag_cut_pos),
+    .valid_p1_q                (valid_p1_q),
     .valid_p3_q                (valid_p3_q),
     .ptr_p3_q                  (ptr_p3_q),
     .running_q                 (running_q)

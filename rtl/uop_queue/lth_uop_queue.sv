@@ -365,7 +365,12 @@ module lth_uop_queue
     assign bank = head_q[BANK_W-1:0] + BANK_W'(k);
     assign out_entry[k] = bank_out_entry[bank];
     assign uq_parity_error_q[k] = (OUT_COUNT_W'(k) < out_count_q) && bank_out_parity_error[bank];
-    assign uq_rename_valid[k] = (OUT_COUNT_W'(k) < out_count_q);
+    // A squash withdraws its lanes in the squash cycle, so rename never sees
+    // a micro-op after the squash point once the redirect has been taken
+    assign uq_rename_valid[k] = (OUT_COUNT_W'(k) < out_count_q) &&
+        !(recovery_uq_squash_valid && pos_squashed(
+        out_entry[k].pos, recovery_uq_squash.pos
+    ));
     assign uq_ftq_addr_idx_q[k] = out_entry[k].pos.ptr.idx;
 
     lth_uop_queue_lane u_lane (

@@ -369,7 +369,9 @@ module tb_lth_uop_queue;
     expected_count = (ref_queue.size() < RENAME_WIDTH) ? ref_queue.size() : RENAME_WIDTH;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
       bit want;
-      want = (k < expected_count);
+      // Lanes at or after a squash point are withdrawn in the squash cycle
+      want = (k < expected_count) &&
+          !(squash_valid && pos_squashed(ref_queue[k].entry.pos, squash.pos));
       if (rename_valid[k] !== want) begin
         fail($sformatf(
              "lane %0d valid %b, expected %b (%0d queued)",
