@@ -603,7 +603,10 @@ with an identity entry whose ``perm_x`` is the PMP result for that
 privilege. The ITLB tags Bare entries as M or S/U, because PMP treats M-mode
 differently, so an M-mode identity entry is never used for an S or U fetch.
 Faults are passed to the waiting fetch and never cached, so a later fetch of
-the same page asks again.
+the same page asks again. The ITLB keeps the answer for a whole 4 KiB page
+(or the superpage), so the PMP result the L2 TLB gives must hold for every
+byte of that page. A PMP region boundary inside a page that is fetched is not
+supported.
 
 An SFENCE.VMA taken while a request is outstanding does not cancel it. Its
 answer is dropped when it arrives and the walk is requested again if fetch

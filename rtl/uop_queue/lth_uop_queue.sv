@@ -180,11 +180,11 @@ module lth_uop_queue
   assign keep_count = rename_uq_ready ? '0 : out_survivors;
   assign head_next = head_q + PTR_W'(take_count);
 
-  // Enqueue. Nothing is written in a squash cycle, because the delivery path
-  // keeps what survives the squash and offers it again.
+  // Enqueue. In a squash cycle only the lanes before the squash point are
+  // written, behind the micro-ops the squash leaves.
 
   // Decode always holds the oldest block until the micro-op cache path lands
-  assign uq_decode_ready_d1 = ready_q && !recovery_uq_squash_valid;
+  assign uq_decode_ready_d1 = ready_q;
   assign uq_uc_ready_u2 = 1'b0;
 
   assign decode_accept = uq_decode_ready_d1 && decode_uq_valid_d1[0];
@@ -199,6 +199,13 @@ module lth_uop_queue
     end else if (decode_accept) begin
       write_valid[DECODE_WIDTH-1:0] = decode_uq_valid_d1;
       write_entry[DECODE_WIDTH-1:0] = decode_uq_entry_d1;
+    end
+    for (int lane = 0; lane < UQ_WRITE_WIDTH; lane++) begin
+      if (recovery_uq_squash_valid && pos_squashed(
+              write_entry[lane].pos, recovery_uq_squash.pos
+          )) begin
+        write_valid[lane] = 1'b0;
+      end
     end
   end
 
@@ -244,8 +251,8 @@ module lth_uop_queue
       logic [ IDX_W-1:0] write_slot;
       logic [ IDX_W-1:0] read_slot;
 
-      write_lane = BANK_W'(b) - tail_q[BANK_W-1:0];
-      write_slot = tail_q[IDX_W-1:0] + IDX_W'(write_lane);
+      write_lane = BANK_W'(b) - stored_end[BANK_W-1:0];
+      write_slot = stored_end[IDX_W-1:0] + IDX_W'(write_lane);
       bank_write[b] = (LANE_COUNT_W'(write_lane) < write_count);
       bank_write_row[b] = row_of(write_slot);
       bank_write_entry[b] = write_entry[write_lane];
@@ -269,7 +276,7 @@ module lth_uop_queue
       inject_mask[inject_bit_q] = 1'b1;
     end
     for (int b = 0; b < BANKS; b++) begin
-      bank_inject[b] = inject_pending_q && inject_in_range_q && (BANK_W'(b) == tail_q[BANK_W-1:0]);
+      bank_inject[b] = inject_pending_q && inject_in_range_q && (BANK_W'(b) == stored_end[BANK_W-1:0]);
       bank_write_word[b] = {^bank_write_entry[b], bank_write_entry[b]} ^
           (bank_inject[b] ? inject_mask : '0);
     end

@@ -58,7 +58,8 @@ module lth_uop_queue_checker
     written = '0;
     if (uq_decode_ready_d1) begin
       for (int lane = 0; lane < DECODE_WIDTH; lane++) begin
-        written = written + COUNT_W'(decode_uq_valid_d1[lane]);
+        written = written + COUNT_W'(decode_uq_valid_d1[lane] && !(recovery_uq_squash_valid &&
+            pos_squashed(decode_uq_entry_d1[lane].pos, recovery_uq_squash_pos)));
       end
     end
     if (uq_uc_ready_u2) begin
@@ -162,9 +163,13 @@ module lth_uop_queue_checker
     !(uq_decode_ready_d1 || uq_uc_ready_u2) ||
     ((PTR_W'(DEPTH) - occupancy) >= PTR_W'(ROOM)));
 
-  a_no_write_in_squash :
+  // In a squash cycle only lanes before the squash point are written
+  a_no_squashed_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !recovery_uq_squash_valid || (write_count == '0));
+    !recovery_uq_squash_valid || (write_count == '0) ||
+    !pos_squashed(
+      decode_uq_entry_d1[write_count-1'b1].pos, recovery_uq_squash_pos
+  ));
 
   a_write_in_ftq_order :
   assert property (@(posedge clk) disable iff (!rst_n) (write_count == '0) || write_in_order);

@@ -22,6 +22,8 @@ module lth_uop_queue_order
 
   lth_ftq_ptr_t expect_ptr_q;
   logic [FTQ_DEPTH-1:0] cut_q;
+  lth_ftq_ptr_t expect_base;
+  logic [FTQ_DEPTH-1:0] cut_base;
   lth_ftq_ptr_t first_distance;
   lth_ftq_ptr_t expect_next;
   logic [FTQ_IDX_W-1:0] passed_distance;
@@ -29,30 +31,52 @@ module lth_uop_queue_order
   logic [FTQ_DEPTH-1:0] cut_passed;
   logic [FTQ_DEPTH-1:0] cut_younger;
 
-  assign first_distance = first_ptr - expect_ptr_q;
-  assign expect_next = last_end ? (last_ptr + 1'b1) : last_ptr;
-  assign passed_distance = expect_next.idx - expect_ptr_q.idx;
+  // State after this cycle's squash, which the same cycle's write follows
   assign squash_distance = squash_ptr.idx - expect_ptr_q.idx;
+
+  always_comb begin
+    for (int step = 0; step < FTQ_DEPTH; step++) begin
+      logic [FTQ_IDX_W-1:0] idx;
+      idx = expect_ptr_q.idx + FTQ_IDX_W'(step);
+      cut_younger[idx] = (FTQ_IDX_W'(step) > squash_distance);
+    end
+  end
+
+  always_comb begin
+    expect_base = expect_ptr_q;
+    cut_base = cut_q;
+    if (squash_valid) begin
+      if (!ftq_younger(squash_ptr, expect_ptr_q)) begin
+        expect_base = squash_ptr;
+        cut_base = FTQ_DEPTH'(1) << squash_ptr.idx;
+      end else begin
+        cut_base = (cut_q & ~cut_younger) | (FTQ_DEPTH'(1) << squash_ptr.idx);
+      end
+    end
+  end
+
+  assign first_distance = first_ptr - expect_base;
+  assign expect_next = last_end ? (last_ptr + 1'b1) : last_ptr;
+  assign passed_distance = expect_next.idx - expect_base.idx;
 
   // Every block between the expected one and the group's first must be cut
   always_comb begin
     in_order = (first_distance.wrap == 1'b0);
     for (int step = 0; step < FTQ_DEPTH; step++) begin
       logic [FTQ_IDX_W-1:0] idx;
-      idx = expect_ptr_q.idx + FTQ_IDX_W'(step);
-      if ((FTQ_IDX_W'(step) < first_distance.idx) && !cut_q[idx]) begin
+      idx = expect_base.idx + FTQ_IDX_W'(step);
+      if ((FTQ_IDX_W'(step) < first_distance.idx) && !cut_base[idx]) begin
         in_order = 1'b0;
       end
     end
   end
 
-  // Entries left behind by a write, and entries younger than a squash
+  // Entries left behind by a write
   always_comb begin
     for (int step = 0; step < FTQ_DEPTH; step++) begin
       logic [FTQ_IDX_W-1:0] idx;
-      idx = expect_ptr_q.idx + FTQ_IDX_W'(step);
+      idx = expect_base.idx + FTQ_IDX_W'(step);
       cut_passed[idx] = (FTQ_IDX_W'(step) < passed_distance);
-      cut_younger[idx] = (FTQ_IDX_W'(step) > squash_distance);
     end
   end
 
@@ -60,16 +84,12 @@ module lth_uop_queue_order
     if (!rst_n) begin
       expect_ptr_q <= '0;
       cut_q <= '0;
-    end else if (squash_valid) begin
-      if (!ftq_younger(squash_ptr, expect_ptr_q)) begin
-        expect_ptr_q <= squash_ptr;
-        cut_q <= FTQ_DEPTH'(1) << squash_ptr.idx;
-      end else begin
-        cut_q <= (cut_q & ~cut_younger) | (FTQ_DEPTH'(1) << squash_ptr.idx);
-      end
     end else if (write_valid) begin
       expect_ptr_q <= expect_next;
-      cut_q <= cut_q & ~cut_passed;
+      cut_q <= cut_base & ~cut_passed;
+    end else if (squash_valid) begin
+      expect_ptr_q <= expect_base;
+      cut_q <= cut_base;
     end
   end
 

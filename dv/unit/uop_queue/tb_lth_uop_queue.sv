@@ -400,7 +400,7 @@ module tb_lth_uop_queue;
       end
     end
 
-    expected_ready = ref_ready && !squash_valid;
+    expected_ready = ref_ready;
     if (decode_ready !== expected_ready) begin
       fail($sformatf("decode ready %b, expected %b", decode_ready, expected_ready));
     end
@@ -478,13 +478,17 @@ module tb_lth_uop_queue;
 
     // Writes, then the squash
     if (decode_ready) begin
+      bit first_written;
+      first_written = (lanes_offered != 0) &&
+          !(squash_valid && pos_squashed(source[0].pos, squash.pos));
       for (int lane = 0; lane < lanes_offered; lane++) begin
         ref_item_t item;
         item.entry = source.pop_front();
         item.parity_bad = (lane == 0) && ref_inject_pending;
         ref_queue.push_back(item);
       end
-      if (lanes_offered != 0) ref_inject_pending = 0;
+      // A squashed lane is never written, so an armed flip waits for a write
+      if (first_written) ref_inject_pending = 0;
     end
     if (squash_valid) begin
       while (ref_queue.size() != 0 && pos_squashed(
