@@ -41,7 +41,11 @@ def run_one(row):
         lines = handle.readlines()
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        return ident, "LINE-GONE", ""
+        # The line may have moved: take its one exact match in the file
+        matches = [k for k, text in enumerate(lines) if text.strip() == old]
+        if len(matches) != 1:
+            return ident, "LINE-GONE", ""
+        index = matches[0]
     indent = re.match(r"\s*", lines[index]).group(0)
     lines[index] = indent + new + "\n"
     with open(target, "w") as handle:

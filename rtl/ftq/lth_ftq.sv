@@ -333,7 +333,10 @@ module lth_ftq
   // Commit and release. An entry is read out for its update one cycle after
   // the head passed it, so that a cut from a redirect presented with the
   // commit has reached the entry first.
-  assign head_next = recovery_ftq_commit_valid ? head_q + 1'b1 : head_q;
+  // A commit with no entry held is a back-end error; it is ignored so the
+  // pointers stay consistent, and the checker flags it
+  assign head_next = (recovery_ftq_commit_valid && (ptr_t'(head_q - release_q) < tail_age)) ?
+      head_q + 1'b1 : head_q;
   assign update_issue = (release_q != head_seen_q) && !recovery_ftq_restore_valid;
   assign release_next = update_issue ? release_q + 1'b1 : release_q;
   assign release_idx = release_q[IDX_W-1:0];

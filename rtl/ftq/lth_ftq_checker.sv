@@ -66,7 +66,7 @@ module lth_ftq_checker
       update_expected_q <= '0;
     end else begin
       head_prev_q <= head_q;
-      commit_prev_q <= recovery_ftq_commit_valid;
+      commit_prev_q <= recovery_ftq_commit_valid && (head_age < tail_age);
       release_prev_q <= release_q;
       update_issue_prev_q <= update_issue;
       if (ftq_pred_update_valid) begin
@@ -145,7 +145,7 @@ module lth_ftq_checker
 
   a_head_step_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-    recovery_ftq_commit_valid |=> (head_q == $past(
+    recovery_ftq_commit_valid && (head_age < tail_age) |=> (head_q == $past(
       head_q
   ) + 1'b1));
 

@@ -1,4 +1,4 @@
-// Random testbench for lth_fag, lth_ftq and lth_recovery together
+// Directed and random testbench for lth_fag, lth_ftq and lth_recovery together
 module tb_lth_ftq;
   import lth_pkg::*;
   import ftq_ref_pkg::*;
@@ -7,6 +7,10 @@ module tb_lth_ftq;
   localparam int WATCHDOG_CYCLES = 3000;
   localparam int UPDATE_DEADLINE = 12;
   localparam int BYPASS_SLACK = 24;
+  localparam int STIMULUS_DELAY = 1;
+  localparam int CASE_DELAY = 2;
+  localparam int OBSERVE_DELAY = 3;
+  localparam int CHECK_DELAY = 4;
 
   // Item between the I-cache and predecode stand-ins
   typedef struct {
@@ -29,6 +33,20 @@ module tb_lth_ftq;
     int seq;
     int cycle;
   } update_item_t;
+
+  // Logs kept during directed cases
+  typedef struct {
+    int cycle;
+    int seq;
+    lth_ftq_ptr_t ptr;
+    logic [VA_W-1:0] start_va;
+  } alloc_record_t;
+
+  typedef struct {
+    int cycle;
+    bit fired;
+    lth_fetch_req_t req;
+  } fetch_record_t;
 
   logic clk;
   logic rst_n;
@@ -249,6 +267,18 @@ module tb_lth_ftq;
   int inject_bit;
   int inject_entry;
 
+  // Directed cases: stimulus is set by the case between the cycle halves
+  bit engine_on;
+  bit directed_mode;
+  bit directed_ready;
+  bit directed_commit;
+  bit illegal_commit;
+  int illegal_commits_taken;
+  bit expect_bypass;
+  alloc_record_t alloc_log[$];
+  fetch_record_t fetch_log[$];
+  lth_pred_update_t update_log[$];
+
   // Coverage
   int cover_cause[5];
   int cover_same_cycle_commit;
@@ -386,7 +416,7 @@ module tb_lth_ftq;
           item.end_offset = sq.offset;
         end
         kept.push_back(item);
-      end else if ((i == 0) && (item.ready_cycle <= cycle) && chance(300)) begin
+      end else if (!directed_mode && (i == 0) && (item.ready_cycle <= cycle) && chance(300)) begin
         // Predecode was presenting this block when the squash came: its
         // outputs in this cycle must be ignored
         stale_valid = 1;
@@ -527,7 +557,7 @@ module tb_lth_ftq;
     pred_fag_resp_p3 = random_resp();
     if (req2.valid) begin
       pred_fag_resp_valid_p2 = chance(900);
-      if (pred_fag_resp_valid_p2 && chance(250)) begin
+      if (pred_fag_resp_valid_p2 && !directed_mode && chance(250)) begin
         pred_fag_resp_p2.hit  = 1'b1;
         pred_fag_resp_p2.pred = req2.carried;
         if (chance(200) && model.held(req2.seq)) begin
@@ -538,7 +568,7 @@ module tb_lth_ftq;
     end
     if (req3.valid) begin
       pred_fag_resp_valid_p3 = chance(900);
-      if (pred_fag_resp_valid_p3 && chance(250)) begin
+      if (pred_fag_resp_valid_p3 && !directed_mode && chance(250)) begin
         pred_fag_resp_p3.hit  = 1'b1;
         pred_fag_resp_p3.pred = req3.carried;
         if (chance(120) && model.held(req3.seq)) begin
@@ -593,7 +623,8 @@ module tb_lth_ftq;
       model.ent[item.seq].delivered_end = item.end_offset;
       return;
     end
-    if ((item.end_offset == entry_end) && ((entry_end - item.begin_offset) >= 4) && chance(
+    if (!directed_mode && (item.end_offset == entry_end) && ((entry_end - item.begin_offset) >= 4) &&
+        chance(
             60
         )) begin
       // Shrink: the block ends earlier
@@ -606,7 +637,8 @@ module tb_lth_ftq;
       fix_seq = item.seq;
       model.ent[item.seq].delivered_end = int'(pred.end_offset);
       entry_end = int'(pred.end_offset);
-    end else if ((item.end_offset == BLOCK_WINDOW_BYTES) && (entry_end == BLOCK_WINDOW_BYTES) &&
+    end else if (!directed_mode && (item.end_offset == BLOCK_WINDOW_BYTES) &&
+                 (entry_end == BLOCK_WINDOW_BYTES) &&
                  (item.begin_offset < BLOCK_WINDOW_BYTES - 2) && chance(
             40
         )) begin
@@ -1003,17 +1035,10 @@ module tb_lth_ftq;
     end
   endtask
 
-  // One cycle of stimulus and checks; inputs are driven after the clock edge
-  task automatic run_cycle();
+  // First half of a cycle: the checks of what was registered at the edge
+  task automatic begin_cycle();
     model_action_t act;
-    bit ovr_valid;
-    lth_fetch_fix_t ovr;
-    int ovr_seq;
-    bit redirect_accepted;
-    bit expect_bypass;
 
-    @(posedge clk);
-    #1;
     cycle++;
 
     // State of the previous cycle
@@ -1051,9 +1076,12 @@ module tb_lth_ftq;
     expect_bypass = model.restart_now && (model.fetch_seq == model.tail) &&
         (init_wait == 0) && ((model.tail - model.head) <= BYPASS_SLACK);
 
-    // Stimulus
     if (init_wait > 0) init_wait--;
     pred_fag_init_done = (init_wait == 0);
+  endtask
+
+  // Random stimulus of one cycle
+  task automatic random_stimulus();
     if ((cycle % 1500) == 0) commit_phase = int'(pick(3));
     if ((cycle % 700) == 0) ready_phase = int'(pick(4));
     icache_ftq_req_ready_f0 = (ready_phase == 0) ? chance(300) : chance(900);
@@ -1068,8 +1096,15 @@ module tb_lth_ftq;
     drive_queue_restart();
     drive_back_end();
     drive_predecode();
+  endtask
 
-    #1;
+  // Second half of a cycle: the outputs it produced, and what the model
+  // takes from its inputs
+  task automatic end_cycle();
+    bit ovr_valid;
+    lth_fetch_fix_t ovr;
+    int ovr_seq;
+    bit redirect_accepted;
 
     // Outputs of this cycle
     observe_allocation();
@@ -1081,6 +1116,17 @@ module tb_lth_ftq;
         model.fail("first block after a restart not bypassed to f0 in the restart cycle");
       end else begin
         cover_bypass++;
+      end
+    end
+    if (directed_mode) begin
+      if (fag_ftq_alloc_valid_p0) begin
+        alloc_log.push_back('{cycle, model.tail - 1, ftq_fag_alloc_ptr, fag_ftq_alloc_p0.start_va});
+      end
+      if (ftq_icache_req_valid_f0) begin
+        fetch_log.push_back('{cycle, icache_ftq_req_ready_f0, ftq_icache_req_f0});
+      end
+      if (ftq_pred_update_valid) begin
+        update_log.push_back(ftq_pred_update);
       end
     end
     fetch_seq_before = model.fetch_seq;
@@ -1099,13 +1145,12 @@ module tb_lth_ftq;
     end
     redirect_accepted = be_ifu_redirect_valid && ifu_be_redirect_ready;
     if ($test$plusargs("trace")) begin
-      $display({"T %0t c%0d head %0d tail %0d fetch %0d/%0d be %0b %0h uq %0b %0h fix %0b %0h",
-                " ovr %0b %0h sq %0b %0h cut %0b %0h"}, $time, cycle, model.head, model.tail,
-                 model.fetch_seq, model.fetch_begin, redirect_accepted, be_ifu_redirect,
-                 uq_recovery_restart_valid, uq_recovery_restart_pos,
-                 predecode_recovery_fix_valid_f4, predecode_recovery_fix_f4, ovr_valid, ovr,
-                 recovery_all_squash_valid, recovery_all_squash, recovery_ftq_cut_valid,
-                 recovery_ftq_cut_pos);
+      $write("T %0t c%0d head %0d tail %0d fetch %0d/%0d be %0b %0h uq %0b %0h", $time, cycle,
+             model.head, model.tail, model.fetch_seq, model.fetch_begin, redirect_accepted,
+             be_ifu_redirect, uq_recovery_restart_valid, uq_recovery_restart_pos);
+      $display(" fix %0b %0h ovr %0b %0h sq %0b %0h cut %0b %0h", predecode_recovery_fix_valid_f4,
+               predecode_recovery_fix_f4, ovr_valid, ovr, recovery_all_squash_valid,
+               recovery_all_squash, recovery_ftq_cut_valid, recovery_ftq_cut_pos);
     end
     model.arbitrate(redirect_accepted, be_ifu_redirect, uq_recovery_restart_valid,
                     uq_recovery_restart_pos, uq_seq, predecode_recovery_fix_valid_f4,
@@ -1124,9 +1169,15 @@ module tb_lth_ftq;
       model.ent[info_seq].facts = predecode_ftq_info_f4;
     end
 
+    // A commit that names no entry is a back-end error: the model keeps
+    // its queue as it was
     if (be_ifu_commit_valid && ifu_be_commit_ready) begin
-      updates.push_back('{model.head, cycle});
-      model.head++;
+      if (illegal_commit) begin
+        illegal_commits_taken++;
+      end else begin
+        updates.push_back('{model.head, cycle});
+        model.head++;
+      end
       last_commit_cycle = cycle;
     end
     observe_update();
@@ -1135,7 +1186,31 @@ module tb_lth_ftq;
       model.fail("watchdog: no commit");
       last_commit_cycle = cycle;
     end
+    if (directed_mode) begin
+      check_allocation_stall();
+    end
   endtask
+
+  // Every cycle runs through this one process, so that Verilator, which
+  // inlines every task, builds the checking code once. Inputs are driven
+  // at STIMULUS_DELAY past the edge, a directed case may change them at
+  // CASE_DELAY, and the outputs are observed at OBSERVE_DELAY.
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (engine_on) begin
+        #(STIMULUS_DELAY);
+        begin_cycle();
+        if (directed_mode) begin
+          quiet_stimulus();
+        end else begin
+          random_stimulus();
+        end
+        #(OBSERVE_DELAY - STIMULUS_DELAY);
+        end_cycle();
+      end
+    end
+  end
 
   // Reset in the middle of traffic; the first cycle after it carries a
   // redirect, held until ready
@@ -1173,12 +1248,16 @@ module tb_lth_ftq;
     end
   endtask
 
+  `include "tb_lth_ftq_cases.svh"
+
   initial begin
     int seed;
     int cycles;
     int reset_points[3];
+    string test;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 30000;
+    if (!$value$plusargs("test=%s", test)) test = "all";
     void'($urandom(seed));
     model = new();
     cycle = 0;
@@ -1195,6 +1274,13 @@ module tb_lth_ftq;
     stale_valid = 0;
     last_redirect_valid = 0;
     rewind_now = 0;
+    engine_on = 0;
+    directed_mode = 0;
+    directed_ready = 1;
+    directed_commit = 0;
+    illegal_commit = 0;
+    illegal_commits_taken = 0;
+    expect_bypass = 0;
     for (int i = 0; i < 3; i++) begin
       reset_points[i] = (i + 1) * cycles / 4 + int'(pick(100));
     end
@@ -1211,20 +1297,49 @@ module tb_lth_ftq;
       #1;
       check_reset_outputs();
     end
+
+    // Directed cases first, then random traffic
+    if (test == "empty_commit") begin
+      case_empty_commit();
+    end else if ((test == "all") || (test == "directed")) begin
+      run_directed_cases();
+    end else begin
+      model.fail($sformatf("unknown test %s", test));
+    end
+    engine_on = 0;
+    if (test == "all") begin
+      run_random_phase(cycles, reset_points);
+    end
+
+    if (model.errors != 0) begin
+      $display("FAIL tb_lth_ftq seed %0d test %s: %0d errors", seed, test, model.errors);
+      $fatal(1, "tb_lth_ftq failed");
+    end
+    $display("PASS tb_lth_ftq seed %0d test %s cycles %0d", seed, test, cycle);
+    $finish;
+  end
+
+  // Random traffic with resets in the middle, and the cases it must reach
+  task automatic run_random_phase(int cycles, int reset_points[3]);
+    directed_mode = 0;
     cover_resets--;
     run_reset();
+    engine_on = 1;
 
     while (cycle < cycles) begin
-      if ((cycle == reset_points[0]) || (cycle == reset_points[1]) ||
-          (cycle == reset_points[2])) begin
-        run_reset();
-      end else begin
-        run_cycle();
-      end
+      @(posedge clk);
+      #(CHECK_DELAY);
       if (model.errors > 20) begin
         break;
       end
+      if ((cycle == reset_points[0]) || (cycle == reset_points[1]) ||
+          (cycle == reset_points[2])) begin
+        engine_on = 0;
+        run_reset();
+        engine_on = 1;
+      end
     end
+    engine_on = 0;
 
     $display("COVER causes mispredict %0d exception %0d refetch %0d fence_i %0d sfence %0d",
              cover_cause[CAUSE_MISPREDICT], cover_cause[CAUSE_EXCEPTION],
@@ -1247,12 +1362,6 @@ module tb_lth_ftq;
         (cover_rewind_redirect == 0) || (cover_same_instruction == 0)) begin
       model.fail("a required case was not reached");
     end
-    if (model.errors != 0) begin
-      $display("FAIL tb_lth_ftq seed %0d: %0d errors", seed, model.errors);
-      $fatal(1, "tb_lth_ftq failed");
-    end
-    $display("PASS tb_lth_ftq seed %0d cycles %0d", seed, cycle);
-    $finish;
-  end
+  endtask
 
 endmodule
