@@ -1,0 +1,1724 @@
+// Unit testbench of lth_icache: FTQ, predecode, L2 and ITLB models around
+// the cache, expected line accesses and data computed from a memory model
+module tb_lth_icache;
+  import lth_pkg::*;
+
+  // The models update their state in a fixed order inside the cycle process
+  // with blocking assignments, and index the memory arrays with values that
+  // were checked against the window first
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off PROCASSINIT */
+  /* verilator lint_off WIDTHTRUNC */
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Address window: 64 virtual pages from VPN_BASE. Pages 48 to 51 alias
+  // physical page 8 from all four alias sets, 56 and 57 fault.
+  localparam int unsigned PAGES = 64;
+  localparam logic [VPN_W-1:0] VPN_BASE = VPN_W'('h10);
+  localparam int unsigned ALIAS_FIRST = 48;
+  localparam int unsigned ALIAS_LAST = 51;
+  localparam int unsigned ALIAS_TARGET = 8;
+  localparam int unsigned PAGE_FAULT_PAGE = 56;
+  localparam int unsigned ACCESS_FAULT_PAGE = 57;
+  localparam int unsigned LINES_PER_PAGE = 64;
+  localparam int unsigned PA_LINES = PAGES * LINES_PER_PAGE;
+  localparam logic [LINE_ADDR_W-1:0] PA_BASE_LINE = LINE_ADDR_W'(VPN_BASE) << 6;
+  localparam int unsigned WATCHDOG_CYCLES = 4000;
+  localparam int unsigned ACK_BOUND = 200;
+  localparam int unsigned MAX_ERRORS = 10;
+  // Stored parity bits sit just above the tag word and each data half
+  localparam int unsigned IC_TAG_WORD_BITS = 64;
+
+  typedef struct packed {
+    lth_ftq_ptr_t ptr;
+    logic [VA_W-1:0] start_va;
+    lth_block_pred_t pred;
+    logic [VA_W-LINE_OFFSET_W-1:0] line_va;
+    logic [BLOCK_OFFSET_W-1:0] first_offset;
+    logic [BLOCK_OFFSET_W-1:0] last_offset;
+    logic last_access;
+    lth_exc_e exc;
+    logic [15:0] pa_index;
+    logic [15:0] min_version;
+  } expected_access_t;
+
+  typedef struct packed {
+    logic [15:0] pa_index;
+    logic [15:0] version;
+    logic [31:0] taken_cycle;
+  } invalidation_t;
+
+  // Clock and run control
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+  initial #1 rst_n = 1'b0;
+
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned seed = 1;
+  int unsigned run_cycles = 20000;
+  int unsigned l2_latency = 20;
+  bit trace = 1'b0;
+
+  // DUT ports
+  lth_ctx_t recovery_ctx;
+  logic squash_valid;
+  lth_squash_t squash;
+  logic fencei_valid;
+  logic ftq_valid;
+  lth_fetch_req_t ftq_req;
+  logic ftq_ready;
+  logic prefetch_valid;
+  logic [VA_W-1:0] prefetch_va;
+  logic prefetch_ready;
+  logic itlb_valid;
+  logic [VPN_W-1:0] itlb_vpn;
+  lth_itlb_resp_t itlb_resp;
+  logic itlb_pf_valid;
+  logic [VPN_W-1:0] itlb_pf_vpn;
+  lth_itlb_resp_t itlb_pf_resp;
+  logic line_valid;
+  lth_fetch_line_t line;
+  logic predecode_ready;
+  logic l2_req_valid;
+  lth_l2_req_t l2_req;
+  logic l2_req_ready;
+  logic l2_resp_valid;
+  lth_l2_resp_t l2_resp;
+  logic l2_resp_ready;
+  logic inv_valid;
+  logic [LINE_ADDR_W-1:0] inv_line;
+  logic inv_ready;
+  logic inv_ack;
+  lth_inject_t inject;
+
+  lth_icache dut (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .recovery_icache_ctx         (recovery_ctx),
+      .recovery_icache_squash_valid(squash_valid),
+      .recovery_icache_squash      (squash),
+      .recovery_icache_fencei_valid(fencei_valid),
+      .ftq_icache_req_valid_f0     (ftq_valid),
+      .ftq_icache_req_f0           (ftq_req),
+      .icache_ftq_req_ready_f0     (ftq_ready),
+      .ftq_icache_prefetch_valid   (prefetch_valid),
+      .ftq_icache_prefetch_va      (prefetch_va),
+      .icache_ftq_prefetch_ready   (prefetch_ready),
+      .icache_itlb_req_valid_f1    (itlb_valid),
+      .icache_itlb_vpn_f1          (itlb_vpn),
+      .itlb_icache_resp_f1         (itlb_resp),
+      .icache_itlb_pf_valid        (itlb_pf_valid),
+      .icache_itlb_pf_vpn          (itlb_pf_vpn),
+      .itlb_icache_pf_resp         (itlb_pf_resp),
+      .icache_predecode_valid_f2   (line_valid),
+      .icache_predecode_line_f2    (line),
+      .predecode_icache_ready_f2   (predecode_ready),
+      .icache_l2_req_valid         (l2_req_valid),
+      .icache_l2_req               (l2_req),
+      .l2_icache_req_ready         (l2_req_ready),
+      .l2_icache_resp_valid        (l2_resp_valid),
+      .l2_icache_resp              (l2_resp),
+      .icache_l2_resp_ready        (l2_resp_ready),
+      .l2_icache_inv_valid         (inv_valid),
+      .l2_icache_inv_line          (inv_line),
+      .icache_l2_inv_ready         (inv_ready),
+      .icache_l2_inv_ack           (inv_ack),
+      .ras_icache_inject           (inject)
+  );
+
+  // ---------------------------------------------------------------------
+  // Reference: address map and memory
+  // ---------------------------------------------------------------------
+
+  int unsigned memory_version[PA_LINES];
+  int unsigned floor_version[PA_LINES];
+  logic [1:0] poison_sent[PA_LINES];
+  int unsigned request_count[PA_LINES];
+
+  function automatic int page_of(logic [VPN_W-1:0] vpn);
+    if ((vpn < VPN_BASE) || (vpn >= VPN_BASE + VPN_W'(PAGES))) return -1;
+    return int'(vpn - VPN_BASE);
+  endfunction
+
+  function automatic logic [PPN_W-1:0] ppn_of(logic [VPN_W-1:0] vpn);
+    int page = page_of(vpn);
+    if ((page >= int'(ALIAS_FIRST)) && (page <= int'(ALIAS_LAST))) begin
+      return PPN_W'(VPN_BASE) + PPN_W'(ALIAS_TARGET);
+    end
+    return PPN_W'(vpn);
+  endfunction
+
+  function automatic lth_exc_e page_exc(int page);
+    if (page == int'(PAGE_FAULT_PAGE)) return EXC_PAGE_FAULT;
+    if (page == int'(ACCESS_FAULT_PAGE)) return EXC_ACCESS_FAULT;
+    return EXC_NONE;
+  endfunction
+
+  function automatic int pa_index_of(logic [LINE_ADDR_W-1:0] pa_line);
+    if ((pa_line < PA_BASE_LINE) || (pa_line >= PA_BASE_LINE + LINE_ADDR_W'(PA_LINES))) return -1;
+    return int'(pa_line - PA_BASE_LINE);
+  endfunction
+
+  function automatic int pa_index_of_va_line(logic [VA_W-LINE_OFFSET_W-1:0] va_line);
+    logic [VPN_W-1:0] vpn;
+    vpn = va_line[VA_W-LINE_OFFSET_W-1:6];
+    return pa_index_of({ppn_of(vpn), va_line[5:0]});
+  endfunction
+
+  // Line contents are a hash of the physical line and its version
+  function automatic logic [31:0] memory_word(int unsigned index, int unsigned version,
+                                              int unsigned word);
+    logic [31:0] x;
+    x = 32'h9e37_79b9 * (index + 1) ^ (32'h85eb_ca6b * (version + 7)) ^ (32'hc2b2_ae35 * (word + 3));
+    x = x ^ (x >> 15);
+    x = x * 32'h2c1b_3c6d;
+    x = x ^ (x >> 12);
+    return x;
+  endfunction
+
+  function automatic logic [7:0] memory_byte(int unsigned index, int unsigned version,
+                                             int unsigned byte_index);
+    logic [31:0] word;
+    word = memory_word(index, version, byte_index / 4);
+    return word[8*(byte_index%4)+:8];
+  endfunction
+
+  function automatic logic [L2_BEAT_BITS-1:0] memory_beat(int unsigned index, int unsigned version,
+                                                          int unsigned beat);
+    logic [L2_BEAT_BITS-1:0] data;
+    for (int w = 0; w < 8; w++) begin
+      data[32*w+:32] = memory_word(index, version, beat * 8 + w);
+    end
+    return data;
+  endfunction
+
+  task automatic tb_error(string message);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, message);
+    if (errors >= MAX_ERRORS) begin
+      $display("FAIL: too many errors");
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // ITLB stand-in: identity map with aliases, walks that take a few cycles,
+  // faults handed once per walk
+  // ---------------------------------------------------------------------
+
+  logic [PAGES-1:0] tlb_resident;
+  logic [PAGES-1:0] tlb_fault_ready;
+  int unsigned tlb_walk[PAGES];
+  int unsigned tlb_evict_permille = 0;
+
+  always_comb begin
+    int page;
+    itlb_resp = '0;
+    page = page_of(itlb_vpn);
+    if (page < 0) begin
+      itlb_resp.exc = EXC_ACCESS_FAULT;
+    end else if (page_exc(page) != EXC_NONE) begin
+      if (tlb_fault_ready[page]) begin
+        itlb_resp.exc = page_exc(page);
+      end else begin
+        itlb_resp.miss = 1'b1;
+      end
+    end else if (tlb_resident[page]) begin
+      itlb_resp.hit = 1'b1;
+      itlb_resp.ppn = ppn_of(itlb_vpn);
+    end else begin
+      itlb_resp.miss = 1'b1;
+    end
+  end
+
+  always_comb begin
+    int page;
+    itlb_pf_resp = '0;
+    page = page_of(itlb_pf_vpn);
+    if (itlb_pf_valid && (page >= 0) && (page_exc(page) == EXC_NONE) && tlb_resident[page]) begin
+      itlb_pf_resp.hit = 1'b1;
+      itlb_pf_resp.ppn = ppn_of(itlb_pf_vpn);
+    end
+  end
+
+  task automatic tlb_step();
+    int page;
+    for (int p = 0; p < int'(PAGES); p++) begin
+      if (tlb_walk[p] == 1) begin
+        if (page_exc(p) != EXC_NONE) tlb_fault_ready[p] = 1'b1;
+        else tlb_resident[p] = 1'b1;
+      end
+      if (tlb_walk[p] != 0) tlb_walk[p]--;
+      if (tlb_resident[p] && ($urandom_range(999, 0) < tlb_evict_permille)) begin
+        tlb_resident[p] = 1'b0;
+      end
+    end
+    if (itlb_valid) begin
+      page = page_of(itlb_vpn);
+      if (page < 0) begin
+        tb_error($sformatf("ITLB lookup outside the window: vpn %h", itlb_vpn));
+      end else if (itlb_resp.exc != EXC_NONE) begin
+        tlb_fault_ready[page] = 1'b0;
+      end else if (itlb_resp.miss && (tlb_walk[page] == 0)) begin
+        tlb_walk[page] = $urandom_range(12, 2);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // L2 model: latency, random order across MSHRs, poison per beat, data
+  // read when a beat is sent and delivered after a random transit time
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    bit active;
+    int pa_index;
+    int unsigned send_time[2];
+    bit captured[2];
+    bit delivered[2];
+    int unsigned arrive_time[2];
+    logic [L2_BEAT_BITS-1:0] data[2];
+    bit poison[2];
+    bit force_poison[2];
+    bit hold;
+  } l2_slot_t;
+
+  l2_slot_t l2_slot[MSHR_COUNT];
+  int unsigned l2_ready_percent = 80;
+  int unsigned l2_poison_permille = 0;
+  int unsigned l2_jitter = 8;
+  int unsigned l2_transit_max = 6;
+  int l2_hold_index = -1;
+  logic [1:0] l2_force_poison = '0;
+  int l2_force_poison_index = -1;
+  bit l2_release = 1'b0;
+  int unsigned l2_requests = 0;
+  int unsigned l2_beats_poisoned = 0;
+
+  task automatic l2_reset();
+    for (int m = 0; m < int'(MSHR_COUNT); m++) begin
+      l2_slot[m].active = 1'b0;
+    end
+  endtask
+
+  task automatic l2_accept();
+    int index;
+    int m;
+    m = int'(l2_req.mshr);
+    index = pa_index_of(l2_req.line_addr);
+    l2_requests++;
+    if (index < 0) begin
+      tb_error($sformatf("L2 request outside the window: line %h", l2_req.line_addr));
+      return;
+    end
+    if (l2_slot[m].active) begin
+      tb_error($sformatf("L2 request on MSHR %0d, which is still outstanding", m));
+    end
+    request_count[index]++;
+    if (trace) $display("%0d: L2 request mshr %0d line %h", cycle, m, l2_req.line_addr);
+    l2_slot[m].active = 1'b1;
+    l2_slot[m].pa_index = index;
+    l2_slot[m].send_time[0] = cycle + l2_latency + $urandom_range(l2_jitter, 0);
+    l2_slot[m].send_time[1] = l2_slot[m].send_time[0] + $urandom_range(3, 1);
+    for (int b = 0; b < 2; b++) begin
+      l2_slot[m].captured[b] = 1'b0;
+      l2_slot[m].delivered[b] = 1'b0;
+      l2_slot[m].force_poison[b] = (index == l2_force_poison_index) && l2_force_poison[b];
+    end
+    if (index == l2_force_poison_index) l2_force_poison_index = -1;
+    l2_slot[m].hold = (index == l2_hold_index);
+    if (index == l2_hold_index) l2_hold_index = -1;
+  endtask
+
+  // Capture beats at their send time, then pick one deliverable beat
+  task automatic l2_step(output logic resp_valid, output lth_l2_resp_t resp);
+    int candidates[$];
+    int pick;
+    int m;
+    int b;
+    resp_valid = 1'b0;
+    resp = '0;
+    for (int s = 0; s < int'(MSHR_COUNT); s++) begin
+      if (l2_release) l2_slot[s].hold = 1'b0;
+      if (!l2_slot[s].active) continue;
+      for (int k = 0; k < 2; k++) begin
+        if (!l2_slot[s].captured[k] && (cycle >= l2_slot[s].send_time[k])) begin
+          l2_slot[s].captured[k] = 1'b1;
+          l2_slot[s].poison[k] = l2_slot[s].force_poison[k] ||
+              ($urandom_range(999, 0) < l2_poison_permille);
+          if (l2_slot[s].poison[k]) begin
+            for (int w = 0; w < 8; w++) l2_slot[s].data[k][32*w+:32] = $urandom();
+          end else begin
+            l2_slot[s].data[k] =
+                memory_beat(l2_slot[s].pa_index, memory_version[l2_slot[s].pa_index], k);
+          end
+          l2_slot[s].arrive_time[k] = cycle + $urandom_range(l2_transit_max, 0);
+        end
+      end
+      b = l2_slot[s].delivered[0] ? 1 : 0;
+      if (l2_slot[s].captured[b] && !l2_slot[s].hold && (cycle >= l2_slot[s].arrive_time[b])) begin
+        candidates.push_back(s);
+      end
+    end
+    l2_release = 1'b0;
+    if (candidates.size() == 0) return;
+    pick = $urandom_range(candidates.size() - 1, 0);
+    m = candidates[pick];
+    b = l2_slot[m].delivered[0] ? 1 : 0;
+    resp_valid = 1'b1;
+    resp.data = l2_slot[m].data[b];
+    resp.beat = b[0];
+    resp.mshr = MSHR_IDX_W'(m);
+    resp.poison = l2_slot[m].poison[b];
+    l2_slot[m].delivered[b] = 1'b1;
+    if (l2_slot[m].poison[b]) begin
+      poison_sent[l2_slot[m].pa_index][b] = 1'b1;
+      l2_beats_poisoned++;
+    end
+    if (b == 1) l2_slot[m].active = 1'b0;
+  endtask
+
+  function automatic bit l2_idle();
+    for (int m = 0; m < int'(MSHR_COUNT); m++) begin
+      if (l2_slot[m].active) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit l2_held_captured();
+    for (int m = 0; m < int'(MSHR_COUNT); m++) begin
+      if (l2_slot[m].active && l2_slot[m].hold && l2_slot[m].captured[0] &&
+          l2_slot[m].captured[1]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Stores and invalidations: memory changes first, then the invalidation
+  // ---------------------------------------------------------------------
+
+  invalidation_t inv_pending[$];
+  invalidation_t inv_taken[$];
+  bit inv_paused = 1'b0;
+  int unsigned inv_acks = 0;
+
+  task automatic store_line(int index, bit send_invalidation);
+    invalidation_t inv;
+    memory_version[index]++;
+    if (send_invalidation) begin
+      inv.pa_index = 16'(index);
+      inv.version = 16'(memory_version[index]);
+      inv.taken_cycle = '0;
+      inv_pending.push_back(inv);
+    end
+  endtask
+
+  task automatic inv_acknowledged();
+    invalidation_t inv;
+    if (inv_taken.size() == 0) begin
+      tb_error("invalidation acknowledge with none outstanding");
+      return;
+    end
+    inv = inv_taken.pop_front();
+    inv_acks++;
+    if (floor_version[inv.pa_index] < int'(inv.version)) floor_version[inv.pa_index] = inv.version;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // FTQ model: directed blocks or a random stream, squash restarts
+  // ---------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [VA_W-1:0] start_va;
+    logic [BLOCK_OFFSET_W-1:0] begin_offset;
+    logic [BLOCK_OFFSET_W-1:0] end_offset;
+    lth_exc_e addr_exc;
+  } block_spec_t;
+
+  expected_access_t expected[$];
+  block_spec_t directed[$];
+  lth_fetch_req_t accepted_block[64];
+  lth_ftq_ptr_t next_ptr = '0;
+  bit stream_enable = 1'b0;
+  logic [VA_W-1:0] stream_pc;
+  int unsigned stream_pages[$];
+  int unsigned stream_taken_percent = 15;
+  int unsigned stream_addr_exc_permille = 5;
+  int unsigned ready_percent = 85;
+  int unsigned prefetch_percent = 0;
+  bit prefetch_fixed = 1'b0;
+  logic [VA_W-1:0] prefetch_fixed_va;
+  int unsigned last_progress = 0;
+  int unsigned delivered = 0;
+  int unsigned blocks = 0;
+  int unsigned squashes = 0;
+  int unsigned fences = 0;
+  int unsigned resets = 0;
+  bit rewind_pending = 1'b0;
+  lth_fetch_req_t rewind_req;
+
+  // Squash and fence.i requested by the sequencer for the next cycle
+  bit command_squash = 1'b0;
+  lth_fetch_pos_t command_pos;
+  bit command_delivery_only = 1'b0;
+  bit command_fencei = 1'b0;
+  // Optional first block after the squash
+  bit command_block_valid = 1'b0;
+  block_spec_t command_block;
+
+  function automatic logic [VA_W-1:0] page_va(int page, int unsigned byte_offset);
+    return {VPN_BASE + VPN_W'(page), 12'(byte_offset)};
+  endfunction
+
+  // Expected accesses of a block, found byte by byte
+  task automatic expect_block(lth_fetch_req_t req);
+    expected_access_t access;
+    logic [VA_W-LINE_OFFSET_W-1:0] run_line;
+    int run_start;
+    int page;
+    logic [VA_W-1:0] address;
+    access = '0;
+    access.ptr = req.ptr;
+    access.start_va = req.start_va;
+    access.pred = req.pred;
+    if (req.addr_exc != EXC_NONE) begin
+      address = req.start_va + VA_W'(req.begin_offset);
+      access.line_va = address[VA_W-1:LINE_OFFSET_W];
+      access.first_offset = req.begin_offset;
+      access.last_offset = req.pred.end_offset;
+      access.last_access = 1'b1;
+      access.exc = req.addr_exc;
+      expected.push_back(access);
+      return;
+    end
+    run_start = int'(req.begin_offset);
+    address   = req.start_va + VA_W'(run_start);
+    run_line  = address[VA_W-1:LINE_OFFSET_W];
+    for (int offset = int'(req.begin_offset); offset <= int'(req.pred.end_offset); offset++) begin
+      address = req.start_va + VA_W'(offset);
+      if ((offset == int'(req.pred.end_offset)) || (address[VA_W-1:LINE_OFFSET_W] != run_line)) begin
+        access.line_va = run_line;
+        access.first_offset = BLOCK_OFFSET_W'(run_start);
+        access.last_offset = BLOCK_OFFSET_W'(offset);
+        access.last_access = offset == int'(req.pred.end_offset);
+        page = page_of(run_line[VA_W-LINE_OFFSET_W-1:6]);
+        access.exc = page_exc(page);
+        access.pa_index = 16'(pa_index_of_va_line(run_line));
+        access.min_version = 16'(floor_version[access.pa_index]);
+        expected.push_back(access);
+        run_start = offset;
+        run_line  = address[VA_W-1:LINE_OFFSET_W];
+      end
+    end
+  endtask
+
+  function automatic lth_fetch_req_t make_block(block_spec_t spec);
+    lth_fetch_req_t req;
+    req = '0;
+    req.ptr = next_ptr;
+    req.start_va = spec.start_va;
+    req.begin_offset = spec.begin_offset;
+    req.pred.end_offset = spec.end_offset;
+    req.pred.taken = $urandom_range(1, 0) == 1;
+    req.pred.br_type = lth_br_type_e'($urandom_range(6, 0));
+    req.pred.next_va = spec.start_va + VA_W'(spec.end_offset);
+    req.addr_exc = spec.addr_exc;
+    return req;
+  endfunction
+
+  function automatic block_spec_t stream_block();
+    block_spec_t spec;
+    int page;
+    int unsigned choice;
+    bit in_stream;
+    page = page_of(stream_pc[VA_W-1:12]);
+    in_stream = 1'b0;
+    foreach (stream_pages[i]) if (int'(stream_pages[i]) == page) in_stream = 1'b1;
+    if (!in_stream || ($urandom_range(99, 0) < stream_taken_percent)) begin
+      page = int'(stream_pages[$urandom_range(stream_pages.size()-1, 0)]);
+      stream_pc = page_va(page, 2 * $urandom_range(2047, 0));
+    end
+    spec.start_va = stream_pc;
+    spec.begin_offset = '0;
+    choice = $urandom_range(99, 0);
+    if (choice < 60) spec.end_offset = BLOCK_OFFSET_W'(32);
+    else if (choice < 75) spec.end_offset = BLOCK_OFFSET_W'(34);
+    else spec.end_offset = BLOCK_OFFSET_W'(2 * $urandom_range(16, 1));
+    if ($urandom_range(9, 0) == 0) begin
+      spec.begin_offset = BLOCK_OFFSET_W'(2 * $urandom_range(int'(spec.end_offset) / 2 - 1, 0));
+    end
+    spec.addr_exc = ($urandom_range(999, 0) < stream_addr_exc_permille) ? EXC_PAGE_FAULT : EXC_NONE;
+    stream_pc = stream_pc + VA_W'(spec.end_offset);
+    return spec;
+  endfunction
+
+  // The block to present next: a rewind, a directed block or the stream
+  task automatic next_block(output logic valid, output lth_fetch_req_t req);
+    block_spec_t spec;
+    valid = 1'b0;
+    req   = '0;
+    if (rewind_pending) begin
+      rewind_pending = 1'b0;
+      valid = 1'b1;
+      req = rewind_req;
+    end else if (directed.size() != 0) begin
+      spec  = directed.pop_front();
+      valid = 1'b1;
+      req   = make_block(spec);
+    end else if (stream_enable && (stream_pages.size() != 0) && ($urandom_range(9, 0) != 0)) begin
+      spec  = stream_block();
+      valid = 1'b1;
+      req   = make_block(spec);
+    end
+  endtask
+
+  // Squash in the expected model: drop the accesses the cache held
+  task automatic apply_squash();
+    expected_access_t kept[$];
+    lth_fetch_pos_t   pos;
+    squashes++;
+    if (trace) begin
+      $display("%0d: squash ptr %0d offset %0d delivery_only %0d fencei %0d", cycle,
+               squash.pos.ptr, squash.pos.offset, squash.delivery_only, fencei_valid);
+    end
+    foreach (expected[i]) begin
+      pos.ptr = expected[i].ptr;
+      pos.offset = expected[i].first_offset;
+      if (!pos_squashed(pos, squash.pos)) kept.push_back(expected[i]);
+    end
+    expected = kept;
+  endtask
+
+  // FTQ restart, one edge ahead of the squash, so that in the squash cycle
+  // the FTQ already presents the first block after the squash point (or
+  // nothing). A delivery-only squash inside a block fetched recently fetches
+  // it again from the squash offset.
+  task automatic ftq_restart(lth_fetch_pos_t pos, bit delivery_only);
+    lth_fetch_req_t old;
+    old = accepted_block[pos.ptr];
+    if (delivery_only && (old.ptr == pos.ptr) && ftq_younger(
+            next_ptr, pos.ptr
+        ) && (pos.offset < old.pred.end_offset) && (old.addr_exc == EXC_NONE)) begin
+      rewind_pending = 1'b1;
+      rewind_req = old;
+      rewind_req.begin_offset = pos.offset;
+      next_ptr = pos.ptr + 1'b1;
+    end else begin
+      rewind_pending = 1'b0;
+      next_ptr = (pos.offset == '0) ? pos.ptr : pos.ptr + 1'b1;
+    end
+    directed.delete();
+    if (command_block_valid) begin
+      directed.push_back(command_block);
+      command_block_valid = 1'b0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Predecode model: check each line access against the expected one
+  // ---------------------------------------------------------------------
+
+  task automatic check_line();
+    expected_access_t exp;
+    logic [VA_W-1:0] line_base;
+    int first_byte;
+    int end_byte;
+    int low;
+    int top;
+    bit found;
+    if (expected.size() == 0) begin
+      tb_error($sformatf("unexpected line access ptr %0d offset %0d", line.ptr, line.first_offset));
+      return;
+    end
+    exp = expected.pop_front();
+    delivered++;
+    if (trace) begin
+      $display("%0d: line ptr %0d va %h line %h %0d..%0d exc %0d inst %0d set %h way %0d poison %b",
+               cycle, line.ptr, line.start_va, line.line_va, line.first_offset, line.last_offset,
+               int'(line.exc), line.installed, line.set, line.way, line.poison);
+    end
+    last_progress = cycle;
+    if ((line.ptr != exp.ptr) || (line.start_va != exp.start_va) || (line.pred != exp.pred) ||
+        (line.line_va != exp.line_va) || (line.first_offset != exp.first_offset) ||
+        (line.last_offset != exp.last_offset) || (line.last_access != exp.last_access) ||
+        (line.exc != exp.exc)) begin
+      tb_error($sformatf(
+               {
+                 "line access mismatch: got ptr %0d va %h line %h offsets %0d..%0d ",
+                 "last %0d exc %0d, expected ptr %0d va %h line %h offsets %0d..%0d ",
+                 "last %0d exc %0d"
+               },
+               line.ptr,
+               line.start_va,
+               line.line_va,
+               line.first_offset,
+               line.last_offset,
+               line.last_access,
+               int'(line.exc),
+               exp.ptr,
+               exp.start_va,
+               exp.line_va,
+               exp.first_offset,
+               exp.last_offset,
+               exp.last_access,
+               int'(exp.exc)
+               ));
+      return;
+    end
+    if (exp.exc != EXC_NONE) begin
+      if (line.installed) tb_error("faulting access marked installed");
+      return;
+    end
+    if (line.installed && (line.line_va == watch_line)) watch_way = int'(line.way);
+    if (line.installed && ((line.poison != '0) || (line.set != line.line_va[7:0]))) begin
+      tb_error($sformatf(
+               "installed access with poison %b or set %h for line %h",
+               line.poison,
+               line.set,
+               line.line_va
+               ));
+    end
+
+    // Each beat's bytes come from one version between the floor and now
+    line_base  = {line.line_va, 6'b0};
+    first_byte = int'(line.start_va + VA_W'(line.first_offset) - line_base);
+    end_byte   = int'(line.start_va + VA_W'(line.last_offset) - line_base);
+    if ((first_byte < 0) || (end_byte > 64) || (first_byte >= end_byte)) begin
+      tb_error($sformatf("access bytes %0d..%0d outside line %h", first_byte, end_byte, line.line_va
+               ));
+      return;
+    end
+    for (int b = 0; b < 2; b++) begin
+      low = (first_byte > 32 * b) ? first_byte : 32 * b;
+      top = (end_byte < 32 * (b + 1)) ? end_byte : 32 * (b + 1);
+      if (low >= top) continue;
+      if (line.poison[b]) begin
+        if (!poison_sent[exp.pa_index][b]) begin
+          tb_error($sformatf(
+                   "poison on beat %0d of line %h that the L2 never poisoned", b, line.line_va));
+        end
+        continue;
+      end
+      found = 1'b0;
+      for (int v = int'(exp.min_version); v <= int'(memory_version[exp.pa_index]); v++) begin
+        bit same;
+        same = 1'b1;
+        for (int k = low; k < top; k++) begin
+          if (line.data[8*k+:8] != memory_byte(exp.pa_index, v, k)) same = 1'b0;
+        end
+        if (same) found = 1'b1;
+      end
+      if (!found) begin
+        tb_error($sformatf(
+                 "stale or wrong data: ptr %0d line %h beat %0d bytes %0d..%0d, versions %0d..%0d",
+                 line.ptr,
+                 line.line_va,
+                 b,
+                 low,
+                 top,
+                 exp.min_version,
+                 memory_version[exp.pa_index]
+                 ));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Cycle process: checks first, then models, then the next inputs
+  // ---------------------------------------------------------------------
+
+  bit first_cycle = 1'b0;
+  bit expect_first_accept = 1'b0;
+  bit expect_first_inv = 1'b0;
+
+  // Last block taken in a squash cycle, and when its first access came out
+  bit bypass_taken = 1'b0;
+  lth_fetch_pos_t bypass_pos;
+  int unsigned bypass_accept_cycle = 0;
+  int unsigned bypass_line_cycle = 0;
+
+  always @(posedge clk) begin
+    logic next_valid;
+    lth_fetch_req_t next_req;
+    logic resp_valid_d;
+    lth_l2_resp_t resp_d;
+    lth_fetch_pos_t pos;
+    invalidation_t inv;
+    bit restart;
+    cycle++;
+    if (!rst_n) begin
+      first_cycle <= 1'b1;
+    end else begin
+      // First cycle after reset: a request and an invalidation are taken
+      if (first_cycle && expect_first_accept) begin
+        if (!(ftq_valid && ftq_ready)) tb_error("FTQ request not taken in the first cycle");
+        expect_first_accept = 1'b0;
+      end
+      if (first_cycle && expect_first_inv) begin
+        if (!(inv_valid && inv_ready)) tb_error("invalidation not taken in the first cycle");
+        expect_first_inv = 1'b0;
+      end
+      first_cycle <= 1'b0;
+      if (!l2_resp_ready) tb_error("L2 response channel not ready");
+
+      // Invalidation acknowledges, then new invalidations
+      if (inv_ack) inv_acknowledged();
+      if (inv_valid && inv_ready) begin
+        inv = inv_pending.pop_front();
+        inv.taken_cycle = cycle;
+        inv_taken.push_back(inv);
+      end
+      if ((inv_taken.size() != 0) && (cycle - inv_taken[0].taken_cycle > ACK_BOUND)) begin
+        tb_error("invalidation not acknowledged in time");
+        inv_taken[0].taken_cycle = cycle;
+      end
+
+      if (bypass_taken && line_valid && (bypass_line_cycle == 0) && (line.ptr == bypass_pos.ptr) &&
+          (line.first_offset == bypass_pos.offset)) begin
+        bypass_line_cycle = cycle;
+      end
+
+      // Line accesses, unless squashed in this cycle
+      if (line_valid && predecode_ready) begin
+        pos.ptr = line.ptr;
+        pos.offset = line.first_offset;
+        if (!(squash_valid && pos_squashed(pos, squash.pos))) check_line();
+      end
+
+      // L2 and ITLB
+      if (l2_req_valid && l2_req_ready) l2_accept();
+      tlb_step();
+
+      // Squash and fence.i of this cycle
+      if (squash_valid) apply_squash();
+      if (fencei_valid) begin
+        fences++;
+        for (int i = 0; i < int'(PA_LINES); i++) floor_version[i] = memory_version[i];
+      end
+
+      // FTQ handshake. A block taken in a squash cycle is the first one after
+      // the squash, so it is expected in full and after the fence.i.
+      if (ftq_valid && ftq_ready) begin
+        if (trace) begin
+          $display("%0d: block ptr %0d va %h begin %0d end %0d exc %0d", cycle, ftq_req.ptr,
+                   ftq_req.start_va, ftq_req.begin_offset, ftq_req.pred.end_offset,
+                   int'(ftq_req.addr_exc));
+        end
+        expect_block(ftq_req);
+        accepted_block[ftq_req.ptr] = ftq_req;
+        next_ptr = ftq_req.ptr + 1'b1;
+        blocks++;
+        if (squash_valid) begin
+          bypass_taken = 1'b1;
+          bypass_pos.ptr = ftq_req.ptr;
+          bypass_pos.offset = ftq_req.begin_offset;
+          bypass_accept_cycle = cycle;
+          bypass_line_cycle = 0;
+        end
+      end
+
+      if (line_valid || (expected.size() == 0)) last_progress = cycle;
+      if (cycle - last_progress > WATCHDOG_CYCLES) begin
+        tb_error("watchdog: no line access for too long");
+        $display("FAIL: watchdog");
+        $fatal(1, "watchdog");
+      end
+    end
+
+    // Next inputs
+    restart = 1'b0;
+    if (!rst_n) begin
+      l2_resp_valid <= 1'b0;
+      squash_valid  <= 1'b0;
+      fencei_valid  <= 1'b0;
+    end else begin
+      l2_step(resp_valid_d, resp_d);
+      l2_resp_valid <= resp_valid_d;
+      l2_resp <= resp_d;
+      squash_valid <= command_squash;
+      squash.pos <= command_pos;
+      squash.delivery_only <= command_delivery_only;
+      fencei_valid <= command_fencei;
+      if (command_squash) begin
+        restart = 1'b1;
+        ftq_restart(command_pos, command_delivery_only);
+      end
+      command_squash = 1'b0;
+      command_fencei = 1'b0;
+    end
+
+    // FTQ: hold the block until taken, withdraw it before a squash that
+    // covers it
+    pos.ptr = ftq_req.ptr;
+    pos.offset = ftq_req.begin_offset;
+    if (!ftq_valid || (rst_n && ftq_ready) || (restart && pos_squashed(pos, command_pos))) begin
+      next_block(next_valid, next_req);
+      ftq_valid <= next_valid;
+      ftq_req   <= next_req;
+    end
+    predecode_ready <= $urandom_range(99, 0) < ready_percent;
+    l2_req_ready <= $urandom_range(99, 0) < l2_ready_percent;
+    // Invalidations: taken ones were popped above, so the head is next
+    if (!rst_n || !inv_valid || inv_ready) begin
+      if (!inv_paused && (inv_pending.size() != 0)) begin
+        inv_valid <= 1'b1;
+        inv_line  <= PA_BASE_LINE + LINE_ADDR_W'(inv_pending[0].pa_index);
+      end else begin
+        inv_valid <= 1'b0;
+      end
+    end
+
+    // FTQ prefetch: a fixed line, or lines just ahead of the stream
+    if (!prefetch_valid || prefetch_ready || ($urandom_range(3, 0) == 0)) begin
+      if (prefetch_fixed) begin
+        prefetch_valid <= 1'b1;
+        prefetch_va <= prefetch_fixed_va;
+      end else begin
+        prefetch_valid <= stream_enable && ($urandom_range(99, 0) < prefetch_percent);
+        prefetch_va <= stream_pc + VA_W'(64 * $urandom_range(4, 1));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Coverage of internal events, read from the design for reporting only
+  // ---------------------------------------------------------------------
+
+  typedef enum int {
+    COVER_REPLAY,
+    COVER_YOUNGER_SENT_BACK,
+    COVER_TRANSLATE_WAIT,
+    COVER_MSHR_WAIT,
+    COVER_ATTACH,
+    COVER_DEMAND_ALLOCATE,
+    COVER_PREFETCH_ALLOCATE,
+    COVER_INSTALL,
+    COVER_EVICTION,
+    COVER_PROBE_CLEAR,
+    COVER_MARKED_TAKE,
+    COVER_WAITER_DROPPED,
+    COVER_SECOND_DROPPED,
+    COVER_OUTPUT_FULL,
+    COVER_NOT_INSTALLED,
+    COVER_FILL_HELD,
+    COVER_SQUASH_TAKE,
+    COVER_SQUASH_STRAIGHT,
+    COVER_SQUASH_REWIND,
+    COVER_COUNT
+  } cover_e;
+
+  int unsigned cover_count[COVER_COUNT];
+  string cover_name[COVER_COUNT] = '{
+      "replay after a fill into the set",
+      "younger access sent back",
+      "f2 waiting for the ITLB",
+      "f2 waiting for an MSHR",
+      "miss joined an MSHR",
+      "demand MSHR allocated",
+      "prefetch MSHR allocated",
+      "fill installed",
+      "valid line evicted",
+      "invalidation cleared a way",
+      "waiter took a marked line",
+      "waiting fetch squashed",
+      "second access squashed alone",
+      "output queue full",
+      "line handed on not installed",
+      "filled line held at f2",
+      "block taken in a squash cycle",
+      "that block issued in the same cycle",
+      "rewind taken in its squash cycle"
+  };
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_lookup.replay) cover_count[COVER_REPLAY]++;
+      if (dut.u_lookup.r1_flush) cover_count[COVER_YOUNGER_SENT_BACK]++;
+      if (dut.u_lookup.r2_valid_q && (dut.u_lookup.r2_state_q == lth_icache_pkg::F2_TRANSLATE)) begin
+        cover_count[COVER_TRANSLATE_WAIT]++;
+      end
+      if (dut.u_lookup.r2_valid_q && (dut.u_lookup.r2_state_q == lth_icache_pkg::F2_ALLOCATE)) begin
+        cover_count[COVER_MSHR_WAIT]++;
+      end
+      if (dut.lookup_mshr_attach_f2) cover_count[COVER_ATTACH]++;
+      if (dut.lookup_mshr_allocate_f2) cover_count[COVER_DEMAND_ALLOCATE]++;
+      if (dut.u_mshr.allocate_prefetch != '0) cover_count[COVER_PREFETCH_ALLOCATE]++;
+      if (dut.mshr_all_install_valid) cover_count[COVER_INSTALL]++;
+      if (dut.arrays_all_evict_valid) cover_count[COVER_EVICTION]++;
+      if (dut.probe_all_clear_valid) cover_count[COVER_PROBE_CLEAR]++;
+      if (dut.mshr_lookup_ready_f2 && !dut.lookup_mshr_drop_f2 &&
+          dut.u_mshr.marked_q[dut.u_mshr.waiter_index]) begin
+        cover_count[COVER_MARKED_TAKE]++;
+      end
+      if (dut.lookup_mshr_drop_f2) cover_count[COVER_WAITER_DROPPED]++;
+      if (dut.u_fetch_queue.entry_kill_second != '0) cover_count[COVER_SECOND_DROPPED]++;
+      if (dut.u_lookup.out_valid_q[1]) cover_count[COVER_OUTPUT_FULL]++;
+      if (line_valid && predecode_ready && !line.installed && (line.exc == EXC_NONE)) begin
+        cover_count[COVER_NOT_INSTALLED]++;
+      end
+      if (dut.u_lookup.fill_capture) cover_count[COVER_FILL_HELD]++;
+      if (squash_valid && ftq_valid && ftq_ready) begin
+        cover_count[COVER_SQUASH_TAKE]++;
+        if (squash.delivery_only && (ftq_req.ptr == squash.pos.ptr) &&
+            (ftq_req.begin_offset == squash.pos.offset) && (squash.pos.offset != '0)) begin
+          cover_count[COVER_SQUASH_REWIND]++;
+        end
+      end
+      if (squash_valid && dut.u_fetch_queue.incoming_issue) cover_count[COVER_SQUASH_STRAIGHT]++;
+    end
+  end
+
+  // Parity errors seen by f1 reads of one watched line, per way
+  logic [VA_W-LINE_OFFSET_W-1:0] watch_line;
+  bit watch_enable = 1'b0;
+  int watch_way = -1;
+  logic [IC_WAYS-1:0] seen_tag_error;
+  logic [IC_WAYS-1:0] seen_data_error;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_enable && dut.u_lookup.r1_valid_q &&
+        (dut.u_lookup.r1_access_q.line_va == watch_line)) begin
+      // Data parity sits in the tag word: group 0 covers line bytes 0 to 3
+      for (int w = 0; w < int'(IC_WAYS); w++) begin
+        if (dut.u_arrays.tag_parity_error[w]) seen_tag_error[w] = 1'b1;
+        if ((^dut.arrays_all_data[w][31:0]) != dut.arrays_all_tag[w].data_parity[0]) begin
+          seen_data_error[w] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && trace) begin
+      $display(
+          "%s",
+          $sformatf(
+              {"%0d: queue head %0d issue %0d.%0d tail %0d rw %0d:%0d.%0d dn %0d:%0d.%0d",
+               " | f0 %0d/%0d ptr %0d.%0d | f1 %0d ptr %0d.%0d | f2 %0d st %0d ptr %0d.%0d | out %b",
+               " | fill %0d probe %0d"}, cycle, dut.u_fetch_queue.head_q, dut.u_fetch_queue.issue_q,
+                dut.u_fetch_queue.issue_second_q, dut.u_fetch_queue.tail_q,
+                dut.lookup_queue_rewind_valid, dut.lookup_queue_rewind_slot,
+                dut.lookup_queue_rewind_second, dut.lookup_queue_done_valid,
+                dut.lookup_queue_done_slot, dut.lookup_queue_done_second, dut.queue_lookup_valid_f0,
+                dut.arrays_lookup_grant_f0, dut.queue_lookup_access_f0.ptr,
+                dut.queue_lookup_access_f0.first_offset, dut.u_lookup.r1_valid_q,
+                dut.u_lookup.r1_access_q.ptr, dut.u_lookup.r1_access_q.first_offset,
+                dut.u_lookup.r2_valid_q, dut.u_lookup.r2_state_q, dut.u_lookup.r2_access_q.ptr,
+                dut.u_lookup.r2_access_q.first_offset, dut.u_lookup.out_valid_q,
+                dut.mshr_all_install_valid, dut.probe_arrays_read_request));
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Sequencer helpers (run at the falling edge)
+  // ---------------------------------------------------------------------
+
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    int unsigned start;
+    start = cycle;
+    while (ftq_valid || (directed.size() != 0) || (expected.size() != 0) || !l2_idle() ||
+           (inv_pending.size() != 0) || (inv_taken.size() != 0) || inv_valid) begin
+      @(negedge clk);
+      if (cycle - start > 20 * WATCHDOG_CYCLES) begin
+        $display("FAIL: drain did not finish (expected %0d, pending inv %0d)", expected.size(),
+                 inv_pending.size());
+        $fatal(1, "drain");
+      end
+    end
+    wait_cycles(4);
+  endtask
+
+  task automatic fetch_block(logic [VA_W-1:0] start_va, int unsigned begin_offset,
+                             int unsigned end_offset, lth_exc_e addr_exc = EXC_NONE);
+    block_spec_t spec;
+    spec.start_va = start_va;
+    spec.begin_offset = BLOCK_OFFSET_W'(begin_offset);
+    spec.end_offset = BLOCK_OFFSET_W'(end_offset);
+    spec.addr_exc = addr_exc;
+    directed.push_back(spec);
+  endtask
+
+  // Expected accesses that the squash of this cycle, if any, leaves. A new
+  // squash is placed among these, as the back end never names a position
+  // that was already squashed.
+  function automatic void live_accesses(ref expected_access_t live[$]);
+    lth_fetch_pos_t pos;
+    live.delete();
+    foreach (expected[i]) begin
+      pos.ptr = expected[i].ptr;
+      pos.offset = expected[i].first_offset;
+      if (!(squash_valid && pos_squashed(pos, squash.pos))) live.push_back(expected[i]);
+    end
+  endfunction
+
+  // Squash everything in flight, optionally with fence.i
+  task automatic squash_all(bit with_fencei);
+    lth_fetch_pos_t   pos;
+    expected_access_t live[$];
+    live_accesses(live);
+    if (live.size() != 0) begin
+      pos.ptr = live[0].ptr;
+    end else if (ftq_valid) begin
+      pos.ptr = ftq_req.ptr;
+    end else begin
+      pos.ptr = next_ptr;
+    end
+    pos.offset = '0;
+    command_pos = pos;
+    command_delivery_only = 1'b0;
+    command_squash = 1'b1;
+    command_fencei = with_fencei;
+    wait_cycles(2);
+  endtask
+
+  task automatic random_squash();
+    lth_fetch_pos_t pos;
+    expected_access_t live[$];
+    int pick;
+    live_accesses(live);
+    if (live.size() != 0) begin
+      pick = $urandom_range(live.size() - 1, 0);
+      pos.ptr = live[pick].ptr;
+      pos.offset = BLOCK_OFFSET_W'(2 * $urandom_range(17, 0));
+    end else begin
+      pos.ptr = next_ptr;
+      pos.offset = '0;
+    end
+    command_pos = pos;
+    command_delivery_only = $urandom_range(1, 0) == 1;
+    command_squash = 1'b1;
+    command_fencei = $urandom_range(19, 0) == 0;
+  endtask
+
+  task automatic apply_reset(bit first_cycle_traffic);
+    resets++;
+    @(negedge clk);
+    rst_n = 1'b0;
+    // Models restart with the cache: nothing in flight, memory kept
+    expected.delete();
+    directed.delete();
+    l2_reset();
+    inv_pending.delete();
+    inv_taken.delete();
+    rewind_pending = 1'b0;
+    tlb_walk = '{default: 0};
+    tlb_fault_ready = '0;
+    for (int i = 0; i < int'(PA_LINES); i++) floor_version[i] = memory_version[i];
+    wait_cycles(3);
+    if (first_cycle_traffic) begin
+      fetch_block(page_va(1, 0), 0, 32);
+      store_line(64, 1'b1);
+      expect_first_accept = 1'b1;
+      expect_first_inv = 1'b1;
+      wait_cycles(1);
+    end
+    rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Directed scenarios
+  // ---------------------------------------------------------------------
+
+  // Warm a few pages, then fetch them again: no L2 request the second time
+  task automatic test_hits();
+    int unsigned requests_before;
+    $display("test: hits and misses");
+    for (int pass = 0; pass < 2; pass++) begin
+      requests_before = l2_requests;
+      for (int page = 2; page < 4; page++) begin
+        for (int offset = 0; offset < 4096; offset += 32) fetch_block(page_va(page, offset), 0, 32);
+      end
+      wait_quiet();
+      if ((pass == 1) && (l2_requests != requests_before)) begin
+        tb_error($sformatf(
+                 "second pass over warm lines made %0d L2 requests", l2_requests - requests_before
+                 ));
+      end
+    end
+  endtask
+
+  // Hit latency from the FTQ handshake to the output, and hit throughput
+  int unsigned first_accept_cycle = 0;
+  int unsigned first_line_cycle = 0;
+  int unsigned last_line_cycle = 0;
+  bit measure = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && measure) begin
+      if (ftq_valid && ftq_ready && (first_accept_cycle == 0)) first_accept_cycle = cycle;
+      if (line_valid && (first_line_cycle == 0)) first_line_cycle = cycle;
+      if (line_valid && predecode_ready) last_line_cycle = cycle;
+    end
+  end
+
+  task automatic test_pipeline();
+    int unsigned saved_ready;
+    int unsigned span;
+    $display("test: hit latency and throughput");
+    for (int offset = 0; offset < 2048; offset += 32) fetch_block(page_va(3, offset), 0, 32);
+    wait_quiet();
+    saved_ready   = ready_percent;
+    ready_percent = 100;
+    wait_cycles(2);
+    first_accept_cycle = 0;
+    first_line_cycle = 0;
+    measure = 1'b1;
+    for (int offset = 0; offset < 2048; offset += 32) fetch_block(page_va(3, offset), 0, 32);
+    wait_quiet();
+    measure = 1'b0;
+    ready_percent = saved_ready;
+    span = last_line_cycle - first_line_cycle + 1;
+    $display("measure: hit latency %0d cycles from the FTQ handshake, 64 hits in %0d cycles",
+             first_line_cycle - first_accept_cycle, span);
+    if (first_line_cycle - first_accept_cycle != 3) tb_error("hit latency is not 3 cycles");
+    if (span > 66) tb_error("hits are not handed on one a cycle");
+  endtask
+
+  int unsigned bypass_cases = 0;
+
+  // Wrong-path blocks in flight (hits, or a miss waiting at f2 with hits
+  // behind it, up to a full fetch queue), predecode stalled or not, then a
+  // squash whose first block is presented in the squash cycle. That block
+  // must be taken and issued at once, so its first line access is out 3
+  // cycles later like any hit. The missing line is the last of its page, so
+  // no next-line prefetch fill takes the RAM port.
+  task automatic bypass_case(string name, bit stall, bit wrong_miss, int unsigned wrong_hits,
+                             int unsigned squash_offset, bit delivery_only, block_spec_t next);
+    int unsigned saved_ready;
+    lth_fetch_pos_t pos;
+    int unsigned start;
+    saved_ready   = ready_percent;
+    ready_percent = stall ? 0 : 100;
+    if (wrong_miss) begin
+      fetch_block(page_va(27, 4096 - 64 * (bypass_cases + 1)), 0, 32);
+    end
+    for (int k = 0; k < int'(wrong_hits); k++) fetch_block(page_va(26, 32 * k), 0, 32);
+    start = cycle;
+    while ((cycle - start < 8) || (!wrong_miss && (directed.size() != 0))) @(negedge clk);
+    if (expected.size() == 0) begin
+      tb_error($sformatf("bypass case %s: nothing left in flight to squash", name));
+      ready_percent = saved_ready;
+      return;
+    end
+    pos.ptr = expected[0].ptr;
+    pos.offset = BLOCK_OFFSET_W'(squash_offset);
+    bypass_taken = 1'b0;
+    command_pos = pos;
+    command_delivery_only = delivery_only;
+    command_block = next;
+    command_block_valid = !delivery_only;
+    command_squash = 1'b1;
+    command_fencei = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    ready_percent = 100;
+    wait_quiet();
+    ready_percent = saved_ready;
+    bypass_cases++;
+    if (!bypass_taken) begin
+      tb_error($sformatf("bypass case %s: no block taken in the squash cycle", name));
+    end else if (bypass_line_cycle == 0) begin
+      tb_error($sformatf("bypass case %s: the block taken in the squash cycle never came out", name
+               ));
+    end else if (bypass_line_cycle - bypass_accept_cycle != 3) begin
+      tb_error($sformatf(
+               "bypass case %s: first line access %0d cycles after the squash, not 3",
+               name,
+               bypass_line_cycle - bypass_accept_cycle
+               ));
+    end
+  endtask
+
+  task automatic test_squash_bypass();
+    block_spec_t next;
+    $display("test: first block after a squash, in the squash cycle");
+    for (int offset = 0; offset < 512; offset += 32) fetch_block(page_va(26, offset), 0, 32);
+    wait_quiet();
+    next.start_va = page_va(26, 256);
+    next.begin_offset = '0;
+    next.end_offset = BLOCK_OFFSET_W'(32);
+    next.addr_exc = EXC_NONE;
+    // Squash at offset 0: the new block reuses the squashed entry
+    bypass_case("whole entry", 1'b0, 1'b0, 5, 0, 1'b0, next);
+    bypass_case("whole entry, stalled", 1'b1, 1'b0, 5, 0, 1'b0, next);
+    bypass_case("whole entry, miss at f2", 1'b0, 1'b1, 2, 0, 1'b0, next);
+    bypass_case("fetch queue full of wrong path", 1'b0, 1'b1, 6, 0, 1'b0, next);
+    bypass_case("mid-block, stalled", 1'b1, 1'b0, 5, 10, 1'b0, next);
+    // Delivery-only squash: the same entry again from the squash offset
+    bypass_case("rewind", 1'b0, 1'b0, 5, 12, 1'b1, next);
+    bypass_case("rewind, stalled", 1'b1, 1'b0, 5, 12, 1'b1, next);
+    next.start_va = page_va(26, 64 - 12);
+    bypass_case("line crossing", 1'b1, 1'b0, 5, 0, 1'b0, next);
+    next.start_va = page_va(26, 300);
+    next.addr_exc = EXC_PAGE_FAULT;
+    bypass_case("address fault", 1'b0, 1'b1, 2, 0, 1'b0, next);
+  endtask
+
+  // Blocks across lines and pages, including into a faulting page
+  task automatic test_crossing();
+    $display("test: line and page crossings");
+    for (int k = 0; k < 40; k++) begin
+      fetch_block(page_va(5, 64 * $urandom_range(62, 0) + 2 * $urandom_range(31, 16)), 0,
+                  2 * $urandom_range(17, 1));
+    end
+    fetch_block(page_va(6, 4096 - 20), 0, 34);
+    fetch_block(page_va(6, 4096 - 2), 0, 32);
+    fetch_block(page_va(PAGE_FAULT_PAGE - 1, 4096 - 16), 0, 32);
+    fetch_block(page_va(PAGE_FAULT_PAGE - 1, 4096 - 30), 4, 34);
+    fetch_block(page_va(ACCESS_FAULT_PAGE, 4096 - 10), 0, 20);
+    fetch_block(page_va(7, 100), 0, 32, EXC_PAGE_FAULT);
+    fetch_block(page_va(7, 4096 - 8), 2, 30, EXC_ACCESS_FAULT);
+    wait_quiet();
+  endtask
+
+  // A fetch waits on a fill whose beats were read before a store; the
+  // invalidation marks it, the waiter takes the old line once, and the
+  // next fetch after the acknowledge gets the new line
+  task automatic test_invalidation_race();
+    int index;
+    int unsigned requests_before;
+    int unsigned acks;
+    logic [VA_W-1:0] va;
+    $display("test: invalidation racing a fill");
+    va = page_va(9, 128);
+    index = pa_index_of_va_line(va[VA_W-1:6]);
+    l2_hold_index = index;
+    fetch_block(va, 0, 32);
+    while (!l2_held_captured()) @(negedge clk);
+    acks = inv_acks;
+    store_line(index, 1'b1);
+    while (inv_acks == acks) @(negedge clk);
+    wait_cycles(5);
+    l2_release = 1'b1;
+    wait_quiet();
+    requests_before = request_count[index];
+    fetch_block(page_va(9, 128), 0, 32);
+    wait_quiet();
+    if (request_count[index] != requests_before + 1) begin
+      tb_error("a marked fill was installed");
+    end
+  endtask
+
+  // One physical line in three alias sets, then an invalidation
+  task automatic test_alias_invalidation();
+    int index;
+    logic [VA_W-1:0] va;
+    $display("test: invalidation of a line in several alias sets");
+    va = page_va(ALIAS_TARGET, 512);
+    index = pa_index_of_va_line(va[VA_W-1:6]);
+    fetch_block(page_va(ALIAS_TARGET, 512), 0, 32);
+    fetch_block(page_va(ALIAS_FIRST + 1, 512), 0, 32);
+    fetch_block(page_va(ALIAS_FIRST + 2, 512), 0, 32);
+    fetch_block(page_va(ALIAS_FIRST + 3, 512), 0, 32);
+    wait_quiet();
+    fetch_block(page_va(ALIAS_FIRST + 1, 512), 0, 32);
+    fetch_block(page_va(ALIAS_FIRST + 2, 512), 0, 32);
+    wait_quiet();
+    store_line(index, 1'b1);
+    wait_quiet();
+    fetch_block(page_va(ALIAS_TARGET, 512), 0, 32);
+    fetch_block(page_va(ALIAS_FIRST + 1, 512), 0, 32);
+    fetch_block(page_va(ALIAS_FIRST + 2, 512), 0, 32);
+    fetch_block(page_va(ALIAS_FIRST + 3, 512), 0, 32);
+    wait_quiet();
+  endtask
+
+  // Prefetch of X outstanding with old data, invalidation marks it, fence.i,
+  // then a fetch of X: it must not join the marked MSHR
+  task automatic test_marked_prefetch();
+    int index;
+    logic [VA_W-1:0] va;
+    int unsigned requests_before;
+    $display("test: late miss after a marked prefetch and fence.i");
+    va = page_va(11, 1024);
+    index = pa_index_of_va_line(va[VA_W-1:6]);
+    fetch_block(page_va(11, 0), 0, 32);
+    wait_quiet();
+    l2_hold_index = index;
+    prefetch_fixed_va = va;
+    prefetch_fixed = 1'b1;
+    while (!l2_held_captured()) @(negedge clk);
+    prefetch_fixed = 1'b0;
+    wait_cycles(20);
+    store_line(index, 1'b1);
+    while (inv_pending.size() != 0 || inv_taken.size() != 0) @(negedge clk);
+    squash_all(1'b1);
+    // Old beats are released after a while, so a fetch that wrongly joined
+    // the marked MSHR shows up as stale data rather than a hang
+    requests_before = request_count[index];
+    fetch_block(va, 0, 32);
+    wait_cycles(80);
+    l2_release = 1'b1;
+    wait_quiet();
+    if (request_count[index] != requests_before + 1)
+      tb_error("late miss did not send a fresh request");
+    requests_before = request_count[index];
+    fetch_block(va, 0, 32);
+    wait_quiet();
+    if (request_count[index] != requests_before) tb_error("fresh fill was not installed");
+  endtask
+
+  // Demand fill in flight with old data, store without invalidation yet,
+  // fence.i, then a fetch of the same line needs the new data
+  task automatic test_fencei_fill();
+    int index;
+    logic [VA_W-1:0] va;
+    $display("test: fence.i with a fill in flight");
+    va = page_va(12, 2048);
+    index = pa_index_of_va_line(va[VA_W-1:6]);
+    l2_hold_index = index;
+    fetch_block(va, 0, 32);
+    while (!l2_held_captured()) @(negedge clk);
+    inv_paused = 1'b1;
+    store_line(index, 1'b1);
+    squash_all(1'b1);
+    fetch_block(va, 0, 32);
+    fetch_block(va + VA_W'(32), 0, 32);
+    wait_cycles(80);
+    l2_release = 1'b1;
+    inv_paused = 1'b0;
+    wait_quiet();
+    fetch_block(va, 0, 32);
+    wait_quiet();
+  endtask
+
+  // Poisoned beat: reported with the line, never installed
+  task automatic test_poison();
+    int index;
+    logic [VA_W-1:0] va;
+    int unsigned requests_before;
+    $display("test: poisoned fill");
+    va = page_va(13, 256);
+    index = pa_index_of_va_line(va[VA_W-1:6]);
+    l2_force_poison_index = index;
+    l2_force_poison = 2'b10;
+    fetch_block(va + VA_W'(16), 0, 32);
+    wait_quiet();
+    if (poison_sent[index] != 2'b10) tb_error("forced poison was not sent");
+    requests_before = request_count[index];
+    fetch_block(va, 0, 32);
+    wait_quiet();
+    if (request_count[index] != requests_before + 1) tb_error("poisoned line was installed");
+    requests_before = request_count[index];
+    fetch_block(va, 0, 32);
+    wait_quiet();
+    if (request_count[index] != requests_before) tb_error("clean refill was not installed");
+  endtask
+
+  // Squash a fetch that waits on its MSHR, go on, and find the line filled
+  task automatic test_squash_miss();
+    int index;
+    logic [VA_W-1:0] va;
+    int unsigned requests_before;
+    $display("test: squash in mid-miss");
+    va = page_va(14, 3072);
+    index = pa_index_of_va_line(va[VA_W-1:6]);
+    fetch_block(page_va(2, 0), 0, 32);
+    wait_quiet();
+    l2_hold_index = index;
+    fetch_block(va, 0, 32);
+    while (!l2_held_captured()) @(negedge clk);
+    squash_all(1'b0);
+    fetch_block(page_va(2, 0), 0, 32);
+    fetch_block(page_va(2, 32), 0, 32);
+    while (expected.size() != 0 || directed.size() != 0 || ftq_valid) @(negedge clk);
+    l2_release = 1'b1;
+    wait_quiet();
+    requests_before = request_count[index];
+    fetch_block(va, 0, 32);
+    wait_quiet();
+    if (request_count[index] != requests_before) tb_error("squashed miss did not install its line");
+  endtask
+
+  // A miss in another alias set reaches f2 in the completion cycle of a
+  // prefetch of its line: it may not join that MSHR, so it sends a fresh
+  // request. The held beats are released so that beat 1 arrives just as the
+  // demand access, issued in the same cycle, gets to f2.
+  task automatic test_fill_cycle_miss();
+    int index;
+    logic [VA_W-1:0] va;
+    int unsigned requests_before;
+    $display("test: miss in the completion cycle of a fill of its line");
+    fetch_block(page_va(ALIAS_FIRST + 1, 0), 0, 32);
+    fetch_block(page_va(ALIAS_FIRST + 2, 0), 0, 32);
+    wait_quiet();
+    va = page_va(ALIAS_FIRST + 1, 1600);
+    index = pa_index_of_va_line(va[VA_W-1:6]);
+    l2_hold_index = index;
+    prefetch_fixed_va = va;
+    prefetch_fixed = 1'b1;
+    while (!l2_held_captured()) @(negedge clk);
+    prefetch_fixed = 1'b0;
+    wait_cycles(20);
+    requests_before = request_count[index];
+    fetch_block(page_va(ALIAS_FIRST + 2, 1600), 0, 32);
+    l2_release = 1'b1;
+    wait_quiet();
+    if (request_count[index] != requests_before + 1) begin
+      tb_error("a miss in a fill's completion cycle did not send a fresh request");
+    end
+  endtask
+
+  // The output queue is full when a fill completes, so f2 keeps the line
+  task automatic test_fill_backpressure();
+    int unsigned saved_ready;
+    $display("test: fill completing into a full output");
+    fetch_block(page_va(2, 256), 0, 32);
+    wait_quiet();
+    saved_ready   = ready_percent;
+    ready_percent = 0;
+    wait_cycles(2);
+    fetch_block(page_va(2, 256), 0, 32);
+    fetch_block(page_va(2, 288), 0, 32);
+    fetch_block(page_va(24, 512), 0, 32);
+    wait_cycles(l2_latency + 60);
+    ready_percent = saved_ready;
+    wait_quiet();
+  endtask
+
+  // Six lines of one set, twice round: every fill after the fourth evicts
+  task automatic test_evictions();
+    $display("test: evictions from one set");
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int k = 0; k < 6; k++) fetch_block(page_va(16 + 4 * k, 1024 + 8), 0, 32);
+      wait_quiet();
+    end
+  endtask
+
+  // Three prefetches and a squashed demand miss hold every MSHR, so the
+  // next miss has to wait for one to free
+  task automatic test_mshr_full();
+    int index;
+    logic [VA_W-1:0] va;
+    int unsigned saved_latency;
+    $display("test: miss with every MSHR busy");
+    fetch_block(page_va(4, 0), 0, 32);
+    wait_quiet();
+    saved_latency = l2_latency;
+    l2_latency = 150;
+    for (int k = 1; k <= 3; k++) begin
+      va = page_va(4, 1024 * k);
+      index = pa_index_of_va_line(va[VA_W-1:6]);
+      prefetch_fixed_va = va;
+      prefetch_fixed = 1'b1;
+      while (request_count[index] == 0) @(negedge clk);
+      prefetch_fixed = 1'b0;
+      wait_cycles(4);
+    end
+    va = page_va(15, 64);
+    index = pa_index_of_va_line(va[VA_W-1:6]);
+    fetch_block(va, 0, 32);
+    while (request_count[index] == 0) @(negedge clk);
+    wait_cycles(2);
+    squash_all(1'b0);
+    l2_latency = saved_latency;
+    fetch_block(page_va(15, 2048), 0, 32);
+    wait_quiet();
+  endtask
+
+  // Injection flips a bit of the next fill's tag word (its stored parity bit)
+  // or data (a bit of line byte 0, which no access of the case covers), so a
+  // later read of that line shows a parity mismatch in its way
+  task automatic injection_case(lth_array_e array, int unsigned bit_index, bit armed, int page);
+    logic [VA_W-1:0] va;
+    bit seen;
+    // The last line of a page, so no next-line prefetch fills first
+    va = page_va(page, 4096 - 64);
+    watch_line = va[VA_W-1:6];
+    watch_way = -1;
+    if (armed) begin
+      @(negedge clk);
+      inject.arm = 1'b1;
+      inject.array = array;
+      inject.bit_index = 10'(bit_index);
+      @(negedge clk);
+      inject = '0;
+    end
+    fetch_block(va + VA_W'(4), 0, 28);
+    wait_quiet();
+    seen_tag_error = '0;
+    seen_data_error = '0;
+    watch_enable = 1'b1;
+    fetch_block(va + VA_W'(4), 0, 28);
+    wait_quiet();
+    watch_enable = 1'b0;
+    if (watch_way < 0) begin
+      tb_error("injection case: the line was never reported installed");
+      return;
+    end
+    seen = (array == ARRAY_IC_TAG) ? seen_tag_error[watch_way] : seen_data_error[watch_way];
+    if (seen != armed) begin
+      tb_error($sformatf(
+               "injection into array %0d bit %0d, armed %0d: parity error seen %0d",
+               int'(array),
+               bit_index,
+               armed,
+               seen
+               ));
+    end
+  endtask
+
+  task automatic test_injection();
+    $display("test: error injection");
+    injection_case(ARRAY_IC_TAG, IC_TAG_WORD_BITS, 1'b0, 20);
+    injection_case(ARRAY_IC_TAG, IC_TAG_WORD_BITS, 1'b1, 21);
+    injection_case(ARRAY_IC_DATA, 5, 1'b0, 22);
+    injection_case(ARRAY_IC_DATA, 5, 1'b1, 23);
+    // Nothing checks parity yet, so the flipped data bit is cleared away
+    squash_all(1'b1);
+  endtask
+
+  // Random traffic with squashes, fence.i, stores, backpressure and resets
+  task automatic test_random(int unsigned length, bit with_resets);
+    int unsigned stop;
+    $display("test: random traffic for %0d cycles", length);
+    stream_pages.delete();
+    // The last page is left out, so no block runs past the window
+    for (int page = 0; page < int'(PAGES) - 1; page++) begin
+      if ((page != int'(PAGE_FAULT_PAGE)) && (page != int'(ACCESS_FAULT_PAGE)) && ($urandom_range(
+              2, 0
+          ) == 0)) begin
+        stream_pages.push_back(page);
+      end
+    end
+    stream_pages.push_back(ALIAS_FIRST);
+    stream_pages.push_back(ALIAS_FIRST + 3);
+    stream_pages.push_back(PAGE_FAULT_PAGE - 1);
+    stream_pages.push_back(ALIAS_TARGET);
+    stream_pc = page_va(int'(stream_pages[0]), 0);
+    stream_enable = 1'b1;
+    prefetch_percent = 20;
+    l2_poison_permille = 20;
+    tlb_evict_permille = 2;
+    stop = cycle + length;
+    while (cycle < stop) begin
+      @(negedge clk);
+      if ($urandom_range(99, 0) == 0) ready_percent = $urandom_range(100, 20);
+      if ($urandom_range(59, 0) == 0) random_squash();
+      if (($urandom_range(29, 0) == 0) && (inv_pending.size() < 2) && (expected.size() != 0)) begin
+        store_line(int'(expected[$urandom_range(expected.size()-1, 0)].pa_index), $urandom_range(
+                   9, 0) != 0);
+      end
+      if (($urandom_range(39, 0) == 0) && (inv_pending.size() < 2)) begin
+        store_line(int'($urandom_range(PA_LINES - 1, 0)), 1'b1);
+      end
+      if (with_resets && ($urandom_range(2999, 0) == 0)) begin
+        apply_reset($urandom_range(1, 0) == 1);
+      end
+    end
+    stream_enable = 1'b0;
+    prefetch_percent = 0;
+    l2_poison_permille = 0;
+    tlb_evict_permille = 0;
+    ready_percent = 85;
+    wait_quiet();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) begin
+    end
+    if ($value$plusargs("cycles=%d", run_cycles)) begin
+    end
+    if ($value$plusargs("l2_latency=%d", l2_latency)) begin
+    end
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+    $display("tb_lth_icache: seed %0d, random phase %0d cycles, L2 latency %0d", seed, run_cycles,
+             l2_latency);
+    recovery_ctx = '0;
+    recovery_ctx.priv = PRIV_S;
+    recovery_ctx.mode = SATP_SV48;
+    squash_valid = 1'b0;
+    squash = '0;
+    fencei_valid = 1'b0;
+    ftq_valid = 1'b0;
+    ftq_req = '0;
+    prefetch_valid = 1'b0;
+    prefetch_va = '0;
+    predecode_ready = 1'b0;
+    l2_req_ready = 1'b0;
+    l2_resp_valid = 1'b0;
+    l2_resp = '0;
+    inv_valid = 1'b0;
+    inv_line = '0;
+    inject = '0;
+    command_pos = '0;
+    tlb_resident = '0;
+    tlb_fault_ready = '0;
+    tlb_walk = '{default: 0};
+    for (int i = 0; i < int'(PA_LINES); i++) begin
+      memory_version[i] = 0;
+      floor_version[i] = 0;
+      poison_sent[i] = '0;
+      request_count[i] = 0;
+    end
+    for (int i = 0; i < 64; i++) accepted_block[i] = '0;
+    l2_reset();
+
+    // Reset with a request and an invalidation waiting for its release
+    wait_cycles(3);
+    fetch_block(page_va(1, 0), 0, 32);
+    store_line(64, 1'b1);
+    expect_first_accept = 1'b1;
+    expect_first_inv = 1'b1;
+    wait_cycles(1);
+    rst_n = 1'b1;
+    wait_quiet();
+
+    test_hits();
+    test_pipeline();
+    test_crossing();
+    test_squash_bypass();
+    test_invalidation_race();
+    test_alias_invalidation();
+    test_marked_prefetch();
+    test_fencei_fill();
+    test_poison();
+    test_squash_miss();
+    test_evictions();
+    test_fill_backpressure();
+    test_fill_cycle_miss();
+    test_mshr_full();
+    test_injection();
+    test_random(run_cycles / 2, 1'b0);
+    apply_reset(1'b1);
+    wait_quiet();
+    test_random(run_cycles / 2, 1'b1);
+
+    $display("stats: %0d blocks, %0d line accesses, %0d L2 requests, %0d poisoned beats", blocks,
+             delivered, l2_requests, l2_beats_poisoned);
+    $display("stats: %0d squashes, %0d fence.i, %0d invalidations, %0d resets", squashes, fences,
+             inv_acks, resets);
+    for (int c = 0; c < int'(COVER_COUNT); c++) begin
+      $display("cover: %-34s %0d", cover_name[c], cover_count[c]);
+      if (cover_count[c] == 0) tb_error($sformatf("never covered: %s", cover_name[c]));
+    end
+    if (errors != 0) begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1, "FAIL");
+    end
+    $display("PASS: tb_lth_icache seed %0d", seed);
+    $finish;
+  end
+
+  initial begin
+    #(64'd200_000_000);
+    $display("FAIL: time limit");
+    $fatal(1, "time limit");
+  end
+
+endmodule

@@ -1,0 +1,292 @@
+// Assertions on the I-cache handshakes, MSHRs, fills and invalidations
+module lth_icache_checker
+  import lth_pkg::*;
+  import lth_icache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic recovery_icache_squash_valid,
+    // Only the position is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lth_squash_t recovery_icache_squash,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic ftq_icache_req_valid_f0,
+    input logic icache_ftq_req_ready_f0,
+    input logic icache_ftq_prefetch_ready,
+    input logic icache_itlb_req_valid_f1,
+    input logic icache_itlb_pf_valid,
+    input logic icache_predecode_valid_f2,
+    input lth_fetch_line_t icache_predecode_line_f2,
+    input logic predecode_icache_ready_f2,
+    input logic icache_l2_req_valid,
+    input lth_l2_req_t icache_l2_req,
+    input logic l2_icache_req_ready,
+    input logic l2_icache_resp_valid,
+    // Only the beat number and the MSHR are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lth_l2_resp_t l2_icache_resp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic icache_l2_resp_ready,
+    input logic l2_icache_inv_valid,
+    input logic icache_l2_inv_ready,
+    input logic icache_l2_inv_ack,
+
+    // Internal state
+    input lth_icache_mshr_e mshr_state[MSHR_COUNT],
+    input lth_icache_line_pa_t mshr_line[MSHR_COUNT],
+    input logic [MSHR_COUNT-1:0] mshr_marked,
+    input logic [MSHR_COUNT-1:0] mshr_waiter,
+    input logic [MSHR_COUNT-1:0] mshr_allocate_prefetch,
+    input logic [MSHR_COUNT-1:0] mshr_allocate_demand,
+    input logic mshr_take,
+    input logic mshr_drop,
+    input logic mshr_installed,
+    input logic [MSHR_IDX_W-1:0] mshr_waiter_index,
+    input logic all_arrays_read_valid,
+    input logic install_valid,
+    input logic [IC_SET_W-1:0] install_set,
+    input logic [IC_WAY_W-1:0] install_way,
+    input logic [IC_TAG_W-1:0] install_tag,
+    input logic [IC_SETS-1:0][IC_WAYS-1:0] valid_bits,
+    input logic [IC_WAYS-1:0] lookup_way_hit,
+    input logic lookup_compare,
+    input logic lookup_stale,
+    input logic [IC_OUT_DEPTH-1:0] out_valid,
+    input logic rewind_valid,
+    input lth_icache_bq_ptr_t rewind_slot,
+    input lth_icache_bq_ptr_t queue_head,
+    input lth_icache_bq_ptr_t queue_tail,
+    input lth_icache_bq_ptr_t queue_issue,
+    input logic queue_issue_pending,
+    input logic queue_issue_f0,
+    // Only the position is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lth_icache_access_t queue_issue_access
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Shadow of the installed tags, to catch a line installed twice in a set
+  logic [IC_TAG_W-1:0] shadow_tag[IC_SETS][IC_WAYS];
+  logic duplicate_install;
+  int unsigned inv_taken;
+  int unsigned inv_acked;
+  logic [MSHR_COUNT-1:0] lines_unique;
+
+  always_ff @(posedge clk) begin
+    if (install_valid) begin
+      shadow_tag[install_set][install_way] <= install_tag;
+    end
+  end
+
+  always_comb begin
+    duplicate_install = 1'b0;
+    for (int w = 0; w < IC_WAYS; w++) begin
+      if (install_valid && (IC_WAY_W'(w) != install_way) && valid_bits[install_set][w] &&
+          (shadow_tag[install_set][w] == install_tag)) begin
+        duplicate_install = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      lines_unique[m] = 1'b1;
+      for (int n = 0; n < MSHR_COUNT; n++) begin
+        if ((n != m) && (mshr_state[m] != MSHR_FREE) && (mshr_state[n] != MSHR_FREE) &&
+            (mshr_state[m] != MSHR_FULL) && (mshr_state[n] != MSHR_FULL) &&
+            !mshr_marked[m] && !mshr_marked[n] && (mshr_line[m] == mshr_line[n])) begin
+          lines_unique[m] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_taken <= 0;
+      inv_acked <= 0;
+    end else begin
+      inv_taken <= inv_taken + 32'(l2_icache_inv_valid && icache_l2_inv_ready);
+      inv_acked <= inv_acked + 32'(icache_l2_inv_ack);
+    end
+  end
+
+  // Assertions sample the asynchronous reset as a disable condition
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Nothing is taken or offered in reset
+  a_reset_quiet :
+  assert property (@(posedge clk)
+    !rst_n |-> !icache_ftq_req_ready_f0 && !icache_ftq_prefetch_ready &&
+               !icache_itlb_req_valid_f1 && !icache_itlb_pf_valid &&
+               !icache_predecode_valid_f2 && !icache_l2_req_valid && !icache_l2_resp_ready &&
+               !icache_l2_inv_ready && !icache_l2_inv_ack);
+
+  // Handshakes
+  a_line_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      icache_predecode_valid_f2 && !predecode_icache_ready_f2 && !recovery_icache_squash_valid
+  ) |-> icache_predecode_valid_f2 && (icache_predecode_line_f2 == $past(
+      icache_predecode_line_f2
+  )));
+
+  a_l2_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      icache_l2_req_valid && !l2_icache_req_ready
+  ) |-> icache_l2_req_valid && (icache_l2_req == $past(
+      icache_l2_req
+  )));
+
+  a_l2_resp_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) icache_l2_resp_ready);
+
+  a_line_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    icache_predecode_valid_f2 |->
+      ((icache_predecode_line_f2.start_va + VA_W'(icache_predecode_line_f2.first_offset)) >>
+       LINE_OFFSET_W) == VA_W'(icache_predecode_line_f2.line_va));
+
+  a_out_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_valid[1] || out_valid[0]);
+
+  a_ftq_ready_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (queue_head == queue_tail) |-> icache_ftq_req_ready_f0 || !ftq_icache_req_valid_f0);
+
+  a_rewind_in_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rewind_valid |-> IC_BQ_PTR_W'(rewind_slot - queue_head) < IC_BQ_PTR_W'(queue_tail - queue_head));
+
+  a_issue_in_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    IC_BQ_PTR_W'(queue_issue - queue_head) <= IC_BQ_PTR_W'(queue_tail - queue_head));
+
+  // The lookup does not squash at f0, so the fetch queue must not issue an
+  // access that the squash of this cycle removes. The FTQ request is exempt,
+  // being already the first block after the squash.
+  a_issue_not_squashed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (recovery_icache_squash_valid && queue_issue_f0 && queue_issue_pending) |->
+      !pos_squashed(
+      {queue_issue_access.ptr, queue_issue_access.first_offset}, recovery_icache_squash.pos
+  ));
+
+  // L2 beats only for an MSHR that expects them, in order
+  a_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    l2_icache_resp_valid |->
+      (!l2_icache_resp.beat && (mshr_state[l2_icache_resp.mshr] == MSHR_SENT)) ||
+      (l2_icache_resp.beat && (mshr_state[l2_icache_resp.mshr] == MSHR_HALF)));
+
+  a_request_sent_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    icache_l2_req_valid |-> (mshr_state[icache_l2_req.mshr] == MSHR_SENT));
+
+  // MSHR ownership
+  // A miss can send a fresh request beside an MSHR in its completion cycle
+  a_lines_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) &lines_unique);
+
+  a_one_waiter :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mshr_waiter));
+
+  a_prefetch_not_demand_mshr :
+  assert property (@(posedge clk) disable iff (!rst_n) !mshr_allocate_prefetch[IC_DEMAND_MSHR]);
+
+  a_one_allocation :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      mshr_allocate_prefetch | mshr_allocate_demand
+  ));
+
+  a_waiter_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mshr_waiter == '0) || (mshr_state[mshr_waiter_index] != MSHR_FREE));
+
+  a_fill_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mshr_waiter != '0) && (mshr_state[mshr_waiter_index] == MSHR_FULL) |-> mshr_take || mshr_drop);
+
+  a_marked_not_installed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mshr_take && mshr_marked[mshr_waiter_index]) |-> !mshr_installed);
+
+  // Arrays: one access a cycle, one copy of a line per set, one hit way
+  a_one_ram_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(install_valid && all_arrays_read_valid));
+
+  a_no_duplicate_install :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate_install);
+
+  // A fill into the set after the read can make an old tag look valid, and
+  // that access is replayed instead of compared
+  a_one_hit_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lookup_compare && !lookup_stale) |-> $onehot0(
+      lookup_way_hit
+  ));
+
+  // Invalidations: one in progress, one acknowledge each
+  a_inv_ack_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (inv_acked <= inv_taken) && (inv_taken - inv_acked <= 1));
+
+  a_inv_ack_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) icache_l2_inv_ack |-> (inv_taken > inv_acked));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind lth_icache lth_icache_checker u_lth_icache_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .recovery_icache_squash_valid(recovery_icache_squash_valid),
+    .recovery_icache_squash(recovery_icache_squash),
+    .ftq_icache_req_valid_f0(ftq_icache_req_valid_f0),
+    .icache_ftq_req_ready_f0(icache_ftq_req_ready_f0),
+    .icache_ftq_prefetch_ready(icache_ftq_prefetch_ready),
+    .icache_itlb_req_valid_f1(icache_itlb_req_valid_f1),
+    .icache_itlb_pf_valid(icache_itlb_pf_valid),
+    .icache_predecode_valid_f2(icache_predecode_valid_f2),
+    .icache_predecode_line_f2(icache_predecode_line_f2),
+    .predecode_icache_ready_f2(predecode_icache_ready_f2),
+    .icache_l2_req_valid(icache_l2_req_valid),
+    .icache_l2_req(icache_l2_req),
+    .l2_icache_req_ready(l2_icache_req_ready),
+    .l2_icache_resp_valid(l2_icache_resp_valid),
+    .l2_icache_resp(l2_icache_resp),
+    .icache_l2_resp_ready(icache_l2_resp_ready),
+    .l2_icache_inv_valid(l2_icache_inv_valid),
+    .icache_l2_inv_ready(icache_l2_inv_ready),
+    .icache_l2_inv_ack(icache_l2_inv_ack),
+    .mshr_state(u_mshr.state_q),
+    .mshr_line(u_mshr.line_q),
+    .mshr_marked(u_mshr.marked_q),
+    .mshr_waiter(u_mshr.waiter_q),
+    .mshr_allocate_prefetch(u_mshr.allocate_prefetch),
+    .mshr_allocate_demand(u_mshr.allocate_demand),
+    .mshr_take(mshr_lookup_ready_f2 && !lookup_mshr_drop_f2),
+    .mshr_drop(lookup_mshr_drop_f2),
+    .mshr_installed(mshr_lookup_installed_f2),
+    .mshr_waiter_index(u_mshr.waiter_index),
+    .all_arrays_read_valid(all_arrays_read_valid),
+    .install_valid(mshr_all_install_valid),
+    .install_set(mshr_all_install_set),
+    .install_way(arrays_mshr_install_way),
+    .install_tag(mshr_arrays_install_tag),
+    .valid_bits(u_arrays.valid_q),
+    .lookup_way_hit(u_lookup.way_hit),
+    .lookup_compare              (u_lookup.r2_valid_q && (u_lookup.r2_state_q == F2_LOOKUP) &&
+                                  (u_lookup.r2_exc_q == EXC_NONE)),
+    .lookup_stale(u_lookup.stale_now),
+    .out_valid(u_lookup.out_valid_q),
+    .rewind_valid(lookup_queue_rewind_valid),
+    .rewind_slot(lookup_queue_rewind_slot),
+    .queue_head(u_fetch_queue.head_q),
+    .queue_tail(u_fetch_queue.tail_q),
+    .queue_issue(u_fetch_queue.issue_q),
+    .queue_issue_pending(u_fetch_queue.issue_pending),
+    .queue_issue_f0(lookup_queue_issue_f0),
+    .queue_issue_access(queue_lookup_access_f0)
+);
