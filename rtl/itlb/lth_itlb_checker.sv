@@ -38,6 +38,22 @@ module lth_itlb_checker
     end
   end
 
+  // Simulation starts from random flop state, and a unit whose synchronized
+  // reset is low from time zero sees no reset edge before the first clock
+  // edge, so the reset checks start at the second cycle of reset
+  // verilator lint_off PROCASSINIT
+  // Testbench-only flag: the declaration gives its start value
+  logic reset_applied_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+  // The flag samples the asynchronous reset on purpose
+  /* verilator lint_off SYNCASYNCNET */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_applied_q <= 1'b1;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
   // Assertions sample the asynchronous reset as a disable condition
   /* verilator lint_off SYNCASYNCNET */
 
@@ -72,7 +88,8 @@ module lth_itlb_checker
   ) == 1'b0 || itlb_l2tlb_resp_ready);
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) rst_n || (!itlb_l2tlb_req_valid && !itlb_l2tlb_resp_ready));
+  assert property (@(posedge clk) rst_n || !reset_applied_q ||
+    (!itlb_l2tlb_req_valid && !itlb_l2tlb_resp_ready));
 
   // Replacement
   a_fill_onehot :

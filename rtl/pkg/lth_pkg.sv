@@ -131,9 +131,9 @@ package lth_pkg;
   } lth_exc_e;
 
   typedef enum logic [1:0] {
-    PAGE_4K = 2'd0,
-    PAGE_2M = 2'd1,
-    PAGE_1G = 2'd2,
+    PAGE_4K   = 2'd0,
+    PAGE_2M   = 2'd1,
+    PAGE_1G   = 2'd2,
     PAGE_512G = 2'd3
   } lth_page_size_e;
 
@@ -361,7 +361,7 @@ package lth_pkg;
   // L2 channels
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line_addr;
-    logic [MSHR_IDX_W-1:0] mshr;
+    logic [MSHR_IDX_W-1:0]  mshr;
   } lth_l2_req_t;
 
   typedef struct packed {
@@ -587,7 +587,7 @@ package lth_pkg;
   localparam int unsigned ARRAY_CLASSES = 12;
 
   typedef struct packed {
-    lth_array_e array;
+    lth_array_e  array;
     logic [15:0] location;
   } lth_parity_event_t;
 

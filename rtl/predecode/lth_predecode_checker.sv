@@ -155,6 +155,22 @@ module lth_predecode_checker
     end
   end
 
+  // Simulation starts from random flop state, and a unit whose synchronized
+  // reset is low from time zero sees no reset edge before the first clock
+  // edge, so the reset checks start at the second cycle of reset
+  // verilator lint_off PROCASSINIT
+  // Testbench-only flag: the declaration gives its start value
+  logic reset_applied_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+  // The flag samples the asynchronous reset on purpose
+  /* verilator lint_off SYNCASYNCNET */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_applied_q <= 1'b1;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
   // Assertions sample the asynchronous reset as a disable condition
   /* verilator lint_off SYNCASYNCNET */
 
@@ -162,7 +178,7 @@ module lth_predecode_checker
   // the reset synchronizer provides.
   a_quiet_in_reset :
   assert property (@(posedge clk)
-    !rst_n |-> ((predecode_decode_valid_f4 == '0) && !predecode_icache_ready_f2 &&
+    !rst_n && reset_applied_q |-> ((predecode_decode_valid_f4 == '0) && !predecode_icache_ready_f2 &&
                 !predecode_recovery_fix_valid_f4 && !predecode_ftq_info_valid_f4));
 
   // Decode handshake

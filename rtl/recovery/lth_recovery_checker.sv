@@ -32,12 +32,28 @@ module lth_recovery_checker
 
   localparam logic [BLOCK_OFFSET_W-1:0] MAX_END = BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES + 2);
 
+  // Simulation starts from random flop state, and a unit whose synchronized
+  // reset is low from time zero sees no reset edge before the first clock
+  // edge, so the reset checks start at the second cycle of reset
+  // verilator lint_off PROCASSINIT
+  // Testbench-only flag: the declaration gives its start value
+  logic reset_applied_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+  // The flag samples the asynchronous reset on purpose
+  /* verilator lint_off SYNCASYNCNET */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_applied_q <= 1'b1;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
   // Assertions sample the asynchronous reset as a disable condition
   /* verilator lint_off SYNCASYNCNET */
 
   // Ready is low for as long as reset is held
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_applied_q) begin
       a_ready_low_in_reset : assert (!ready_q);
     end
   end

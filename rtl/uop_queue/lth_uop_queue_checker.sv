@@ -140,6 +140,22 @@ module lth_uop_queue_checker
     end
   end
 
+  // Simulation starts from random flop state, and a unit whose synchronized
+  // reset is low from time zero sees no reset edge before the first clock
+  // edge, so the reset checks start at the second cycle of reset
+  // verilator lint_off PROCASSINIT
+  // Testbench-only flag: the declaration gives its start value
+  logic reset_applied_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+  // The flag samples the asynchronous reset on purpose
+  /* verilator lint_off SYNCASYNCNET */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_applied_q <= 1'b1;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
   // Assertions sample the asynchronous reset as a disable condition
   /* verilator lint_off SYNCASYNCNET */
 
@@ -190,7 +206,7 @@ module lth_uop_queue_checker
 
   a_quiet_in_reset :
   assert property (@(posedge clk)
-    rst_n || (!uq_decode_ready_d1 && !uq_uc_ready_u2 && (uq_rename_valid == '0)));
+    rst_n || !reset_applied_q || (!uq_decode_ready_d1 && !uq_uc_ready_u2 && (uq_rename_valid == '0)));
 
   /* verilator lint_on SYNCASYNCNET */
 

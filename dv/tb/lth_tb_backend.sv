@@ -1,0 +1,1277 @@
+// Back-end model: replays the commit trace against the delivered micro-ops
+module lth_tb_backend
+  import lth_pkg::*;
+  import lth_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Rename
+    input logic [RENAME_WIDTH-1:0] ifu_rename_valid,
+    input lth_uop_t [RENAME_WIDTH-1:0] ifu_rename_uop,
+    output logic rename_ifu_ready,
+
+    // Redirect and commit
+    output logic be_ifu_redirect_valid,
+    output lth_redirect_t be_ifu_redirect,
+    input logic ifu_be_redirect_ready,
+    output logic be_ifu_commit_valid,
+    output logic [FTQ_IDX_W-1:0] be_ifu_commit_ftq_idx,
+    input logic ifu_be_commit_ready,
+
+    // Activity that disqualifies a redirect latency sample
+    input logic ifu_l2_req_valid,
+    input logic l2_ifu_resp_valid,
+    input logic ifu_l2tlb_req_valid,
+
+    output logic done,
+    output longint unsigned last_commit_cycle
+);
+
+  typedef enum bit [1:0] {
+    HOLD_NONE,
+    HOLD_PENDING,
+    HOLD_AT,
+    HOLD_SERIAL
+  } hold_e;
+
+  // Correct-path micro-op not yet committed
+  typedef struct packed {
+    int unsigned seq;
+    bit [63:0] pc;
+    bit [FTQ_IDX_W-1:0] ftq_idx;
+    bit [BLOCK_OFFSET_W-1:0] offset;
+    bit rvc;
+    int unsigned step;
+    hold_e hold;
+  } rob_entry_t;
+
+  // FTQ entry seen on the correct path
+  typedef struct packed {
+    bit [FTQ_IDX_W-1:0] idx;
+    bit closed;
+    int unsigned live;
+    int unsigned committed;
+  } block_t;
+
+  // What the correction of a lure waits for
+  typedef enum bit [1:0] {
+    WAIT_NONE,
+    WAIT_LURE_WALK,
+    WAIT_LURE_AGAIN,
+    WAIT_POISON
+  } wait_e;
+
+  typedef enum bit [1:0] {
+    LURE_NONE,
+    LURE_SFENCE,
+    LURE_AGAIN,
+    LURE_POISON
+  } lure_e;
+
+  // Bounds of the lures, in cycles
+  localparam int unsigned LURE_WALK_WAIT = 64;
+  localparam int unsigned LURE_HOLD_MAX = 600;
+  localparam int unsigned STALE_HOLD_MAX = 60;
+  localparam int unsigned STALE_HOLD_AFTER_LURE = 10;
+  localparam int unsigned LURE_AGAIN_WAIT = 300;
+  localparam int unsigned POISON_WAIT = 300;
+  localparam int unsigned LURE_WINDOW = 32;
+  localparam int unsigned POISON_LURE_SPACING = 300;
+
+  typedef struct packed {
+    lth_redirect_t redirect;
+    wait_e wait_for;
+    int unsigned seq;
+    bit at;
+    bit need_head;
+    bit commit_with;
+    bit spurious;
+    bit [63:0] true_target;
+    bit [63:0] fall_through;
+    bit final_one;
+    bit initial_one;
+    longint unsigned not_before;
+    int unsigned resume_step;
+  } pending_t;
+
+  // Settings
+  int unsigned start_delay_max;
+  bit first_cycle_redirect;
+  int unsigned rename_ready_pct;
+  int unsigned commit_max;
+  int unsigned commit_stall_pct;
+  int unsigned ftq_commit_stall_pct;
+  int unsigned mispredict_delay_max;
+  int unsigned trap_delay_max;
+  int unsigned interrupt_permille;
+  int unsigned refetch_permille;
+  int unsigned spurious_pct;
+  int unsigned sfence_wait_tlb;
+  int unsigned sfence_hold_after;
+  bit measure_latency;
+  bit measure_delivery;
+  bit xmod_lure;
+  bit sfence_lure;
+  int unsigned poison_lures_left;
+  int unsigned poison_refill;
+  bit [FTQ_IDX_W-1:0] initial_ftq_idx;
+  bit verbose;
+
+  initial begin
+    verbose = arg_int("backend_verbose", 0) != 0;
+    start_delay_max = arg_int("start_delay_max", 8);
+    first_cycle_redirect = arg_int("first_cycle_access", 0) != 0;
+    rename_ready_pct = arg_int("rename_ready_pct", 75);
+    commit_max = arg_int("commit_max", 6);
+    commit_stall_pct = arg_int("commit_stall_pct", 15);
+    ftq_commit_stall_pct = arg_int("ftq_commit_stall_pct", 10);
+    mispredict_delay_max = arg_int("mispredict_delay_max", 6);
+    trap_delay_max = arg_int("trap_delay_max", 3);
+    interrupt_permille = arg_int("interrupt_permille", 0);
+    refetch_permille = arg_int("refetch_permille", 0);
+    spurious_pct = arg_int("spurious_pct", 0);
+    sfence_wait_tlb = arg_int("sfence_wait_tlb", 0);
+    sfence_hold_after = arg_int("sfence_hold_after", 30);
+    measure_latency = arg_int("measure_latency", 0) != 0;
+    measure_delivery = arg_int("measure_delivery", 0) != 0;
+    xmod_lure = arg_int("xmod_lure", 0) != 0;
+    sfence_lure = arg_int("sfence_lure", 0) != 0;
+    poison_lures_left = arg_int("poison_lure", 0);
+    poison_refill = arg_int("poison_refill", 0);
+    // Any index may name the first redirect's entry
+    initial_ftq_idx = FTQ_IDX_W'(arg_int("initial_ftq_idx", 0));
+  end
+
+  // State
+  rob_entry_t rob[$];
+  block_t blocks[$];
+  int unsigned next_seq;
+  int unsigned cursor;
+  bit started;
+  bit ending;
+  bit pend_valid;
+  pending_t pend;
+  bit driving;
+  pending_t driven;
+  bit commit_driving;
+  longint unsigned start_at;
+  bit reset_released;
+  longint unsigned redirect_presented_at;
+  bit next_idx_known;
+  bit [FTQ_IDX_W-1:0] next_idx;
+  bit [63:0] block_base;
+  bit [BLOCK_OFFSET_W-1:0] last_offset;
+  longint unsigned sfence_wait_start;
+  bit sfence_waiting;
+  longint unsigned hold_until;
+  longint unsigned last_redirect_cycle;
+
+  // SFENCE.VMA lure: a wrong-path walk of an unused page, held until the
+  // SFENCE.VMA is taken, then a second wrong path into the same page
+  bit lure_active;
+  longint unsigned lure_until;
+  int unsigned lure_step;
+  bit [63:0] lure_pc;
+  bit [VPN_W-1:0] lure_vpn;
+  longint unsigned lure_redirect_at;
+  bit lure_walked;
+  bit lure_again;
+  bit lure_checking;
+  bit lure_seen;
+  longint unsigned lure_again_at;
+  lth_ctx_t lure_again_ctx;
+  longint unsigned sfence_at;
+  longint unsigned stale_hold_until;
+
+  // Poison lure: a wrong path into a line whose next fill is poisoned
+  int unsigned poison_lure_next;
+  int unsigned poison_refill_next;
+  bit poison_checking;
+  bit poison_seen;
+  bit [63:0] poison_pc;
+  bit [LINE_ADDR_W-1:0] poison_line;
+  longint unsigned poison_at;
+
+  // Latency measurement
+  bit measure_armed;
+  bit measure_quiet;
+  bit measure_ready;
+  longint unsigned measure_from;
+  bit [63:0] measure_target;
+  lth_ctx_t measure_ctx;
+  int unsigned latency_samples;
+  int unsigned latency_max;
+  int unsigned latency_sum;
+
+  // Delivery measurement over the kernel's steady state
+  bit steady_known;
+  int steady_first_step;
+  int steady_last_step;
+  bit steady_first_seen;
+  bit steady_last_seen;
+  longint unsigned steady_first_cycle;
+  longint unsigned steady_last_cycle;
+  int unsigned steady_taken;
+
+`ifdef LTH_REF_BLOCK_CHECKER
+  lth_ref_model_pkg::ref_block_checker block_checker = new();
+`endif
+
+  // Statistics
+  int unsigned committed_insts;
+  int unsigned wrong_path_uops;
+  int unsigned wrong_path_faults;
+  int unsigned redirects_sent;
+  int unsigned redirects_by_cause[8];
+  int unsigned blocks_committed;
+
+  function automatic string ctx_text(lth_ctx_t ctx);
+    return $sformatf("priv %0d mode %0d asid %h", ctx.priv, ctx.mode, ctx.asid);
+  endfunction
+
+  function automatic int rob_find(int unsigned seq);
+    foreach (rob[i]) if (rob[i].seq == seq) return i;
+    return -1;
+  endfunction
+
+  // Youngest live block with this index
+  function automatic int block_find(bit [FTQ_IDX_W-1:0] idx);
+    for (int i = blocks.size() - 1; i >= 0; i--) if (blocks[i].idx == idx) return i;
+    return -1;
+  endfunction
+
+  function automatic int block_find_oldest(bit [FTQ_IDX_W-1:0] idx);
+    foreach (blocks[i]) if (blocks[i].idx == idx) return i;
+    return -1;
+  endfunction
+
+  // Commit the oldest micro-op
+  function automatic void commit_head();
+    rob_entry_t head;
+    step_t step;
+    int block;
+    head = rob.pop_front();
+    step = trace_steps[head.step];
+    if (step.kind != STEP_INST) tb_error($sformatf("back end: commit of trap step %0d", head.step));
+    for (int unsigned s = 0; s < step.store_count; s++)
+    commit_store(trace_stores[step.store_first+s]);
+    if (step.has_satp) arch_write_satp(step.new_satp);
+    block = block_find_oldest(head.ftq_idx);
+    if (block < 0) begin
+      tb_error($sformatf("back end: no block %0d for committed pc %h", head.ftq_idx, head.pc));
+    end else begin
+      blocks[block].live--;
+      blocks[block].committed++;
+    end
+    committed_insts++;
+    last_commit_cycle = tb_cycle;
+  endfunction
+
+  // Drop every micro-op from the squash point on, and cut the blocks
+  function automatic void squash(pending_t request);
+    int block;
+    block = block_find_oldest(request.redirect.ftq_idx);
+    while (rob.size() != 0 && (rob[$].seq > request.seq || (request.at && rob[$].seq == request.seq))) begin
+      int owner;
+      owner = block_find(rob[$].ftq_idx);
+      if (owner >= 0) blocks[owner].live--;
+      void'(rob.pop_back());
+    end
+    if (block < 0) begin
+      tb_error($sformatf(
+               "back end: redirect names block %0d which is not live", request.redirect.ftq_idx));
+      return;
+    end
+    while (blocks.size() > block + 1) begin
+      if (blocks[$].live != 0 || blocks[$].committed != 0) begin
+        tb_error("back end: younger block kept committed micro-ops");
+      end
+      void'(blocks.pop_back());
+    end
+    if (blocks[block].live == 0 && blocks[block].committed == 0) begin
+      if (!(request.at && request.redirect.offset == 0)) begin
+        tb_error("back end: a cut block lost all its micro-ops");
+      end
+      void'(blocks.pop_back());
+      next_idx = request.redirect.ftq_idx;
+    end else begin
+      blocks[block].closed = 1'b1;
+      next_idx = request.redirect.ftq_idx + 1'b1;
+    end
+    next_idx_known = 1'b1;
+  endfunction
+
+  function automatic void present_redirect(pending_t request);
+    int position;
+    if (request.commit_with) begin
+      if (rob.size() == 0 || rob[0].seq != request.seq)
+        tb_error("back end: serializing commit not at head");
+      else commit_head();
+    end
+    if (!request.initial_one) squash(request);
+    position = rob_find(request.seq);
+    if (position >= 0 && !request.at)
+      rob[position].hold = request.spurious ? HOLD_PENDING : HOLD_NONE;
+    if (verbose) begin
+      tb_info($sformatf(
+              "back end: redirect cause %0d ftq %0d offset %0d target %h %s",
+              request.redirect.cause,
+              request.redirect.ftq_idx,
+              request.redirect.offset,
+              request.redirect.target,
+              ctx_text(
+                  request.redirect.ctx
+              )
+              ));
+    end
+    be_ifu_redirect_valid <= 1'b1;
+    be_ifu_redirect <= request.redirect;
+    driving = 1'b1;
+    driven = request;
+    redirect_presented_at = tb_cycle;
+  endfunction
+
+  function automatic void redirect_taken();
+    redirects_sent++;
+    redirects_by_cause[driven.redirect.cause]++;
+    if (!driven.initial_one) begin
+      case (driven.redirect.cause)
+        CAUSE_MISPREDICT: cover_hit("redirect_mispredict");
+        CAUSE_EXCEPTION: cover_hit("redirect_exception");
+        CAUSE_REFETCH: cover_hit("redirect_refetch");
+        CAUSE_FENCE_I: cover_hit("redirect_fence_i");
+        CAUSE_SFENCE_VMA: cover_hit("redirect_sfence_vma");
+        default: tb_error("back end: redirect with an unknown cause");
+      endcase
+    end
+    if (tb_cycle == last_redirect_cycle + 1) cover_hit("redirect_back_to_back");
+    last_redirect_cycle = tb_cycle;
+    cursor = driven.resume_step;
+`ifdef LTH_REF_BLOCK_CHECKER
+    if (!driven.initial_one) begin
+      block_checker.squash(driven.redirect.ftq_idx,
+                           driven.redirect.offset + ((driven.at || driven.redirect.cause == CAUSE_REFETCH) ? 0 :
+                                                     (driven.redirect.rvc ? 2 : 4)));
+    end
+`endif
+    if (driven.initial_one) begin
+      if (measure_delivery && !steady_known) find_steady_state();
+      started = 1'b1;
+      next_idx_known = 1'b0;
+      if (first_cycle_redirect && tb_cycle - redirect_presented_at > 3) begin
+        tb_error("back end: redirect presented after reset not taken within 3 cycles");
+      end
+      if (first_cycle_redirect) cover_hit("first_cycle_redirect_taken");
+    end
+    if (driven.final_one) ending = 1'b1;
+
+    // The lure walk is still held: its page is lured into once more, and
+    // its answer is held until fetch waits for that page again
+    if (driven.redirect.cause == CAUSE_SFENCE_VMA) begin
+      if (lure_active && lure_walked) begin
+        lure_again = 1'b1;
+        sfence_at = tb_cycle;
+        stale_hold_until = tb_cycle + STALE_HOLD_MAX;
+      end
+      hold_until = tb_cycle + sfence_hold_after;
+      sfence_waiting = 1'b0;
+      lure_active = 1'b0;
+    end
+    if (driven.redirect.cause == CAUSE_FENCE_I) begin
+      fence_i_at = tb_cycle;
+      if (l2_fills_outstanding != 0) cover_hit("fence_i_during_fill");
+    end
+
+    // Lure redirects start their wait, and their corrections end the checks
+    if (driven.spurious) begin
+      case (driven.wait_for)
+        WAIT_LURE_WALK: lure_redirect_at = tb_cycle;
+        WAIT_LURE_AGAIN: begin
+          lure_checking = 1'b1;
+          lure_seen = 1'b0;
+          lure_again_at = tb_cycle;
+          if (stale_hold_until > tb_cycle + STALE_HOLD_AFTER_LURE)
+            stale_hold_until = tb_cycle + STALE_HOLD_AFTER_LURE;
+        end
+        WAIT_POISON: begin
+          poison_checking = 1'b1;
+          poison_seen = 1'b0;
+          poison_at = tb_cycle;
+        end
+        default: ;
+      endcase
+    end else begin
+      lure_checking = 1'b0;
+      if (poison_checking && poison_seen) poisoned_beats.delete(poison_line);
+      poison_checking = 1'b0;
+    end
+
+    measure_armed = 1'b1;
+    measure_quiet = 1'b1;
+    measure_ready = rename_ifu_ready;
+    measure_from = tb_cycle;
+    measure_target = driven.redirect.target;
+    measure_ctx = driven.redirect.ctx;
+    if (driven.spurious) begin
+      pend = driven;
+      pend.spurious = 1'b0;
+      pend.redirect.target = driven.true_target;
+      pend.redirect.br_taken = driven.true_target != driven.fall_through;
+      pend.not_before = tb_cycle + random_range(0, mispredict_delay_max);
+      pend_valid = 1'b1;
+    end
+  endfunction
+
+  function automatic pending_t make_pending(lth_cause_e cause, rob_entry_t entry, bit [63:0] target,
+                                            int unsigned resume, bit at);
+    pending_t request;
+    request = '0;
+    request.redirect.cause = cause;
+    request.redirect.ftq_idx = entry.ftq_idx;
+    request.redirect.offset = entry.offset;
+    request.redirect.rvc = entry.rvc;
+    request.redirect.target = target;
+    request.redirect.ctx = step_ctx(resume);
+    request.seq = entry.seq;
+    request.at = at;
+    request.resume_step = resume;
+    request.not_before = tb_cycle;
+    return request;
+  endfunction
+
+  function automatic bit [63:0] size_of(bit rvc);
+    return rvc ? 64'd2 : 64'd4;
+  endfunction
+
+  // The kernel's loop head is the first step whose pc comes back at least
+  // four times. Its steady state runs from the third visit to the last one.
+  function automatic void find_steady_state();
+    int unsigned visits[bit [63:0]];
+    int unsigned seen;
+    bit found;
+    bit [63:0] head;
+    steady_known = 1'b0;
+    foreach (trace_steps[index]) begin
+      if (trace_steps[index].kind == STEP_INST) begin
+        if (visits.exists(trace_steps[index].pc)) visits[trace_steps[index].pc]++;
+        else visits[trace_steps[index].pc] = 1;
+      end
+    end
+    found = 1'b0;
+    head  = '0;
+    foreach (trace_steps[index]) begin
+      if (!found && trace_steps[index].kind == STEP_INST && visits[trace_steps[index].pc] >= 4) begin
+        found = 1'b1;
+        head  = trace_steps[index].pc;
+      end
+    end
+    if (!found) return;
+    seen = 0;
+    foreach (trace_steps[index]) begin
+      if (trace_steps[index].kind == STEP_INST && trace_steps[index].pc == head) begin
+        seen++;
+        if (seen == 3) steady_first_step = index;
+        steady_last_step = index;
+      end
+    end
+    steady_known = 1'b1;
+  endfunction
+
+  function automatic bit serializing(int unsigned index);
+    step_t step;
+    step = trace_steps[index];
+    if (step.has_xret || step.has_satp) return 1'b1;
+    if (is_fence_i(step.insn, step.rvc)) return 1'b1;
+    return is_sfence_vma(step.insn, step.rvc);
+  endfunction
+
+  // Two steps fetched from one page under one translation
+  function automatic bit same_fetch_page(int unsigned first, int unsigned second);
+    lth_ctx_t first_ctx;
+    lth_ctx_t second_ctx;
+    first_ctx  = step_ctx(first);
+    second_ctx = step_ctx(second);
+    if (trace_steps[first].pc[63:PAGE_OFFSET_W] != trace_steps[second].pc[63:PAGE_OFFSET_W])
+      return 1'b0;
+    if (first_ctx.priv != second_ctx.priv || ctx_mode(first_ctx) != ctx_mode(second_ctx))
+      return 1'b0;
+    return ctx_mode(first_ctx) == SATP_BARE || first_ctx.asid == second_ctx.asid;
+  endfunction
+
+  // The SFENCE.VMA whose lure this step carries, or 0. The lure goes on the
+  // last step before the SFENCE.VMA that can take a mispredict, and only if
+  // every step from there on lies in the SFENCE.VMA's page, because fetch
+  // cannot walk again while the lure walk is held.
+  function automatic int unsigned sfence_lure_point(int unsigned from);
+    int unsigned target;
+    target = 0;
+    for (
+        int unsigned index = from + 1;
+        index < from + LURE_WINDOW && index < trace_steps.size() && target == 0;
+        index++
+    ) begin
+      if (trace_steps[index].kind == STEP_INST && is_sfence_vma(
+              trace_steps[index].insn, trace_steps[index].rvc
+          )) begin
+        target = index;
+      end
+    end
+    if (target == 0 || target <= lure_step) return 0;
+    for (int unsigned index = from; index < target; index++) begin
+      if (trace_steps[index].kind != STEP_INST || !same_fetch_page(index, target)) return 0;
+      if (index > from && !serializing(index)) return 0;
+    end
+    return target;
+  endfunction
+
+  // A later step of this context in a line the L2 has never sent, or -1
+  function automatic int poison_lure_target(int unsigned from, lth_ctx_t ctx);
+    int unsigned index;
+    bit [PA_W-1:0] paddr;
+    bit ok;
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      index = random_range(from + 100, from + 2000);
+      if (index >= trace_steps.size() || trace_steps[index].kind != STEP_INST) continue;
+      if (step_ctx(index) != ctx) continue;
+      paddr = fetch_paddr(trace_steps[index].pc, ctx, ok);
+      if (ok && !l2_filled_once.exists(paddr[PA_W-1:LINE_OFFSET_W])) return int'(index);
+    end
+    return -1;
+  endfunction
+
+  // A step some way ahead whose line the recent correct path used, or -1
+  function automatic int poison_refill_target(int unsigned from);
+    int unsigned index;
+    bit ok;
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      index = random_range(from + 50, from + 400);
+      if (index >= trace_steps.size() || trace_steps[index].kind != STEP_INST) continue;
+      if (trace_previous_use[index] < int'(from) - 200) continue;
+      void'(fetch_paddr(trace_steps[index].pc, step_ctx(index), ok));
+      if (ok) return int'(index);
+    end
+    return -1;
+  endfunction
+
+  // A micro-op of the lure page after the SFENCE.VMA: the page must have
+  // been walked again since, and the micro-op must show the fresh answer
+  function automatic void check_lure_page(lth_uop_t uop);
+    lth_exc_e expected;
+    bit [VPN_W-1:0] vpn;
+    bit [31:0] memory_raw;
+    bit memory_ok;
+    bit fetch_fault;
+    vpn = uop.pc[VA_W-1:PAGE_OFFSET_W];
+    if (!walk_cycle.exists(vpn) || walk_cycle[vpn] <= sfence_at) begin
+      tb_error(
+          $sformatf(
+          "back end: pc %h delivered after the SFENCE.VMA with no walk of its page since", uop.pc));
+    end
+    expected = fetch_fault_of(uop.pc, lure_again_ctx);
+    fetch_fault = uop.exc == EXC_PAGE_FAULT || uop.exc == EXC_ACCESS_FAULT;
+    if (expected != EXC_NONE && uop.exc != expected) begin
+      tb_error($sformatf(
+               "back end: pc %h after the SFENCE.VMA carries exc %0d, the page walk gives %0d",
+               uop.pc,
+               uop.exc,
+               expected
+               ));
+    end
+    if (expected == EXC_NONE) begin
+      memory_raw = fetch_raw(uop.pc, lure_again_ctx, memory_ok);
+      if (fetch_fault || uop.raw != memory_raw) begin
+        tb_error($sformatf(
+                 "back end: pc %h after the SFENCE.VMA has raw %h exc %0d, memory holds %h",
+                 uop.pc,
+                 uop.raw,
+                 uop.exc,
+                 memory_raw
+                 ));
+      end
+    end
+    if (!lure_seen) cover_hit("lure_page_fetched_after_sfence");
+    lure_seen = 1'b1;
+  endfunction
+
+  // Decoded fields and illegal flag against the reference model
+  function automatic void check_decode(lth_uop_t uop);
+`ifdef LTH_REF_MODEL
+    lth_decoded_t expected_dec;
+    lth_exc_e expected_exc;
+    string block_error;
+`ifdef LTH_REF_BLOCK_CHECKER
+    block_checker.push(uop);
+    block_error = block_checker.error();
+    if (block_error != "") tb_error({"back end: ", block_error});
+`endif
+    if (uop.exc == EXC_PAGE_FAULT || uop.exc == EXC_ACCESS_FAULT) return;
+    lth_ref_model_pkg::ref_decode(uop.raw, uop.rvc, expected_dec, expected_exc);
+    if (uop.exc != expected_exc || uop.dec != expected_dec) begin
+      tb_error($sformatf(
+               "back end: pc %h raw %h decodes to %s, reference %s",
+               uop.pc,
+               uop.raw,
+               lth_ref_model_pkg::ref_dec_string(
+                   uop.dec, uop.exc
+               ),
+               lth_ref_model_pkg::ref_dec_string(
+                   expected_dec, expected_exc
+               )
+               ));
+    end
+`else
+    if (uop.exc == EXC_ILLEGAL && uop.dec != '0)
+      tb_error("back end: illegal micro-op with decoded fields");
+`endif
+  endfunction
+
+  // A correct-path micro-op arrives
+  function automatic void take_uop(lth_uop_t uop);
+    int unsigned sfence_step;
+    int poison_step;
+    bit poison_now;
+    lure_e lure;
+    bit xmod_now;
+    bit xmod_here;
+    bit is_branch;
+    step_t step;
+    rob_entry_t entry;
+    bit [31:0] memory_raw;
+    bit memory_ok;
+    bit [63:0] true_next;
+    bit expect_fault;
+    lth_ctx_t ctx;
+
+    if (!started) begin
+      tb_error($sformatf("back end: micro-op pc %h before the first redirect", uop.pc));
+      return;
+    end
+    if (cursor >= trace_steps.size()) begin
+      tb_error($sformatf("back end: micro-op pc %h past the end of the trace", uop.pc));
+      return;
+    end
+    step = trace_steps[cursor];
+    ctx  = step_ctx(cursor);
+
+    // Block structure
+    if (blocks.size() != 0 && blocks[$].idx == uop.ftq_idx && !blocks[$].closed) begin
+      if (uop.offset <= last_offset || uop.pc - 64'(uop.offset) != block_base) begin
+        tb_error($sformatf(
+                 "back end: pc %h offset %0d does not continue block %0d",
+                 uop.pc,
+                 uop.offset,
+                 uop.ftq_idx
+                 ));
+      end
+    end else begin
+      if (blocks.size() != 0 && !blocks[$].closed) begin
+        tb_error($sformatf(
+                 "back end: block %0d ended without end_of_block (next pc %h in block %0d)",
+                 blocks[$].idx,
+                 uop.pc,
+                 uop.ftq_idx
+                 ));
+        blocks[$].closed = 1'b1;
+      end
+      if (next_idx_known && uop.ftq_idx != next_idx) begin
+        tb_error($sformatf(
+                 "back end: pc %h starts block %0d, expected %0d", uop.pc, uop.ftq_idx, next_idx));
+      end
+      if (uop.offset != 0) begin
+        tb_error($sformatf(
+                 "back end: pc %h starts block %0d at offset %0d", uop.pc, uop.ftq_idx, uop.offset
+                 ));
+      end
+      if (blocks.size() >= FTQ_DEPTH) tb_error("back end: more live blocks than FTQ entries");
+      blocks.push_back('{idx: uop.ftq_idx, closed: 1'b0, live: 0, committed: 0});
+      block_base = uop.pc - 64'(uop.offset);
+    end
+    last_offset = uop.offset;
+    next_idx = uop.ftq_idx + 1'b1;
+    next_idx_known = 1'b1;
+    if (uop.end_of_block) blocks[$].closed = 1'b1;
+
+    // Address
+    if (uop.pc != step.pc) begin
+      tb_error($sformatf(
+               "back end: step %0d expected pc %h, got pc %h (ftq %0d offset %0d raw %h)",
+               cursor,
+               step.pc,
+               uop.pc,
+               uop.ftq_idx,
+               uop.offset,
+               uop.raw
+               ));
+      return;
+    end
+
+    // Window of the delivery measurement
+    if (measure_delivery && steady_known) begin
+      if (int'(cursor) == steady_first_step && !steady_first_seen) begin
+        steady_first_seen  = 1'b1;
+        steady_first_cycle = tb_cycle;
+      end
+      if (int'(cursor) == steady_last_step && !steady_last_seen) begin
+        steady_last_seen  = 1'b1;
+        steady_last_cycle = tb_cycle;
+      end
+    end
+
+    check_decode(uop);
+
+    entry = '{
+        seq: next_seq,
+        pc: uop.pc,
+        ftq_idx: uop.ftq_idx,
+        offset: uop.offset,
+        rvc: uop.rvc,
+        step: cursor,
+        hold: HOLD_NONE
+    };
+    next_seq++;
+    blocks[$].live++;
+
+    // Poisoned bytes on the correct path: take the fault, then fetch again clean
+    expect_fault = step.kind == STEP_TRAP && step.cause == 64'd1;
+    if (uop.exc == EXC_ACCESS_FAULT && !expect_fault && poison_explains(uop.pc, uop.rvc, ctx)) begin
+      cover_hit("poison_fault_on_correct_path");
+      entry.hold = HOLD_AT;
+      rob.push_back(entry);
+      pend = make_pending(CAUSE_EXCEPTION, entry, uop.pc, cursor, 1'b1);
+      pend.need_head = 1'b1;
+      pend.not_before = tb_cycle + random_range(0, trap_delay_max);
+      pend_valid = 1'b1;
+      return;
+    end
+
+    if (step.kind == STEP_TRAP) begin
+      memory_raw = fetch_raw(uop.pc, ctx, memory_ok);
+      case (step.cause)
+        64'd12, 64'd1: begin
+          if (uop.exc != (step.cause == 64'd12 ? EXC_PAGE_FAULT : EXC_ACCESS_FAULT)) begin
+            tb_error($sformatf(
+                     "back end: pc %h expected fetch fault cause %0d, got exc %0d",
+                     uop.pc,
+                     step.cause,
+                     uop.exc
+                     ));
+          end
+          if (uop.exc_second_half != (step.tval == uop.pc + 2)) begin
+            tb_error($sformatf(
+                     "back end: pc %h tval %h but exc_second_half %0d",
+                     uop.pc,
+                     step.tval,
+                     uop.exc_second_half
+                     ));
+          end
+          if (uop.exc_second_half) cover_hit("fetch_fault_second_half");
+          if (step.cause == 64'd1) cover_hit("fetch_access_fault");
+          if (uop.raw != 0)
+            tb_error($sformatf("back end: fetch fault at pc %h with raw %h", uop.pc, uop.raw));
+        end
+        64'd2: begin
+          // Privilege and CSR checks also raise cause 2 on instructions that
+          // decode legally, so the reference decoder says which one is due
+          if (uop.exc != EXC_ILLEGAL && uop.exc != EXC_NONE) begin
+            tb_error(
+                $sformatf(
+                "back end: pc %h expected illegal, got exc %0d raw %h", uop.pc, uop.exc, uop.raw));
+          end
+          if (step.tval != 0 && uop.raw != step.tval[31:0]) begin
+            tb_error($sformatf(
+                     "back end: illegal at pc %h raw %h, trace tval %h", uop.pc, uop.raw, step.tval
+                     ));
+          end
+          if (memory_ok && uop.raw != memory_raw) begin
+            tb_error($sformatf(
+                     "back end: illegal at pc %h raw %h, memory %h", uop.pc, uop.raw, memory_raw));
+          end
+          if (uop.exc == EXC_ILLEGAL) cover_hit("illegal_instruction");
+        end
+        default: begin
+          if (uop.exc != EXC_NONE) begin
+            tb_error($sformatf(
+                     "back end: pc %h (trap cause %h) got exc %0d", uop.pc, step.cause, uop.exc));
+          end
+          if (memory_ok && uop.raw != memory_raw) begin
+            tb_error($sformatf("back end: pc %h raw %h, memory %h", uop.pc, uop.raw, memory_raw));
+          end
+        end
+      endcase
+      if (cursor + 1 >= trace_steps.size()) begin
+        tb_error("back end: trace ends in a trap");
+        return;
+      end
+      entry.hold = HOLD_AT;
+      rob.push_back(entry);
+      pend = make_pending(CAUSE_EXCEPTION, entry, trace_steps[cursor+1].pc, cursor + 1, 1'b1);
+      pend.need_head = 1'b1;
+      pend.not_before = tb_cycle + random_range(0, trap_delay_max);
+      pend_valid = 1'b1;
+      cursor++;
+      return;
+    end
+
+    // A 32-bit instruction across a page whose second page was walked for it
+    if (!uop.rvc && uop.pc[PAGE_OFFSET_W-1:1] == '1) begin
+      bit [VPN_W-1:0] second_page;
+      second_page = VPN_W'((uop.pc + 64'd2) >> PAGE_OFFSET_W);
+      if (walk_cycle.exists(second_page) && tb_cycle - walk_cycle[second_page] < 300) begin
+        cover_hit("page_crossing_second_half_walked");
+      end
+    end
+
+    // Committing instruction
+    if (uop.exc != EXC_NONE) begin
+      tb_error($sformatf("back end: pc %h (step %0d) carries exc %0d", uop.pc, cursor, uop.exc));
+    end
+    if (uop.rvc != step.rvc || uop.raw != (step.rvc ? {16'h0, step.insn[15:0]} : step.insn)) begin
+      tb_error($sformatf(
+               "back end: pc %h expected raw %h rvc %0d, got raw %h rvc %0d",
+               uop.pc,
+               step.insn,
+               step.rvc,
+               uop.raw,
+               uop.rvc
+               ));
+    end
+    cursor++;
+
+    // Last instruction: stop fetch behind it
+    if (cursor == trace_steps.size()) begin
+      entry.hold = HOLD_SERIAL;
+      rob.push_back(entry);
+      pend = make_pending(CAUSE_REFETCH, entry, uop.pc + size_of(uop.rvc), cursor - 1, 1'b0);
+      pend.redirect.offset = uop.offset + (uop.rvc ? 6'd2 : 6'd4);
+      pend.need_head = 1'b1;
+      pend.commit_with = 1'b1;
+      pend.final_one = 1'b1;
+      pend.resume_step = cursor;
+      pend_valid = 1'b1;
+      return;
+    end
+
+    // Serializing instructions restart fetch behind themselves
+    if (step.has_xret || step.has_satp || is_fence_i(
+            uop.raw, uop.rvc
+        ) || is_sfence_vma(
+            uop.raw, uop.rvc
+        )) begin
+      lth_cause_e cause;
+      cause = CAUSE_REFETCH;
+      if (is_fence_i(uop.raw, uop.rvc)) cause = CAUSE_FENCE_I;
+      if (is_sfence_vma(uop.raw, uop.rvc)) cause = CAUSE_SFENCE_VMA;
+      entry.hold = HOLD_SERIAL;
+      rob.push_back(entry);
+      pend = make_pending(cause, entry, trace_steps[cursor].pc, cursor, 1'b0);
+      if (cause == CAUSE_REFETCH) pend.redirect.offset = uop.offset + (uop.rvc ? 6'd2 : 6'd4);
+      if (cause == CAUSE_SFENCE_VMA) begin
+        if (!step.has_sfence)
+          tb_error($sformatf("back end: sfence.vma at pc %h has no V record", uop.pc));
+        pend.redirect.sfence_rs1_valid = uop.raw[19:15] != 0;
+        pend.redirect.sfence_rs2_valid = uop.raw[24:20] != 0;
+        pend.redirect.sfence_vaddr = step.sfence_rs1;
+        pend.redirect.sfence_asid = step.sfence_rs2[ASID_W-1:0];
+        cover_hit(pend.redirect.sfence_rs1_valid ? "sfence_rs1_register" : "sfence_rs1_x0");
+        cover_hit(pend.redirect.sfence_rs2_valid ? "sfence_rs2_register" : "sfence_rs2_x0");
+      end
+      pend.need_head = 1'b1;
+      pend.commit_with = 1'b1;
+      pend_valid = 1'b1;
+      return;
+    end
+
+    // Lures: just before an SFENCE.VMA, once more after it, and into a line
+    // whose next fill is poisoned
+    true_next = trace_steps[cursor].pc;
+    lure = LURE_NONE;
+    if (lure_again) begin
+      lure = LURE_AGAIN;
+    end else if (sfence_lure && !lure_active) begin
+      sfence_step = sfence_lure_point(cursor);
+      if (sfence_step != 0) lure = LURE_SFENCE;
+    end
+    poison_now = lure == LURE_NONE && poison_lures_left != 0 && cursor >= poison_lure_next;
+    if (poison_now && chance(10)) begin
+      poison_step = poison_lure_target(cursor, ctx);
+      if (poison_step >= 0) lure = LURE_POISON;
+    end
+
+    // Prediction check; a lure sends a mispredicted instruction the wrong
+    // way first, like the spurious ones below
+    if (uop.pred_next_pc != true_next && lure == LURE_NONE) begin
+      entry.hold = HOLD_PENDING;
+      rob.push_back(entry);
+      pend = make_pending(CAUSE_MISPREDICT, entry, true_next, cursor, 1'b0);
+      pend.redirect.br_taken = true_next != uop.pc + size_of(uop.rvc);
+      pend.redirect.br_type = br_type_of(uop.raw, uop.rvc);
+      pend.not_before = tb_cycle + random_range(0, mispredict_delay_max);
+      pend_valid = 1'b1;
+      cover_hit("mispredict");
+      return;
+    end
+
+    // Spurious mispredict: send the instruction the wrong way, then back.
+    // The wrong way may lead into a line the L2 model holds garbage in, or
+    // it is one of the lures. The SFENCE.VMA lure goes into a page no one
+    // uses, whose walk the L2 TLB holds until the SFENCE.VMA has been taken.
+    xmod_now  = xmod_lure && xmod_window && xmod_ctx == step_ctx(cursor);
+    is_branch = br_type_of(uop.raw, uop.rvc) != BR_NONE;
+    if (lure != LURE_NONE || (is_branch && (chance(spurious_pct) || xmod_now))) begin
+      bit [63:0] wrong;
+      bit [PA_W-1:0] paddr;
+      bit ok;
+      wait_e wait_for;
+      wait_for = WAIT_NONE;
+      if (true_next != uop.pc + size_of(uop.rvc)) wrong = uop.pc + size_of(uop.rvc);
+      else wrong = direct_target(uop.pc, uop.raw, uop.rvc);
+      if (!is_branch) wrong = uop.pc + size_of(uop.rvc) + 64'd64;
+      xmod_here = lure == LURE_NONE && xmod_window && xmod_ctx == ctx;
+      if (xmod_here && (xmod_lure || chance(50))) begin
+        wrong = xmod_pc;
+        cover_hit("wrong_path_into_cross_modified_line");
+      end
+      case (lure)
+        LURE_SFENCE: begin
+          wrong = 64'h7000_0000 + 64'(($urandom % 4096) * 4096);
+          lure_pc = wrong;
+          lure_vpn = wrong[VA_W-1:PAGE_OFFSET_W];
+          lure_active = 1'b1;
+          lure_walked = 1'b0;
+          lure_until = tb_cycle + LURE_HOLD_MAX;
+          lure_step = sfence_step;
+          wait_for = WAIT_LURE_WALK;
+        end
+        LURE_AGAIN: begin
+          wrong = lure_pc;
+          lure_again = 1'b0;
+          lure_again_ctx = ctx;
+          wait_for = WAIT_LURE_AGAIN;
+        end
+        LURE_POISON: begin
+          wrong = trace_steps[poison_step].pc;
+          paddr = fetch_paddr(wrong, ctx, ok);
+          poison_pc = wrong;
+          poison_line = paddr[PA_W-1:LINE_OFFSET_W];
+          poison_next_fill[poison_line] = '1;
+          poison_lures_left--;
+          poison_lure_next = cursor + POISON_LURE_SPACING;
+          wait_for = WAIT_POISON;
+        end
+        default: ;
+      endcase
+      entry.hold = HOLD_PENDING;
+      rob.push_back(entry);
+      pend = make_pending(CAUSE_MISPREDICT, entry, wrong, cursor, 1'b0);
+      pend.redirect.br_taken = wrong != uop.pc + size_of(uop.rvc);
+      pend.redirect.br_type = br_type_of(uop.raw, uop.rvc);
+      pend.wait_for = wait_for;
+      pend.spurious = 1'b1;
+      pend.true_target = true_next;
+      pend.fall_through = uop.pc + size_of(uop.rvc);
+      pend.not_before = tb_cycle + random_range(0, mispredict_delay_max);
+      pend_valid = 1'b1;
+      cover_hit("spurious_mispredict");
+      return;
+    end
+
+    rob.push_back(entry);
+  endfunction
+
+  // The redirect's target is in the I-cache: its lines (two when the first
+  // instruction crosses lines) were filled clean before the redirect and
+  // have not been removed since
+  function automatic bit target_resident(lth_uop_t uop);
+    bit [PA_W-1:0] paddr;
+    bit ok;
+    paddr = fetch_paddr(measure_target, measure_ctx, ok);
+    if (!ok || !line_resident(paddr[PA_W-1:LINE_OFFSET_W], measure_from)) return 1'b0;
+    if (uop.rvc || uop.pc[LINE_OFFSET_W-1:0] != 6'd62) return 1'b1;
+    paddr = fetch_paddr(measure_target + 64'd2, measure_ctx, ok);
+    return ok && line_resident(paddr[PA_W-1:LINE_OFFSET_W], measure_from);
+  endfunction
+
+  // Redirect latency sample: the first micro-op after a quiet redirect
+  function automatic void latency_sample(lth_uop_t uop);
+    int unsigned latency;
+    int unsigned limit;
+    bit crosses;
+    latency = int'(tb_cycle - measure_from);
+    crosses = !uop.rvc && uop.pc[5:0] == 6'd62;
+    limit   = crosses ? REDIRECT_BUDGET_CROSSING : REDIRECT_BUDGET;
+    latency_samples++;
+    latency_sum += latency;
+    if (latency > latency_max) latency_max = latency;
+    if (measure_latency && latency > limit) begin
+      tb_error(
+          $sformatf(
+          "back end: redirect to %h took %0d cycles on a hit (limit %0d)", uop.pc, latency, limit));
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob.delete();
+      blocks.delete();
+      next_seq = 0;
+      cursor = 0;
+      started = 1'b0;
+      ending = 1'b0;
+      pend_valid = 1'b0;
+      driving = 1'b0;
+      commit_driving = 1'b0;
+      next_idx_known = 1'b0;
+      measure_armed = 1'b0;
+      reset_released = 1'b0;
+`ifdef LTH_REF_BLOCK_CHECKER
+      block_checker = new();
+`endif
+      hold_until = 0;
+      sfence_waiting = 1'b0;
+      lure_active = 1'b0;
+      lure_step = 0;
+      lure_walked = 1'b0;
+      lure_again = 1'b0;
+      lure_checking = 1'b0;
+      stale_hold_until = 0;
+      poison_lure_next = 0;
+      poison_refill_next = 0;
+      poison_checking = 1'b0;
+      steady_first_seen = 1'b0;
+      steady_last_seen = 1'b0;
+      steady_taken = 0;
+      last_redirect_cycle = 0;
+      l2tlb_hold = 1'b0;
+      l2tlb_hold_lure = 1'b0;
+      rename_ifu_ready <= 1'b0;
+      be_ifu_redirect_valid <= 1'b0;
+      be_ifu_redirect <= '0;
+      be_ifu_commit_valid <= 1'b0;
+      be_ifu_commit_ftq_idx <= '0;
+      done <= 1'b0;
+      last_commit_cycle = tb_cycle;
+    end else begin
+      bit redirect_handshake;
+      bit commit_handshake;
+      if (!reset_released) begin
+        reset_released = 1'b1;
+        start_at = tb_cycle + (first_cycle_redirect ? 0 : random_range(0, start_delay_max));
+      end
+
+      redirect_handshake = be_ifu_redirect_valid && ifu_be_redirect_ready;
+      commit_handshake   = be_ifu_commit_valid && ifu_be_commit_ready;
+
+      // Activity since the last redirect; a sample needs none, rename ready
+      // throughout, and the target's line in the I-cache
+      if (ifu_l2_req_valid || l2_ifu_resp_valid || ifu_l2tlb_req_valid) measure_quiet = 1'b0;
+      if (!rename_ifu_ready) measure_ready = 1'b0;
+      if (measure_armed && ifu_rename_valid[0]) begin
+        bit sample;
+        sample = measure_quiet && measure_ready && !pend_valid && !driving && !ending;
+        sample = sample && ifu_rename_uop[0].pc == measure_target;
+        if (sample && target_resident(ifu_rename_uop[0])) latency_sample(ifu_rename_uop[0]);
+        measure_armed = 1'b0;
+      end
+
+      // Micro-ops taken in the cycle that ended; a redirect taken in the same
+      // cycle is younger than them
+      if (rename_ifu_ready) begin
+        for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+          if (ifu_rename_valid[lane]) begin
+            if (steady_first_seen && !steady_last_seen) steady_taken++;
+            if (verbose) begin
+              tb_info($sformatf(
+                      "back end: %s pc %h ftq %0d offset %0d raw %h exc %0d eob %0d next %h",
+                      (pend_valid || driving || ending) ? "drop" : "take",
+                      ifu_rename_uop[lane].pc,
+                      ifu_rename_uop[lane].ftq_idx,
+                      ifu_rename_uop[lane].offset,
+                      ifu_rename_uop[lane].raw,
+                      ifu_rename_uop[lane].exc,
+                      ifu_rename_uop[lane].end_of_block,
+                      ifu_rename_uop[lane].pred_next_pc
+                      ));
+            end
+            if (pend_valid || driving || ending) begin
+              wrong_path_uops++;
+              if (lure_checking && ifu_rename_uop[lane].pc[63:PAGE_OFFSET_W] == lure_pc[63:PAGE_OFFSET_W])
+                check_lure_page(ifu_rename_uop[lane]);
+              if (ifu_rename_uop[lane].exc == EXC_ACCESS_FAULT) begin
+                wrong_path_faults++;
+                cover_hit("access_fault_on_wrong_path");
+                if (poison_checking && ifu_rename_uop[lane].pc[63:LINE_OFFSET_W] == poison_pc[63:LINE_OFFSET_W]) begin
+                  if (!poison_seen) cover_hit("poison_fault_on_lured_wrong_path");
+                  poison_seen = 1'b1;
+                end
+              end
+            end else begin
+              take_uop(ifu_rename_uop[lane]);
+            end
+          end
+        end
+      end
+
+      if (redirect_handshake) begin
+        driving = 1'b0;
+        be_ifu_redirect_valid <= 1'b0;
+        redirect_taken();
+      end
+      if (commit_handshake) begin
+        commit_driving = 1'b0;
+        be_ifu_commit_valid <= 1'b0;
+        blocks_committed++;
+      end
+      if (lure_active && tb_cycle >= lure_until) begin
+        tb_info("back end: lure walk held as long as allowed, released before the SFENCE.VMA");
+        lure_active = 1'b0;
+      end
+
+      // First redirect starts fetch
+      if (!started && !driving && tb_cycle >= start_at && trace_steps.size() != 0) begin
+        pending_t request;
+        request = '0;
+        request.redirect.cause = CAUSE_REFETCH;
+        request.redirect.ftq_idx = initial_ftq_idx;
+        request.redirect.target = trace_steps[0].pc;
+        request.redirect.ctx = step_ctx(0);
+        request.initial_one = 1'b1;
+        request.resume_step = 0;
+        present_redirect(request);
+      end
+
+      // Commit in order up to the first held micro-op
+      if (!chance(commit_stall_pct)) begin
+        int unsigned budget;
+        budget = random_range(1, commit_max);
+        while (budget != 0 && rob.size() != 0 && rob[0].hold == HOLD_NONE) begin
+          commit_head();
+          budget--;
+        end
+      end
+
+      // Pending redirect
+      if (pend_valid && !driving && tb_cycle >= pend.not_before
+          && (!pend.need_head || (rob.size() != 0 && rob[0].seq == pend.seq))) begin
+        bit go;
+        // A fence.i waits until every older store is made at the L2
+        go = pend.redirect.cause != CAUSE_FENCE_I || committed_stores.size() == 0;
+        if (pend.redirect.cause == CAUSE_SFENCE_VMA && sfence_wait_tlb != 0) begin
+          if (!sfence_waiting) begin
+            sfence_waiting = 1'b1;
+            sfence_wait_start = tb_cycle;
+          end
+          go = l2tlb_outstanding || (tb_cycle - sfence_wait_start >= sfence_wait_tlb);
+        end
+
+        // Lure corrections wait until the wrong path has done its part
+        if (!pend.spurious) begin
+          case (pend.wait_for)
+            WAIT_LURE_WALK: begin
+              if (walk_cycle.exists(lure_vpn) && walk_cycle[lure_vpn] > lure_redirect_at) begin
+                if (!lure_walked) cover_hit("wrong_path_walk_before_sfence");
+                lure_walked = 1'b1;
+              end else if (tb_cycle < lure_redirect_at + LURE_WALK_WAIT) begin
+                go = 1'b0;
+              end else if (lure_active) begin
+                tb_info(
+                    $sformatf(
+                    "back end: no walk of lure page %h within %0d cycles", lure_pc, LURE_WALK_WAIT
+                    ));
+                lure_active = 1'b0;
+              end
+            end
+            WAIT_LURE_AGAIN: begin
+              if (!lure_seen && tb_cycle < lure_again_at + LURE_AGAIN_WAIT) go = 1'b0;
+              else if (!lure_seen && lure_checking) begin
+                tb_error($sformatf(
+                         "back end: fetch at %h after the SFENCE.VMA delivered nothing in %0d cycles",
+                         lure_pc,
+                         LURE_AGAIN_WAIT
+                         ));
+                lure_checking = 1'b0;
+              end
+            end
+            WAIT_POISON: begin
+              if (!poison_seen && tb_cycle < poison_at + POISON_WAIT) go = 1'b0;
+              else if (!poison_seen && poison_checking) begin
+                tb_info($sformatf(
+                        "back end: no access fault from the poisoned line at %h in %0d cycles",
+                        poison_pc,
+                        POISON_WAIT
+                        ));
+                poison_checking = 1'b0;
+              end
+            end
+            default: ;
+          endcase
+        end
+        if (go) begin
+          pend_valid = 1'b0;
+          present_redirect(pend);
+        end
+      end
+
+      // Injected interrupts and refetches
+      if (started && !ending && !pend_valid && !driving && rob.size() != 0) begin
+        if (chance_permille(interrupt_permille) && rob[0].hold == HOLD_NONE) begin
+          rob[0].hold = HOLD_AT;
+          pend = make_pending(CAUSE_EXCEPTION, rob[0], rob[0].pc, rob[0].step, 1'b1);
+          pend.need_head = 1'b1;
+          pend_valid = 1'b1;
+          cover_hit("interrupt_injected");
+        end else if (chance_permille(refetch_permille)) begin
+          int unsigned pick;
+          pick = $urandom % rob.size();
+          if (rob[pick].hold == HOLD_NONE) begin
+            rob[pick].hold = HOLD_AT;
+            pend = make_pending(CAUSE_REFETCH, rob[pick], rob[pick].pc, rob[pick].step, 1'b1);
+            pend_valid = 1'b1;
+            cover_hit("refetch_injected");
+          end
+        end
+      end
+
+      // FTQ commit, oldest block once its last surviving micro-op committed
+      if (!commit_driving && blocks.size() != 0 && blocks[0].closed && blocks[0].live == 0
+          && !chance(
+              ftq_commit_stall_pct
+          )) begin
+        if (blocks[0].committed != 0) begin
+          if (verbose) tb_info($sformatf("back end: commit block %0d", blocks[0].idx));
+          be_ifu_commit_valid   <= 1'b1;
+          be_ifu_commit_ftq_idx <= blocks[0].idx;
+          commit_driving = 1'b1;
+          if (driving) cover_hit("commit_with_redirect");
+        end
+        void'(blocks.pop_front());
+      end
+
+      // Directed poison on the correct path: a line the program used lately
+      // and will use again is invalidated, and its next fill poisoned
+      if (started && !ending && cursor >= poison_refill_next && cover_get(
+              "poison_fault_on_correct_path"
+          ) < poison_refill) begin
+        int target;
+        target = poison_refill_target(cursor);
+        if (target >= 0) begin
+          bit [PA_W-1:0] paddr;
+          bit ok;
+          paddr = fetch_paddr(trace_steps[target].pc, step_ctx(target), ok);
+          store_inv_lines.push_back(paddr[PA_W-1:LINE_OFFSET_W]);
+          poison_next_fill[paddr[PA_W-1:LINE_OFFSET_W]] = '1;
+          cover_hit("poison_refill_requested");
+        end
+        poison_refill_next = cursor + POISON_LURE_SPACING;
+      end
+
+      backend_cursor = cursor;
+      l2tlb_hold = sfence_waiting || tb_cycle < hold_until;
+      l2tlb_hold_lure = lure_active || tb_cycle < stale_hold_until;
+      l2tlb_lure_vpn = lure_vpn;
+      rename_ifu_ready <= chance(rename_ready_pct);
+      done <= ending && blocks.size() == 0 && !commit_driving && !driving;
+    end
+  end
+
+endmodule

@@ -1,0 +1,327 @@
+// L2 model: line reads from the shared memory, poison and invalidations
+module lth_tb_l2
+  import lth_pkg::*;
+  import lth_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Read request and response
+    input logic ifu_l2_req_valid,
+    input lth_l2_req_t ifu_l2_req,
+    output logic l2_ifu_req_ready,
+    output logic l2_ifu_resp_valid,
+    output lth_l2_resp_t l2_ifu_resp,
+    input logic ifu_l2_resp_ready,
+
+    // Invalidation
+    output logic l2_ifu_inv_valid,
+    output logic [LINE_ADDR_W-1:0] l2_ifu_inv_line,
+    input logic ifu_l2_inv_ready,
+    input logic ifu_l2_inv_ack,
+
+    // Present an invalidation in the first cycle after reset
+    input  logic first_cycle_inv,
+    output logic l2_idle
+);
+
+  localparam int unsigned RECENT_LINES = 16;
+
+  typedef struct packed {
+    bit busy;
+    bit [LINE_ADDR_W-1:0] line;
+    longint unsigned due;
+    bit beat0_sent;
+    longint unsigned requested_at;
+    bit [LINE_BITS-1:0] data;
+    bit [L2_BEATS-1:0] poison;
+  } fill_t;
+
+  // Settings
+  int unsigned latency;
+  int unsigned jitter;
+  int unsigned req_ready_pct;
+  int unsigned resp_gap_pct;
+  int unsigned poison_permille;
+  bit poison_first_fill;
+  int unsigned inv_permille;
+  int unsigned inv_max_outstanding;
+  int unsigned inv_ack_bound;
+  int unsigned xmod_permille;
+
+  initial begin
+    latency = arg_int("l2_latency", 20);
+    jitter = arg_int("l2_jitter", 0);
+    req_ready_pct = arg_int("l2_req_ready_pct", 80);
+    resp_gap_pct = arg_int("l2_resp_gap_pct", 10);
+    poison_permille = arg_int("l2_poison_permille", 0);
+    poison_first_fill = arg_int("l2_poison_first_fill", 0) != 0;
+    inv_permille = arg_int("l2_inv_permille", 0);
+    inv_max_outstanding = arg_int("l2_inv_max_outstanding", 2);
+    inv_ack_bound = arg_int("l2_inv_ack_bound", 200);
+    xmod_permille = arg_int("l2_xmod_permille", 0);
+  end
+
+  // State
+  fill_t fills[MSHR_COUNT];
+  bit [LINE_ADDR_W-1:0] recent_lines[RECENT_LINES];
+  int unsigned recent_count;
+  int unsigned recent_next;
+  longint unsigned inv_sent_at[$];
+  bit [LINE_ADDR_W-1:0] inv_queue[$];
+  bit reset_seen_high;
+  int unsigned inv_wait_cycles;
+  bit inv_presenting;
+  bit inv_first_pending;
+  int unsigned l2_requests;
+
+  // Another agent rewrites a code line far ahead of the correct path with
+  // garbage, then puts it back; both writes are followed by an invalidation,
+  // so a front end that keeps the garbage after the second acknowledge
+  // delivers it when the program gets there
+  localparam int unsigned XMOD_DISTANCE = 1500;
+  bit xmod_active;
+  longint unsigned xmod_restore_at;
+  bit [LINE_ADDR_W-1:0] xmod_line;
+  bit [LINE_BITS-1:0] xmod_saved;
+
+  function automatic void write_line(bit [LINE_ADDR_W-1:0] line, bit [LINE_BITS-1:0] data);
+    for (int unsigned index = 0; index < LINE_BYTES; index++) begin
+      mem_write_byte({line, LINE_OFFSET_W'(index)}, data[8*index+:8]);
+    end
+  endfunction
+
+  function automatic void cross_modify();
+    int unsigned target;
+    int first_allowed;
+    bit [PA_W-1:0] paddr;
+    bit ok;
+    if (xmod_active) begin
+      if (tb_cycle < xmod_restore_at) return;
+      write_line(xmod_line, xmod_saved);
+      inv_queue.push_back(xmod_line);
+      xmod_active = 1'b0;
+      xmod_window = 1'b0;
+      cover_hit("cross_modified_line_restored");
+      return;
+    end
+    if (!chance_permille(xmod_permille)) return;
+    if (backend_cursor + XMOD_DISTANCE >= trace_steps.size()) return;
+    // First step far enough ahead whose line the recent path has not used
+    first_allowed = int'(backend_cursor) - 500;
+    target = random_range(backend_cursor + XMOD_DISTANCE, backend_cursor + 2 * XMOD_DISTANCE);
+    while (target < trace_steps.size() && trace_previous_use[target] >= first_allowed) target++;
+    if (target >= trace_steps.size()) return;
+    paddr = fetch_paddr(trace_steps[target].pc, step_ctx(target), ok);
+    if (!ok) return;
+    if (line_used(
+            paddr[PA_W-1:LINE_OFFSET_W],
+            (backend_cursor > 500) ? backend_cursor - 500 : 0,
+            target - 1
+        ))
+      return;
+    xmod_line  = paddr[PA_W-1:LINE_OFFSET_W];
+    xmod_saved = mem_read_line(xmod_line);
+    write_line(xmod_line, ~xmod_saved);
+    inv_queue.push_back(xmod_line);
+    xmod_active = 1'b1;
+    xmod_window = 1'b1;
+    xmod_pc = trace_steps[target].pc;
+    xmod_ctx = step_ctx(target);
+    xmod_restore_at = tb_cycle + random_range(20, 200);
+    cover_hit("cross_modified_line");
+  endfunction
+  int unsigned l2_invalidations;
+
+  // A fill is installed unless poisoned, or marked by an invalidation of its
+  // line or a fence.i taken while it was outstanding; a tie counts as marked
+  function automatic bit fill_installs(fill_t fill);
+    if (fill.poison != 0 || fence_i_at >= fill.requested_at) return 1'b0;
+    return !(line_inv_at.exists(fill.line) && line_inv_at[fill.line] >= fill.requested_at);
+  endfunction
+
+  function automatic int unsigned busy_count();
+    int unsigned count = 0;
+    for (int m = 0; m < MSHR_COUNT; m++) count += fills[m].busy;
+    return count;
+  endfunction
+
+  function automatic bit [LINE_ADDR_W-1:0] random_line();
+    int unsigned choice;
+    choice = $urandom % 10;
+    // A line being filled races its fill
+    if (choice < 3) begin
+      for (int m = 0; m < MSHR_COUNT; m++) begin
+        if (fills[m].busy) begin
+          cover_hit("inv_during_fill");
+          return fills[m].line;
+        end
+      end
+    end
+    if (recent_count != 0 && choice < 9) return recent_lines[$urandom%recent_count];
+    return LINE_ADDR_W'(42'h200_0000 + ($urandom % 32768));
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int m = 0; m < MSHR_COUNT; m++) fills[m] = '0;
+      l2_filled_once.delete();
+      residency_reset();
+      recent_count = 0;
+      recent_next  = 0;
+      inv_sent_at.delete();
+      inv_queue.delete();
+      reset_seen_high = 1'b0;
+      inv_wait_cycles = 0;
+      inv_presenting = 1'b0;
+      inv_first_pending = 1'b0;
+      xmod_active = 1'b0;
+      xmod_window = 1'b0;
+      l2_fills_outstanding = 0;
+      l2_idle <= 1'b1;
+      l2_ifu_req_ready <= 1'b0;
+      l2_ifu_resp_valid <= 1'b0;
+      l2_ifu_resp <= '0;
+      l2_ifu_inv_valid <= 1'b0;
+      l2_ifu_inv_line <= '0;
+    end else begin
+      // Response channel is always ready out of reset
+      if (l2_ifu_resp_valid && !ifu_l2_resp_ready) begin
+        tb_error("L2: response presented while ifu_l2_resp_ready is low");
+      end
+
+      // Request taken
+      if (ifu_l2_req_valid && l2_ifu_req_ready) begin
+        l2_requests++;
+        if (fills[ifu_l2_req.mshr].busy) begin
+          tb_error($sformatf("L2: request on MSHR %0d while it is outstanding", ifu_l2_req.mshr));
+        end
+        for (int m = 0; m < MSHR_COUNT; m++) begin
+          if (fills[m].busy && fills[m].line == ifu_l2_req.line_addr)
+            cover_hit("l2_fresh_request_same_line");
+        end
+        if (xmod_active && ifu_l2_req.line_addr == xmod_line)
+          cover_hit("cross_modified_line_fetched");
+        fills[ifu_l2_req.mshr].busy = 1'b1;
+        fills[ifu_l2_req.mshr].line = ifu_l2_req.line_addr;
+        fills[ifu_l2_req.mshr].due = tb_cycle + latency + ($urandom % (jitter + 1));
+        fills[ifu_l2_req.mshr].beat0_sent = 1'b0;
+        fills[ifu_l2_req.mshr].requested_at = tb_cycle;
+        recent_lines[recent_next] = ifu_l2_req.line_addr;
+        recent_next = (recent_next + 1) % RECENT_LINES;
+        if (recent_count < RECENT_LINES) recent_count++;
+      end
+
+      // Next response beat: any due MSHR, so beats of different MSHRs interleave
+      if (!l2_ifu_resp_valid || ifu_l2_resp_ready) begin
+        int unsigned start;
+        int chosen;
+        l2_ifu_resp_valid <= 1'b0;
+        chosen = -1;
+        start  = $urandom % MSHR_COUNT;
+        if (!chance(resp_gap_pct)) begin
+          for (int step = 0; step < MSHR_COUNT; step++) begin
+            int m;
+            m = (start + step) % MSHR_COUNT;
+            if (chosen < 0 && fills[m].busy && fills[m].due <= tb_cycle) chosen = m;
+          end
+        end
+        if (chosen >= 0) begin
+          lth_l2_resp_t beat;
+          if (!fills[chosen].beat0_sent) begin
+            // Data is read when the first beat leaves
+            fills[chosen].data   = mem_read_line(fills[chosen].line);
+            fills[chosen].poison = '0;
+            if (poison_first_fill && !l2_filled_once.exists(fills[chosen].line)) begin
+              fills[chosen].poison[$urandom%L2_BEATS] = 1'b1;
+            end
+            if (poison_next_fill.exists(fills[chosen].line)) begin
+              fills[chosen].poison |= poison_next_fill[fills[chosen].line];
+              poison_next_fill.delete(fills[chosen].line);
+            end
+            for (int b = 0; b < L2_BEATS; b++) begin
+              if (chance_permille(poison_permille)) fills[chosen].poison[b] = 1'b1;
+            end
+            l2_filled_once[fills[chosen].line] = 1'b1;
+            if (fills[chosen].poison != 0) begin
+              if (poisoned_beats.exists(fills[chosen].line)) begin
+                poisoned_beats[fills[chosen].line] |= fills[chosen].poison;
+              end else begin
+                poisoned_beats[fills[chosen].line] = fills[chosen].poison;
+              end
+              cover_hit("l2_poisoned_fill");
+            end
+          end
+          beat.beat   = fills[chosen].beat0_sent;
+          beat.mshr   = MSHR_IDX_W'(chosen);
+          beat.poison = fills[chosen].poison[beat.beat];
+          beat.data   = fills[chosen].data[L2_BEAT_BITS*beat.beat+:L2_BEAT_BITS];
+          // Poisoned data is garbage, so a consumer that ignores poison shows up
+          if (beat.poison) beat.data = ~beat.data;
+          l2_ifu_resp_valid <= 1'b1;
+          l2_ifu_resp <= beat;
+          if (fills[chosen].beat0_sent) begin
+            fills[chosen].busy = 1'b0;
+            if (fill_installs(fills[chosen])) line_filled_at[fills[chosen].line] = tb_cycle + 1;
+          end
+          fills[chosen].beat0_sent = 1'b1;
+        end
+      end
+      l2_fills_outstanding = busy_count();
+
+      l2_ifu_req_ready <= chance(req_ready_pct);
+
+      // Invalidations: stores first, then random ones
+      make_stores();
+      while (store_inv_lines.size() != 0) inv_queue.push_back(store_inv_lines.pop_front());
+      cross_modify();
+      if (first_cycle_inv && !reset_seen_high) begin
+        inv_queue.push_front(random_line());
+        inv_first_pending = 1'b1;
+      end else if (inv_queue.size() == 0 && chance_permille(inv_permille))
+        inv_queue.push_back(random_line());
+      reset_seen_high = 1'b1;
+
+      if (l2_ifu_inv_valid && ifu_l2_inv_ready) begin
+        line_inv_at[l2_ifu_inv_line] = tb_cycle;
+        inv_sent_at.push_back(tb_cycle);
+        l2_invalidations++;
+        if (inv_first_pending) cover_hit("first_cycle_inv_taken");
+        inv_first_pending = 1'b0;
+        inv_wait_cycles   = 0;
+      end else if (l2_ifu_inv_valid) begin
+        inv_wait_cycles++;
+        if (inv_wait_cycles == inv_ack_bound) begin
+          tb_error($sformatf(
+                   "L2: invalidation held %0d cycles without ifu_l2_inv_ready", inv_ack_bound));
+        end
+        if (inv_first_pending && inv_wait_cycles > 3) begin
+          tb_error(
+              "L2: invalidation presented in the first cycle after reset not taken within 3 cycles");
+          inv_first_pending = 1'b0;
+        end
+      end
+      if (ifu_l2_inv_ack) begin
+        if (inv_sent_at.size() == 0) tb_error("L2: invalidation acknowledge with none outstanding");
+        else void'(inv_sent_at.pop_front());
+      end
+      if (inv_sent_at.size() != 0 && tb_cycle - inv_sent_at[0] > inv_ack_bound) begin
+        tb_error($sformatf(
+                 "L2: invalidation taken at %0d not acknowledged within %0d cycles",
+                 inv_sent_at[0],
+                 inv_ack_bound
+                 ));
+        void'(inv_sent_at.pop_front());
+      end
+      if (!l2_ifu_inv_valid || ifu_l2_inv_ready) begin
+        inv_presenting = inv_queue.size() != 0 && inv_sent_at.size() < inv_max_outstanding;
+        l2_ifu_inv_valid <= inv_presenting;
+        if (inv_presenting) l2_ifu_inv_line <= inv_queue.pop_front();
+      end
+      l2_idle <= inv_sent_at.size() == 0 && inv_queue.size() == 0 && store_inv_lines.size() == 0
+          && committed_stores.size() == 0
+          && !inv_presenting && !xmod_active;
+    end
+  end
+
+endmodule

@@ -1,0 +1,350 @@
+// Top-level testbench of lth_ifu
+
+module lth_tb_top;
+  import lth_pkg::*;
+  import lth_tb_pkg::*;
+
+  logic clk;
+  logic rst_n;
+
+  logic [RENAME_WIDTH-1:0] ifu_rename_valid;
+  lth_uop_t [RENAME_WIDTH-1:0] ifu_rename_uop;
+  logic rename_ifu_ready;
+  logic be_ifu_redirect_valid;
+  lth_redirect_t be_ifu_redirect;
+  logic ifu_be_redirect_ready;
+  logic be_ifu_commit_valid;
+  logic [FTQ_IDX_W-1:0] be_ifu_commit_ftq_idx;
+  logic ifu_be_commit_ready;
+  logic ifu_l2_req_valid;
+  lth_l2_req_t ifu_l2_req;
+  logic l2_ifu_req_ready;
+  logic l2_ifu_resp_valid;
+  lth_l2_resp_t l2_ifu_resp;
+  logic ifu_l2_resp_ready;
+  logic l2_ifu_inv_valid;
+  logic [LINE_ADDR_W-1:0] l2_ifu_inv_line;
+  logic ifu_l2_inv_ready;
+  logic ifu_l2_inv_ack;
+  logic ifu_l2tlb_req_valid;
+  lth_l2tlb_req_t ifu_l2tlb_req;
+  logic l2tlb_ifu_req_ready;
+  logic l2tlb_ifu_resp_valid;
+  lth_l2tlb_resp_t l2tlb_ifu_resp;
+  logic ifu_l2tlb_resp_ready;
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [APB_ADDR_W-1:0] apb_paddr;
+  logic [APB_DATA_W-1:0] apb_pwdata;
+  logic [APB_STRB_W-1:0] apb_pstrb;
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic ras_irq;
+
+  logic backend_done;
+  longint unsigned last_commit_cycle;
+  logic l2_idle;
+  logic first_cycle_access;
+  logic sfence_taken;
+
+  assign sfence_taken = be_ifu_redirect_valid && ifu_be_redirect_ready
+      && be_ifu_redirect.cause == CAUSE_SFENCE_VMA;
+
+  // Settings
+  string program_name;
+  string case_dir;
+  int unsigned seed;
+  int unsigned watchdog_cycles;
+  longint unsigned max_cycles;
+  int unsigned reset_cycles;
+  int unsigned reset_at;
+  int unsigned resets_left;
+  string cover_required;
+  string pmp_text;
+
+  // Clock
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Cycle count, advanced between edges so every model sees one value per edge
+  always @(negedge clk) tb_cycle++;
+
+  lth_ifu u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ifu_rename_valid(ifu_rename_valid),
+      .ifu_rename_uop(ifu_rename_uop),
+      .rename_ifu_ready(rename_ifu_ready),
+      .be_ifu_redirect_valid(be_ifu_redirect_valid),
+      .be_ifu_redirect(be_ifu_redirect),
+      .ifu_be_redirect_ready(ifu_be_redirect_ready),
+      .be_ifu_commit_valid(be_ifu_commit_valid),
+      .be_ifu_commit_ftq_idx(be_ifu_commit_ftq_idx),
+      .ifu_be_commit_ready(ifu_be_commit_ready),
+      .ifu_l2_req_valid(ifu_l2_req_valid),
+      .ifu_l2_req(ifu_l2_req),
+      .l2_ifu_req_ready(l2_ifu_req_ready),
+      .l2_ifu_resp_valid(l2_ifu_resp_valid),
+      .l2_ifu_resp(l2_ifu_resp),
+      .ifu_l2_resp_ready(ifu_l2_resp_ready),
+      .l2_ifu_inv_valid(l2_ifu_inv_valid),
+      .l2_ifu_inv_line(l2_ifu_inv_line),
+      .ifu_l2_inv_ready(ifu_l2_inv_ready),
+      .ifu_l2_inv_ack(ifu_l2_inv_ack),
+      .ifu_l2tlb_req_valid(ifu_l2tlb_req_valid),
+      .ifu_l2tlb_req(ifu_l2tlb_req),
+      .l2tlb_ifu_req_ready(l2tlb_ifu_req_ready),
+      .l2tlb_ifu_resp_valid(l2tlb_ifu_resp_valid),
+      .l2tlb_ifu_resp(l2tlb_ifu_resp),
+      .ifu_l2tlb_resp_ready(ifu_l2tlb_resp_ready),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .ras_irq(ras_irq)
+  );
+
+  lth_tb_backend u_backend (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ifu_rename_valid(ifu_rename_valid),
+      .ifu_rename_uop(ifu_rename_uop),
+      .rename_ifu_ready(rename_ifu_ready),
+      .be_ifu_redirect_valid(be_ifu_redirect_valid),
+      .be_ifu_redirect(be_ifu_redirect),
+      .ifu_be_redirect_ready(ifu_be_redirect_ready),
+      .be_ifu_commit_valid(be_ifu_commit_valid),
+      .be_ifu_commit_ftq_idx(be_ifu_commit_ftq_idx),
+      .ifu_be_commit_ready(ifu_be_commit_ready),
+      .ifu_l2_req_valid(ifu_l2_req_valid),
+      .l2_ifu_resp_valid(l2_ifu_resp_valid),
+      .ifu_l2tlb_req_valid(ifu_l2tlb_req_valid),
+      .done(backend_done),
+      .last_commit_cycle(last_commit_cycle)
+  );
+
+  lth_tb_l2 u_l2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ifu_l2_req_valid(ifu_l2_req_valid),
+      .ifu_l2_req(ifu_l2_req),
+      .l2_ifu_req_ready(l2_ifu_req_ready),
+      .l2_ifu_resp_valid(l2_ifu_resp_valid),
+      .l2_ifu_resp(l2_ifu_resp),
+      .ifu_l2_resp_ready(ifu_l2_resp_ready),
+      .l2_ifu_inv_valid(l2_ifu_inv_valid),
+      .l2_ifu_inv_line(l2_ifu_inv_line),
+      .ifu_l2_inv_ready(ifu_l2_inv_ready),
+      .ifu_l2_inv_ack(ifu_l2_inv_ack),
+      .first_cycle_inv(first_cycle_access),
+      .l2_idle(l2_idle)
+  );
+
+  lth_tb_l2tlb u_l2tlb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ifu_l2tlb_req_valid(ifu_l2tlb_req_valid),
+      .ifu_l2tlb_req(ifu_l2tlb_req),
+      .l2tlb_ifu_req_ready(l2tlb_ifu_req_ready),
+      .l2tlb_ifu_resp_valid(l2tlb_ifu_resp_valid),
+      .l2tlb_ifu_resp(l2tlb_ifu_resp),
+      .ifu_l2tlb_resp_ready(ifu_l2tlb_resp_ready),
+      .sfence_taken(sfence_taken)
+  );
+
+  lth_tb_apb u_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .ras_irq(ras_irq),
+      .first_cycle_access(first_cycle_access)
+  );
+
+  // Run summary
+  function automatic void report();
+    string names;
+    longint unsigned delivered;
+    longint unsigned cycles;
+    $display("STATS cycles %0d committed %0d of %0d instructions, checker %0d", tb_cycle,
+             u_backend.committed_insts, trace_inst_count, checker_committed_insts);
+    $display(
+        "STATS redirects %0d (mispredict %0d exception %0d refetch %0d fence.i %0d sfence.vma %0d)",
+        u_backend.redirects_sent, u_backend.redirects_by_cause[CAUSE_MISPREDICT],
+        u_backend.redirects_by_cause[CAUSE_EXCEPTION], u_backend.redirects_by_cause[CAUSE_REFETCH],
+        u_backend.redirects_by_cause[CAUSE_FENCE_I],
+        u_backend.redirects_by_cause[CAUSE_SFENCE_VMA]);
+    $display(
+        "STATS wrong-path micro-ops %0d (faulting %0d), L2 requests %0d, invalidations %0d, walks %0d (%0d answered after an SFENCE.VMA)",
+        u_backend.wrong_path_uops, u_backend.wrong_path_faults, u_l2.l2_requests,
+        u_l2.l2_invalidations, u_l2tlb.walks, u_l2tlb.stale_answers);
+    names = "";
+    foreach (cover_count[name]) names = {names, $sformatf(" %s=%0d", name, cover_count[name])};
+    $display("COVER%s", names);
+    if (u_backend.latency_samples != 0) begin
+      $display("STATS redirect latency on a hit: %0d samples, mean %0.2f, max %0d",
+               u_backend.latency_samples,
+               real'(u_backend.latency_sum) / real'(u_backend.latency_samples),
+               u_backend.latency_max);
+    end
+    if (u_backend.measure_latency) begin
+      if (u_backend.latency_samples == 0) begin
+        tb_error("no redirect latency sample on a hit");
+      end else begin
+        $display("MEASURE redirect_latency_icache_hit max %0d mean %0.2f", u_backend.latency_max,
+                 real'(u_backend.latency_sum) / real'(u_backend.latency_samples));
+        if (u_backend.latency_max > REDIRECT_LIMIT_ICACHE_HIT) begin
+          tb_error($sformatf(
+                   "redirect latency on an I-cache hit reached %0d cycles, limit %0d",
+                   u_backend.latency_max,
+                   REDIRECT_LIMIT_ICACHE_HIT
+                   ));
+        end
+      end
+    end
+    if (u_backend.measure_delivery) begin
+      if (!u_backend.steady_last_seen || u_backend.steady_last_cycle <= u_backend.steady_first_cycle)
+      begin
+        tb_error("no steady state of the kernel was delivered");
+      end else begin
+        delivered = u_backend.steady_last_step - u_backend.steady_first_step;
+        cycles = u_backend.steady_last_cycle - u_backend.steady_first_cycle;
+        $display("STATS delivery: steps %0d to %0d in %0d cycles, %0d micro-ops taken in all",
+                 u_backend.steady_first_step, u_backend.steady_last_step, cycles,
+                 u_backend.steady_taken);
+        $display("MEASURE delivery_upc %s %0.2f", program_name, real'(delivered) / real'(cycles));
+      end
+    end
+  endfunction
+
+  function automatic void finish_test(bit passed, string reason);
+    report();
+    if (passed && error_count == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %s", test_name, error_count != 0 ? $sformatf("%0d errors", error_count)
+               : reason);
+      $fatal(1, "test failed");
+    end
+  endfunction
+
+  // Every name in +cover=a,b,c must have been hit
+  function automatic void check_cover();
+    string name;
+    name = "";
+    for (int i = 0; i <= cover_required.len(); i++) begin
+      if (i == cover_required.len() || cover_required[i] == ",") begin
+        if (name.len() != 0 && cover_get(name) == 0)
+          tb_error($sformatf("cover point %s never hit", name));
+        name = "";
+      end else begin
+        name = {name, cover_required.substr(i, i)};
+      end
+    end
+  endfunction
+
+  function automatic void load_case();
+    mem_load({case_dir, "/", program_name, ".mem"});
+    arch_reset();
+    store_inv_lines.delete();
+    committed_stores.delete();
+    poisoned_beats.delete();
+    poison_next_fill.delete();
+  endfunction
+
+  // Reset, run, and end on completion, error, hang or time limit
+  initial begin
+    longint unsigned reset_release;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "top";
+    if (!$value$plusargs("prog=%s", program_name)) program_name = "";
+    if (!$value$plusargs("cases=%s", case_dir)) case_dir = "dv/tests/cases/gen";
+    if (!$value$plusargs("cover=%s", cover_required)) cover_required = "";
+    seed = arg_int("seed", 1);
+    void'($urandom(seed));
+    error_limit = arg_int("max_errors", 5);
+    watchdog_cycles = arg_int("watchdog", 20000);
+    max_cycles = arg_int("max_cycles", 2000000);
+    reset_cycles = arg_int("reset_cycles", 5);
+    reset_at = arg_int("reset_at", 0);
+    resets_left = reset_at != 0 ? 1 : 0;
+    first_cycle_access = arg_int("first_cycle_access", 0) != 0;
+    if ($value$plusargs("pmp_deny=%s", pmp_text)) pmp_parse(pmp_text);
+
+    // A falling edge before the first clock edge applies the asynchronous reset
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    if (program_name == "") begin
+      $display("FAIL %s: no +prog given", test_name);
+      $fatal(1, "no program");
+    end
+    trace_load({case_dir, "/", program_name, ".trace"});
+    load_case();
+    tb_info($sformatf(
+            "test %s program %s seed %0d: %0d steps, %0d instructions, %0d stores",
+            test_name,
+            program_name,
+            seed,
+            trace_steps.size(),
+            trace_inst_count,
+            trace_stores.size()
+            ));
+    if (error_count != 0) finish_test(1'b0, "bad inputs");
+
+    repeat (reset_cycles) @(posedge clk);
+    @(negedge clk) rst_n = 1'b1;
+    reset_release = tb_cycle;
+
+    forever begin
+      @(posedge clk);
+      if (error_count >= error_limit) finish_test(1'b0, "errors");
+      if (backend_done && l2_idle) begin
+        if (checker_committed_insts != trace_inst_count) begin
+          tb_error($sformatf(
+                   "checker saw %0d committed instructions, trace has %0d",
+                   checker_committed_insts,
+                   trace_inst_count
+                   ));
+        end
+        check_cover();
+        finish_test(1'b1, "");
+      end
+      if (tb_cycle - last_commit_cycle > watchdog_cycles && tb_cycle - reset_release > watchdog_cycles) begin
+        tb_error($sformatf("no instruction committed for %0d cycles", watchdog_cycles));
+        finish_test(1'b0, "hang");
+      end
+      if (tb_cycle >= max_cycles) begin
+        tb_error($sformatf("cycle limit %0d reached", max_cycles));
+        finish_test(1'b0, "cycle limit");
+      end
+
+      // Reset in mid-traffic: the program starts again from a fresh image
+      if (resets_left != 0 && tb_cycle >= reset_at) begin
+        resets_left--;
+        @(negedge clk);
+        rst_n = 1'b0;
+        tb_info("reset asserted in mid-traffic");
+        cover_hit("reset_in_traffic");
+        load_case();
+        repeat (random_range(1, reset_cycles)) @(negedge clk);
+        rst_n = 1'b1;
+        reset_release = tb_cycle;
+      end
+    end
+  end
+
+endmodule
