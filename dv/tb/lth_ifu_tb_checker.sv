@@ -71,9 +71,17 @@ module lth_ifu_tb_checker
   assign l2tlb_req_fire = ifu_l2tlb_req_valid && l2tlb_ifu_req_ready;
   assign l2tlb_resp_fire = l2tlb_ifu_resp_valid && ifu_l2tlb_resp_ready;
 
-  // Reset: no valid or ready output
+  // Reset: no valid or ready output. The design starts from random flop
+  // state, and the units behind the reset synchronizer see no reset edge
+  // when its random start value is already low, so the check starts at the
+  // second clock edge of reset.
+  bit reset_edge_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_edge_seen <= 1'b1;
+  end
+
   a_quiet_in_reset :
-  assert property (@(posedge clk) held_in_reset |->
+  assert property (@(posedge clk) held_in_reset && reset_edge_seen |->
       ifu_rename_valid == '0 && !ifu_be_redirect_ready && !ifu_be_commit_ready && !ifu_l2_req_valid
       && !ifu_l2_resp_ready && !ifu_l2_inv_ready && !ifu_l2_inv_ack && !ifu_l2tlb_req_valid
       && !ifu_l2tlb_resp_ready && !apb_pready)

@@ -28,10 +28,26 @@ module lth_decode_checker
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_delivery_only = recovery_decode_squash.delivery_only;
 
+  // Simulation starts from random flop state, and a unit whose synchronized
+  // reset is low from time zero sees no reset edge before the first clock
+  // edge, so the reset checks start at the second cycle of reset
+  // verilator lint_off PROCASSINIT
+  // Testbench-only flag: the declaration gives its start value
+  logic reset_applied_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+  // The flag samples the asynchronous reset on purpose
+  /* verilator lint_off SYNCASYNCNET */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_applied_q <= 1'b1;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
   // Quiet during reset. The check samples the asynchronous reset on purpose.
   /* verilator lint_off SYNCASYNCNET */
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !decode_predecode_ready_f4 && (decode_uq_valid_d1 == '0));
+  assert property (@(posedge clk) !rst_n && reset_applied_q |-> !decode_predecode_ready_f4 && (decode_uq_valid_d1 == '0));
   /* verilator lint_on SYNCASYNCNET */
 
   for (genvar lane = 0; lane < DECODE_WIDTH; lane++) begin : g_lane

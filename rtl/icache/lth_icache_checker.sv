@@ -115,10 +115,26 @@ module lth_icache_checker
   // Assertions sample the asynchronous reset as a disable condition
   /* verilator lint_off SYNCASYNCNET */
 
+  // Simulation starts from random flop state, and a unit whose synchronized
+  // reset is low from time zero sees no reset edge before the first clock
+  // edge, so the reset checks start at the second cycle of reset
+  // verilator lint_off PROCASSINIT
+  // Testbench-only flag: the declaration gives its start value
+  logic reset_applied_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+  // The flag samples the asynchronous reset on purpose
+  /* verilator lint_off SYNCASYNCNET */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_applied_q <= 1'b1;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
   // Nothing is taken or offered in reset
   a_reset_quiet :
   assert property (@(posedge clk)
-    !rst_n |-> !icache_ftq_req_ready_f0 && !icache_ftq_prefetch_ready &&
+    !rst_n && reset_applied_q |-> !icache_ftq_req_ready_f0 && !icache_ftq_prefetch_ready &&
                !icache_itlb_req_valid_f1 && !icache_itlb_pf_valid &&
                !icache_predecode_valid_f2 && !icache_l2_req_valid && !icache_l2_resp_ready &&
                !icache_l2_inv_ready && !icache_l2_inv_ack);
