@@ -223,3 +223,28 @@ corrections. The decoder turns four instructions a cycle into micro-ops.
 The micro-op queue stores them without their PC, in 8 banks with rotated
 lanes, accepts them only in FTQ order and forms each PC and predicted next
 PC at its output from the FTQ's address table.
+
+Rules for the parts not built yet
+=================================
+
+These rules come from the design review and bind the planned units.
+
+* Micro-op cache builds. A fence.i or SFENCE.VMA cancels every build that is
+  being collected or waiting to be written, including a write in the same
+  cycle, so only blocks fetched after the redirect can build. An eviction or
+  invalidation of an I-cache line purges the lines built from it and drops a
+  build in progress that used it.
+* Micro-op cache lookups. Each line records the end it covers. A lookup hits
+  only when the predicted end is at or before it, and on a micro-BTB miss
+  the line's covered end sets the block end, so the first block after a
+  redirect can still hit.
+* FTQ address parity. The start and next addresses are checked again when
+  the micro-op queue's output stage reads them, and the output keeps the PC
+  of the next undelivered instruction. On an error the entry is cut there
+  and prediction restarts from that PC, so a flipped address bit never
+  reaches rename and no micro-op is delivered twice.
+* Predictor updates. Updates that leave the arrays unchanged (a correct
+  prediction with a saturated counter) are not queued. Prediction stalls
+  only for updates that must not be dropped (mispredicts and level-2
+  promotions), and other updates are dropped on a bank collision once the
+  buffer is half full, so a steady loop keeps one prediction a cycle.

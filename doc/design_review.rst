@@ -30,8 +30,9 @@ Plan review
      - High
      - A fetch block holds at most 8 instructions, so one block is one
        micro-op cache line and a 12-instruction body is 8 + 4.
-     - Fetch-block rule in predecode, exercised by every top-level trace
-       test. The delivery measurement waits for the micro-op cache.
+     - Predecode unit test and every top-level trace test. The delivery
+       figure is measured by ``make top-delivery_upc`` and misses its target
+       until the micro-op cache exists.
    * - R2
      - A block built while its ``beq`` at +8 was predicted taken is later
        predicted not taken; the tag still matches, masking can only
@@ -48,8 +49,8 @@ Plan review
      - Medium
      - p2 writes the checkpoint and update metadata for every block through
        its own FTQ write port.
-     - FTQ unit test (p2 write port). Repair needs the predictors, not
-       built yet.
+     - FTQ unit test (p2 write port, checkpoint restore). Repair of the
+       predictors needs the predictors, not built yet.
    * - R4
      - In a streaming loop prediction reads the one-port predictor arrays
        every cycle, so commit updates never get a slot and mispredict
@@ -82,8 +83,8 @@ Plan review
      - High
      - An override is a redirect at the changed instruction, and a block's
        micro-ops never reach rename before it has passed p3 (assertion).
-     - FTQ checker assertion on the p0 to p3 distance. Overrides need the
-       predictors, not built yet.
+     - Assertion ``a_p3_three_cycles`` in the fetch address checker, and
+       the FTQ unit test's directed override cases.
    * - R8
      - A 12-micro-op block in head and tail lines: the head is written,
        the tail fails parity, and micro-ops 0 to 7 appear twice.
@@ -107,15 +108,16 @@ Plan review
      - High
      - Only a fetch waiting before the mark takes a marked MSHR's data. A
        later miss takes another MSHR or waits, and sends a fresh request.
-     - Murphi models (``make model``), I-cache unit test, top-level
-       fence.i test.
+     - Murphi models (``make model``, including the planted fault), the
+       I-cache unit test's directed late-miss case, and the top-level
+       ``fence_i_fill`` test.
    * - R11
      - An M-mode fetch fills a Bare identity ITLB entry, ``mret`` drops to
        S with Bare ``satp``, and S executes where PMP denies it.
      - High
      - Bare entries are tagged M or S/U and every L2 TLB request carries the
        privilege.
-     - ITLB unit test, top-level Bare privilege test.
+     - ITLB unit test, and the top-level ``pmp_bare`` test.
    * - R12
      - A micro-BTB holding only taken branches lets p0 guess start+32 for
        every other block, and the p2 override caps delivery near 4.5 a
@@ -132,8 +134,7 @@ Plan review
      - Each way's 64-bit tag macro also holds the line's 16 data parity
        bits, and micro-op cache tags sit in one 64x64 register file per
        way.
-     - I-cache RAM organisation (I-cache unit test). Micro-op cache not
-       built yet.
+     - I-cache unit test. The micro-op cache is not built yet.
    * - R14
      - The flop arrays exceed the layout flow: the queue alone is about
        100,000 cells and the block about 200,000.
@@ -148,7 +149,7 @@ Plan review
      - Medium
      - The latency budget says so, and no stage may be added to either
        path.
-     - Top-level redirect latency measurement.
+     - Top-level ``redirect_latency`` test: 8 cycles on every sample.
 
 Second reading
 ==============
@@ -169,8 +170,9 @@ Second reading
      - High
      - The queue restart is not arbitrated against the p2 and p3
        overrides. Both take effect in the same cycle.
-     - Recovery rule in place. No test yet, because neither the queue
-       parity check nor the overrides are built.
+     - FTQ unit test, directed case with a queue restart and a p2
+       override in one cycle (passes). The queue parity check and the
+       predictors that raise overrides are not built.
    * - S2
      - A completed micro-op cache build waits behind lookups across an
        SFENCE.VMA and is then written, so a later hit runs code of the old
@@ -197,7 +199,8 @@ Second reading
      - Every entry with a committed instruction is committed exactly once,
        with or after the redirect if need be, and fence.i and SFENCE.VMA cut
        after the instruction.
-     - FTQ unit test and the top-level redirect tests.
+     - FTQ unit test, directed cases of 40 truncated entries in a row
+       (passes), and the top-level redirect tests.
    * - S5
      - The first block after a redirect is not in the micro-BTB, so p0
        guesses its end, the micro-op cache misses on the end compare, and
@@ -207,8 +210,8 @@ Second reading
      - An override corrects the entry in place and squashes only what is
        younger than the changed instruction. On a micro-BTB miss the
        micro-op cache line's covered end sets the block end.
-     - Override rule in recovery. No test yet (predictors and micro-op cache
-       not built).
+     - FTQ unit test, directed case of an override of the first block
+       after a redirect (passes). The micro-op cache part is not built.
    * - S6
      - Updates that all need the bank prediction is reading halve the
        prediction rate on a steady loop, giving 3.0 micro-ops a cycle.

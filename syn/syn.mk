@@ -1,0 +1,30 @@
+# Synthesis and layout on ASAP7 through OpenROAD-flow-scripts
+#
+# make synth            top level (lth_ifu) to a netlist, timed at both corners
+# make pnr              top level placed and routed
+# make synth-UNIT       one unit, for example synth-decode
+# make pnr-UNIT         one unit placed and routed, for example pnr-decode
+# make synth-units      every unit in SYN_UNITS, one after the other
+# make ram-map-check    RAM wrapper macro build against the flop build
+#
+# Runs go to $(LTH_SYN_DIR)/UNIT/STAGE, by default /tmp/lth_S.
+
+SYN_TOP ?= ifu
+SYN_UNITS ?= decode fag ftq icache itlb predecode recovery uop_queue ras
+
+.PHONY: synth pnr synth-units ram-map-check
+
+synth: synth-$(SYN_TOP)
+
+pnr: pnr-$(SYN_TOP)
+
+synth-units: $(addprefix synth-,$(SYN_UNITS))
+
+synth-%:
+	syn/run_flow.sh $* synth
+
+pnr-%:
+	syn/run_flow.sh $* route
+
+ram-map-check:
+	syn/ram_map/run.sh

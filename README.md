@@ -4,7 +4,10 @@ Lethem-IFU is the instruction-supply front end of an out-of-order RV64GC
 server core, written in SystemVerilog for one 400 MHz clock on ASAP7. It
 predicts fetch blocks, fetches them through a VIPT L1 instruction cache and
 ITLB, predecodes and expands compressed code, decodes four instructions a
-cycle and hands micro-ops to a 6-wide rename in program order.
+cycle and hands micro-ops to a 6-wide rename in program order. The branch
+predictors and the micro-op cache are planned and not built yet, so this
+release fetches sequentially and learns every taken branch from predecode
+and the back end.
 
 ```
              redirect, commit, context                     APB  ras_irq
@@ -12,14 +15,14 @@ cycle and hands micro-ops to a 6-wide rename in program order.
                       v                                      v     |
  +---------------------------------------+           +----------------+
  | recovery control                      |<--errors--| RAS registers  |
- +---------------------------------------+           +----------------+
-      | restart            | update
+ +---------------------------------------+           | (planned)      |
+      | restart            | update                  +----------------+
       v                    v
  +---------+  p2/p3  +---------------------------+
- | fetch   |<--------| BTB, TAGE, return stack,  |   (planned)
+ | fetch   |<--------| BTB, TAGE, return stack,  |
  | address |-------->| indirect predictor        |
- +---------+   p0    +---------------------------+
-      | blocks
+ +---------+   p0    | (planned)                 |
+      | blocks       +---------------------------+
       v
  +---------+ prefetch +------+   +-----------+  L2 request/response/inv
  |  FTQ    |--------->| ITLB |-->| I-cache   |<----------------------> L2
@@ -30,27 +33,53 @@ cycle and hands micro-ops to a 6-wide rename in program order.
       |                        | predecode |-->| decoder |---+
       |                        +-----------+   +---------+   |
       v                                                      v
- +-----------+  8 a cycle (planned)            +------------------+
+ +-----------+                                 +------------------+
  | uop cache |-------------------------------->| micro-op queue   |--> rename
- +-----------+                                 | 64, 6 a cycle    |
-                                               +------------------+
+ | (planned) |                                 | 64, 6 a cycle    |
+ +-----------+                                 +------------------+
 ```
 
 ## Features
 
-Only what is listed here works in this release.
-
-- Top level `lth_ifu` with its final ports (rename, back-end redirect and
-  commit, L2 read and invalidation channels, L2 TLB, APB, interrupt).
-- Shared package `lth_pkg`, RAM wrappers with stored parity, write-side
-  error injection and a testbench backdoor, and a reset synchronizer.
+- Top level `lth_ifu` with its final ports: rename (6 lanes), back-end
+  redirect and commit, L2 read and invalidation channels, L2 TLB, APB and
+  interrupt.
+- Fetch address generation with the p0 to p3 stages and the predictor
+  lookup, answer and update interfaces in place; sequential prediction with
+  fetch-side corrections from predecode.
+- 32-entry fetch target queue with fetch, prefetch and commit pointers,
+  checkpoints and update metadata in 1R1W RAMs, rewind at (entry, offset),
+  truncation by redirect cause.
+- Recovery control: every back-end cause (mispredict, exception or
+  interrupt, refetch, fence.i, SFENCE.VMA), fetch-side corrections, the
+  queue restart and override paths, the fetch context, in-order commit.
+- 48-entry ITLB for Bare, Sv39 and Sv48 with 4 KiB to 512 GiB pages, Bare
+  identity entries tagged M or S/U, SFENCE.VMA by the RISC-V rules, one
+  outstanding L2 TLB walk, a prefetch lookup port.
+- 64 KiB 4-way VIPT I-cache: 4 MSHRs with line buffers, fills marked not to
+  install on invalidation, fence.i or poison, invalidations that probe all
+  four alias sets, next-line and FTQ-directed prefetch, stored parity.
+- Predecode with RVC expansion, instructions split across lines and pages,
+  the fetch-block rule and its corrections.
+- 4-wide decoder for RV64IMAFDC, Zicsr, Zifencei and the privileged
+  instructions.
+- 64-entry micro-op queue in 8 banks, written in FTQ order, 6 micro-ops a
+  cycle to rename with PCs formed at the output.
+- RAM wrappers with stored parity, write-side error injection and a
+  testbench backdoor; a reset synchronizer.
 
 ## Documents
 
-- `doc/interface.rst`: everything seen at the ports, the micro-op format and
-  the targets.
+- `doc/interface.rst`: everything seen at the ports, the micro-op format
+  and the targets.
 - `doc/architecture.rst`: how the inside works.
 - `doc/design_review.rst`: the review findings and what covers each.
+- `doc/protocol_model.rst`: the Murphi models of the I-cache fill and
+  invalidation protocol and the rules they fixed.
+- `doc/verification.rst`: what is run, and the tests planned for the units
+  not built yet.
+- `dv/tb/README.rst`: the top-level testbench and its options.
+- `syn/README.rst`: the synthesis and layout flow and its figures.
 
 ## Running
 
@@ -59,16 +88,70 @@ The test command, which CI runs through `.ci/run`, is
     make ci
 
 It runs `make lint` (Verilator -Wall and slang on the design and on the
-design with its checkers), `make elab` (Yosys reads the whole design and
-reports no latch, combinational loop, undriven or multiply driven net) and
-`make test` (unit and top-level tests). Verilator 5.052, slang and Yosys come
-with the machine image.
+design with its bound checkers), `make elab` (Yosys reads the whole design
+and reports no latch, combinational loop, undriven or multiply driven net),
+`make test` (unit testbenches on three seeds and the top-level tests on one)
+and `make mutants` (the mutant table's rows for the units built so far).
+Verilator 5.052, slang and Yosys come with the machine image; `.ci/run`
+installs ccache and the RISC-V binutils from Debian.
+
+`make model` runs the Murphi models (rumur from Debian), and `make traces`
+rebuilds the test programs and their commit traces (needs
+gcc-riscv64-unknown-elf, device-tree-compiler and the PyPI package `spike`,
+whose bundled Spike binary gives the `--log-commits` traces; CI replays the
+committed traces).
 
 ## Measured results
 
-None yet.
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Redirect to first micro-op, I-cache hit | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency` |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured (no micro-op cache) | |
+| Micro-op delivery on loop kernels | at least 5.5 a cycle | 0.89 (kernel_alu), 0.78 (kernel_mixed), 1.10 (kernel_norvc) | `make top-delivery_upc` |
+| Error recovery | one L2 round trip + 60 cycles | not measured (parity recovery not built) | |
+| Top-level tests | all pass | 31 of 31 pass on seed 1 (delivery_upc prints a missed figure, listed below) | `make test-top` |
+| Mutants | all killed or proved equivalent | 16 of 17 killed, 1 waived | `make mutants` |
+| Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros) | `make synth` |
+| Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
 
 ## Known issues
 
-- The RAS register bank is not built: every APB access completes with
-  PSLVERR set.
+- Not built yet: the micro-BTB, main BTB, TAGE, return stack, indirect
+  predictor, micro-op cache, parity checking and recovery, and the RAS
+  register bank. Every APB access completes with PSLVERR set, reads return
+  zero and `ras_irq` stays low.
+- The delivery target (5.5 micro-ops a cycle) is missed: without predictors
+  and the micro-op cache every taken branch costs a fetch-side correction or
+  a back-end mispredict. The `delivery_upc` top-level test prints the figure
+  and is listed in `dv/tests/known_failures.txt`.
+- A redirect that meets an L2 invalidation probe reaches rename later than
+  9 cycles (11 seen), because the probe's tag reads take priority over
+  fetch.
+- A p2 or p3 override that cuts a block whose line access is already in the
+  I-cache leaves predecode with the old prediction: the last kept
+  instruction gets no end-of-block flag. Overrides cannot happen until the
+  predictors land.
+- After a micro-op queue rewind predecode does not know how many
+  instructions came before the rewind offset and may end the block early.
+  The queue's parity restart, the only source of rewinds other than an
+  extend correction, is not built.
+- PMP regions that govern instruction fetch must cover whole 4 KiB pages,
+  because the ITLB keeps one PMP answer per page.
+- The reset-quiet assertions start at the second clock edge of reset: with
+  random initial state a unit whose synchronized reset is low from time
+  zero sees no reset edge in simulation before the first clock edge.
+- Mutant M15 (reset value of the invalidation probe's compare-valid flop)
+  survives and is waived: the flop's value in the first cycle after reset
+  is masked by valid bits the same reset clears. It was not proved
+  equivalent with eqy.
+- The micro-op queue forms rename PCs combinationally after its output
+  register (lane rotation, FTQ table read and a 48-bit add).
+- Timing is not closed. The synthesized top misses the 2,500 ps clock by
+  58.8 ps at the slow corner before placement, on the micro-op queue's path
+  from its head pointer to the rename payload, and the queue alone misses by
+  146.5 ps on its squash-to-bank-read path. Only the decoder has been placed
+  and routed; the top and the FTQ need more memory than this 23 GB machine
+  has for `make pnr`, and no gate-level simulation has been run.
+- The I-cache tag word is 65 bits and takes two 256x34 macros a way, where
+  one 256x64 macro a way was planned. The FTQ metadata stays in flops
+  because each slice is under the 4,096-bit macro threshold.
