@@ -135,6 +135,11 @@ committed traces).
   instructions came before the rewind offset and may end the block early.
   The queue's parity restart, the only source of rewinds other than an
   extend correction, is not built.
+- Of the Murphi counterexamples in `doc/protocol_model.rst`, traces 2, 5 and
+  7 have directed I-cache unit tests; traces 3 and 4 (a fence.i or an
+  invalidation in a fill's install cycle) are reached only by random
+  traffic, trace 1 cannot happen in this design (an assertion checks it),
+  and trace 6 needs the micro-op cache.
 - PMP regions that govern instruction fetch must cover whole 4 KiB pages,
   because the ITLB keeps one PMP answer per page.
 - The reset-quiet assertions start at the second clock edge of reset: with
