@@ -152,9 +152,9 @@ committed traces).
 - The micro-op queue forms rename PCs combinationally after its output
   register (lane rotation, FTQ table read and a 48-bit add).
 - `make ci` takes about 8.5 minutes on an 8-core host and about 15 on a
-  2-core host (unit tests 6, top level 1.5, mutants 7), above the aim of 10
-  minutes. Building the testbenches without C++ optimization made the
-  run-heavy unit tests slower overall and was dropped.
+  2-core host (unit tests 6, top level 1.5, mutants more than 6), above the
+  aim of 10 minutes. Building the testbenches without C++ optimization made
+  the run-heavy unit tests slower overall and was dropped.
 - Timing is not closed. The synthesized top misses the 2,500 ps clock by
   58.8 ps at the slow corner before placement, on the micro-op queue's path
   from its head pointer to the rename payload, and the queue alone misses by
