@@ -248,3 +248,90 @@ These rules come from the design review and bind the planned units.
   only for updates that must not be dropped (mispredicts and level-2
   promotions), and other updates are dropped on a bank collision once the
   buffer is half full, so a steady loop keeps one prediction a cycle.
+
+Prediction units
+================
+
+The main predictors sit behind one predictor top, ``lth_bpu``, which talks
+to ``lth_fag`` through the lookup at p0 and the answers at p2 and p3, and
+takes the commit-time update from the FTQ. Inside it the level-1 and level-2
+BTB (``lth_btb``), TAGE with the speculative global history (``lth_tage``),
+the indirect predictor (``lth_ittage``) and the return stack
+(``lth_rstack``) each run a fixed pipeline with no stall: a lookup presented
+at p0 is answered two cycles later at p2, and the level-2 BTB a cycle after
+that. The shared types are in ``lth_pkg``.
+
+A BTB entry describes one block with two branch slots. Slot 0 holds a
+conditional branch only, slot 1 any control transfer, and a valid slot 1 is
+the block's last instruction. So a block holds at most two conditional
+branches and ends just before a third one. TAGE answers a direction for
+each slot, and the block's final prediction is the first slot that is
+predicted taken (an unconditional transfer is always taken), with its target
+taken from the return stack for a return, from the indirect predictor for an
+indirect jump or call when it hits, and from the BTB otherwise. With no slot
+taken the block ends at the entry's fall-through end.
+
+Every array is split into two banks by bit 5 of the block start
+(``PRED_BANK_BIT``). A commit-time update is presented to a unit only in a
+cycle in which p0 reads the other bank or nothing, and a unit that also
+writes for its own reasons (a level-2 promotion, a parity rewrite) may hold
+its update ready low. The predictor top queues updates that have to wait.
+
+.. list-table:: Ports common to ``lth_btb``, ``lth_tage`` and ``lth_ittage``
+   :header-rows: 1
+   :widths: 30 8 24 38
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``pred_X_req_valid_p0``, ``pred_X_req_pc_p0``
+     - in
+     - 1, ``VA_W``
+     - Lookup of the block that starts at the address.
+   * - ``X_pred_resp_valid_p2``, ``X_pred_resp_p2``
+     - out
+     - 1, unit type
+     - Answer two cycles after the lookup. Valid follows the lookup's
+       valid.
+   * - ``pred_X_update_valid``, ``pred_X_update``, ``X_pred_update_ready``
+     - in, in, out
+     - 1, unit type, 1
+     - Commit-time write, taken in a cycle with valid and ready.
+   * - ``X_pred_init_done``
+     - out
+     - 1
+     - The reset walk has written every row clean. No lookup is answered
+       with a hit and no update is taken before it.
+   * - ``X_ras_err_valid``, ``X_ras_err``
+     - out
+     - 1, ``lth_err_report_t``
+     - A parity error was found in a lookup.
+   * - ``ras_X_inject``, ``X_ras_inject_done``
+     - in, out
+     - ``lth_inject_t``, 1
+     - Injection armed for this unit's array class flips the chosen bit of
+       the next word written, and done pulses once it has been written.
+
+The BTB adds ``btb_pred_resp_valid_p3`` and ``btb_pred_resp_p3``, the
+level-2 answer, which hits only when level 1 missed. TAGE adds the history
+ports: ``tage_pred_hist`` (``lth_ghist_state_t``), the current history for
+checkpoints and for the indirect predictor's lookup; ``pred_tage_hist_push_valid_p2``
+with ``pred_tage_hist_push_p2`` (``lth_hist_push_t``), the final
+prediction's direction bits of the block at p2; and
+``pred_tage_repair_valid`` with ``pred_tage_repair``
+(``lth_ghist_repair_t``), which wins over a push in the same cycle. The
+indirect predictor takes the history at p0 on ``pred_ittage_req_hist_p0``.
+
+The return stack has no lookup. ``rstack_pred_top_valid`` and
+``rstack_pred_top_addr`` give the top entry (valid clear when the stack is
+empty or the entry fails parity), ``rstack_pred_state``
+(``lth_rstack_state_t``) the checkpoint, ``pred_rstack_op_valid_p2`` with
+``pred_rstack_op_p2`` (``lth_rstack_op_t``) the block's push or pop at p2,
+and ``pred_rstack_repair_valid`` with ``pred_rstack_repair``
+(``lth_rstack_repair_t``) the restore, which wins over an operation in the
+same cycle.
+
+Error reports use ``lth_err_report_t``: the array class, the failing row
+(with its way in the low bits where the array has ways) and whether it was
+corrected. Every class has one reporter and at most one report a cycle.

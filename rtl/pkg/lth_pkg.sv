@@ -65,14 +65,33 @@ package lth_pkg;
   localparam int unsigned UC_SETS = 64;
   localparam int unsigned UC_WAYS = 8;
 
-  // Predictor interface widths
-  localparam int unsigned GHIST_PTR_W = 8;
+  // Branch prediction geometry
+  localparam int unsigned UBTB_ENTRIES = 64;
+  localparam int unsigned BTB_SLOTS = 2;
+  localparam int unsigned BTB_L1_SETS = 512;
+  localparam int unsigned BTB_L1_WAYS = 4;
+  localparam int unsigned BTB_L2_SETS = 1024;
+  localparam int unsigned BTB_L2_WAYS = 6;
+  localparam int unsigned PRED_BANKS = 2;
+  localparam int unsigned TAGE_BASE_ENTRIES = 4096;
+  localparam int unsigned TAGE_TABLE_ENTRIES = 1024;
+  localparam int unsigned GHIST_LEN = 256;
+  localparam int unsigned GHIST_PTR_W = $clog2(GHIST_LEN);
   localparam int unsigned TAGE_TABLES = 6;
   localparam int unsigned TAGE_FOLD_IDX_W = 10;
   localparam int unsigned TAGE_FOLD_TAG_W = 9;
+  localparam int unsigned ITTAGE_ENTRIES = 512;
   localparam int unsigned RSTACK_DEPTH = 32;
   localparam int unsigned RSTACK_PTR_W = $clog2(RSTACK_DEPTH);
-  localparam int unsigned PRED_META_W = 128;
+
+  // Update metadata carried from prediction to commit, one slice a unit
+  localparam int unsigned BTB_META_W = 16;
+  localparam int unsigned TAGE_META_W = 128;
+  localparam int unsigned ITTAGE_META_W = 48;
+  localparam int unsigned PRED_META_W = BTB_META_W + TAGE_META_W + ITTAGE_META_W;
+  localparam int unsigned BTB_META_LSB = 0;
+  localparam int unsigned TAGE_META_LSB = BTB_META_LSB + BTB_META_W;
+  localparam int unsigned ITTAGE_META_LSB = TAGE_META_LSB + TAGE_META_W;
 
   // APB
   localparam int unsigned APB_ADDR_W = 12;
@@ -428,13 +447,119 @@ package lth_pkg;
     lth_exc_e addr_exc;
   } lth_ftq_alloc_t;
 
-  // Predictor checkpoint, taken before the block
+  // Every predictor array is split in two banks by this address bit of the
+  // block start, so an update can be written while prediction reads the
+  // other bank
+  localparam int unsigned PRED_BANK_BIT = 5;
+
+  // One branch of a BTB entry. Slot 0 holds only conditional branches, slot
+  // 1 any control transfer, and a valid slot 1 is the block's last
+  // instruction.
   typedef struct packed {
-    logic [GHIST_PTR_W-1:0] ghist_ptr;
+    logic valid;
+    logic [BLOCK_OFFSET_W-1:0] offset;
+    lth_br_type_e br_type;
+    logic rvc;
+    logic [VA_W-1:0] target;
+  } lth_btb_slot_t;
+
+  // BTB entry as seen at the unit's ports: the fall-through end when no slot
+  // is taken, and the branches of the block
+  typedef struct packed {
+    logic [BLOCK_OFFSET_W-1:0] end_offset;
+    lth_btb_slot_t [BTB_SLOTS-1:0] slot;
+  } lth_btb_entry_t;
+
+  typedef struct packed {
+    logic hit;
+    lth_btb_entry_t entry;
+    logic [BTB_META_W-1:0] meta;
+  } lth_btb_resp_t;
+
+  // Commit-time BTB write: the block's corrected entry, the metadata its
+  // prediction carried, and whether the write must never be dropped
+  typedef struct packed {
+    logic [VA_W-1:0] start_va;
+    lth_btb_entry_t entry;
+    logic [BTB_META_W-1:0] meta;
+    logic keep;
+  } lth_btb_update_t;
+
+  // Global history bits of one block, oldest first in bit 0
+  typedef struct packed {
+    logic [1:0] count;
+    logic [BTB_SLOTS-1:0] taken;
+  } lth_hist_push_t;
+
+  // Speculative global history state, as checkpointed
+  typedef struct packed {
+    logic [GHIST_PTR_W-1:0] ptr;
     logic [TAGE_TABLES-1:0][TAGE_FOLD_IDX_W-1:0] fold_idx;
     logic [TAGE_TABLES-1:0][TAGE_FOLD_TAG_W-1:0] fold_tag;
-    logic [RSTACK_PTR_W-1:0] rstack_top;
-    logic [VA_W-1:0] rstack_top_entry;
+  } lth_ghist_state_t;
+
+  // History restore on a redirect: the entry's checkpoint (or a cleared
+  // history when the checkpoint failed parity), then the redirecting
+  // instruction's own bits
+  typedef struct packed {
+    logic clear;
+    lth_ghist_state_t state;
+    lth_hist_push_t push;
+  } lth_ghist_repair_t;
+
+  // TAGE answer for the two slots of a block
+  typedef struct packed {
+    logic [BTB_SLOTS-1:0] taken;
+    logic [TAGE_META_W-1:0] meta;
+  } lth_tage_resp_t;
+
+  typedef struct packed {
+    logic [VA_W-1:0] start_va;
+    lth_ghist_state_t hist;
+    logic [BTB_SLOTS-1:0] br_valid;
+    logic [BTB_SLOTS-1:0] taken;
+    logic [BTB_SLOTS-1:0] mispredict;
+    logic [TAGE_META_W-1:0] meta;
+    logic keep;
+  } lth_tage_update_t;
+
+  typedef struct packed {
+    logic hit;
+    logic [VA_W-1:0] target;
+    logic [ITTAGE_META_W-1:0] meta;
+  } lth_ittage_resp_t;
+
+  typedef struct packed {
+    logic [VA_W-1:0] start_va;
+    lth_ghist_state_t hist;
+    logic [VA_W-1:0] target;
+    logic mispredict;
+    logic [ITTAGE_META_W-1:0] meta;
+    logic keep;
+  } lth_ittage_update_t;
+
+  // Return-stack operation of one block, at p2 or in a repair
+  typedef struct packed {
+    logic push;
+    logic pop;
+    logic [VA_W-1:0] push_addr;
+  } lth_rstack_op_t;
+
+  typedef struct packed {
+    logic [RSTACK_PTR_W-1:0] top;
+    logic [VA_W-1:0] top_entry;
+  } lth_rstack_state_t;
+
+  typedef struct packed {
+    logic clear;
+    lth_rstack_state_t state;
+    lth_rstack_op_t op;
+  } lth_rstack_repair_t;
+
+  // Predictor checkpoint, taken at p2 before the block's own effect
+  typedef struct packed {
+    lth_ghist_state_t ghist;
+    lth_rstack_state_t rstack;
   } lth_ckpt_t;
 
   // Final prediction written at p2, rewritten at p3
@@ -586,10 +711,17 @@ package lth_pkg;
 
   localparam int unsigned ARRAY_CLASSES = 12;
 
+  localparam int unsigned ERR_LOCATION_W = 16;
+
+  // Error-report record, one a class and cycle. The location is the failing
+  // row (and way where the array has ways) as each unit's specification
+  // gives it. Corrected means the error was recovered by invalidation and
+  // refetch, or cost at most a misprediction.
   typedef struct packed {
-    lth_array_e  array;
-    logic [15:0] location;
-  } lth_parity_event_t;
+    lth_array_e array;
+    logic [ERR_LOCATION_W-1:0] location;
+    logic corrected;
+  } lth_err_report_t;
 
   // Error injection: flip one bit of the next word written to one array
   typedef struct packed {
