@@ -652,6 +652,7 @@ package lth_ref_model_pkg;
       logic [XLEN-1:0] start;
       int count;
       logic [BLOCK_HALFWORDS-1:0] slots;
+      logic [BLOCK_HALFWORDS-1:0] conds;
       int next_offset;
       int cut_offset;
     } entry_t;
@@ -665,6 +666,7 @@ package lth_ref_model_pkg;
     local int expect_idx;
     local bit expect_pc_valid = 1'b0;
     local logic [XLEN-1:0] expect_pc;
+    local lth_uop_t last_uop;
 
     function new();
       foreach (entries[i]) begin
@@ -683,8 +685,10 @@ package lth_ref_model_pkg;
       int idx;
       int size;
       bit fresh;
+      bit cond;
       idx  = int'(u.ftq_idx);
       size = u.rvc ? 2 : 4;
+      cond = u.dec.op inside {OP_BEQ, OP_BNE, OP_BLT, OP_BGE, OP_BLTU, OP_BGEU};
       pushed++;
 
       // Offset range
@@ -724,6 +728,7 @@ package lth_ref_model_pkg;
             start: u.pc - XLEN'(u.offset),
             count: 0,
             slots: '0,
+            conds: '0,
             next_offset: int'(u.offset),
             cut_offset: 0
         };
@@ -738,8 +743,19 @@ package lth_ref_model_pkg;
       if (u.pc != entries[idx].start + XLEN'(u.offset)) begin
         fail(u, $sformatf("pc is not block start %016h plus offset", entries[idx].start));
       end
+
+      // A BTB entry has slots for two conditional branches only, so the
+      // instruction before a third one must end the block. We report it on
+      // that earlier micro-op.
+      if (cond && have_last && (last_idx == idx) &&
+          ($countones(entries[idx].conds) >= BTB_SLOTS)) begin
+        fail(last_uop, {"last possible instruction of the block without end_of_block",
+                        " (a third conditional branch follows)"});
+      end
+
       entries[idx].count++;
       entries[idx].slots[u.offset[BLOCK_OFFSET_W-2:1]] = 1'b1;
+      entries[idx].conds[u.offset[BLOCK_OFFSET_W-2:1]] = cond;
       entries[idx].next_offset = int'(u.offset) + size;
       if (entries[idx].count > BLOCK_MAX_INSTS) begin
         fail(u, "more than 8 instructions in the block");
@@ -766,6 +782,7 @@ package lth_ref_model_pkg;
       end
       have_last = 1'b1;
       last_idx  = idx;
+      last_uop  = u;
     endfunction
 
     function void squash(int ftq_idx, int offset);
@@ -796,6 +813,7 @@ package lth_ref_model_pkg;
         entries[idx].cut_offset = offset;
         if (offset < BLOCK_WINDOW_BYTES) begin
           entries[idx].slots &= BLOCK_HALFWORDS'((1 << (offset / 2)) - 1);
+          entries[idx].conds &= BLOCK_HALFWORDS'((1 << (offset / 2)) - 1);
         end
         entries[idx].count = $countones(entries[idx].slots);
         if (entries[idx].next_offset > offset) begin

@@ -536,6 +536,23 @@ package lth_refcheck_cases_pkg;
       streams++;
       failed += expect_clean(blocks, "index wrap");
 
+      // Two conditional branches, then a third one opens the next block
+      blocks = new();
+      for (int i = 0; i < 3; i++) begin
+        lth_uop_t u;
+        u = uop(64'h2000, 1, 4 * i, 1'b0, i == 2, 1'b0, '0);
+        u.dec.op = (i == 1) ? OP_ADDI : OP_BNE;
+        blocks.push(u);
+      end
+      for (int i = 0; i < 2; i++) begin
+        lth_uop_t u;
+        u = uop(64'h200c, 2, 4 * i, 1'b0, i == 1, 1'b0, '0);
+        u.dec.op = OP_BLT;
+        blocks.push(u);
+      end
+      streams++;
+      failed += expect_clean(blocks, "two conditional branches a block");
+
       // Violations, each on a fresh checker
       blocks = new();
       for (int i = 0; i < 9; i++) begin
@@ -612,6 +629,16 @@ package lth_refcheck_cases_pkg;
       end
       streams++;
       failed += expect_flag(blocks, "eighth instruction without end_of_block", "last possible");
+
+      blocks = new();
+      for (int i = 0; i < 4; i++) begin
+        lth_uop_t u;
+        u = uop(64'h1000, 1, 4 * i, 1'b0, i == 3, 1'b0, '0);
+        u.dec.op = (i == 1) ? OP_ADDI : OP_BEQ;
+        blocks.push(u);
+      end
+      streams++;
+      failed += expect_flag(blocks, "third conditional branch", "a third conditional branch");
 
       blocks = new();
       blocks.push(uop(64'h1000, 1, 0, 1'b0, 1'b1, 1'b0, '0));
