@@ -1,0 +1,366 @@
+===============================
+TAGE and the indirect predictor
+===============================
+
+``lth_tage`` predicts the direction of the two branch slots of a fetch block
+(slot 0 and slot 1 of the block's BTB entry). It has a bimodal base and six
+tagged tables, and it keeps the speculative global history that the tagged
+tables and ``lth_ittage`` are indexed with. ``lth_ittage`` predicts the full
+target of an indirect jump or call from the block address and the folded
+global history. Both units run a fixed pipeline with no stall: a lookup at p0
+is answered at p2, and a commit-time update is written in the cycle it is
+taken. Ports and types are those of the "Prediction units" section of the
+architecture document and of ``lth_pkg``.
+
+In this document ``pc`` is the lookup's block start (``pred_tage_req_pc_p0``)
+or an update's ``start_va``, ``pc[a:b]`` is a bit field of it, ``^`` is
+bitwise XOR and ``{...}`` is concatenation with the first item in the high
+bits.
+
+Organization
+============
+
+Every array is split into two banks by ``pc[5]`` (``PRED_BANK_BIT``). Each
+bank is its own set of RAMs behind ``lth_sram_1p``, so a lookup in one bank
+and an update in the other go ahead in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 22 30
+
+   * - Array
+     - Entries
+     - Per bank
+     - Row
+   * - Bimodal base
+     - 4,096 by 2 slots
+     - 2,048 rows, in two RAMs of 1,024
+     - 4 bits and parity
+   * - Tagged table k (k = 1 to 6)
+     - 1,024
+     - 512 rows
+     - 17 bits and parity
+   * - ITTAGE
+     - 512
+     - 256 rows
+     - 58 bits and parity
+
+A bimodal row holds a 2-bit counter for each slot, ``{ctr1[1:0],
+ctr0[1:0]}``. A counter predicts taken when its upper bit is set.
+
+A tagged row is one block's entry and holds both slots. It has this layout,
+low bit first:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``u``
+     - Usefulness bit.
+   * - 3:1
+     - ``ctr0``
+     - 3-bit counter of slot 0, taken when 4 or more.
+   * - 6:4
+     - ``ctr1``
+     - 3-bit counter of slot 1.
+   * - 15:7
+     - ``tag``
+     - 9-bit partial tag.
+   * - 16
+     - ``valid``
+     - Set when the row was allocated.
+
+The history lengths of tables 1 to 6 are 8, 14, 25, 44, 78 and 138 bits.
+Every RAM stores one even-parity bit above the data (bit 4 of a bimodal row,
+bit 17 of a tagged row, bit 58 of an ITTAGE row).
+
+Global history
+==============
+
+The history is a sequence of direction bits, newest first. We write ``h[0]``
+for the newest bit and ``h[i]`` for the bit pushed i bits before it. After
+reset and after a clear every bit is 0.
+
+The bits sit in a 256-bit circular buffer ``B`` with an 8-bit pointer ``P``
+to the next free position, so that ``h[i] = B[(P - 1 - i) mod 256]``. Next to
+it we keep two folded copies of the history for every table k, which make
+up ``lth_ghist_state_t`` together with ``P``:
+
+* ``fold_idx[k-1]``, 10 bits, is the XOR of ``h[i] << (i mod 10)`` over
+  ``0 <= i < L_k``.
+* ``fold_tag[k-1]``, 9 bits, is the XOR of ``h[i] << (i mod 9)`` over
+  ``0 <= i < L_k``.
+
+A verifier can recompute both from the raw history, and they must match
+``tage_pred_hist`` in every cycle.
+
+Push, repair and clear
+----------------------
+
+Pushing a bit ``b`` writes ``B[P] = b``, adds 1 to ``P`` and updates every
+fold of width W and length L incrementally::
+
+    fold' = rotate_left(fold, 1) ^ b ^ (h[L-1] << (L mod W))
+
+where ``h[L-1]`` is read from the buffer before the push. A block pushes
+``count`` bits (0, 1 or 2), ``taken[0]`` first and ``taken[1]`` second, all in
+one cycle. The history changes at the clock edge that ends the cycle of the
+push, so a lookup in that cycle still sees the old history.
+
+``pred_tage_repair_valid`` wins over a push in the same cycle, which is then
+ignored. A repair loads ``P`` and the folds from ``pred_tage_repair.state``
+and then pushes ``pred_tage_repair.push`` on top of them. With
+``pred_tage_repair.clear`` set, the state is ignored and the whole history is
+cleared instead (``B``, ``P`` and every fold become 0), then the push is
+applied.
+
+Restoring only ``P`` is exact because the bits older than a checkpoint are
+still in the buffer. Blocks pushed after the checkpoint overwrite positions
+at and above the checkpoint's ``P``, and the longest history is 138 bits, so
+the older bits are safe while fewer than 118 bits are in flight. The FTQ
+holds at most 32 blocks of 2 bits, well inside that.
+
+``tage_pred_hist`` shows ``P`` and the folds as they stand in the current
+cycle, before this cycle's push or repair. The predictor top takes it as the
+block's checkpoint at p2 and hands it to ``lth_ittage`` at p0.
+
+Indices and tags
+================
+
+For tagged table k, with ``FI = fold_idx[k-1]`` and ``FT = fold_tag[k-1]``
+taken from the history of the lookup cycle (or from an update's ``hist``):
+
+.. code-block:: text
+
+    bank  = pc[5]
+    row_k = pc[14:6] ^ pc[23:15] ^ FI[8:0] ^ {FI[9], 8'b0}
+    tag_k = pc[32:24] ^ FT ^ {pc[4:1], 5'b0}
+
+The bimodal index is 12 bits, ``{index, bank}`` with
+
+.. code-block:: text
+
+    index = pc[16:6] ^ {7'b0, pc[4:1]}
+
+and inside a bank ``index[0]`` selects one of the two RAMs and
+``index[10:1]`` is the row.
+
+Lookup and answer
+=================
+
+A tagged table hits when its row is valid, its tag equals ``tag_k`` and its
+parity is good. The provider ``p`` is the hitting table with the longest
+history, or 0 (the bimodal base) when none hits. The alternate ``a`` is the
+next hitting table below ``p``, or 0. For each slot s:
+
+.. code-block:: text
+
+    prov_s    = p > 0 ? row_p.ctr_s[2] : bim.ctr_s[1]
+    alt_s     = a > 0 ? row_a.ctr_s[2] : bim.ctr_s[1]
+    weak_s    = row_p.ctr_s is 3 or 4
+    use_alt_s = p > 0 and weak_s and row_p.u == 0
+    taken[s]  = use_alt_s ? alt_s : prov_s
+
+So a freshly allocated row, whose counters are weak and whose ``u`` is 0,
+leaves the answer to the shorter tables until it has learned. Both slots are
+always answered. The predictor top uses a slot's answer only when the slot
+holds a conditional branch.
+
+A bimodal row that fails parity gives no prediction and reads as weakly
+not-taken (``2'b01``) in both slots. A tagged row that fails parity does
+not hit, whatever its tag.
+
+The answer carries this metadata in ``tage_pred_resp_p2.meta``, low bit
+first. Rows are given exactly as they were read, a flipped bit included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Field
+   * - ``17(k-1)+16 : 17(k-1)``
+     - Row read from table k, for k = 1 to 6 (bits 101:0).
+   * - 107:102
+     - ``hit``, bit 102 for table 1.
+   * - 113:108
+     - ``perr``, a parity error in table k's row, bit 108 for table 1.
+   * - 115:114, 117:116
+     - Bimodal ``ctr0`` and ``ctr1`` as used for the answer (after the
+       substitution on a parity error).
+   * - 118
+     - ``bim_perr``, a parity error in the bimodal row.
+   * - 127:119
+     - Zero.
+
+A lookup presented before ``tage_pred_init_done`` reads no RAM. Its answer
+is not taken in both slots with the whole metadata zero.
+
+Update
+======
+
+An update is taken in a cycle with ``pred_tage_update_valid`` and
+``tage_pred_update_ready`` both high, and its writes land at the end of that
+cycle. Ready is high from ``tage_pred_init_done`` on. The update must come
+in a cycle in which p0 does not read its bank (``start_va[5]``). Every
+index and tag is recomputed from ``start_va`` and ``hist``, and every
+written value comes from the metadata and the update fields, so nothing is
+read at update time. A row is therefore written back from the copy read at
+prediction. If another update wrote the same row in between, that write is
+lost.
+
+From the metadata we find ``p``, ``a``, ``prov_s`` and ``alt_s`` as in the
+lookup (``hit`` already holds the parity result). We write ``V_s`` for
+``br_valid[s]``, ``A_s`` for ``taken[s]`` (the outcome) and ``M_s`` for
+``mispredict[s]``, which the predictor top sets when the direction predicted
+at p2 for slot s differs from the outcome. ``sat(c, t)`` counts c up by one
+when t is set and down by one otherwise, saturating at 0 and at its top
+value. The ``keep`` field does not change the writes.
+
+Bimodal base
+  When ``p == 0`` or ``bim_perr`` is set, the new counters are
+  ``sat(bim.ctr_s, A_s)`` for every slot with ``V_s`` and ``p == 0``, and
+  the metadata's value otherwise. The row is written when ``bim_perr`` is
+  set or a counter changed.
+
+Provider counters and usefulness
+  When ``p > 0``, the new counter of slot s is ``sat(row_p.ctr_s, A_s)`` when
+  ``V_s`` is set, and the old one otherwise. For ``u`` we look at the slots
+  with ``V_s`` set and ``prov_s != alt_s``. If the provider was right
+  (``prov_s == A_s``) in any of them, ``u`` becomes 1. Otherwise, if there
+  is any such slot, ``u`` becomes 0. With none, ``u`` is kept. Row p is
+  written as ``{valid 1, row_p.tag, new counters, new u}`` when a counter or
+  ``u`` changed.
+
+Allocation
+  When ``V_s`` and ``M_s`` are both set for a slot and ``p < 6``, the
+  candidates are tables ``p+1`` to 6. A candidate is free when its ``u`` in
+  the metadata is 0 or its ``perr`` is set. If some candidate is free, the
+  lowest-numbered free table j is written as ``{valid 1, tag_j, init1,
+  init0, u 0}``, where ``init_s`` is 4 when ``V_s`` and ``A_s`` are set and
+  3 otherwise. If none is free, every candidate row is written back from
+  the metadata with ``u`` cleared, and nothing is allocated. One update
+  allocates at most one row.
+
+Parity rewrite
+  Every table whose ``perr`` is set and which the allocation step did not
+  write is written with an all-zero row.
+
+Each table is written at most once by one update, because a failing row
+never hits, and a failing candidate is always free.
+
+Example. A block's slot 0 is mispredicted with tables 2 and 5 hitting, so
+``p = 5`` and ``a = 2``. Row 5's slot 0 counter moves toward the outcome. The
+candidate is table 6 only. If row 6 as read had ``u = 0``, it becomes
+``{1, tag_6, 3 or 4, 3 or 4, 0}``. If it had ``u = 1``, it is written back
+with ``u = 0``, and the next mispredict of that block allocates it.
+
+Parity, errors and injection
+============================
+
+A parity error costs at most a misprediction. It is reported on
+``tage_ras_err`` in the cycle of the answer (p2), together with
+``tage_ras_err_valid``, as class ``ARRAY_TAGE`` with ``corrected`` set.
+When several arrays fail in one lookup we report the bimodal base first,
+then the lowest-numbered table. The location is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Field
+   * - 15:13
+     - 0 for the bimodal base, k for table k.
+   * - 12
+     - Zero.
+   * - 11:0
+     - ``{index, bank}`` for the bimodal base, ``{2'b0, row_k, bank}`` for
+       a table.
+
+An injection armed with class ``ARRAY_TAGE`` lands on the next word an
+update writes, taking the bimodal base first, then tables 1 to 6 in order,
+when one update writes several. The bit index counts from bit 0 of the row
+as laid out above, with the parity bit last. A bit index at or above the
+stored width flips nothing, and ``tage_ras_inject_done`` still pulses in the
+cycle of the write. The reset walk takes no injection.
+
+Initialization
+==============
+
+After reset every RAM is written clean, one row a cycle in all RAMs at
+once. Tagged rows become all zero and bimodal counters ``2'b01``. The
+bimodal RAMs have the most rows (1,024), so ``tage_pred_init_done`` is high
+after the 1,024th rising clock edge with ``rst_n`` high, within the
+specification's 1,100 cycles. It stays high until the next reset.
+The global history is cleared by the reset itself and works from the first
+cycle.
+
+Timing
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - p0
+     - Bank, rows and tags from the PC and the history register. All RAMs of
+       the block's bank are read. The tags go to a p1 register.
+   * - p1
+     - Parity check and tag compare of the six rows, provider and alternate
+       select, both slots' directions, metadata and error report.
+       Registered at the end of the cycle.
+   * - p2
+     - Answer and error report driven from flops.
+
+An update is written in the cycle it is taken, with its row and data
+computed from the update fields in that cycle. The history push and repair
+are registered, and ``tage_pred_hist`` comes from flops.
+
+Indirect predictor
+==================
+
+``lth_ittage`` is one tagged table of 512 targets, indexed with the block
+address and the folded history of table 4 (44 bits), which it takes from
+``pred_ittage_req_hist_p0`` at p0 and from ``hist`` at update. With
+``FI = fold_idx[3]`` and ``FT = fold_tag[3]``:
+
+.. code-block:: text
+
+    bank = pc[5]
+    row  = pc[13:6] ^ pc[21:14] ^ FI[7:0] ^ {FI[9:8], 6'b0}
+    tag  = pc[30:22] ^ FT ^ {pc[4:1], 5'b0}
+
+A row is ``{valid[57], tag[56:48], target[47:0]}``. The lookup hits when the
+row is valid, the tag matches and the parity is good. The answer at p2 has
+``hit``, the row's ``target`` when it hits and zero otherwise, and
+``meta``: bit 0 is the hit, bit 1 a parity error in the row, and the rest is
+zero. A lookup before ``ittage_pred_init_done`` misses with zero metadata.
+
+``mispredict`` in the update means that the target predicted at p2 for the
+block's indirect jump or call was not ``target``, whether it came from this
+unit or from the BTB. The update then writes ``{valid 1, tag, target}``,
+which allocates on a miss and replaces the target on a hit. Without a
+mispredict, a row whose ``perr`` bit is set in the metadata is written all
+zero, and nothing is written otherwise.
+
+Banks, the update rule, the p0 to p2 timing, the walk (256 rows, done after
+the 256th edge), error reports (class ``ARRAY_ITTAGE``, location
+``{7'b0, row, bank}``) and injection (bit index from bit 0 of the row) work
+as in ``lth_tage``.
+
+Checks
+======
+
+``lth_tage_checker`` and ``lth_ittage_checker`` are bound to the units. They
+assert that an update never meets a p0 read of its bank, that a push and a
+repair carry at most two bits, that the answer valid follows the lookup
+valid by two cycles, that nothing is answered, reported or ready during
+reset, that init done never falls, and that an update is only taken after
+init done.
