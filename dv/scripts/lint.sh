@@ -11,6 +11,12 @@ verilator --lint-only -Wall -f rtl/lth_ifu.f --top-module lth_ifu || fail=1
 verilator --lint-only -Wall -f rtl/lth_ifu.f -f rtl/lth_ifu_sva.f --top-module lth_ifu || fail=1
 slang --quiet -f rtl/lth_ifu.f --top lth_ifu || fail=1
 slang --quiet -f rtl/lth_ifu.f -f rtl/lth_ifu_sva.f --top lth_ifu || fail=1
+# Predictor units on their own, with their checkers
+predictor_files="rtl/pkg/lth_pkg.sv rtl/lib/lth_sram_1p.sv rtl/tage/lth_tage_pkg.sv $(ls rtl/tage/lth_*.sv | grep -v _pkg.sv)"
+for top in lth_tage lth_ittage; do
+  verilator --lint-only -Wall $predictor_files --top-module $top || fail=1
+  slang --quiet $predictor_files --top $top || fail=1
+done
 if [ "$fail" -ne 0 ]; then
   echo "lint: FAIL"
   exit 1

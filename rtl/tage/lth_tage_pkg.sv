@@ -1,0 +1,162 @@
+// Row layouts, hashes and the answer rule shared by TAGE and ITTAGE
+package lth_tage_pkg;
+  import lth_pkg::*;
+
+  // TAGE and ITTAGE each use their own share of these
+  /* verilator lint_off UNUSEDPARAM */
+
+  // Geometry
+  localparam int unsigned TAGE_ROWS = TAGE_TABLE_ENTRIES / PRED_BANKS;
+  localparam int unsigned TAGE_ROW_W = $clog2(TAGE_ROWS);
+  localparam int unsigned TAGE_TAG_W = TAGE_FOLD_TAG_W;
+  localparam int unsigned TAGE_CTR_W = 3;
+  localparam int unsigned TAGE_TABLE_W = $clog2(TAGE_TABLES + 1);
+  localparam int unsigned BIM_ROWS = TAGE_BASE_ENTRIES / PRED_BANKS;
+  localparam int unsigned BIM_INDEX_W = $clog2(BIM_ROWS);
+  localparam int unsigned BIM_CTR_W = 2;
+
+  // History length of each tagged table, table 1 first
+  localparam int unsigned TAGE_HIST_LEN[TAGE_TABLES] = '{8, 14, 25, 44, 78, 138};
+
+  // ITTAGE takes the folded history of table 4
+  localparam int unsigned ITTAGE_HIST_TABLE = 3;
+  localparam int unsigned ITTAGE_ROWS = ITTAGE_ENTRIES / PRED_BANKS;
+  localparam int unsigned ITTAGE_ROW_W = $clog2(ITTAGE_ROWS);
+  localparam int unsigned ITTAGE_TAG_W = TAGE_FOLD_TAG_W;
+
+  // Counter values
+  localparam logic [TAGE_CTR_W-1:0] CTR_WEAK_TAKEN = 3'd4;
+  localparam logic [TAGE_CTR_W-1:0] CTR_WEAK_NOT_TAKEN = 3'd3;
+  localparam logic [BIM_CTR_W-1:0] BIM_WEAK_NOT_TAKEN = 2'b01;
+
+  typedef struct packed {
+    logic valid;
+    logic [TAGE_TAG_W-1:0] tag;
+    logic [BTB_SLOTS-1:0][TAGE_CTR_W-1:0] ctr;
+    logic u;
+  } lth_tage_row_t;
+
+  typedef logic [BTB_SLOTS-1:0][BIM_CTR_W-1:0] lth_bim_row_t;
+
+  localparam int unsigned TAGE_META_USED_W = TAGE_TABLES * $bits(
+      lth_tage_row_t
+  ) + 2 * TAGE_TABLES + $bits(
+      lth_bim_row_t
+  ) + 1;
+
+  // Metadata carried from the answer to the update, table 1 in the low bits
+  typedef struct packed {
+    logic [TAGE_META_W-TAGE_META_USED_W-1:0] zero;
+    logic bim_perr;
+    lth_bim_row_t bim;
+    logic [TAGE_TABLES-1:0] perr;
+    logic [TAGE_TABLES-1:0] hit;
+    lth_tage_row_t [TAGE_TABLES-1:0] row;
+  } lth_tage_meta_t;
+
+  // Provider, alternate and the resulting directions
+  typedef struct packed {
+    logic [TAGE_TABLE_W-1:0] provider;
+    logic [TAGE_TABLE_W-1:0] alternate;
+    logic [BTB_SLOTS-1:0] provider_taken;
+    logic [BTB_SLOTS-1:0] alternate_taken;
+    logic [BTB_SLOTS-1:0] taken;
+  } lth_tage_choice_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [ITTAGE_TAG_W-1:0] tag;
+    logic [VA_W-1:0] target;
+  } lth_ittage_row_t;
+
+  typedef struct packed {
+    logic [ITTAGE_META_W-3:0] zero;
+    logic perr;
+    logic hit;
+  } lth_ittage_meta_t;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+  // The hashes take slices of the PC, and the answer rule reads no tag
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Table row: two PC slices and the index fold, its top bit folded once more
+  function automatic logic [TAGE_ROW_W-1:0] tage_row(logic [VA_W-1:0] pc,
+                                                     logic [TAGE_FOLD_IDX_W-1:0] fold);
+    return pc[14:6] ^ pc[23:15] ^ fold[8:0] ^ {fold[9], 8'b0};
+  endfunction
+
+  function automatic logic [TAGE_TAG_W-1:0] tage_tag(logic [VA_W-1:0] pc,
+                                                     logic [TAGE_FOLD_TAG_W-1:0] fold);
+    return pc[32:24] ^ fold ^ {pc[4:1], 5'b0};
+  endfunction
+
+  function automatic logic [BIM_INDEX_W-1:0] bim_index(logic [VA_W-1:0] pc);
+    return pc[16:6] ^ {7'b0, pc[4:1]};
+  endfunction
+
+  function automatic logic [ITTAGE_ROW_W-1:0] ittage_row(logic [VA_W-1:0] pc,
+                                                         logic [TAGE_FOLD_IDX_W-1:0] fold);
+    return pc[13:6] ^ pc[21:14] ^ fold[7:0] ^ {fold[9:8], 6'b0};
+  endfunction
+
+  function automatic logic [ITTAGE_TAG_W-1:0] ittage_tag(logic [VA_W-1:0] pc,
+                                                         logic [TAGE_FOLD_TAG_W-1:0] fold);
+    return pc[30:22] ^ fold ^ {pc[4:1], 5'b0};
+  endfunction
+
+  function automatic logic ctr_weak(logic [TAGE_CTR_W-1:0] ctr);
+    return (ctr == CTR_WEAK_TAKEN) || (ctr == CTR_WEAK_NOT_TAKEN);
+  endfunction
+
+  function automatic logic [TAGE_CTR_W-1:0] ctr_step(logic [TAGE_CTR_W-1:0] ctr, logic taken);
+    if (taken) begin
+      return (ctr == '1) ? ctr : ctr + 1'b1;
+    end
+    return (ctr == '0) ? ctr : ctr - 1'b1;
+  endfunction
+
+  function automatic logic [BIM_CTR_W-1:0] bim_step(logic [BIM_CTR_W-1:0] ctr, logic taken);
+    if (taken) begin
+      return (ctr == '1) ? ctr : ctr + 1'b1;
+    end
+    return (ctr == '0) ? ctr : ctr - 1'b1;
+  endfunction
+
+  // Longest hit provides, the next one is the alternate, and a weak provider
+  // that has not yet been useful defers to the alternate
+  function automatic lth_tage_choice_t tage_choose(lth_tage_meta_t meta);
+    lth_tage_choice_t choice;
+    lth_tage_row_t provider_row;
+    lth_tage_row_t alternate_row;
+
+    choice.provider = '0;
+    choice.alternate = '0;
+    provider_row = '0;
+    alternate_row = '0;
+    for (int unsigned k = 0; k < TAGE_TABLES; k++) begin
+      if (meta.hit[k]) begin
+        choice.alternate = choice.provider;
+        alternate_row = provider_row;
+        choice.provider = TAGE_TABLE_W'(k + 1);
+        provider_row = meta.row[k];
+      end
+    end
+
+    for (int unsigned s = 0; s < BTB_SLOTS; s++) begin
+      choice.provider_taken[s] = (choice.provider != '0) ? provider_row.ctr[s][TAGE_CTR_W-1] :
+          meta.bim[s][BIM_CTR_W-1];
+      choice.alternate_taken[s] = (choice.alternate != '0) ?
+          alternate_row.ctr[s][TAGE_CTR_W-1] : meta.bim[s][BIM_CTR_W-1];
+      if ((choice.provider != '0) && ctr_weak(provider_row.ctr[s]) && !provider_row.u) begin
+        choice.taken[s] = choice.alternate_taken[s];
+      end else begin
+        choice.taken[s] = choice.provider_taken[s];
+      end
+    end
+    return choice;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
