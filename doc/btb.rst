@@ -168,8 +168,9 @@ Some bits are not stored and read back in a fixed way:
 - Bit 5 and bit 0 of a slot offset and bit 0 of a target read back as zero.
 - Slot 0's target reads back as ``{hi, target[12:1], 1'b0}``, where ``hi``
   is the lookup's ``pc[47:13]`` for region 0, ``pc[47:13] + 1`` for
-  region 1 and ``pc[47:13] - 1`` for region 2 (region 3 is never written
-  and reads like region 0).
+  region 1 and ``pc[47:13] - 1`` for region 2, all modulo 2^35 (region 3
+  is never written and reads like region 0). The update side compares with
+  the same modular values.
 
 For example, a block at ``0x0000_1ff0`` with a ``beq`` at offset 8 whose
 target is ``0x0000_2010`` stores region 1 and target low ``0x008``, and a
@@ -336,12 +337,14 @@ The own write starts in the lookup's p2 cycle only when all of these hold:
    bit).
 2. No own write is waiting, or the one waiting writes its last beat in this
    cycle.
-3. No write in this cycle (an update's write or an own write's beat) and no
-   update taken in this cycle is to the same bank and row ``r1``.
+3. No write in this cycle (an update's write or an own write's beat) is to
+   the same bank and row ``r1``.
 
 Otherwise nothing is started, the meta shows no promotion, and the failing
 or duplicate ways stay until a later lookup finds them again. The lookup's
-answers do not depend on this.
+answers do not depend on this. An update taken in the same p2 cycle is not
+checked. It is written in the next cycle, before the own write's first
+beat, and the beat overwrites whatever words the two have in common.
 
 A started own write is never dropped. It writes in one or two beats:
 
