@@ -686,6 +686,7 @@ package lth_ref_model_pkg;
       int size;
       bit fresh;
       bit cond;
+      int conds_before;
       idx  = int'(u.ftq_idx);
       size = u.rvc ? 2 : 4;
       cond = u.dec.op inside {OP_BEQ, OP_BNE, OP_BLT, OP_BGE, OP_BLTU, OP_BGEU};
@@ -747,10 +748,12 @@ package lth_ref_model_pkg;
       // A BTB entry has slots for two conditional branches only, so the
       // instruction before a third one must end the block. We report it on
       // that earlier micro-op.
-      if (cond && have_last && (last_idx == idx) &&
-          ($countones(entries[idx].conds) >= BTB_SLOTS)) begin
-        fail(last_uop, {"last possible instruction of the block without end_of_block",
-                        " (a third conditional branch follows)"});
+      conds_before = $countones(entries[idx].conds);
+      if (cond && have_last && (last_idx == idx) && (conds_before >= BTB_SLOTS)) begin
+        fail(last_uop, {
+             "last possible instruction of the block without end_of_block",
+             " (a third conditional branch follows)"
+             });
       end
 
       entries[idx].count++;

@@ -1,0 +1,481 @@
+// Reference model of lth_tage and its global history
+
+// Helpers take whole addresses and rows and use a few bits of them
+/* verilator lint_off UNUSEDSIGNAL */
+package lth_tage_ref_pkg;
+  import lth_pkg::*;
+
+  localparam int unsigned BANKS = PRED_BANKS;
+  localparam int unsigned TABLE_ROWS = TAGE_TABLE_ENTRIES / BANKS;
+  localparam int unsigned TABLE_ROW_W = 17;
+  localparam int unsigned TABLE_ROW_BITS = $clog2(TABLE_ROWS);
+  localparam int unsigned BIM_ROWS = TAGE_BASE_ENTRIES / BANKS;
+  localparam int unsigned BIM_INDEX_W = $clog2(BIM_ROWS);
+  localparam int unsigned BIM_ROW_W = 4;
+  localparam int unsigned INIT_EDGES = 1024;
+  localparam int unsigned TAG_W = TAGE_FOLD_TAG_W;
+
+  localparam int HIST_LENGTH[TAGE_TABLES] = '{8, 14, 25, 44, 78, 138};
+
+  // Tagged row fields
+  localparam int unsigned ROW_U = 0;
+  localparam int unsigned ROW_CTR0 = 1;
+  localparam int unsigned ROW_CTR1 = 4;
+  localparam int unsigned ROW_TAG = 7;
+  localparam int unsigned ROW_VALID = 16;
+
+  // Metadata fields
+  localparam int unsigned META_HIT = 102;
+  localparam int unsigned META_PERR = 108;
+  localparam int unsigned META_BIM_CTR = 114;
+  localparam int unsigned META_BIM_PERR = 118;
+
+  typedef logic [TABLE_ROW_W-1:0] table_row_t;
+  typedef logic [TABLE_ROW_W:0] table_word_t;
+  typedef logic [BIM_ROW_W:0] bim_word_t;
+
+  // Events the testbench counts for its coverage report
+  typedef struct {
+    int provider[TAGE_TABLES+1];
+    int alt_used;
+    int alt_from_table;
+    int bim_changed;
+    int provider_written;
+    int u_set;
+    int u_cleared;
+    int allocated[TAGE_TABLES+1];
+    int alloc_blocked;
+    int bim_perr;
+    int table_perr;
+    int parity_rewrite;
+    int two_errors;
+    int inject_done;
+    int inject_outside;
+    int both_slots_written;
+  } model_events_t;
+
+  function automatic logic [2:0] ctr_of(table_row_t row, int slot);
+    return (slot == 0) ? row[ROW_CTR0+:3] : row[ROW_CTR1+:3];
+  endfunction
+
+  function automatic logic [2:0] sat3(logic [2:0] value, logic up);
+    if (up) return (value == 3'd7) ? value : value + 3'd1;
+    return (value == 3'd0) ? value : value - 3'd1;
+  endfunction
+
+  function automatic logic [1:0] sat2(logic [1:0] value, logic up);
+    if (up) return (value == 2'd3) ? value : value + 2'd1;
+    return (value == 2'd0) ? value : value - 2'd1;
+  endfunction
+
+  function automatic logic [TABLE_ROW_BITS-1:0] table_row_index(logic [VA_W-1:0] pc,
+                                                                logic [TAGE_FOLD_IDX_W-1:0] fold);
+    return pc[14:6] ^ pc[23:15] ^ fold[8:0] ^ {fold[9], 8'b0};
+  endfunction
+
+  function automatic logic [TAG_W-1:0] table_tag(logic [VA_W-1:0] pc,
+                                                 logic [TAGE_FOLD_TAG_W-1:0] fold);
+    return pc[32:24] ^ fold ^ {pc[4:1], 5'b0};
+  endfunction
+
+  function automatic logic [BIM_INDEX_W-1:0] bim_index(logic [VA_W-1:0] pc);
+    return pc[16:6] ^ {7'b0, pc[4:1]};
+  endfunction
+
+  /* verilator lint_off DECLFILENAME */
+  class tage_model;
+    // Stored words, parity in the top bit
+    table_word_t table_mem[TAGE_TABLES][BANKS][TABLE_ROWS];
+    bim_word_t bim_mem[BANKS][BIM_ROWS];
+
+    // Global history
+    logic [GHIST_LEN-1:0] buffer;
+    lth_ghist_state_t hist;
+
+    // Answer pipeline
+    logic valid_p1, valid_p2;
+    lth_tage_resp_t resp_p1, resp_p2;
+    logic err_valid_p1, err_valid_p2;
+    lth_err_report_t err_p1, err_p2;
+
+    int unsigned init_edges;
+    model_events_t events;
+
+    function new();
+      events = '{default: 0};
+      reset();
+    endfunction
+
+    // Reset: history cleared, pipeline empty, walk restarted. The walk
+    // leaves every row clean, and nothing reads a RAM before it ends, so we
+    // clean the arrays at once.
+    function void reset();
+      foreach (table_mem[k, b, r]) table_mem[k][b][r] = '0;
+      foreach (bim_mem[b, r]) bim_mem[b][r] = bim_word(4'b0101);
+      buffer = '0;
+      hist = '0;
+      valid_p1 = 1'b0;
+      valid_p2 = 1'b0;
+      resp_p1 = '0;
+      resp_p2 = '0;
+      err_valid_p1 = 1'b0;
+      err_valid_p2 = 1'b0;
+      err_p1 = '0;
+      err_p2 = '0;
+      init_edges = 0;
+    endfunction
+
+    function bit init_done();
+      return init_edges >= INIT_EDGES;
+    endfunction
+
+    static function bim_word_t bim_word(logic [BIM_ROW_W-1:0] data);
+      return {^data, data};
+    endfunction
+
+    static function table_word_t table_word(table_row_t data);
+      return {^data, data};
+    endfunction
+
+    // History bit i, newest first
+    function logic history_bit(int i);
+      return buffer[GHIST_PTR_W'(hist.ptr-GHIST_PTR_W'(1)-GHIST_PTR_W'(i))];
+    endfunction
+
+    // Folds recomputed from the raw history
+    function logic [TAGE_FOLD_IDX_W-1:0] raw_fold_idx(int k);
+      logic [TAGE_FOLD_IDX_W-1:0] fold = '0;
+      for (int i = 0; i < HIST_LENGTH[k]; i++) begin
+        fold[i%TAGE_FOLD_IDX_W] ^= history_bit(i);
+      end
+      return fold;
+    endfunction
+
+    function logic [TAGE_FOLD_TAG_W-1:0] raw_fold_tag(int k);
+      logic [TAGE_FOLD_TAG_W-1:0] fold = '0;
+      for (int i = 0; i < HIST_LENGTH[k]; i++) begin
+        fold[i%TAGE_FOLD_TAG_W] ^= history_bit(i);
+      end
+      return fold;
+    endfunction
+
+    function void push_bit(logic b);
+      for (int k = 0; k < TAGE_TABLES; k++) begin
+        logic leaving;
+        logic [TAGE_FOLD_IDX_W-1:0] idx_fold;
+        logic [TAGE_FOLD_TAG_W-1:0] tag_fold;
+        leaving  = history_bit(HIST_LENGTH[k] - 1);
+        idx_fold = {hist.fold_idx[k][TAGE_FOLD_IDX_W-2:0], hist.fold_idx[k][TAGE_FOLD_IDX_W-1]};
+        idx_fold[0] ^= b;
+        idx_fold[HIST_LENGTH[k]%TAGE_FOLD_IDX_W] ^= leaving;
+        tag_fold = {hist.fold_tag[k][TAGE_FOLD_TAG_W-2:0], hist.fold_tag[k][TAGE_FOLD_TAG_W-1]};
+        tag_fold[0] ^= b;
+        tag_fold[HIST_LENGTH[k]%TAGE_FOLD_TAG_W] ^= leaving;
+        hist.fold_idx[k] = idx_fold;
+        hist.fold_tag[k] = tag_fold;
+      end
+      buffer[hist.ptr] = b;
+      hist.ptr = hist.ptr + GHIST_PTR_W'(1);
+    endfunction
+
+    function void push(lth_hist_push_t bits);
+      for (int i = 0; i < int'(bits.count) && i < BTB_SLOTS; i++) begin
+        push_bit(bits.taken[i]);
+      end
+    endfunction
+
+    function void repair(lth_ghist_repair_t r);
+      if (r.clear) begin
+        buffer = '0;
+        hist   = '0;
+      end else begin
+        hist = r.state;
+      end
+      push(r.push);
+    endfunction
+
+    // Lookup against the arrays as they stand
+    function void lookup(logic [VA_W-1:0] pc, lth_ghist_state_t h, output lth_tage_resp_t resp,
+                         output logic err_valid, output lth_err_report_t err);
+      logic bank;
+      table_row_t row[TAGE_TABLES];
+      logic [TAGE_TABLES-1:0] hit, perr;
+      logic [BIM_INDEX_W-1:0] bindex;
+      bim_word_t bword;
+      logic [BIM_ROW_W-1:0] bim;
+      logic bim_perr;
+      int p, a;
+
+      bank = pc[PRED_BANK_BIT];
+      resp = '0;
+      err_valid = 1'b0;
+      err = '0;
+      for (int k = 0; k < TAGE_TABLES; k++) begin
+        table_word_t word;
+        logic [TABLE_ROW_BITS-1:0] index;
+        index = table_row_index(pc, h.fold_idx[k]);
+        word = table_mem[k][bank][index];
+        row[k] = word[TABLE_ROW_W-1:0];
+        perr[k] = ^word;
+        hit[k] = row[k][ROW_VALID] && (row[k][ROW_TAG+:TAG_W] == table_tag(pc, h.fold_tag[k])) &&
+            !perr[k];
+        resp.meta[TABLE_ROW_W*k+:TABLE_ROW_W] = row[k];
+      end
+      bindex = bim_index(pc);
+      bword = bim_mem[bank][bindex];
+      bim_perr = ^bword;
+      bim = bim_perr ? 4'b0101 : bword[BIM_ROW_W-1:0];
+      resp.meta[META_HIT+:TAGE_TABLES] = hit;
+      resp.meta[META_PERR+:TAGE_TABLES] = perr;
+      resp.meta[META_BIM_CTR+:BIM_ROW_W] = bim;
+      resp.meta[META_BIM_PERR] = bim_perr;
+
+      // Provider and alternate
+      p = 0;
+      a = 0;
+      for (int k = TAGE_TABLES; k >= 1; k--) begin
+        if (hit[k-1]) begin
+          if (p == 0) p = k;
+          else if (a == 0) a = k;
+        end
+      end
+      events.provider[p]++;
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        logic prov, alt, weak_counter, use_alt;
+        prov = (p > 0) ? ctr_of(row[p-1], s) [2] : bim[2*s+1];
+        alt = (a > 0) ? ctr_of(row[a-1], s) [2] : bim[2*s+1];
+        weak_counter = (p > 0) && (ctr_of(row[p-1], s) inside {3'd3, 3'd4});
+        use_alt = (p > 0) && weak_counter && !row[p-1][ROW_U];
+        resp.taken[s] = use_alt ? alt : prov;
+        if (use_alt) begin
+          events.alt_used++;
+          if (a > 0) events.alt_from_table++;
+        end
+      end
+
+      // Error report: bimodal first, then the lowest table
+      if (bim_perr) events.bim_perr++;
+      if (perr != '0) events.table_perr++;
+      if ((bim_perr ? 1 : 0) + $countones(perr) > 1) events.two_errors++;
+      err.array = ARRAY_TAGE;
+      err.corrected = 1'b1;
+      if (bim_perr) begin
+        err_valid = 1'b1;
+        err.location = {3'd0, 1'b0, bindex, bank};
+      end else begin
+        for (int k = 0; k < TAGE_TABLES; k++) begin
+          if (perr[k] && !err_valid) begin
+            err_valid = 1'b1;
+            err.location = {3'(k + 1), 1'b0, 2'b0, table_row_index(pc, h.fold_idx[k]), bank};
+          end
+        end
+      end
+    endfunction
+
+    // Writes of one update, in injection order: the bimodal base, then
+    // tables 1 to 6. The injection, when armed, lands on the first one. With
+    // apply clear nothing changes, and we only learn whether it injects.
+    function bit update(lth_tage_update_t u, lth_inject_t inject, bit apply);
+      logic bank;
+      table_row_t row[TAGE_TABLES];
+      logic [TAGE_TABLES-1:0] hit, perr;
+      logic [BIM_ROW_W-1:0] bim, new_bim;
+      logic bim_perr;
+      bit bim_write;
+      bit table_write[TAGE_TABLES];
+      table_row_t table_data[TAGE_TABLES];
+      int p, a;
+      logic [BTB_SLOTS-1:0] prov, alt;
+      bit inject_pending, injected;
+      model_events_t saved;
+
+      saved = events;
+      bank  = u.start_va[PRED_BANK_BIT];
+      for (int k = 0; k < TAGE_TABLES; k++) begin
+        row[k] = u.meta[TABLE_ROW_W*k+:TABLE_ROW_W];
+        table_write[k] = 1'b0;
+        table_data[k] = '0;
+      end
+      hit = u.meta[META_HIT+:TAGE_TABLES];
+      perr = u.meta[META_PERR+:TAGE_TABLES];
+      bim = u.meta[META_BIM_CTR+:BIM_ROW_W];
+      bim_perr = u.meta[META_BIM_PERR];
+
+      p = 0;
+      a = 0;
+      for (int k = TAGE_TABLES; k >= 1; k--) begin
+        if (hit[k-1]) begin
+          if (p == 0) p = k;
+          else if (a == 0) a = k;
+        end
+      end
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        prov[s] = (p > 0) ? ctr_of(row[p-1], s) [2] : bim[2*s+1];
+        alt[s]  = (a > 0) ? ctr_of(row[a-1], s) [2] : bim[2*s+1];
+      end
+
+      // Bimodal base
+      new_bim   = bim;
+      bim_write = 1'b0;
+      if ((p == 0) || bim_perr) begin
+        for (int s = 0; s < BTB_SLOTS; s++) begin
+          if (u.br_valid[s] && (p == 0)) begin
+            new_bim[2*s+:2] = sat2(bim[2*s+:2], u.taken[s]);
+          end
+        end
+        bim_write = bim_perr || (new_bim != bim);
+        if (new_bim != bim) events.bim_changed++;
+      end
+
+      // Provider counters and usefulness
+      if (p > 0) begin
+        table_row_t old_row, new_row;
+        bit any_right, any_counted;
+        old_row = row[p-1];
+        new_row = old_row;
+        any_right = 1'b0;
+        any_counted = 1'b0;
+        for (int s = 0; s < BTB_SLOTS; s++) begin
+          if (u.br_valid[s]) begin
+            new_row[(s==0?ROW_CTR0 : ROW_CTR1)+:3] = sat3(ctr_of(old_row, s), u.taken[s]);
+            if (prov[s] != alt[s]) begin
+              any_counted = 1'b1;
+              if (prov[s] == u.taken[s]) any_right = 1'b1;
+            end
+          end
+        end
+        if (any_right) new_row[ROW_U] = 1'b1;
+        else if (any_counted) new_row[ROW_U] = 1'b0;
+        new_row[ROW_VALID] = 1'b1;
+        if (new_row[ROW_U] && !old_row[ROW_U]) events.u_set++;
+        if (!new_row[ROW_U] && old_row[ROW_U]) events.u_cleared++;
+        if ((new_row[ROW_CTR0+:6] != old_row[ROW_CTR0+:6]) || (new_row[ROW_U] != old_row[ROW_U]))
+        begin
+          table_write[p-1] = 1'b1;
+          table_data[p-1]  = new_row;
+          events.provider_written++;
+          if (u.br_valid == 2'b11) events.both_slots_written++;
+        end
+      end
+
+      // Allocation on a mispredict
+      if (((u.br_valid & u.mispredict) != '0) && (p < TAGE_TABLES)) begin
+        int chosen;
+        chosen = 0;
+        for (int j = p + 1; j <= TAGE_TABLES; j++) begin
+          if ((chosen == 0) && (!row[j-1][ROW_U] || perr[j-1])) chosen = j;
+        end
+        if (chosen != 0) begin
+          table_row_t fresh;
+          fresh = '0;
+          fresh[ROW_VALID] = 1'b1;
+          fresh[ROW_TAG+:TAG_W] = table_tag(u.start_va, u.hist.fold_tag[chosen-1]);
+          for (int s = 0; s < BTB_SLOTS; s++) begin
+            fresh[(s==0?ROW_CTR0 : ROW_CTR1)+:3] = (u.br_valid[s] && u.taken[s]) ? 3'd4 : 3'd3;
+          end
+          table_write[chosen-1] = 1'b1;
+          table_data[chosen-1]  = fresh;
+          events.allocated[chosen]++;
+        end else begin
+          for (int j = p + 1; j <= TAGE_TABLES; j++) begin
+            table_write[j-1] = 1'b1;
+            table_data[j-1] = row[j-1];
+            table_data[j-1][ROW_U] = 1'b0;
+          end
+          events.alloc_blocked++;
+          events.allocated[0]++;
+        end
+      end
+
+      // Parity rewrite of failing rows the allocation left alone
+      for (int k = 0; k < TAGE_TABLES; k++) begin
+        if (perr[k] && !table_write[k]) begin
+          table_write[k] = 1'b1;
+          table_data[k]  = '0;
+          events.parity_rewrite++;
+        end
+      end
+      if (bim_perr) events.parity_rewrite++;
+
+      // Writes, with the injection on the first one
+      inject_pending = inject.arm && (inject.array == ARRAY_TAGE);
+      injected = 1'b0;
+      if (bim_write) begin
+        bim_word_t word;
+        word = bim_word(new_bim);
+        if (inject_pending) begin
+          if (int'(inject.bit_index) < BIM_ROW_W + 1) begin
+            word[3'(inject.bit_index)] = ~word[3'(inject.bit_index)];
+          end else begin
+            events.inject_outside++;
+          end
+          inject_pending = 1'b0;
+          injected = 1'b1;
+        end
+        if (apply) bim_mem[bank][bim_index(u.start_va)] = word;
+      end
+      for (int k = 0; k < TAGE_TABLES; k++) begin
+        if (table_write[k]) begin
+          table_word_t word;
+          word = table_word(table_data[k]);
+          if (inject_pending) begin
+            if (int'(inject.bit_index) < TABLE_ROW_W + 1) begin
+              word[5'(inject.bit_index)] = ~word[5'(inject.bit_index)];
+            end else begin
+              events.inject_outside++;
+            end
+            inject_pending = 1'b0;
+            injected = 1'b1;
+          end
+          if (apply) table_mem[k][bank][table_row_index(u.start_va, u.hist.fold_idx[k])] = word;
+        end
+      end
+      if (injected) events.inject_done++;
+      if (!apply) events = saved;
+      return injected;
+    endfunction
+
+    // One rising edge with the inputs of the cycle that it ends
+    function void clock(logic req_valid, logic [VA_W-1:0] req_pc, logic push_valid,
+                        lth_hist_push_t push_bits, logic repair_valid,
+                        lth_ghist_repair_t repair_bits, logic update_fire,
+                        lth_tage_update_t update_bits, lth_inject_t inject);
+      lth_tage_resp_t resp;
+      logic err_valid;
+      lth_err_report_t err;
+
+      // Answer pipeline
+      valid_p2 = valid_p1;
+      resp_p2 = resp_p1;
+      err_valid_p2 = err_valid_p1;
+      err_p2 = err_p1;
+      valid_p1 = req_valid;
+      resp_p1 = '0;
+      err_valid_p1 = 1'b0;
+      err_p1 = '0;
+      if (req_valid && init_done()) begin
+        lookup(req_pc, hist, resp, err_valid, err);
+        resp_p1 = resp;
+        err_valid_p1 = err_valid;
+        err_p1 = err;
+      end
+
+      // Commit-time write
+      if (update_fire) begin
+        void'(update(update_bits, inject, 1'b1));
+      end
+
+      // History
+      if (repair_valid) begin
+        repair(repair_bits);
+      end else if (push_valid) begin
+        push(push_bits);
+      end
+
+      if (!init_done()) init_edges++;
+    endfunction
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
+endpackage
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,622 @@
+// Unit testbench of lth_tage against lth_tage_ref_pkg
+
+// Struct fields and loop variables are wider than the parts the checks use
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_lth_tage;
+  import lth_pkg::*;
+  import lth_tage_ref_pkg::*;
+
+  localparam int unsigned MAX_ERRORS = 10;
+  localparam int unsigned UPDATE_WAIT_LIMIT = 3000;
+  localparam int unsigned RESET_PERIOD = 20000;
+
+  typedef enum int {
+    OUT_TAKEN,
+    OUT_NOT_TAKEN,
+    OUT_BIASED,
+    OUT_LOOP,
+    OUT_PATTERN,
+    OUT_HISTORY,
+    OUT_KINDS
+  } outcome_e;
+
+  typedef struct {
+    logic [VA_W-1:0] pc;
+    logic [BTB_SLOTS-1:0] cond;
+    outcome_e kind[BTB_SLOTS];
+    int period[BTB_SLOTS];
+    logic [31:0] pattern[BTB_SLOTS];
+    int distance[BTB_SLOTS];
+  } block_t;
+
+  // A lookup on its way to p2
+  typedef struct {
+    int epoch;
+    int block;
+    int iteration;
+    logic [VA_W-1:0] pc;
+    lth_ghist_state_t hist;
+  } lookup_t;
+
+  // The block whose mispredict waits for its repair
+  typedef struct {
+    bit valid;
+    int cycle;
+    bit clear;
+    lth_ghist_state_t state;
+    lth_hist_push_t bits;
+    int block;
+    int iteration;
+  } repair_plan_t;
+
+  typedef enum int {
+    COV_LOOKUP_BEFORE_INIT,
+    COV_RESET_IN_TRAFFIC,
+    COV_FIRST_CYCLE_LOOKUP,
+    COV_REPAIR_STATE,
+    COV_REPAIR_CLEAR,
+    COV_REPAIR_OVER_PUSH,
+    COV_REFETCH_REPAIR,
+    COV_PUSH_TWO,
+    COV_UPDATE_HELD_BY_BANK,
+    COV_UPDATE_HELD_BY_READY,
+    COV_FUZZ_UPDATE,
+    COV_INJECT_OTHER_CLASS,
+    COV_MISPREDICT,
+    COV_COUNT
+  } cov_e;
+
+  logic clk;
+  logic rst_n;
+
+  logic req_valid_p0;
+  logic [VA_W-1:0] req_pc_p0;
+  logic resp_valid_p2;
+  lth_tage_resp_t resp_p2;
+  lth_ghist_state_t hist;
+  logic push_valid_p2;
+  lth_hist_push_t push_p2;
+  logic repair_valid;
+  lth_ghist_repair_t repair;
+  logic update_valid;
+  lth_tage_update_t update;
+  logic update_ready;
+  logic init_done;
+  logic err_valid;
+  lth_err_report_t err;
+  lth_inject_t inject;
+  logic inject_done;
+
+  lth_tage u_dut (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .pred_tage_req_valid_p0      (req_valid_p0),
+      .pred_tage_req_pc_p0         (req_pc_p0),
+      .tage_pred_resp_valid_p2     (resp_valid_p2),
+      .tage_pred_resp_p2           (resp_p2),
+      .tage_pred_hist              (hist),
+      .pred_tage_hist_push_valid_p2(push_valid_p2),
+      .pred_tage_hist_push_p2      (push_p2),
+      .pred_tage_repair_valid      (repair_valid),
+      .pred_tage_repair            (repair),
+      .pred_tage_update_valid      (update_valid),
+      .pred_tage_update            (update),
+      .tage_pred_update_ready      (update_ready),
+      .tage_pred_init_done         (init_done),
+      .tage_ras_err_valid          (err_valid),
+      .tage_ras_err                (err),
+      .ras_tage_inject             (inject),
+      .tage_ras_inject_done        (inject_done)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  tage_model model;
+  int errors;
+  int cycle;
+  int cov[COV_COUNT];
+
+  function automatic void fail(string what);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, what);
+    if (errors >= MAX_ERRORS) $fatal(1, "FAIL: too many errors");
+  endfunction
+
+  // Program of blocks walked in a loop, and the predictor top stand-in
+  // ---------------------------------------------------------------------------
+
+  block_t blocks[$];
+  int position;
+  int iteration;
+  lookup_t inflight[$];
+  lookup_t lookup_p1;
+  lookup_t lookup_p2;
+  bit have_p1, have_p2;
+  int epoch;
+  bit wrong_path;
+  repair_plan_t plan;
+  lth_tage_update_t commits[$];
+  int update_wait;
+  bit last_answer_valid;
+  lookup_t last_answer;
+  lth_ghist_state_t last_checkpoint;
+  lth_hist_push_t last_actual;
+  int inject_age;
+  bit inject_was_done;
+
+  function automatic logic [VA_W-1:0] random_pc();
+    logic [VA_W-1:0] pc;
+    pc = VA_W'({$urandom, $urandom});
+    pc[0] = 1'b0;
+    // Keep most blocks in a few regions so tags and rows meet
+    if ($urandom_range(3) != 0) pc[VA_W-1:34] = '0;
+    return pc;
+  endfunction
+
+  // Mostly repeating outcomes, so the long histories recur
+  function automatic outcome_e pick_kind();
+    int draw;
+    draw = $urandom_range(99);
+    if (draw < 10) return OUT_TAKEN;
+    if (draw < 20) return OUT_NOT_TAKEN;
+    if (draw < 25) return OUT_BIASED;
+    if (draw < 55) return OUT_LOOP;
+    if (draw < 80) return OUT_PATTERN;
+    return OUT_HISTORY;
+  endfunction
+
+  function automatic void new_program();
+    int length;
+    blocks.delete();
+    length = $urandom_range(16, 2);
+    for (int b = 0; b < length; b++) begin
+      block_t block;
+      block.pc   = random_pc();
+      block.cond = BTB_SLOTS'($urandom_range(3));
+      for (int s = 0; s < BTB_SLOTS; s++) begin
+        block.kind[s] = pick_kind();
+        block.period[s] = $urandom_range(8, 2);
+        block.pattern[s] = $urandom;
+        block.distance[s] = $urandom_range(137, 0);
+      end
+      blocks.push_back(block);
+    end
+    position  = 0;
+    iteration = 0;
+
+    // Lookups of the old blocks are dropped, its mispredict with them
+    epoch++;
+    plan = '{default: 0};
+    wrong_path = 1'b0;
+    last_answer_valid = 1'b0;
+  endfunction
+
+  function automatic logic outcome(int b, int iter, int slot);
+    block_t block;
+    block = blocks[b];
+    case (block.kind[slot])
+      OUT_TAKEN: return 1'b1;
+      OUT_NOT_TAKEN: return 1'b0;
+      OUT_BIASED: return $urandom_range(9) != 0;
+      OUT_LOOP: return (iter % block.period[slot]) != (block.period[slot] - 1);
+      OUT_PATTERN: return block.pattern[slot][iter%block.period[slot]];
+      default: return model.history_bit(block.distance[slot]) ^ model.history_bit(slot);
+    endcase
+  endfunction
+
+  // Direction bits of a block along a path: slots with a conditional
+  // branch, in order, up to the first taken one
+  function automatic lth_hist_push_t path_bits(logic [BTB_SLOTS-1:0] cond,
+                                               logic [BTB_SLOTS-1:0] taken);
+    lth_hist_push_t bits;
+    bits = '0;
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      if (cond[s]) begin
+        bits.taken[bits.count[0]] = taken[s];
+        bits.count++;
+        if (taken[s]) break;
+      end
+    end
+    return bits;
+  endfunction
+
+
+  function automatic lth_tage_update_t fuzz(lth_tage_update_t u);
+    u.meta = {$urandom, $urandom, $urandom, $urandom};
+    u.meta[TAGE_META_W-1:META_BIM_PERR+1] = '0;
+    u.hist.fold_idx = (TAGE_TABLES * TAGE_FOLD_IDX_W)'({$urandom, $urandom});
+    u.hist.fold_tag = (TAGE_TABLES * TAGE_FOLD_TAG_W)'({$urandom, $urandom});
+    u.br_valid = BTB_SLOTS'($urandom);
+    u.taken = BTB_SLOTS'($urandom);
+    u.mispredict = BTB_SLOTS'($urandom);
+    // A failing row never hits
+    u.meta[META_HIT+:TAGE_TABLES] &= ~u.meta[META_PERR+:TAGE_TABLES];
+    return u;
+  endfunction
+
+  // What the stand-in does with the answer in p2 this cycle: push the
+  // predicted path, plan a repair on a mispredict, queue the commit
+  task automatic take_answer();
+    lookup_t look;
+    logic [BTB_SLOTS-1:0] actual;
+    lth_hist_push_t predicted_bits, actual_bits;
+    lth_tage_update_t u;
+    logic [BTB_SLOTS-1:0] reached;
+
+    push_valid_p2 = 1'b0;
+    push_p2 = '0;
+    if (!have_p2 || (lookup_p2.epoch != epoch)) return;
+    look = lookup_p2;
+    push_valid_p2 = 1'b1;
+    if (wrong_path) begin
+      push_p2 = path_bits(blocks[look.block].cond, model.resp_p2.taken);
+      return;
+    end
+
+    for (int s = 0; s < BTB_SLOTS; s++) actual[s] = outcome(look.block, look.iteration, s);
+    predicted_bits = path_bits(blocks[look.block].cond, model.resp_p2.taken);
+    actual_bits = path_bits(blocks[look.block].cond, actual);
+    push_p2 = predicted_bits;
+    if (predicted_bits.count == 2) cov[COV_PUSH_TWO]++;
+
+    // Commit of this block
+    reached = '0;
+    for (int s = 0; s < BTB_SLOTS; s++) begin
+      if (blocks[look.block].cond[s]) begin
+        reached[s] = 1'b1;
+        if (actual[s]) break;
+      end
+    end
+    u = '0;
+    u.start_va = look.pc;
+    u.hist = look.hist;
+    u.br_valid = reached;
+    u.taken = actual & reached;
+    u.mispredict = (model.resp_p2.taken ^ actual) & reached;
+    u.meta = model.resp_p2.meta;
+    u.keep = |u.mispredict;
+    if ($urandom_range(99) < 3) begin
+      u = fuzz(u);
+      cov[COV_FUZZ_UPDATE]++;
+    end
+    commits.push_back(u);
+
+    last_answer_valid = 1'b1;
+    last_answer = look;
+    last_checkpoint = model.hist;
+    last_actual = actual_bits;
+
+    if (predicted_bits != actual_bits) begin
+      cov[COV_MISPREDICT]++;
+      wrong_path = 1'b1;
+      plan.valid = 1'b1;
+      plan.cycle = cycle + $urandom_range(4, 0);
+      plan.clear = ($urandom_range(19) == 0);
+      plan.state = model.hist;
+      plan.bits = actual_bits;
+      plan.block = look.block;
+      plan.iteration = look.iteration;
+    end
+  endtask
+
+  // Resume the blocks after a block and squash what is in flight
+  function automatic void resume_after(int b, int iter);
+    position  = b + 1;
+    iteration = iter;
+    if (position == blocks.size()) begin
+      position  = 0;
+      iteration = iter + 1;
+    end
+    epoch++;
+    wrong_path = 1'b0;
+    // A cleared history leaves older checkpoints without their bits
+    last_answer_valid = 1'b0;
+  endfunction
+
+  task automatic drive_cycle();
+    bit   lookup_now;
+    logic bank;
+
+    // p2 answer, then a repair that may override the push
+    take_answer();
+    repair_valid = 1'b0;
+    repair = '0;
+    if (plan.valid && (cycle >= plan.cycle)) begin
+      repair_valid = 1'b1;
+      repair.clear = plan.clear;
+      repair.state = plan.state;
+      repair.push  = plan.bits;
+      if (plan.clear) cov[COV_REPAIR_CLEAR]++;
+      else cov[COV_REPAIR_STATE]++;
+      if (push_valid_p2) cov[COV_REPAIR_OVER_PUSH]++;
+      resume_after(plan.block, plan.iteration);
+      plan.valid = 1'b0;
+    end else if (!wrong_path && last_answer_valid && ($urandom_range(299) == 0)) begin
+      // Refetch after the last answered block
+      repair_valid = 1'b1;
+      repair.state = last_checkpoint;
+      repair.push  = last_actual;
+      cov[COV_REFETCH_REPAIR]++;
+      if (push_valid_p2) cov[COV_REPAIR_OVER_PUSH]++;
+      resume_after(last_answer.block, last_answer.iteration);
+    end
+
+    // p0 lookup along the blocks
+    lookup_now = ($urandom_range(9) < 8);
+    req_valid_p0 = lookup_now;
+    req_pc_p0 = lookup_now ? blocks[position].pc : VA_W'({$urandom, $urandom});
+    if (lookup_now) begin
+      lookup_t look;
+      look.epoch = epoch;
+      look.block = position;
+      look.iteration = iteration;
+      look.pc = blocks[position].pc;
+      look.hist = model.hist;
+      inflight.push_back(look);
+      if (!init_done) cov[COV_LOOKUP_BEFORE_INIT]++;
+      position++;
+      if (position == blocks.size()) begin
+        position = 0;
+        iteration++;
+      end
+    end
+
+    // Commit-time update, never into the bank p0 reads
+    update_valid = 1'b0;
+    update = commits.size() != 0 ? commits[0] : '0;
+    if (commits.size() != 0) begin
+      bank = commits[0].start_va[PRED_BANK_BIT];
+      if (lookup_now && (req_pc_p0[PRED_BANK_BIT] == bank)) begin
+        cov[COV_UPDATE_HELD_BY_BANK]++;
+      end else if ($urandom_range(9) < 8) begin
+        update_valid = 1'b1;
+      end
+    end
+
+    // Injection, held until done
+    if (inject.arm && inject_was_done) begin
+      inject = '0;
+    end else if (inject.arm) begin
+      inject_age++;
+      if ((inject.array != ARRAY_TAGE) && (inject_age > 20)) begin
+        cov[COV_INJECT_OTHER_CLASS]++;
+        inject = '0;
+      end
+    end else if (init_done && ($urandom_range(199) == 0)) begin
+      inject.arm = 1'b1;
+      inject.array = ($urandom_range(9) == 0) ? ARRAY_BTB : ARRAY_TAGE;
+      inject.bit_index = 10'($urandom_range(19));
+      inject_age = 0;
+    end
+    inject_was_done = 1'b0;
+  endtask
+
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  // Registered outputs, before the inputs of the cycle are driven
+  task automatic check_registered();
+    if (resp_valid_p2 !== model.valid_p2) begin
+      fail($sformatf("answer valid %b, expected %b", resp_valid_p2, model.valid_p2));
+    end else if (resp_valid_p2 && (resp_p2 !== model.resp_p2)) begin
+      fail($sformatf(
+           "answer for pc %h: taken %b meta %h, expected taken %b meta %h",
+           lookup_p2.pc,
+           resp_p2.taken,
+           resp_p2.meta,
+           model.resp_p2.taken,
+           model.resp_p2.meta
+           ));
+    end
+    if (err_valid !== model.err_valid_p2) begin
+      fail($sformatf(
+           "error report valid %b, expected %b (expected location %h)",
+           err_valid,
+           model.err_valid_p2,
+           model.err_p2.location
+           ));
+    end else if (err_valid && (err !== model.err_p2)) begin
+      fail($sformatf("error report %p, expected %p", err, model.err_p2));
+    end
+    if (init_done !== model.init_done()) begin
+      fail($sformatf(
+           "init done %b, expected %b after %0d edges",
+           init_done,
+           model.init_done(),
+           model.init_edges
+           ));
+    end
+    if (hist !== model.hist) begin
+      fail($sformatf("history %p, expected %p", hist, model.hist));
+    end
+    for (int k = 0; k < TAGE_TABLES; k++) begin
+      if ((hist.fold_idx[k] !== model.raw_fold_idx(
+              k
+          )) || (hist.fold_tag[k] !== model.raw_fold_tag(
+              k
+          ))) begin
+        fail($sformatf(
+             "table %0d folds %h/%h, raw history gives %h/%h",
+             k + 1,
+             hist.fold_idx[k],
+             hist.fold_tag[k],
+             model.raw_fold_idx(
+                 k
+             ),
+             model.raw_fold_tag(
+                 k
+             )
+             ));
+      end
+    end
+  endtask
+
+  // Outputs that may follow this cycle's inputs
+  task automatic check_handshakes();
+    bit expected_done;
+    if (update_ready !== model.init_done()) begin
+      fail($sformatf("update ready %b, expected %b", update_ready, model.init_done()));
+    end
+    expected_done = update_valid && update_ready && model.update(update, inject, 1'b0);
+    if (inject_done !== expected_done) begin
+      fail($sformatf("inject done %b, expected %b", inject_done, expected_done));
+    end
+    inject_was_done = inject_done;
+  endtask
+
+  task automatic check_reset_quiet();
+    if (resp_valid_p2 !== 1'b0 || update_ready !== 1'b0 || init_done !== 1'b0 ||
+        err_valid !== 1'b0 || inject_done !== 1'b0) begin
+      fail("valid, ready or done high in reset");
+    end
+  endtask
+
+  // Clock edge: advance the stand-in's pipeline and the model
+  task automatic clock_edge();
+    bit fire;
+    fire = update_valid && update_ready;
+    model.clock(req_valid_p0, req_pc_p0, push_valid_p2, push_p2, repair_valid, repair, fire, update,
+                inject);
+    if (fire) begin
+      void'(commits.pop_front());
+      update_wait = 0;
+    end else if (commits.size() != 0) begin
+      if (!update_ready) cov[COV_UPDATE_HELD_BY_READY]++;
+      update_wait++;
+      if (update_wait > UPDATE_WAIT_LIMIT)
+        $fatal(1, "FAIL: update not taken in %0d cycles", update_wait);
+    end
+    have_p2   = have_p1;
+    lookup_p2 = lookup_p1;
+    have_p1   = req_valid_p0;
+    if (req_valid_p0) lookup_p1 = inflight.pop_front();
+  endtask
+
+  task automatic drive_idle();
+    req_valid_p0 = 1'b0;
+    req_pc_p0 = '0;
+    push_valid_p2 = 1'b0;
+    push_p2 = '0;
+    repair_valid = 1'b0;
+    repair = '0;
+    update_valid = 1'b0;
+    update = '0;
+    inject = '0;
+  endtask
+
+  task automatic clear_standin();
+    inflight.delete();
+    commits.delete();
+    have_p1 = 1'b0;
+    have_p2 = 1'b0;
+    plan = '{default: 0};
+    wrong_path = 1'b0;
+    last_answer_valid = 1'b0;
+    update_wait = 0;
+    inject_was_done = 1'b0;
+    position = 0;
+    iteration = 0;
+    epoch++;
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst_n = 1'b0;
+    drive_idle();
+    clear_standin();
+    model.reset();
+    repeat (cycles) begin
+      #1;
+      check_reset_quiet();
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+  endtask
+
+  // Main loop
+  // ---------------------------------------------------------------------------
+
+  int unsigned seed;
+  int unsigned cycles;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 60000;
+    void'($urandom(seed));
+    $display("tb_lth_tage: seed %0d, %0d cycles", seed, cycles);
+    errors = 0;
+    cycle  = 0;
+    epoch  = 0;
+    foreach (cov[i]) cov[i] = 0;
+    model = new();
+    drive_idle();
+    new_program();
+
+    // A real falling edge, so the asynchronous reset acts before the first clock
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    @(negedge clk);
+    apply_reset(3);
+
+    while (cycle < int'(cycles)) begin
+      if ((cycle % 6000) == 5999) new_program();
+
+      // Reset in mid-traffic, then a lookup in the first cycle after it
+      if ((cycle % RESET_PERIOD) == RESET_PERIOD - 1) begin
+        cov[COV_RESET_IN_TRAFFIC]++;
+        apply_reset($urandom_range(4, 1));
+        check_registered();
+        drive_cycle();
+        if (req_valid_p0) cov[COV_FIRST_CYCLE_LOOKUP]++;
+      end else begin
+        check_registered();
+        drive_cycle();
+      end
+      #1;
+      check_handshakes();
+      @(posedge clk);
+      clock_edge();
+      cycle++;
+      @(negedge clk);
+    end
+
+    // Every scenario must have happened
+    $display("model events: provider %p, allocated %p (index 0: none free)", model.events.provider,
+             model.events.allocated);
+    $display("  alt_used %0d alt_from_table %0d bim_changed %0d provider_written %0d",
+             model.events.alt_used, model.events.alt_from_table, model.events.bim_changed,
+             model.events.provider_written);
+    $display("  u_set %0d u_cleared %0d bim_perr %0d table_perr %0d parity_rewrite %0d",
+             model.events.u_set, model.events.u_cleared, model.events.bim_perr,
+             model.events.table_perr, model.events.parity_rewrite);
+    $display("  two_errors %0d inject_done %0d inject_outside %0d both_slots_written %0d",
+             model.events.two_errors, model.events.inject_done, model.events.inject_outside,
+             model.events.both_slots_written);
+    for (int k = 1; k <= TAGE_TABLES; k++) begin
+      if (model.events.provider[k] == 0) fail($sformatf("table %0d never provided", k));
+      if (model.events.allocated[k] == 0) fail($sformatf("table %0d never allocated", k));
+    end
+    if (model.events.alloc_blocked == 0) fail("no allocation found every candidate useful");
+    if (model.events.alt_from_table == 0) fail("no answer came from a tagged alternate");
+    if (model.events.u_set == 0 || model.events.u_cleared == 0) fail("usefulness never moved");
+    if (model.events.bim_perr == 0 || model.events.table_perr == 0) fail("parity never failed");
+    if (model.events.inject_outside == 0) fail("no injection past the stored width");
+    if (model.events.both_slots_written == 0) fail("no provider update of both slots");
+    for (int i = 0; i < COV_COUNT; i++) begin
+      cov_e item;
+      item = cov_e'(i);
+      $display("  %-26s %0d", item.name(), cov[i]);
+      if (cov[i] == 0) fail($sformatf("scenario %s never happened", item.name()));
+    end
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS: tb_lth_tage seed %0d, %0d cycles", seed, cycle);
+    $finish;
+  end
+
+  // Overall time limit
+  initial begin
+    #(64'd20 * 64'd1000000);
+    $fatal(1, "FAIL: testbench time limit reached");
+  end
+
+endmodule
