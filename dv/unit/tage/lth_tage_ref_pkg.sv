@@ -475,6 +475,146 @@ package lth_tage_ref_pkg;
       if (!init_done()) init_edges++;
     endfunction
   endclass
+
+  // Indirect predictor
+  localparam int unsigned IT_ROWS = ITTAGE_ENTRIES / BANKS;
+  localparam int unsigned IT_ROW_BITS = $clog2(IT_ROWS);
+  localparam int unsigned IT_ROW_W = 58;
+  localparam int unsigned IT_INIT_EDGES = 256;
+  localparam int unsigned IT_FOLD_TABLE = 3;
+
+  typedef logic [IT_ROW_W:0] it_word_t;
+
+  typedef struct {
+    int hit;
+    int perr;
+    int allocated;
+    int replaced;
+    int parity_rewrite;
+    int inject_done;
+    int inject_outside;
+  } it_events_t;
+
+  function automatic logic [IT_ROW_BITS-1:0] it_row_index(logic [VA_W-1:0] pc, lth_ghist_state_t h);
+    logic [TAGE_FOLD_IDX_W-1:0] fold;
+    fold = h.fold_idx[IT_FOLD_TABLE];
+    return pc[13:6] ^ pc[21:14] ^ fold[7:0] ^ {fold[9:8], 6'b0};
+  endfunction
+
+  function automatic logic [TAG_W-1:0] it_tag(logic [VA_W-1:0] pc, lth_ghist_state_t h);
+    return pc[30:22] ^ h.fold_tag[IT_FOLD_TABLE] ^ {pc[4:1], 5'b0};
+  endfunction
+
+  class ittage_model;
+    it_word_t mem[BANKS][IT_ROWS];
+    logic valid_p1, valid_p2;
+    lth_ittage_resp_t resp_p1, resp_p2;
+    logic err_valid_p1, err_valid_p2;
+    lth_err_report_t err_p1, err_p2;
+    int unsigned init_edges;
+    it_events_t events;
+
+    function new();
+      events = '{default: 0};
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (mem[b, r]) mem[b][r] = '0;
+      valid_p1 = 1'b0;
+      valid_p2 = 1'b0;
+      resp_p1 = '0;
+      resp_p2 = '0;
+      err_valid_p1 = 1'b0;
+      err_valid_p2 = 1'b0;
+      err_p1 = '0;
+      err_p2 = '0;
+      init_edges = 0;
+    endfunction
+
+    function bit init_done();
+      return init_edges >= IT_INIT_EDGES;
+    endfunction
+
+    function void lookup(logic [VA_W-1:0] pc, lth_ghist_state_t h, output lth_ittage_resp_t resp,
+                         output logic err_valid, output lth_err_report_t err);
+      it_word_t word;
+      logic [IT_ROW_BITS-1:0] row;
+      logic perr;
+      row = it_row_index(pc, h);
+      word = mem[pc[PRED_BANK_BIT]][row];
+      perr = ^word;
+      resp = '0;
+      resp.hit = word[IT_ROW_W-1] && (word[IT_ROW_W-2-:TAG_W] == it_tag(pc, h)) && !perr;
+      if (resp.hit) resp.target = word[VA_W-1:0];
+      resp.meta[0] = resp.hit;
+      resp.meta[1] = perr;
+      err_valid = perr;
+      err = '0;
+      err.array = ARRAY_ITTAGE;
+      err.corrected = 1'b1;
+      if (perr) err.location = {7'b0, row, pc[PRED_BANK_BIT]};
+      if (resp.hit) events.hit++;
+      if (perr) events.perr++;
+    endfunction
+
+    // Returns whether the write takes an armed injection; with apply clear
+    // nothing changes
+    function bit update(lth_ittage_update_t u, lth_inject_t inject, bit apply);
+      it_word_t word;
+      bit write;
+      write = 1'b0;
+      word  = '0;
+      if (u.mispredict) begin
+        write = 1'b1;
+        word[IT_ROW_W-1:0] = {1'b1, it_tag(u.start_va, u.hist), u.target};
+        if (apply) begin
+          if (u.meta[0]) events.replaced++;
+          else events.allocated++;
+        end
+      end else if (u.meta[1]) begin
+        write = 1'b1;
+        if (apply) events.parity_rewrite++;
+      end
+      if (!write) return 1'b0;
+      word[IT_ROW_W] = ^word[IT_ROW_W-1:0];
+      if (inject.arm && (inject.array == ARRAY_ITTAGE)) begin
+        if (int'(inject.bit_index) <= int'(IT_ROW_W)) begin
+          word[6'(inject.bit_index)] = ~word[6'(inject.bit_index)];
+        end else if (apply) begin
+          events.inject_outside++;
+        end
+        if (apply) events.inject_done++;
+        if (apply) mem[u.start_va[PRED_BANK_BIT]][it_row_index(u.start_va, u.hist)] = word;
+        return 1'b1;
+      end
+      if (apply) mem[u.start_va[PRED_BANK_BIT]][it_row_index(u.start_va, u.hist)] = word;
+      return 1'b0;
+    endfunction
+
+    function void clock(logic req_valid, logic [VA_W-1:0] req_pc, lth_ghist_state_t req_hist,
+                        logic update_fire, lth_ittage_update_t update_bits, lth_inject_t inject);
+      lth_ittage_resp_t resp;
+      logic err_valid;
+      lth_err_report_t err;
+      valid_p2 = valid_p1;
+      resp_p2 = resp_p1;
+      err_valid_p2 = err_valid_p1;
+      err_p2 = err_p1;
+      valid_p1 = req_valid;
+      resp_p1 = '0;
+      err_valid_p1 = 1'b0;
+      err_p1 = '0;
+      if (req_valid && init_done()) begin
+        lookup(req_pc, req_hist, resp, err_valid, err);
+        resp_p1 = resp;
+        err_valid_p1 = err_valid;
+        err_p1 = err;
+      end
+      if (update_fire) void'(update(update_bits, inject, 1'b1));
+      if (!init_done()) init_edges++;
+    endfunction
+  endclass
   /* verilator lint_on DECLFILENAME */
 
 endpackage

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Builds the TAGE unit testbench with Verilator and runs it on three seeds
+# Builds the TAGE and indirect predictor unit testbench with Verilator and runs it on three seeds
 set -euo pipefail
 
 here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
@@ -41,10 +41,10 @@ for seed in ${seeds}; do
   log="${build}/seed_${seed}.log"
   if "${build}/Vtb_lth_tage" +verilator+rand+reset+2 "+verilator+seed+${seed}" \
     "+seed=${seed}" "+cycles=${cycles}" >"${log}" 2>&1 && grep -q '^PASS' "${log}"; then
-    echo "PASS: tage seed ${seed}"
+    echo "PASS: tage and ittage seed ${seed}"
   else
     tail -n 30 "${log}"
-    echo "FAIL: tage seed ${seed}"
+    echo "FAIL: tage and ittage seed ${seed}"
     status=1
   fi
 done

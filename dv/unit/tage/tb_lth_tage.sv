@@ -1,4 +1,4 @@
-// Unit testbench of lth_tage against lth_tage_ref_pkg
+// Unit testbench of lth_tage and lth_ittage against lth_tage_ref_pkg
 
 // Struct fields and loop variables are wider than the parts the checks use
 /* verilator lint_off UNUSEDSIGNAL */
@@ -27,6 +27,9 @@ module tb_lth_tage;
     int period[BTB_SLOTS];
     logic [31:0] pattern[BTB_SLOTS];
     int distance[BTB_SLOTS];
+    bit indirect;
+    logic [VA_W-1:0] targets[4];
+    int target_period;
   } block_t;
 
   // A lookup on its way to p2
@@ -63,6 +66,7 @@ module tb_lth_tage;
     COV_FUZZ_UPDATE,
     COV_INJECT_OTHER_CLASS,
     COV_MISPREDICT,
+    COV_DIRECTED_ALLOCATION,
     COV_COUNT
   } cov_e;
 
@@ -87,6 +91,18 @@ module tb_lth_tage;
   lth_inject_t inject;
   logic inject_done;
 
+  logic it_resp_valid_p2;
+  lth_ittage_resp_t it_resp_p2;
+  logic it_update_valid;
+  lth_ittage_update_t it_update;
+  logic it_update_ready;
+  logic it_init_done;
+  logic it_err_valid;
+  lth_err_report_t it_err;
+  lth_inject_t it_inject;
+  logic it_inject_done;
+  lth_ghist_state_t it_req_hist;
+
   lth_tage u_dut (
       .clk                         (clk),
       .rst_n                       (rst_n),
@@ -109,10 +125,30 @@ module tb_lth_tage;
       .tage_ras_inject_done        (inject_done)
   );
 
+  // The indirect predictor looks up every block with the same history
+  lth_ittage u_ittage (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .pred_ittage_req_valid_p0 (req_valid_p0),
+      .pred_ittage_req_pc_p0    (req_pc_p0),
+      .pred_ittage_req_hist_p0  (it_req_hist),
+      .ittage_pred_resp_valid_p2(it_resp_valid_p2),
+      .ittage_pred_resp_p2      (it_resp_p2),
+      .pred_ittage_update_valid (it_update_valid),
+      .pred_ittage_update       (it_update),
+      .ittage_pred_update_ready (it_update_ready),
+      .ittage_pred_init_done    (it_init_done),
+      .ittage_ras_err_valid     (it_err_valid),
+      .ittage_ras_err           (it_err),
+      .ras_ittage_inject        (it_inject),
+      .ittage_ras_inject_done   (it_inject_done)
+  );
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
   tage_model model;
+  ittage_model it_model;
   int errors;
   int cycle;
   int cov[COV_COUNT];
@@ -144,6 +180,10 @@ module tb_lth_tage;
   lth_hist_push_t last_actual;
   int inject_age;
   bit inject_was_done;
+  lth_ittage_update_t it_commits[$];
+  int it_update_wait;
+  int it_inject_age;
+  bit it_inject_was_done;
 
   function automatic logic [VA_W-1:0] random_pc();
     logic [VA_W-1:0] pc;
@@ -180,6 +220,9 @@ module tb_lth_tage;
         block.pattern[s] = $urandom;
         block.distance[s] = $urandom_range(137, 0);
       end
+      block.indirect = ($urandom_range(2) == 0);
+      foreach (block.targets[t]) block.targets[t] = random_pc();
+      block.target_period = $urandom_range(4, 1);
       blocks.push_back(block);
     end
     position  = 0;
@@ -203,6 +246,14 @@ module tb_lth_tage;
       OUT_PATTERN: return block.pattern[slot][iter%block.period[slot]];
       default: return model.history_bit(block.distance[slot]) ^ model.history_bit(slot);
     endcase
+  endfunction
+
+  // Indirect target: cycles with the iteration, or follows a history bit
+  function automatic logic [VA_W-1:0] actual_target(int b, int iter);
+    block_t block;
+    block = blocks[b];
+    if (block.target_period == 4) return block.targets[model.history_bit(0)];
+    return block.targets[iter%block.target_period];
   endfunction
 
   // Direction bits of a block along a path: slots with a conditional
@@ -282,6 +333,29 @@ module tb_lth_tage;
     end
     commits.push_back(u);
 
+    // Indirect target of the block, mispredicted when the answer missed or
+    // was wrong, or now and then because the BTB's target was used
+    if (blocks[look.block].indirect) begin
+      lth_ittage_update_t iu;
+      logic [VA_W-1:0] target;
+      target = actual_target(look.block, look.iteration);
+      iu = '0;
+      iu.start_va = look.pc;
+      iu.hist = look.hist;
+      iu.target = target;
+      iu.mispredict = !it_model.resp_p2.hit || (it_model.resp_p2.target != target) ||
+          ($urandom_range(19) == 0);
+      iu.meta = it_model.resp_p2.meta;
+      iu.keep = iu.mispredict;
+      if ($urandom_range(99) < 3) begin
+        iu.meta = ITTAGE_META_W'($urandom_range(3));
+        iu.hist.fold_idx = (TAGE_TABLES * TAGE_FOLD_IDX_W)'({$urandom, $urandom});
+        iu.hist.fold_tag = (TAGE_TABLES * TAGE_FOLD_TAG_W)'({$urandom, $urandom});
+        iu.mispredict = 1'($urandom);
+      end
+      it_commits.push_back(iu);
+    end
+
     last_answer_valid = 1'b1;
     last_answer = look;
     last_checkpoint = model.hist;
@@ -345,6 +419,7 @@ module tb_lth_tage;
     // p0 lookup along the blocks
     lookup_now = ($urandom_range(9) < 8);
     req_valid_p0 = lookup_now;
+    it_req_hist = model.hist;
     req_pc_p0 = lookup_now ? blocks[position].pc : VA_W'({$urandom, $urandom});
     if (lookup_now) begin
       lookup_t look;
@@ -374,7 +449,29 @@ module tb_lth_tage;
       end
     end
 
-    // Injection, held until done
+    it_update_valid = 1'b0;
+    it_update = (it_commits.size() != 0) ? it_commits[0] : '0;
+    if (it_commits.size() != 0) begin
+      bank = it_commits[0].start_va[PRED_BANK_BIT];
+      if (!(lookup_now && (req_pc_p0[PRED_BANK_BIT] == bank)) && ($urandom_range(9) < 8)) begin
+        it_update_valid = 1'b1;
+      end
+    end
+
+    // Injections, held until done
+    if (it_inject.arm && it_inject_was_done) begin
+      it_inject = '0;
+    end else if (it_inject.arm) begin
+      it_inject_age++;
+      if ((it_inject.array != ARRAY_ITTAGE) && (it_inject_age > 20)) it_inject = '0;
+    end else if (it_init_done && ($urandom_range(199) == 0)) begin
+      it_inject.arm = 1'b1;
+      it_inject.array = ($urandom_range(9) == 0) ? ARRAY_TAGE : ARRAY_ITTAGE;
+      it_inject.bit_index = 10'($urandom_range(63));
+      it_inject_age = 0;
+    end
+    it_inject_was_done = 1'b0;
+
     if (inject.arm && inject_was_done) begin
       inject = '0;
     end else if (inject.arm) begin
@@ -397,6 +494,10 @@ module tb_lth_tage;
 
   // Registered outputs, before the inputs of the cycle are driven
   task automatic check_registered();
+    bit expected_init;
+    logic [TAGE_FOLD_IDX_W-1:0] raw_idx;
+    logic [TAGE_FOLD_TAG_W-1:0] raw_tag;
+
     if (resp_valid_p2 !== model.valid_p2) begin
       fail($sformatf("answer valid %b, expected %b", resp_valid_p2, model.valid_p2));
     end else if (resp_valid_p2 && (resp_p2 !== model.resp_p2)) begin
@@ -419,34 +520,45 @@ module tb_lth_tage;
     end else if (err_valid && (err !== model.err_p2)) begin
       fail($sformatf("error report %p, expected %p", err, model.err_p2));
     end
-    if (init_done !== model.init_done()) begin
+    expected_init = model.init_done();
+    if (init_done !== expected_init) begin
       fail($sformatf(
-           "init done %b, expected %b after %0d edges",
-           init_done,
-           model.init_done(),
-           model.init_edges
+           "init done %b, expected %b after %0d edges", init_done, expected_init, model.init_edges
            ));
     end
+
+    // Indirect predictor
+    if (it_resp_valid_p2 !== it_model.valid_p2) begin
+      fail($sformatf("indirect answer valid %b, expected %b", it_resp_valid_p2, it_model.valid_p2));
+    end else if (it_resp_valid_p2 && (it_resp_p2 !== it_model.resp_p2)) begin
+      fail($sformatf("indirect answer %p, expected %p", it_resp_p2, it_model.resp_p2));
+    end
+    if (it_err_valid !== it_model.err_valid_p2) begin
+      fail($sformatf(
+           "indirect error report valid %b, expected %b", it_err_valid, it_model.err_valid_p2));
+    end else if (it_err_valid && (it_err !== it_model.err_p2)) begin
+      fail($sformatf("indirect error report %p, expected %p", it_err, it_model.err_p2));
+    end
+    expected_init = it_model.init_done();
+    if (it_init_done !== expected_init) begin
+      fail($sformatf("indirect init done %b, expected %b", it_init_done, expected_init));
+    end
+
+    // History against the model and against folds of the raw bits
     if (hist !== model.hist) begin
       fail($sformatf("history %p, expected %p", hist, model.hist));
     end
     for (int k = 0; k < TAGE_TABLES; k++) begin
-      if ((hist.fold_idx[k] !== model.raw_fold_idx(
-              k
-          )) || (hist.fold_tag[k] !== model.raw_fold_tag(
-              k
-          ))) begin
+      raw_idx = model.raw_fold_idx(k);
+      raw_tag = model.raw_fold_tag(k);
+      if ((hist.fold_idx[k] !== raw_idx) || (hist.fold_tag[k] !== raw_tag)) begin
         fail($sformatf(
              "table %0d folds %h/%h, raw history gives %h/%h",
              k + 1,
              hist.fold_idx[k],
              hist.fold_tag[k],
-             model.raw_fold_idx(
-                 k
-             ),
-             model.raw_fold_tag(
-                 k
-             )
+             raw_idx,
+             raw_tag
              ));
       end
     end
@@ -463,11 +575,24 @@ module tb_lth_tage;
       fail($sformatf("inject done %b, expected %b", inject_done, expected_done));
     end
     inject_was_done = inject_done;
+
+    if (it_update_ready !== it_model.init_done()) begin
+      fail($sformatf("indirect update ready %b, expected %b", it_update_ready, it_model.init_done()
+           ));
+    end
+    expected_done = it_update_valid && it_update_ready &&
+        it_model.update(it_update, it_inject, 1'b0);
+    if (it_inject_done !== expected_done) begin
+      fail($sformatf("indirect inject done %b, expected %b", it_inject_done, expected_done));
+    end
+    it_inject_was_done = it_inject_done;
   endtask
 
   task automatic check_reset_quiet();
     if (resp_valid_p2 !== 1'b0 || update_ready !== 1'b0 || init_done !== 1'b0 ||
-        err_valid !== 1'b0 || inject_done !== 1'b0) begin
+        err_valid !== 1'b0 || inject_done !== 1'b0 || it_resp_valid_p2 !== 1'b0 ||
+        it_update_ready !== 1'b0 || it_init_done !== 1'b0 || it_err_valid !== 1'b0 ||
+        it_inject_done !== 1'b0) begin
       fail("valid, ready or done high in reset");
     end
   endtask
@@ -475,6 +600,18 @@ module tb_lth_tage;
   // Clock edge: advance the stand-in's pipeline and the model
   task automatic clock_edge();
     bit fire;
+    bit it_fire;
+    it_fire = it_update_valid && it_update_ready;
+    it_model.clock(req_valid_p0, req_pc_p0, it_req_hist, it_fire, it_update, it_inject);
+    if (it_fire) begin
+      void'(it_commits.pop_front());
+      it_update_wait = 0;
+    end else if (it_commits.size() != 0) begin
+      it_update_wait++;
+      if (it_update_wait > UPDATE_WAIT_LIMIT) begin
+        $fatal(1, "FAIL: indirect update not taken in %0d cycles", it_update_wait);
+      end
+    end
     fire = update_valid && update_ready;
     model.clock(req_valid_p0, req_pc_p0, push_valid_p2, push_p2, repair_valid, repair, fire, update,
                 inject);
@@ -503,6 +640,10 @@ module tb_lth_tage;
     update_valid = 1'b0;
     update = '0;
     inject = '0;
+    it_req_hist = '0;
+    it_update_valid = 1'b0;
+    it_update = '0;
+    it_inject = '0;
   endtask
 
   task automatic clear_standin();
@@ -515,9 +656,71 @@ module tb_lth_tage;
     last_answer_valid = 1'b0;
     update_wait = 0;
     inject_was_done = 1'b0;
+    it_commits.delete();
+    it_update_wait = 0;
+    it_inject_was_done = 1'b0;
     position = 0;
     iteration = 0;
     epoch++;
+  endtask
+
+  // One cycle of a directed sequence: no push or repair, a lookup or the
+  // head update
+  task automatic directed_cycle(bit lookup, logic [VA_W-1:0] pc);
+    check_registered();
+    drive_idle();
+    it_req_hist = model.hist;
+    if (lookup) begin
+      lookup_t look;
+      look.epoch = -1;
+      look.block = 0;
+      look.iteration = 0;
+      look.pc = pc;
+      look.hist = model.hist;
+      inflight.push_back(look);
+      req_valid_p0 = 1'b1;
+      req_pc_p0 = pc;
+    end else if (commits.size() != 0) begin
+      update_valid = 1'b1;
+      update = commits[0];
+    end
+    #1;
+    check_handshakes();
+    @(posedge clk);
+    clock_edge();
+    cycle++;
+    @(negedge clk);
+  endtask
+
+  // Allocation into each table in turn: an update whose lower candidates
+  // are all useful, then a lookup under the same history, which must find
+  // the new row as provider
+  task automatic directed_allocation();
+    lth_tage_update_t u;
+    logic [VA_W-1:0] pc;
+    commits.delete();
+    it_commits.delete();
+    update_wait = 0;
+    it_update_wait = 0;
+    for (int k = 1; k <= TAGE_TABLES; k++) begin
+      repeat (3) directed_cycle(1'b0, '0);
+      pc = random_pc();
+      u = '0;
+      u.start_va = pc;
+      u.hist = model.hist;
+      u.br_valid = 2'b01;
+      u.taken = 2'b01;
+      u.mispredict = 2'b01;
+      u.keep = 1'b1;
+      u.meta[META_BIM_CTR+:4] = 4'b0101;
+      for (int j = 1; j < k; j++) u.meta[TABLE_ROW_W*(j-1)+ROW_U] = 1'b1;
+      commits.push_back(u);
+      while (commits.size() != 0) directed_cycle(1'b0, '0);
+      directed_cycle(1'b1, pc);
+      cov[COV_DIRECTED_ALLOCATION]++;
+    end
+    repeat (3) directed_cycle(1'b0, '0);
+    new_program();
   endtask
 
   task automatic apply_reset(int cycles);
@@ -525,6 +728,7 @@ module tb_lth_tage;
     drive_idle();
     clear_standin();
     model.reset();
+    it_model.reset();
     repeat (cycles) begin
       #1;
       check_reset_quiet();
@@ -549,6 +753,7 @@ module tb_lth_tage;
     epoch  = 0;
     foreach (cov[i]) cov[i] = 0;
     model = new();
+    it_model = new();
     drive_idle();
     new_program();
 
@@ -560,6 +765,7 @@ module tb_lth_tage;
 
     while (cycle < int'(cycles)) begin
       if ((cycle % 6000) == 5999) new_program();
+      if ((cycle % RESET_PERIOD) == 3000) directed_allocation();
 
       // Reset in mid-traffic, then a lookup in the first cycle after it
       if ((cycle % RESET_PERIOD) == RESET_PERIOD - 1) begin
@@ -602,6 +808,15 @@ module tb_lth_tage;
     if (model.events.bim_perr == 0 || model.events.table_perr == 0) fail("parity never failed");
     if (model.events.inject_outside == 0) fail("no injection past the stored width");
     if (model.events.both_slots_written == 0) fail("no provider update of both slots");
+    $display("indirect events: hit %0d perr %0d allocated %0d replaced %0d rewrite %0d",
+             it_model.events.hit, it_model.events.perr, it_model.events.allocated,
+             it_model.events.replaced, it_model.events.parity_rewrite);
+    $display("  inject_done %0d inject_outside %0d", it_model.events.inject_done,
+             it_model.events.inject_outside);
+    if (it_model.events.hit == 0 || it_model.events.perr == 0 || it_model.events.replaced == 0 ||
+        it_model.events.parity_rewrite == 0 || it_model.events.inject_outside == 0) begin
+      fail("an indirect predictor case never happened");
+    end
     for (int i = 0; i < COV_COUNT; i++) begin
       cov_e item;
       item = cov_e'(i);
