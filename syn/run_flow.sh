@@ -53,9 +53,14 @@ main() {
   platform_dir="${FLOW_HOME}/platforms/asap7"
 
   # Top module and sources
+  unit_dir="${unit}"
   case "${unit}" in
     ifu | top) design=lth_ifu ;;
     ras) design=lth_ras_regs ;;
+    ittage)
+      design=lth_ittage
+      unit_dir=tage
+      ;;
     *) design="lth_${unit}" ;;
   esac
 
@@ -86,10 +91,10 @@ main() {
   if [ "${design}" = lth_ifu ]; then
     sources=("${design_list[@]}")
   else
-    [ -d "${root}/rtl/${unit}" ] || fail "no rtl/${unit}"
+    [ -d "${root}/rtl/${unit_dir}" ] || fail "no rtl/${unit_dir}"
     for file in "${design_list[@]}"; do
       case "${file}" in
-        "${root}/rtl/pkg/"* | "${root}/rtl/lib/"* | "${root}/rtl/${unit}/"* | *_pkg.sv)
+        "${root}/rtl/pkg/"* | "${root}/rtl/lib/"* | "${root}/rtl/${unit_dir}/"* | *_pkg.sv)
           sources+=("${file}")
           ;;
       esac

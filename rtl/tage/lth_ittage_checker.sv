@@ -28,11 +28,23 @@ module lth_ittage_checker
     end
   end
 
+  // A reset that is low from time zero gives no reset edge before the first
+  // clock edge, so the quiet check starts at the second edge of reset
+  // verilator lint_off PROCASSINIT
+  logic reset_applied_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+
   /* verilator lint_off SYNCASYNCNET */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_applied_q <= 1'b1;
+    end
+  end
 
   a_quiet_in_reset :
   assert property (@(posedge clk)
-    !rst_n |-> !ittage_pred_resp_valid_p2 && !ittage_ras_err_valid && !ittage_pred_update_ready &&
+    !rst_n && reset_applied_q |-> !ittage_pred_resp_valid_p2 && !ittage_ras_err_valid && !ittage_pred_update_ready &&
       !ittage_pred_init_done);
 
   // The predictor top only offers an update where p0 leaves the bank free
