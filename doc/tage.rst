@@ -75,6 +75,8 @@ low bit first:
      - Set when the row was allocated.
 
 The history lengths of tables 1 to 6 are 8, 14, 25, 44, 78 and 138 bits.
+Indices and tags of every table come from the same lookup, so one block
+reads the same bank in every array.
 Every RAM stores one even-parity bit above the data (bit 4 of a bimodal row,
 bit 17 of a tagged row, bit 58 of an ITTAGE row).
 
@@ -132,7 +134,7 @@ Indices and tags
 ================
 
 For tagged table k, with ``FI = fold_idx[k-1]`` and ``FT = fold_tag[k-1]``
-taken from the history of the lookup cycle (or from an update's ``hist``):
+taken from the history of the lookup's p0 cycle:
 
 .. code-block:: text
 
@@ -174,28 +176,74 @@ A bimodal row that fails parity gives no prediction and reads as weakly
 not-taken (``2'b01``) in both slots. A tagged row that fails parity does
 not hit, whatever its tag.
 
+Update plan
+-----------
+
+The lookup hashes with the history of its p0 cycle, which lacks the bits
+that the two blocks ahead push at their p2. The checkpoint that comes back
+with the update (``hist``) has them, so it cannot rebuild the lookup's rows
+and tags. We therefore settle at p1 which rows an update of this block may
+write and carry their rows and tags in the metadata. The update ignores
+``hist``.
+
+The victim is the table that a mispredict will write. The candidates are
+the tables above the provider (``p+1`` to 6), and a candidate is free when
+the ``u`` bit of the row read is 0 or the row failed parity. If a candidate
+is free, the victim is the lowest-numbered free table, marked for
+allocation. If none is free and ``p < 6``, the victim is table ``p+1``,
+marked for clearing its usefulness. With ``p == 6`` there is no victim.
+
 The answer carries this metadata in ``tage_pred_resp_p2.meta``, low bit
-first. Rows are given exactly as they were read, a flipped bit included.
+first. A field whose table number is 0 is all zero.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 16 28 56
 
    * - Bits
      - Field
-   * - ``17(k-1)+16 : 17(k-1)``
-     - Row read from table k, for k = 1 to 6 (bits 101:0).
-   * - 107:102
-     - ``hit``, bit 102 for table 1.
-   * - 113:108
-     - ``perr``, a parity error in table k's row, bit 108 for table 1.
-   * - 115:114, 117:116
+     - Content
+   * - 2:0
+     - ``provider``
+     - ``p``.
+   * - 11:3
+     - ``provider_index``
+     - ``row_p``.
+   * - 28:12
+     - ``provider_row``
+     - Row p as read.
+   * - 30:29
+     - ``alternate_taken``
+     - ``alt_s``, bit 29 for slot 0.
+   * - 47:31
+     - ``victim_image``
+     - For an allocation, ``tag_j`` in the tag field and every other field
+       zero. For a usefulness victim, row ``p+1`` as read.
+   * - 56:48
+     - ``victim_index``
+     - ``row_j`` of the victim table j.
+   * - 57
+     - ``victim_allocate``
+     - 1 when the victim is free.
+   * - 60:58
+     - ``victim``
+     - Victim table j, or 0.
+   * - 69:61
+     - ``perr_index``
+     - Row of the failing table.
+   * - 72:70
+     - ``perr_table``
+     - The lowest-numbered table whose row failed parity, or 0.
+   * - 74:73, 76:75
+     - ``bim``
      - Bimodal ``ctr0`` and ``ctr1`` as used for the answer (after the
        substitution on a parity error).
-   * - 118
-     - ``bim_perr``, a parity error in the bimodal row.
-   * - 127:119
-     - Zero.
+   * - 77
+     - ``bim_perr``
+     - The bimodal row failed parity.
+   * - 127:78
+     - Zero
+     -
 
 A lookup presented before ``tage_pred_init_done`` reads no RAM. Its answer
 is not taken in both slots with the whole metadata zero.
@@ -207,57 +255,60 @@ An update is taken in a cycle with ``pred_tage_update_valid`` and
 ``tage_pred_update_ready`` both high, and its writes land at the end of that
 cycle. Ready is high from ``tage_pred_init_done`` on. The update must come
 in a cycle in which p0 does not read its bank (``start_va[5]``). Every
-index and tag is recomputed from ``start_va`` and ``hist``, and every
-written value comes from the metadata and the update fields, so nothing is
-read at update time. A row is therefore written back from the copy read at
-prediction. If another update wrote the same row in between, that write is
-lost.
+written row and value comes from the metadata, ``start_va`` (bank and
+bimodal index) and the outcome, so nothing is read at update time. A row is
+written back from the copy read at prediction, and if another update wrote
+the same row in between, that write is lost.
 
-From the metadata we find ``p``, ``a``, ``prov_s`` and ``alt_s`` as in the
-lookup (``hit`` already holds the parity result). We write ``V_s`` for
-``br_valid[s]``, ``A_s`` for ``taken[s]`` (the outcome) and ``M_s`` for
-``mispredict[s]``, which the predictor top sets when the direction predicted
-at p2 for slot s differs from the outcome. ``sat(c, t)`` counts c up by one
-when t is set and down by one otherwise, saturating at 0 and at its top
-value. The ``keep`` field does not change the writes.
+We write ``V_s`` for ``br_valid[s]``, ``A_s`` for ``taken[s]`` (the outcome)
+and ``M_s`` for ``mispredict[s]``, which the predictor top sets when the
+direction predicted at p2 for slot s differs from the outcome. ``prov_s`` is
+found from ``provider_row`` (or ``bim`` when ``provider`` is 0) as in the
+lookup, and ``alt_s`` is ``alternate_taken[s]``. ``sat(c, t)`` counts c up
+by one when t is set and down by one otherwise, saturating at 0 and at its
+top value. The ``keep`` field does not change the writes.
 
 Bimodal base
-  When ``p == 0`` or ``bim_perr`` is set, the new counters are
-  ``sat(bim.ctr_s, A_s)`` for every slot with ``V_s`` and ``p == 0``, and
-  the metadata's value otherwise. The row is written when ``bim_perr`` is
-  set or a counter changed.
+  When ``provider`` is 0, the new counter of every slot with ``V_s`` is
+  ``sat(bim.ctr_s, A_s)``, and every other counter keeps the metadata's
+  value. The row at ``bim_index(start_va)`` is written when a counter
+  changed or ``bim_perr`` is set (then with the metadata's values when
+  ``provider`` is not 0).
 
-Provider counters and usefulness
-  When ``p > 0``, the new counter of slot s is ``sat(row_p.ctr_s, A_s)`` when
-  ``V_s`` is set, and the old one otherwise. For ``u`` we look at the slots
-  with ``V_s`` set and ``prov_s != alt_s``. If the provider was right
-  (``prov_s == A_s``) in any of them, ``u`` becomes 1. Otherwise, if there
-  is any such slot, ``u`` becomes 0. With none, ``u`` is kept. Row p is
-  written as ``{valid 1, row_p.tag, new counters, new u}`` when a counter or
-  ``u`` changed.
-
-Allocation
-  When ``V_s`` and ``M_s`` are both set for a slot and ``p < 6``, the
-  candidates are tables ``p+1`` to 6. A candidate is free when its ``u`` in
-  the metadata is 0 or its ``perr`` is set. If some candidate is free, the
-  lowest-numbered free table j is written as ``{valid 1, tag_j, init1,
-  init0, u 0}``, where ``init_s`` is 4 when ``V_s`` and ``A_s`` are set and
-  3 otherwise. If none is free, every candidate row is written back from
-  the metadata with ``u`` cleared, and nothing is allocated. One update
-  allocates at most one row.
+Victim
+  When ``V_s`` and ``M_s`` are both set for some slot and ``victim`` is not
+  0, row ``victim_index`` of table ``victim`` is written. For an allocation
+  the row is ``{valid 1, victim_image.tag, init1, init0, u 0}``, where
+  ``init_s`` is 4 when ``V_s`` and ``A_s`` are set and 3 otherwise.
+  Otherwise it is ``victim_image`` with ``u`` cleared, so the next
+  mispredict of the block finds that table free. One update allocates at
+  most one row.
 
 Parity rewrite
-  Every table whose ``perr`` is set and which the allocation step did not
-  write is written with an all-zero row.
+  When ``perr_table`` is not 0 and the victim step did not write that
+  table, row ``perr_index`` of table ``perr_table`` is written all zero.
+  Only the lowest failing table is cleaned by one update. A higher one is
+  cleaned by a later update of a block that reads it.
 
-Each table is written at most once by one update, because a failing row
-never hits, and a failing candidate is always free.
+Provider
+  When ``provider`` is not 0, the new counter of slot s is
+  ``sat(provider_row.ctr_s, A_s)`` when ``V_s`` is set, and the old one
+  otherwise. For ``u`` we look at the slots with ``V_s`` set and ``prov_s !=
+  alt_s``. If the provider was right (``prov_s == A_s``) in any of them,
+  ``u`` becomes 1. Otherwise, if there is any such slot, ``u`` becomes 0.
+  With none, ``u`` is kept. When a counter or ``u`` changed, row
+  ``provider_index`` of table ``provider`` is written with the new values
+  and the rest of ``provider_row``.
+
+The three tagged steps never meet in one table. The victim lies above the
+provider, and a failing row neither hits nor leaves a table unfree.
 
 Example. A block's slot 0 is mispredicted with tables 2 and 5 hitting, so
 ``p = 5`` and ``a = 2``. Row 5's slot 0 counter moves toward the outcome. The
-candidate is table 6 only. If row 6 as read had ``u = 0``, it becomes
-``{1, tag_6, 3 or 4, 3 or 4, 0}``. If it had ``u = 1``, it is written back
-with ``u = 0``, and the next mispredict of that block allocates it.
+only candidate is table 6. If its row had ``u = 0`` at the lookup, the
+victim was table 6 for allocation, and it becomes ``{1, tag_6, 3 or 4, 3 or
+4, 0}``. If it had ``u = 1``, it is written back with ``u = 0``, and the
+next mispredict of that block allocates it.
 
 Parity, errors and injection
 ============================
@@ -314,12 +365,13 @@ Timing
        the block's bank are read. The tags go to a p1 register.
    * - p1
      - Parity check and tag compare of the six rows, provider and alternate
-       select, both slots' directions, metadata and error report.
+       select, both slots' directions, the update plan, metadata and error
+       report.
        Registered at the end of the cycle.
    * - p2
      - Answer and error report driven from flops.
 
-An update is written in the cycle it is taken, with its row and data
+An update is written in the cycle it is taken, with its rows and data
 computed from the update fields in that cycle. The history push and repair
 are registered, and ``tage_pred_hist`` comes from flops.
 
@@ -328,7 +380,7 @@ Indirect predictor
 
 ``lth_ittage`` is one tagged table of 512 targets, indexed with the block
 address and the folded history of table 4 (44 bits), which it takes from
-``pred_ittage_req_hist_p0`` at p0 and from ``hist`` at update. With
+``pred_ittage_req_hist_p0`` at p0. With
 ``FI = fold_idx[3]`` and ``FT = fold_tag[3]``:
 
 .. code-block:: text
@@ -339,16 +391,36 @@ address and the folded history of table 4 (44 bits), which it takes from
 
 A row is ``{valid[57], tag[56:48], target[47:0]}``. The lookup hits when the
 row is valid, the tag matches and the parity is good. The answer at p2 has
-``hit``, the row's ``target`` when it hits and zero otherwise, and
-``meta``: bit 0 is the hit, bit 1 a parity error in the row, and the rest is
-zero. A lookup before ``ittage_pred_init_done`` misses with zero metadata.
+``hit``, the row's ``target`` when it hits and zero otherwise, and this
+``meta``, which again carries the lookup's own row and tag because ``hist``
+in the update is the later checkpoint:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Field
+   * - 0
+     - ``hit``
+   * - 1
+     - ``perr``, the row failed parity.
+   * - 9:2
+     - ``row``
+   * - 18:10
+     - ``tag``
+   * - 47:19
+     - Zero
+
+A lookup before ``ittage_pred_init_done`` misses with zero metadata.
 
 ``mispredict`` in the update means that the target predicted at p2 for the
 block's indirect jump or call was not ``target``, whether it came from this
-unit or from the BTB. The update then writes ``{valid 1, tag, target}``,
-which allocates on a miss and replaces the target on a hit. Without a
-mispredict, a row whose ``perr`` bit is set in the metadata is written all
-zero, and nothing is written otherwise.
+unit or from the BTB. The update then writes ``{valid 1, meta.tag, target}``
+at ``meta.row`` of bank ``start_va[5]``, which allocates on a miss and
+replaces the target on a hit. Without a mispredict, a row whose ``perr`` bit
+is set is written all zero, and nothing is written otherwise. ``hist`` is
+not used.
 
 Banks, the update rule, the p0 to p2 timing, the walk (256 rows, done after
 the 256th edge), error reports (class ``ARRAY_ITTAGE``, location

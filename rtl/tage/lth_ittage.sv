@@ -3,7 +3,7 @@
 // A lookup at p0 hashes the block address with the folded history of the
 // 44-bit TAGE table and reads the block's bank. p1 checks tag and parity, and
 // the target leaves from flops at p2. A mispredicted indirect jump writes its
-// real target at commit, which allocates on a miss and replaces on a hit.
+// real target at commit, into the row and tag that the lookup computed.
 module lth_ittage
   import lth_pkg::*;
   import lth_tage_pkg::*;
@@ -23,7 +23,7 @@ module lth_ittage
 
     // Commit-time update
     input logic pred_ittage_update_valid,
-    // The keep flag and most of the history do not change the write
+    // The history and the keep flag do not change the write
     /* verilator lint_off UNUSEDSIGNAL */
     input lth_ittage_update_t pred_ittage_update,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -65,7 +65,7 @@ module lth_ittage
   logic [ITTAGE_ROW_W:0] err_location_p2_q;
 
   logic update_take;
-  // The update needs only the parity flag back
+  // The hit flag is for the predictor top
   /* verilator lint_off UNUSEDSIGNAL */
   lth_ittage_meta_t update_meta;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -132,8 +132,7 @@ module lth_ittage
     write_data = '0;
     if (pred_ittage_update.mispredict) begin
       write_data.valid = 1'b1;
-      write_data.tag = ittage_tag(pred_ittage_update.start_va,
-                                  pred_ittage_update.hist.fold_tag[ITTAGE_HIST_TABLE]);
+      write_data.tag = update_meta.tag;
       write_data.target = pred_ittage_update.target;
     end
   end
@@ -173,6 +172,10 @@ module lth_ittage
     meta = '0;
     meta.hit = hit_p1;
     meta.perr = err_valid_p1;
+    if (read_p1_q) begin
+      meta.row = row_p1_q;
+      meta.tag = tag_p1_q;
+    end
     resp_p1.hit = hit_p1;
     resp_p1.target = hit_p1 ? rdata_p1.target : '0;
     resp_p1.meta = ITTAGE_META_W'(meta);

@@ -2,10 +2,10 @@
 //
 // A lookup at p0 reads the bimodal base and the six tagged tables of the
 // block's bank, hashed with the history register, and p1 picks the longest
-// tag match and the alternate, so the answer leaves from flops at p2. Updates
-// are written in the cycle they are taken, from their own metadata, into the
-// bank that p0 is not reading. After reset every row is walked clean before
-// init done rises.
+// tag match and the alternate, so the answer leaves from flops at p2. The
+// metadata names the rows an update may write, so updates are written in the
+// cycle they are taken into the bank that p0 is not reading. After reset
+// every row is walked clean before init done rises.
 module lth_tage
   import lth_pkg::*;
   import lth_tage_pkg::*;
@@ -236,6 +236,7 @@ module lth_tage
   // p1 select
   lth_tage_select u_select (
       .read_p1         (read_p1_q),
+      .index_p1        (row_p1_q),
       .tag_p1          (tag_p1_q),
       .row_p1          (table_rdata_p1),
       .row_perr_p1     (table_perr_p1),

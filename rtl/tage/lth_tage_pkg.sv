@@ -38,30 +38,42 @@ package lth_tage_pkg;
 
   typedef logic [BTB_SLOTS-1:0][BIM_CTR_W-1:0] lth_bim_row_t;
 
-  localparam int unsigned TAGE_META_USED_W = TAGE_TABLES * $bits(
+  // Where an update writes is settled at the lookup, so the metadata carries
+  // the rows and tags themselves and the update needs no history
+  typedef struct packed {
+    logic [TAGE_TABLE_W-1:0] table_id;
+    logic allocate;
+    logic [TAGE_ROW_W-1:0] row;
+    lth_tage_row_t image;
+  } lth_tage_victim_t;
+
+  typedef struct packed {
+    logic [TAGE_TABLE_W-1:0] table_id;
+    logic [TAGE_ROW_W-1:0]   row;
+  } lth_tage_perr_t;
+
+  localparam int unsigned TAGE_META_USED_W = TAGE_TABLE_W + TAGE_ROW_W + $bits(
       lth_tage_row_t
-  ) + 2 * TAGE_TABLES + $bits(
+  ) + BTB_SLOTS + $bits(
+      lth_tage_victim_t
+  ) + $bits(
+      lth_tage_perr_t
+  ) + $bits(
       lth_bim_row_t
   ) + 1;
 
-  // Metadata carried from the answer to the update, table 1 in the low bits
+  // Metadata carried from the answer to the update, low fields first
   typedef struct packed {
     logic [TAGE_META_W-TAGE_META_USED_W-1:0] zero;
     logic bim_perr;
     lth_bim_row_t bim;
-    logic [TAGE_TABLES-1:0] perr;
-    logic [TAGE_TABLES-1:0] hit;
-    lth_tage_row_t [TAGE_TABLES-1:0] row;
-  } lth_tage_meta_t;
-
-  // Provider, alternate and the resulting directions
-  typedef struct packed {
-    logic [TAGE_TABLE_W-1:0] provider;
-    logic [TAGE_TABLE_W-1:0] alternate;
-    logic [BTB_SLOTS-1:0] provider_taken;
+    lth_tage_perr_t perr;
+    lth_tage_victim_t victim;
     logic [BTB_SLOTS-1:0] alternate_taken;
-    logic [BTB_SLOTS-1:0] taken;
-  } lth_tage_choice_t;
+    lth_tage_row_t provider_row;
+    logic [TAGE_ROW_W-1:0] provider_index;
+    logic [TAGE_TABLE_W-1:0] provider;
+  } lth_tage_meta_t;
 
   typedef struct packed {
     logic valid;
@@ -70,7 +82,9 @@ package lth_tage_pkg;
   } lth_ittage_row_t;
 
   typedef struct packed {
-    logic [ITTAGE_META_W-3:0] zero;
+    logic [ITTAGE_META_W-ITTAGE_TAG_W-ITTAGE_ROW_W-3:0] zero;
+    logic [ITTAGE_TAG_W-1:0] tag;
+    logic [ITTAGE_ROW_W-1:0] row;
     logic perr;
     logic hit;
   } lth_ittage_meta_t;
@@ -123,38 +137,19 @@ package lth_tage_pkg;
     return (ctr == '0) ? ctr : ctr - 1'b1;
   endfunction
 
-  // Longest hit provides, the next one is the alternate, and a weak provider
-  // that has not yet been useful defers to the alternate
-  function automatic lth_tage_choice_t tage_choose(lth_tage_meta_t meta);
-    lth_tage_choice_t choice;
-    lth_tage_row_t provider_row;
-    lth_tage_row_t alternate_row;
+  function automatic logic provider_direction(lth_tage_row_t provider_row, logic provided,
+                                              logic [BIM_CTR_W-1:0] bim, int unsigned slot);
+    return provided ? provider_row.ctr[slot][TAGE_CTR_W-1] : bim[BIM_CTR_W-1];
+  endfunction
 
-    choice.provider = '0;
-    choice.alternate = '0;
-    provider_row = '0;
-    alternate_row = '0;
-    for (int unsigned k = 0; k < TAGE_TABLES; k++) begin
-      if (meta.hit[k]) begin
-        choice.alternate = choice.provider;
-        alternate_row = provider_row;
-        choice.provider = TAGE_TABLE_W'(k + 1);
-        provider_row = meta.row[k];
-      end
+  // A weak provider that has not yet been useful defers to the alternate
+  function automatic logic final_direction(lth_tage_row_t provider_row, logic provided,
+                                           logic [BIM_CTR_W-1:0] bim, logic alternate_taken,
+                                           int unsigned slot);
+    if (provided && ctr_weak(provider_row.ctr[slot]) && !provider_row.u) begin
+      return alternate_taken;
     end
-
-    for (int unsigned s = 0; s < BTB_SLOTS; s++) begin
-      choice.provider_taken[s] = (choice.provider != '0) ? provider_row.ctr[s][TAGE_CTR_W-1] :
-          meta.bim[s][BIM_CTR_W-1];
-      choice.alternate_taken[s] = (choice.alternate != '0) ?
-          alternate_row.ctr[s][TAGE_CTR_W-1] : meta.bim[s][BIM_CTR_W-1];
-      if ((choice.provider != '0) && ctr_weak(provider_row.ctr[s]) && !provider_row.u) begin
-        choice.taken[s] = choice.alternate_taken[s];
-      end else begin
-        choice.taken[s] = choice.provider_taken[s];
-      end
-    end
-    return choice;
+    return provider_direction(provider_row, provided, bim, slot);
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
