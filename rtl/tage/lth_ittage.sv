@@ -122,10 +122,8 @@ module lth_ittage
   // Update: write the real target after a mispredict, clean a failing row
   assign update_take = pred_ittage_update_valid && init_done_q;
   assign update_meta = lth_ittage_meta_t'(pred_ittage_update.meta);
-  assign write_bank = pred_ittage_update.start_va[PRED_BANK_BIT];
-  assign write_row = ittage_row(
-      pred_ittage_update.start_va, pred_ittage_update.hist.fold_idx[ITTAGE_HIST_TABLE]
-  );
+  assign write_bank  = pred_ittage_update.start_va[PRED_BANK_BIT];
+  assign write_row   = update_meta.row;
   assign write_valid = update_take && (pred_ittage_update.mispredict || update_meta.perr);
 
   always_comb begin
