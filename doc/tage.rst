@@ -303,6 +303,11 @@ Provider
 The three tagged steps never meet in one table. The victim lies above the
 provider, and a failing row neither hits nor leaves a table unfree.
 
+An update that writes nothing can be dropped without any effect. The
+functions ``tage_update_changes`` and ``ittage_update_changes`` in
+``lth_tage_pkg`` tell the predictor top whether an update writes, using the
+same logic as the units.
+
 Example. A block's slot 0 is mispredicted with tables 2 and 5 hitting, so
 ``p = 5`` and ``a = 2``. Row 5's slot 0 counter moves toward the outcome. The
 only candidate is table 6. If its row had ``u = 0`` at the lookup, the

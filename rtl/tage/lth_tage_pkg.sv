@@ -152,6 +152,102 @@ package lth_tage_pkg;
     return provider_direction(provider_row, provided, bim, slot);
   endfunction
 
+  // Writes of one commit-time update, from the update and its metadata alone
+  typedef struct packed {
+    logic bim_write;
+    lth_bim_row_t bim_data;
+    logic [TAGE_TABLES-1:0] table_write;
+    logic [TAGE_TABLES-1:0][TAGE_ROW_W-1:0] table_row;
+    lth_tage_row_t [TAGE_TABLES-1:0] table_data;
+  } lth_tage_writes_t;
+
+  function automatic lth_tage_writes_t tage_update_writes(lth_tage_update_t update);
+    lth_tage_writes_t writes;
+    lth_tage_meta_t meta;
+    logic provided;
+    logic provider_taken;
+    logic [BTB_SLOTS-1:0] differs;
+    logic [BTB_SLOTS-1:0] provider_right;
+    lth_tage_row_t provider_next;
+    logic provider_changed;
+    logic mispredicted;
+    lth_tage_row_t victim_next;
+
+    meta = lth_tage_meta_t'(update.meta);
+    provided = (meta.provider != '0);
+    mispredicted = ((update.br_valid & update.mispredict) != '0);
+
+    // Bimodal base, trained only while it provides
+    writes.bim_data = meta.bim;
+    for (int unsigned s = 0; s < BTB_SLOTS; s++) begin
+      if (update.br_valid[s] && !provided) begin
+        writes.bim_data[s] = bim_step(meta.bim[s], update.taken[s]);
+      end
+    end
+    writes.bim_write = (!provided && (writes.bim_data != meta.bim)) || meta.bim_perr;
+
+    // Provider counters and usefulness
+    provider_next = meta.provider_row;
+    for (int unsigned s = 0; s < BTB_SLOTS; s++) begin
+      provider_taken = provider_direction(meta.provider_row, provided, meta.bim[s], s);
+      differs[s] = update.br_valid[s] && (provider_taken != meta.alternate_taken[s]);
+      provider_right[s] = differs[s] && (provider_taken == update.taken[s]);
+      if (update.br_valid[s]) begin
+        provider_next.ctr[s] = ctr_step(meta.provider_row.ctr[s], update.taken[s]);
+      end
+    end
+    if (provider_right != '0) begin
+      provider_next.u = 1'b1;
+    end else if (differs != '0) begin
+      provider_next.u = 1'b0;
+    end
+    provider_changed = provided && (provider_next != meta.provider_row);
+
+    // New row, or the old one without its usefulness
+    victim_next = meta.victim.image;
+    victim_next.u = 1'b0;
+    if (meta.victim.allocate) begin
+      victim_next.valid = 1'b1;
+      for (int unsigned s = 0; s < BTB_SLOTS; s++) begin
+        victim_next.ctr[s] = (update.br_valid[s] && update.taken[s]) ? CTR_WEAK_TAKEN :
+            CTR_WEAK_NOT_TAKEN;
+      end
+    end
+
+    // One write a table at most
+    for (int unsigned k = 0; k < TAGE_TABLES; k++) begin
+      writes.table_write[k] = 1'b0;
+      writes.table_row[k]   = '0;
+      writes.table_data[k]  = '0;
+      if (mispredicted && (meta.victim.table_id == TAGE_TABLE_W'(k + 1))) begin
+        writes.table_write[k] = 1'b1;
+        writes.table_row[k]   = meta.victim.row;
+        writes.table_data[k]  = victim_next;
+      end else if (meta.perr.table_id == TAGE_TABLE_W'(k + 1)) begin
+        writes.table_write[k] = 1'b1;
+        writes.table_row[k]   = meta.perr.row;
+      end else if (provider_changed && (meta.provider == TAGE_TABLE_W'(k + 1))) begin
+        writes.table_write[k] = 1'b1;
+        writes.table_row[k]   = meta.provider_index;
+        writes.table_data[k]  = provider_next;
+      end
+    end
+    return writes;
+  endfunction
+
+  // An update that writes nothing need not be queued
+  function automatic logic tage_update_changes(lth_tage_update_t update);
+    lth_tage_writes_t writes;
+    writes = tage_update_writes(update);
+    return writes.bim_write || (writes.table_write != '0);
+  endfunction
+
+  function automatic logic ittage_update_changes(lth_ittage_update_t update);
+    lth_ittage_meta_t meta;
+    meta = lth_ittage_meta_t'(update.meta);
+    return update.mispredict || meta.perr;
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
