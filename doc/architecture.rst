@@ -271,6 +271,14 @@ taken from the return stack for a return, from the indirect predictor for an
 indirect jump or call when it hits, and from the BTB otherwise. With no slot
 taken the block ends at the entry's fall-through end.
 
+A lookup at p0 indexes with the global history as it stands in that cycle,
+which lacks the bits of the two blocks still in p1 and p2, while the
+checkpoint taken at p2 holds the history from before the block itself. The
+two differ, so the predictor top carries the lookup's history in its own
+slice of the metadata (``HIST_META_LSB``, ``HIST_META_W``) and hands it back
+as ``hist`` in the TAGE and ITTAGE updates, which then index the rows that
+the prediction read. The checkpoint is used only for repair.
+
 Every array is split into two banks by bit 5 of the block start
 (``PRED_BANK_BIT``). A commit-time update is presented to a unit only in a
 cycle in which p0 reads the other bank or nothing, and a unit that also

@@ -88,10 +88,14 @@ package lth_pkg;
   localparam int unsigned BTB_META_W = 16;
   localparam int unsigned TAGE_META_W = 128;
   localparam int unsigned ITTAGE_META_W = 48;
-  localparam int unsigned PRED_META_W = BTB_META_W + TAGE_META_W + ITTAGE_META_W;
+  // The history a block's lookup used at p0, which its update indexes with
+  localparam int unsigned HIST_META_W = GHIST_PTR_W +
+      TAGE_TABLES * (TAGE_FOLD_IDX_W + TAGE_FOLD_TAG_W);
+  localparam int unsigned PRED_META_W = BTB_META_W + TAGE_META_W + ITTAGE_META_W + HIST_META_W;
   localparam int unsigned BTB_META_LSB = 0;
   localparam int unsigned TAGE_META_LSB = BTB_META_LSB + BTB_META_W;
   localparam int unsigned ITTAGE_META_LSB = TAGE_META_LSB + TAGE_META_W;
+  localparam int unsigned HIST_META_LSB = ITTAGE_META_LSB + ITTAGE_META_W;
 
   // APB
   localparam int unsigned APB_ADDR_W = 12;
