@@ -180,11 +180,11 @@ Update plan
 -----------
 
 The lookup hashes with the history of its p0 cycle, which lacks the bits
-that the two blocks ahead push at their p2. The checkpoint that comes back
-with the update (``hist``) has them, so it cannot rebuild the lookup's rows
-and tags. We therefore settle at p1 which rows an update of this block may
-write and carry their rows and tags in the metadata. The update ignores
-``hist``.
+that the two blocks ahead push at their p2, so the block's checkpoint
+cannot rebuild the lookup's rows and tags. We settle at p1 which rows an
+update of this block may write and carry their rows and tags in the
+metadata. The predictor top hands back the lookup's p0 history as ``hist``,
+and the update does not read it.
 
 The victim is the table that a mispredict will write. The candidates are
 the tables above the provider (``p+1`` to 6), and a candidate is free when
@@ -424,8 +424,8 @@ block's indirect jump or call was not ``target``, whether it came from this
 unit or from the BTB. The update then writes ``{valid 1, meta.tag, target}``
 at ``meta.row`` of bank ``start_va[5]``, which allocates on a miss and
 replaces the target on a hit. Without a mispredict, a row whose ``perr`` bit
-is set is written all zero, and nothing is written otherwise. ``hist`` is
-not used.
+is set is written all zero, and nothing is written otherwise. The update
+does not read ``hist``.
 
 Banks, the update rule, the p0 to p2 timing, the walk (256 rows, done after
 the 256th edge), error reports (class ``ARRAY_ITTAGE``, location
