@@ -397,8 +397,7 @@ address and the folded history of table 4 (44 bits), which it takes from
 A row is ``{valid[57], tag[56:48], target[47:0]}``. The lookup hits when the
 row is valid, the tag matches and the parity is good. The answer at p2 has
 ``hit``, the row's ``target`` when it hits and zero otherwise, and this
-``meta``, which again carries the lookup's own row and tag because ``hist``
-in the update is the later checkpoint:
+``meta``, which again carries the lookup's own row and tag for the update:
 
 .. list-table::
    :header-rows: 1
