@@ -27,8 +27,10 @@ What is run
        plus directed cases from the design review), I-cache (own L2 model,
        misses, MSHR reuse, invalidation races, alias probes, fence.i with a
        fill in flight, poison, squashes), ITLB, predecode, decoder, micro-op
-       queue, and the reference model's cross-check of the decoder and the
-       RVC expander over every halfword and a few million 32-bit words.
+       queue, BTB, TAGE with the indirect predictor, and the reference
+       model's cross-check of the decoder, the RVC expander and the
+       fetch-block checker over every halfword and a few million 32-bit
+       words.
    * - ``make test-top``
      - The tests of ``dv/tests/top_tests.txt`` on seed 1: every program
        end to end with rename backpressure and random L2 and L2 TLB latency,
@@ -47,6 +49,42 @@ What is run
    * - ``make model``
      - The Murphi models of the I-cache fill and invalidation protocol, and
        their planted fault (not in CI).
+
+Predictor unit testbenches
+==========================
+
+The BTB and TAGE testbenches compare every output in every cycle with a
+cycle-exact model of the unit, written from the unit's own document. The
+models hold the arrays as stored words with their parity bit, so a flipped
+bit, a stale row image in the metadata or a lost write shows up at the next
+lookup that reads the row. A stand-in for the predictor top drives lookups,
+takes the answers and sends the commit-time updates with the metadata they
+carried, never into the bank that p0 reads in the same cycle and held
+until ready. Both run 60,000 cycles a seed with a reset in mid-traffic
+every 20,000 to 25,000 cycles, and fail when a listed case never happened.
+
+``dv/unit/btb`` draws its blocks from working sets that change every 4,000
+cycles: one level-1 row (so the level-2 rows fill and the allocation counter
+picks the way), a few rows, hundreds of rows, or one bank looked up almost
+every cycle (so own-write beats wait and p0 is given up). Some blocks alias
+through the tag hash, and slot 0 targets fall in the block's 8 KiB region,
+the regions next to it, or out of reach. It covers level-1 and level-2 hits,
+promotion with no victim and with a victim that returns to either level-2
+row, promotions blocked by a busy own write or a write to the same row,
+duplicates and failing ways invalidated, updates at every meta level (way 6
+and 7 included), injection into walk, update and beat writes, and the walk
+bound.
+
+``dv/unit/tage`` walks a short program of blocks with looping, patterned
+and history-dependent branches. It pushes the predicted directions at p2,
+repairs each mispredict from the block's checkpoint a few cycles later (now
+and then with a cleared history), refetches after the last answered block,
+and commits each correct-path block. The folded histories are also checked
+against folds recomputed from the raw history bits. A directed pass after
+each reset allocates into each of the six tables and looks the block up
+again under the same history, which must find the new row as provider. The
+indirect predictor is looked up with every block and trained on blocks with
+cycling or history-dependent targets.
 
 Planned tests
 =============

@@ -25,10 +25,18 @@ package lth_tage_ref_pkg;
   localparam int unsigned ROW_VALID = 16;
 
   // Metadata fields
-  localparam int unsigned META_HIT = 102;
-  localparam int unsigned META_PERR = 108;
-  localparam int unsigned META_BIM_CTR = 114;
-  localparam int unsigned META_BIM_PERR = 118;
+  localparam int unsigned META_PROVIDER = 0;
+  localparam int unsigned META_PROVIDER_INDEX = 3;
+  localparam int unsigned META_PROVIDER_ROW = 12;
+  localparam int unsigned META_ALT_TAKEN = 29;
+  localparam int unsigned META_VICTIM_IMAGE = 31;
+  localparam int unsigned META_VICTIM_INDEX = 48;
+  localparam int unsigned META_VICTIM_ALLOCATE = 57;
+  localparam int unsigned META_VICTIM = 58;
+  localparam int unsigned META_PERR_INDEX = 61;
+  localparam int unsigned META_PERR_TABLE = 70;
+  localparam int unsigned META_BIM_CTR = 73;
+  localparam int unsigned META_BIM_PERR = 77;
 
   typedef logic [TABLE_ROW_W-1:0] table_row_t;
   typedef logic [TABLE_ROW_W:0] table_word_t;
@@ -194,17 +202,20 @@ package lth_tage_ref_pkg;
       push(r.push);
     endfunction
 
-    // Lookup against the arrays as they stand
+    // Lookup against the arrays as they stand, with the update plan
     function void lookup(logic [VA_W-1:0] pc, lth_ghist_state_t h, output lth_tage_resp_t resp,
                          output logic err_valid, output lth_err_report_t err);
       logic bank;
       table_row_t row[TAGE_TABLES];
+      logic [TABLE_ROW_BITS-1:0] index[TAGE_TABLES];
+      logic [TAG_W-1:0] tag[TAGE_TABLES];
       logic [TAGE_TABLES-1:0] hit, perr;
       logic [BIM_INDEX_W-1:0] bindex;
       bim_word_t bword;
       logic [BIM_ROW_W-1:0] bim;
       logic bim_perr;
-      int p, a;
+      logic [BTB_SLOTS-1:0] alt;
+      int p, a, victim, failing;
 
       bank = pc[PRED_BANK_BIT];
       resp = '0;
@@ -212,23 +223,17 @@ package lth_tage_ref_pkg;
       err = '0;
       for (int k = 0; k < TAGE_TABLES; k++) begin
         table_word_t word;
-        logic [TABLE_ROW_BITS-1:0] index;
-        index = table_row_index(pc, h.fold_idx[k]);
-        word = table_mem[k][bank][index];
+        index[k] = table_row_index(pc, h.fold_idx[k]);
+        tag[k] = table_tag(pc, h.fold_tag[k]);
+        word = table_mem[k][bank][index[k]];
         row[k] = word[TABLE_ROW_W-1:0];
         perr[k] = ^word;
-        hit[k] = row[k][ROW_VALID] && (row[k][ROW_TAG+:TAG_W] == table_tag(pc, h.fold_tag[k])) &&
-            !perr[k];
-        resp.meta[TABLE_ROW_W*k+:TABLE_ROW_W] = row[k];
+        hit[k] = row[k][ROW_VALID] && (row[k][ROW_TAG+:TAG_W] == tag[k]) && !perr[k];
       end
       bindex = bim_index(pc);
       bword = bim_mem[bank][bindex];
       bim_perr = ^bword;
       bim = bim_perr ? 4'b0101 : bword[BIM_ROW_W-1:0];
-      resp.meta[META_HIT+:TAGE_TABLES] = hit;
-      resp.meta[META_PERR+:TAGE_TABLES] = perr;
-      resp.meta[META_BIM_CTR+:BIM_ROW_W] = bim;
-      resp.meta[META_BIM_PERR] = bim_perr;
 
       // Provider and alternate
       p = 0;
@@ -241,17 +246,51 @@ package lth_tage_ref_pkg;
       end
       events.provider[p]++;
       for (int s = 0; s < BTB_SLOTS; s++) begin
-        logic prov, alt, weak_counter, use_alt;
+        logic prov, weak_counter, use_alt;
         prov = (p > 0) ? ctr_of(row[p-1], s) [2] : bim[2*s+1];
-        alt = (a > 0) ? ctr_of(row[a-1], s) [2] : bim[2*s+1];
+        alt[s] = (a > 0) ? ctr_of(row[a-1], s) [2] : bim[2*s+1];
         weak_counter = (p > 0) && (ctr_of(row[p-1], s) inside {3'd3, 3'd4});
         use_alt = (p > 0) && weak_counter && !row[p-1][ROW_U];
-        resp.taken[s] = use_alt ? alt : prov;
+        resp.taken[s] = use_alt ? alt[s] : prov;
         if (use_alt) begin
           events.alt_used++;
           if (a > 0) events.alt_from_table++;
         end
       end
+
+      // Victim: the lowest free table above the provider, or table p+1 to
+      // have its usefulness cleared
+      victim = 0;
+      for (int j = TAGE_TABLES; j > p; j--) begin
+        if (!row[j-1][ROW_U] || perr[j-1]) victim = j;
+      end
+      failing = 0;
+      for (int k = TAGE_TABLES; k >= 1; k--) begin
+        if (perr[k-1]) failing = k;
+      end
+
+      resp.meta[META_PROVIDER+:3] = 3'(p);
+      if (p > 0) begin
+        resp.meta[META_PROVIDER_INDEX+:TABLE_ROW_BITS] = index[p-1];
+        resp.meta[META_PROVIDER_ROW+:TABLE_ROW_W] = row[p-1];
+      end
+      resp.meta[META_ALT_TAKEN+:BTB_SLOTS] = alt;
+      if (victim > 0) begin
+        resp.meta[META_VICTIM_IMAGE+ROW_TAG+:TAG_W] = tag[victim-1];
+        resp.meta[META_VICTIM_INDEX+:TABLE_ROW_BITS] = index[victim-1];
+        resp.meta[META_VICTIM_ALLOCATE] = 1'b1;
+        resp.meta[META_VICTIM+:3] = 3'(victim);
+      end else if (p < TAGE_TABLES) begin
+        resp.meta[META_VICTIM_IMAGE+:TABLE_ROW_W] = row[p];
+        resp.meta[META_VICTIM_INDEX+:TABLE_ROW_BITS] = index[p];
+        resp.meta[META_VICTIM+:3] = 3'(p + 1);
+      end
+      if (failing > 0) begin
+        resp.meta[META_PERR_INDEX+:TABLE_ROW_BITS] = index[failing-1];
+        resp.meta[META_PERR_TABLE+:3] = 3'(failing);
+      end
+      resp.meta[META_BIM_CTR+:BIM_ROW_W] = bim;
+      resp.meta[META_BIM_PERR] = bim_perr;
 
       // Error report: bimodal first, then the lowest table
       if (bim_perr) events.bim_perr++;
@@ -262,13 +301,9 @@ package lth_tage_ref_pkg;
       if (bim_perr) begin
         err_valid = 1'b1;
         err.location = {3'd0, 1'b0, bindex, bank};
-      end else begin
-        for (int k = 0; k < TAGE_TABLES; k++) begin
-          if (perr[k] && !err_valid) begin
-            err_valid = 1'b1;
-            err.location = {3'(k + 1), 1'b0, 2'b0, table_row_index(pc, h.fold_idx[k]), bank};
-          end
-        end
+      end else if (failing > 0) begin
+        err_valid = 1'b1;
+        err.location = {3'(failing), 1'b0, 2'b0, index[failing-1], bank};
       end
     endfunction
 
@@ -277,125 +312,108 @@ package lth_tage_ref_pkg;
     // apply clear nothing changes, and we only learn whether it injects.
     function bit update(lth_tage_update_t u, lth_inject_t inject, bit apply);
       logic bank;
-      table_row_t row[TAGE_TABLES];
-      logic [TAGE_TABLES-1:0] hit, perr;
+      int p, victim, failing;
+      table_row_t provider_row, victim_image;
+      logic [TABLE_ROW_BITS-1:0] provider_index, victim_index, perr_index;
+      logic [BTB_SLOTS-1:0] alt;
       logic [BIM_ROW_W-1:0] bim, new_bim;
       logic bim_perr;
       bit bim_write;
       bit table_write[TAGE_TABLES];
       table_row_t table_data[TAGE_TABLES];
-      int p, a;
-      logic [BTB_SLOTS-1:0] prov, alt;
+      logic [TABLE_ROW_BITS-1:0] table_index[TAGE_TABLES];
       bit inject_pending, injected;
       model_events_t saved;
 
       saved = events;
-      bank  = u.start_va[PRED_BANK_BIT];
-      for (int k = 0; k < TAGE_TABLES; k++) begin
-        row[k] = u.meta[TABLE_ROW_W*k+:TABLE_ROW_W];
-        table_write[k] = 1'b0;
-        table_data[k] = '0;
-      end
-      hit = u.meta[META_HIT+:TAGE_TABLES];
-      perr = u.meta[META_PERR+:TAGE_TABLES];
+      bank = u.start_va[PRED_BANK_BIT];
+      p = int'(u.meta[META_PROVIDER+:3]);
+      provider_index = u.meta[META_PROVIDER_INDEX+:TABLE_ROW_BITS];
+      provider_row = u.meta[META_PROVIDER_ROW+:TABLE_ROW_W];
+      alt = u.meta[META_ALT_TAKEN+:BTB_SLOTS];
+      victim_image = u.meta[META_VICTIM_IMAGE+:TABLE_ROW_W];
+      victim_index = u.meta[META_VICTIM_INDEX+:TABLE_ROW_BITS];
+      victim = int'(u.meta[META_VICTIM+:3]);
+      perr_index = u.meta[META_PERR_INDEX+:TABLE_ROW_BITS];
+      failing = int'(u.meta[META_PERR_TABLE+:3]);
       bim = u.meta[META_BIM_CTR+:BIM_ROW_W];
       bim_perr = u.meta[META_BIM_PERR];
-
-      p = 0;
-      a = 0;
-      for (int k = TAGE_TABLES; k >= 1; k--) begin
-        if (hit[k-1]) begin
-          if (p == 0) p = k;
-          else if (a == 0) a = k;
-        end
-      end
-      for (int s = 0; s < BTB_SLOTS; s++) begin
-        prov[s] = (p > 0) ? ctr_of(row[p-1], s) [2] : bim[2*s+1];
-        alt[s]  = (a > 0) ? ctr_of(row[a-1], s) [2] : bim[2*s+1];
+      foreach (table_write[k]) begin
+        table_write[k] = 1'b0;
+        table_data[k]  = '0;
+        table_index[k] = '0;
       end
 
       // Bimodal base
-      new_bim   = bim;
-      bim_write = 1'b0;
-      if ((p == 0) || bim_perr) begin
+      new_bim = bim;
+      if (p == 0) begin
         for (int s = 0; s < BTB_SLOTS; s++) begin
-          if (u.br_valid[s] && (p == 0)) begin
-            new_bim[2*s+:2] = sat2(bim[2*s+:2], u.taken[s]);
-          end
+          if (u.br_valid[s]) new_bim[2*s+:2] = sat2(bim[2*s+:2], u.taken[s]);
         end
-        bim_write = bim_perr || (new_bim != bim);
-        if (new_bim != bim) events.bim_changed++;
+      end
+      bim_write = bim_perr || (new_bim != bim);
+      if (new_bim != bim) events.bim_changed++;
+
+      // Victim
+      if (((u.br_valid & u.mispredict) != '0) && (victim >= 1) && (victim <= TAGE_TABLES)) begin
+        table_row_t written;
+        if (u.meta[META_VICTIM_ALLOCATE]) begin
+          written = '0;
+          written[ROW_VALID] = 1'b1;
+          written[ROW_TAG+:TAG_W] = victim_image[ROW_TAG+:TAG_W];
+          for (int s = 0; s < BTB_SLOTS; s++) begin
+            written[(s==0?ROW_CTR0 : ROW_CTR1)+:3] = (u.br_valid[s] && u.taken[s]) ? 3'd4 : 3'd3;
+          end
+          events.allocated[victim]++;
+        end else begin
+          written = victim_image;
+          written[ROW_U] = 1'b0;
+          events.alloc_blocked++;
+          events.allocated[0]++;
+          if (victim_image[ROW_U]) events.u_cleared++;
+        end
+        table_write[victim-1] = 1'b1;
+        table_data[victim-1]  = written;
+        table_index[victim-1] = victim_index;
       end
 
+      // Parity rewrite of the lowest failing table
+      if ((failing >= 1) && (failing <= TAGE_TABLES) && !table_write[failing-1]) begin
+        table_write[failing-1] = 1'b1;
+        table_data[failing-1]  = '0;
+        table_index[failing-1] = perr_index;
+        events.parity_rewrite++;
+      end
+      if (bim_perr) events.parity_rewrite++;
+
       // Provider counters and usefulness
-      if (p > 0) begin
-        table_row_t old_row, new_row;
+      if ((p >= 1) && (p <= TAGE_TABLES)) begin
+        table_row_t new_row;
         bit any_right, any_counted;
-        old_row = row[p-1];
-        new_row = old_row;
+        new_row = provider_row;
         any_right = 1'b0;
         any_counted = 1'b0;
         for (int s = 0; s < BTB_SLOTS; s++) begin
           if (u.br_valid[s]) begin
-            new_row[(s==0?ROW_CTR0 : ROW_CTR1)+:3] = sat3(ctr_of(old_row, s), u.taken[s]);
-            if (prov[s] != alt[s]) begin
+            new_row[(s==0?ROW_CTR0 : ROW_CTR1)+:3] = sat3(ctr_of(provider_row, s), u.taken[s]);
+            if (ctr_of(provider_row, s) [2] != alt[s]) begin
               any_counted = 1'b1;
-              if (prov[s] == u.taken[s]) any_right = 1'b1;
+              if (ctr_of(provider_row, s) [2] == u.taken[s]) any_right = 1'b1;
             end
           end
         end
         if (any_right) new_row[ROW_U] = 1'b1;
         else if (any_counted) new_row[ROW_U] = 1'b0;
-        new_row[ROW_VALID] = 1'b1;
-        if (new_row[ROW_U] && !old_row[ROW_U]) events.u_set++;
-        if (!new_row[ROW_U] && old_row[ROW_U]) events.u_cleared++;
-        if ((new_row[ROW_CTR0+:6] != old_row[ROW_CTR0+:6]) || (new_row[ROW_U] != old_row[ROW_U]))
-        begin
+        if (new_row[ROW_U] && !provider_row[ROW_U]) events.u_set++;
+        if (!new_row[ROW_U] && provider_row[ROW_U]) events.u_cleared++;
+        if (new_row != provider_row) begin
           table_write[p-1] = 1'b1;
           table_data[p-1]  = new_row;
+          table_index[p-1] = provider_index;
           events.provider_written++;
           if (u.br_valid == 2'b11) events.both_slots_written++;
         end
       end
-
-      // Allocation on a mispredict
-      if (((u.br_valid & u.mispredict) != '0) && (p < TAGE_TABLES)) begin
-        int chosen;
-        chosen = 0;
-        for (int j = p + 1; j <= TAGE_TABLES; j++) begin
-          if ((chosen == 0) && (!row[j-1][ROW_U] || perr[j-1])) chosen = j;
-        end
-        if (chosen != 0) begin
-          table_row_t fresh;
-          fresh = '0;
-          fresh[ROW_VALID] = 1'b1;
-          fresh[ROW_TAG+:TAG_W] = table_tag(u.start_va, u.hist.fold_tag[chosen-1]);
-          for (int s = 0; s < BTB_SLOTS; s++) begin
-            fresh[(s==0?ROW_CTR0 : ROW_CTR1)+:3] = (u.br_valid[s] && u.taken[s]) ? 3'd4 : 3'd3;
-          end
-          table_write[chosen-1] = 1'b1;
-          table_data[chosen-1]  = fresh;
-          events.allocated[chosen]++;
-        end else begin
-          for (int j = p + 1; j <= TAGE_TABLES; j++) begin
-            table_write[j-1] = 1'b1;
-            table_data[j-1] = row[j-1];
-            table_data[j-1][ROW_U] = 1'b0;
-          end
-          events.alloc_blocked++;
-          events.allocated[0]++;
-        end
-      end
-
-      // Parity rewrite of failing rows the allocation left alone
-      for (int k = 0; k < TAGE_TABLES; k++) begin
-        if (perr[k] && !table_write[k]) begin
-          table_write[k] = 1'b1;
-          table_data[k]  = '0;
-          events.parity_rewrite++;
-        end
-      end
-      if (bim_perr) events.parity_rewrite++;
 
       // Writes, with the injection on the first one
       inject_pending = inject.arm && (inject.array == ARRAY_TAGE);
@@ -427,7 +445,7 @@ package lth_tage_ref_pkg;
             inject_pending = 1'b0;
             injected = 1'b1;
           end
-          if (apply) table_mem[k][bank][table_row_index(u.start_va, u.hist.fold_idx[k])] = word;
+          if (apply) table_mem[k][bank][table_index[k]] = word;
         end
       end
       if (injected) events.inject_done++;
@@ -549,6 +567,8 @@ package lth_tage_ref_pkg;
       if (resp.hit) resp.target = word[VA_W-1:0];
       resp.meta[0] = resp.hit;
       resp.meta[1] = perr;
+      resp.meta[2+:IT_ROW_BITS] = row;
+      resp.meta[2+IT_ROW_BITS+:TAG_W] = it_tag(pc, h);
       err_valid = perr;
       err = '0;
       err.array = ARRAY_ITTAGE;
@@ -567,7 +587,7 @@ package lth_tage_ref_pkg;
       word  = '0;
       if (u.mispredict) begin
         write = 1'b1;
-        word[IT_ROW_W-1:0] = {1'b1, it_tag(u.start_va, u.hist), u.target};
+        word[IT_ROW_W-1:0] = {1'b1, u.meta[2+IT_ROW_BITS+:TAG_W], u.target};
         if (apply) begin
           if (u.meta[0]) events.replaced++;
           else events.allocated++;
@@ -585,10 +605,10 @@ package lth_tage_ref_pkg;
           events.inject_outside++;
         end
         if (apply) events.inject_done++;
-        if (apply) mem[u.start_va[PRED_BANK_BIT]][it_row_index(u.start_va, u.hist)] = word;
+        if (apply) mem[u.start_va[PRED_BANK_BIT]][u.meta[2+:IT_ROW_BITS]] = word;
         return 1'b1;
       end
-      if (apply) mem[u.start_va[PRED_BANK_BIT]][it_row_index(u.start_va, u.hist)] = word;
+      if (apply) mem[u.start_va[PRED_BANK_BIT]][u.meta[2+:IT_ROW_BITS]] = word;
       return 1'b0;
     endfunction
 

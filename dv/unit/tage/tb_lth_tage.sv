@@ -273,16 +273,41 @@ module tb_lth_tage;
   endfunction
 
 
+  // Random metadata that still keeps the plan's own rules: the victim lies
+  // above the provider and the failing table is not the provider
   function automatic lth_tage_update_t fuzz(lth_tage_update_t u);
-    u.meta = {$urandom, $urandom, $urandom, $urandom};
-    u.meta[TAGE_META_W-1:META_BIM_PERR+1] = '0;
-    u.hist.fold_idx = (TAGE_TABLES * TAGE_FOLD_IDX_W)'({$urandom, $urandom});
-    u.hist.fold_tag = (TAGE_TABLES * TAGE_FOLD_TAG_W)'({$urandom, $urandom});
+    int p;
+    int victim;
+    int failing;
+    u.meta = '0;
+    p = $urandom_range(TAGE_TABLES);
+    u.meta[META_PROVIDER+:3] = 3'(p);
+    if (p > 0) begin
+      u.meta[META_PROVIDER_INDEX+:TABLE_ROW_BITS] = TABLE_ROW_BITS'($urandom);
+      u.meta[META_PROVIDER_ROW+:TABLE_ROW_W] = TABLE_ROW_W'($urandom);
+    end
+    u.meta[META_ALT_TAKEN+:BTB_SLOTS] = BTB_SLOTS'($urandom);
+    if ((p < TAGE_TABLES) && ($urandom_range(3) != 0)) begin
+      victim = $urandom_range(TAGE_TABLES, p + 1);
+      u.meta[META_VICTIM+:3] = 3'(victim);
+      u.meta[META_VICTIM_INDEX+:TABLE_ROW_BITS] = TABLE_ROW_BITS'($urandom);
+      u.meta[META_VICTIM_ALLOCATE] = 1'($urandom);
+      if (u.meta[META_VICTIM_ALLOCATE]) begin
+        u.meta[META_VICTIM_IMAGE+ROW_TAG+:TAG_W] = TAG_W'($urandom);
+      end else begin
+        u.meta[META_VICTIM_IMAGE+:TABLE_ROW_W] = TABLE_ROW_W'($urandom);
+      end
+    end
+    failing = $urandom_range(TAGE_TABLES);
+    if ((failing != p) && ($urandom_range(1) == 0)) begin
+      u.meta[META_PERR_TABLE+:3] = 3'(failing);
+      u.meta[META_PERR_INDEX+:TABLE_ROW_BITS] = TABLE_ROW_BITS'($urandom);
+    end
+    u.meta[META_BIM_CTR+:4] = 4'($urandom);
+    u.meta[META_BIM_PERR] = ($urandom_range(7) == 0);
     u.br_valid = BTB_SLOTS'($urandom);
     u.taken = BTB_SLOTS'($urandom);
     u.mispredict = BTB_SLOTS'($urandom);
-    // A failing row never hits
-    u.meta[META_HIT+:TAGE_TABLES] &= ~u.meta[META_PERR+:TAGE_TABLES];
     return u;
   endfunction
 
@@ -348,7 +373,7 @@ module tb_lth_tage;
       iu.meta = it_model.resp_p2.meta;
       iu.keep = iu.mispredict;
       if ($urandom_range(99) < 3) begin
-        iu.meta = ITTAGE_META_W'($urandom_range(3));
+        iu.meta = ITTAGE_META_W'({$urandom_range(3), $urandom}) & ITTAGE_META_W'(19'h7ffff);
         iu.hist.fold_idx = (TAGE_TABLES * TAGE_FOLD_IDX_W)'({$urandom, $urandom});
         iu.hist.fold_tag = (TAGE_TABLES * TAGE_FOLD_TAG_W)'({$urandom, $urandom});
         iu.mispredict = 1'($urandom);
@@ -692,9 +717,9 @@ module tb_lth_tage;
     @(negedge clk);
   endtask
 
-  // Allocation into each table in turn: an update whose lower candidates
-  // are all useful, then a lookup under the same history, which must find
-  // the new row as provider
+  // Allocation into each table in turn: an update that names table k as
+  // its victim, then a lookup under the same history, which must find the
+  // new row as provider
   task automatic directed_allocation();
     lth_tage_update_t u;
     logic [VA_W-1:0] pc;
@@ -713,7 +738,10 @@ module tb_lth_tage;
       u.mispredict = 2'b01;
       u.keep = 1'b1;
       u.meta[META_BIM_CTR+:4] = 4'b0101;
-      for (int j = 1; j < k; j++) u.meta[TABLE_ROW_W*(j-1)+ROW_U] = 1'b1;
+      u.meta[META_VICTIM+:3] = 3'(k);
+      u.meta[META_VICTIM_ALLOCATE] = 1'b1;
+      u.meta[META_VICTIM_INDEX+:TABLE_ROW_BITS] = table_row_index(pc, model.hist.fold_idx[k-1]);
+      u.meta[META_VICTIM_IMAGE+ROW_TAG+:TAG_W] = table_tag(pc, model.hist.fold_tag[k-1]);
       commits.push_back(u);
       while (commits.size() != 0) directed_cycle(1'b0, '0);
       directed_cycle(1'b1, pc);
