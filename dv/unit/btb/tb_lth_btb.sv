@@ -35,6 +35,8 @@ module tb_lth_btb;
     COV_FUZZ_UPDATE,
     COV_INJECT_OTHER_CLASS,
     COV_TARGET_CHANGED,
+    COV_INJECT_HELD,
+    COV_RESET_OWN_WRITE,
     COV_COUNT
   } cov_e;
 
@@ -99,6 +101,7 @@ module tb_lth_btb;
   lth_btb_update_t commits[$];
   int update_wait;
   int inject_age;
+  int inject_hold;
   bit inject_was_done;
 
   function automatic logic [VA_W-1:0] random_target(logic [VA_W-1:0] pc, bit cond);
@@ -248,8 +251,12 @@ module tb_lth_btb;
       end
     end
 
-    // Injection, dropped the cycle after its done
-    if (inject.arm && inject_was_done) begin
+    // Injection, dropped the cycle after its done or held for a few more
+    // writes, each of which is flipped as well
+    if (inject.arm && inject_was_done && (inject_hold > 0)) begin
+      inject_hold--;
+      cov[COV_INJECT_HELD]++;
+    end else if (inject.arm && inject_was_done) begin
       inject = '0;
     end else if (inject.arm) begin
       inject_age++;
@@ -262,6 +269,7 @@ module tb_lth_btb;
       inject.array = ($urandom_range(9) == 0) ? ARRAY_TAGE : ARRAY_BTB;
       inject.bit_index = 10'($urandom_range(111));
       inject_age = 0;
+      inject_hold = ($urandom_range(4) == 0) ? $urandom_range(3, 1) : 0;
     end
   endtask
 
@@ -365,6 +373,7 @@ module tb_lth_btb;
 
   int unsigned seed;
   int unsigned cycles;
+  bit reset_wanted;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -372,7 +381,8 @@ module tb_lth_btb;
     void'($urandom(seed));
     $display("tb_lth_btb: seed %0d, %0d cycles", seed, cycles);
     errors = 0;
-    cycle  = 0;
+    cycle = 0;
+    reset_wanted = 1'b0;
     foreach (cov[i]) cov[i] = 0;
     model = new();
     drive_idle();
@@ -387,9 +397,13 @@ module tb_lth_btb;
     while (cycle < int'(cycles)) begin
       if ((cycle % PHASE_CYCLES) == PHASE_CYCLES - 1) new_phase();
 
-      // Reset in mid-traffic, then a lookup in the first cycle after it
-      if ((cycle % RESET_PERIOD) == RESET_PERIOD - 1) begin
+      // Reset in mid-traffic, preferably with an own write waiting, then a
+      // lookup in the first cycle after it
+      if ((cycle % RESET_PERIOD) == RESET_PERIOD - 2000) reset_wanted = 1'b1;
+      if (reset_wanted && (model.own.valid || ((cycle % RESET_PERIOD) == RESET_PERIOD - 1))) begin
+        reset_wanted = 1'b0;
         cov[COV_RESET_IN_TRAFFIC]++;
+        if (model.own.valid) cov[COV_RESET_OWN_WRITE]++;
         apply_reset($urandom_range(4, 1));
         model.eval();
         drive_cycle();
