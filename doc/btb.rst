@@ -7,7 +7,7 @@ in two levels. Level 1 has 2,048 entries (512 sets by 4 ways) and answers
 two cycles after the lookup, at p2. Level 2 has 6,144 entries (1,024 sets by
 6 ways) and answers a cycle later, at p3. The levels are exclusive. A
 level-2 hit is promoted into level 1, and the level-1 entry it replaces
-moves into the level-2 slot that the promoted block left.
+moves into level 2, normally into the slot that the promoted block left.
 
 Both levels are read in the same cycle (p1). Level 1 is compared and
 answered straight from the RAM outputs at p2. Level 2 is compared at p2 as
@@ -346,34 +346,40 @@ answers do not depend on this. An update taken in the same p2 cycle is not
 checked. It is written in the next cycle, before the own write's first
 beat, and the beat overwrites whatever words the two have in common.
 
-A started own write is never dropped. It writes in one or two beats:
+A started own write is never dropped. It takes one RAM access, or three
+when the victim belongs to the other level-2 set of the row:
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 88
+   :widths: 16 84
 
-   * - Beat
-     - Writes
-   * - 1
+   * - Access
+     - What it does
+   * - Beat 1 (write)
      - Level 1, row ``r1``: way ``v`` gets X (promotion only) and every
        other way of ``kill1`` gets an all-zero word. Level 2, row ``r2``:
        way ``w`` gets V when V belongs to this row and an all-zero word
        otherwise (promotion only), and every other way of ``kill2`` gets an
        all-zero word.
-   * - 2
+   * - Read
      - Only for a promotion whose victim V exists and belongs to the other
-       level-2 set, ``{b, tag_V[0], r1}``: way ``w`` of that row gets V.
+       level-2 set, ``{b, tag_V[0], r1}``. All six level-2 ways of that row
+       are read.
+   * - Beat 2 (write)
+     - V is written into the lowest way of that row that is not valid or
+       has bad parity, or into way ``w`` when all six are valid and good.
 
 V belongs to row ``r2`` when bit 0 of its stored tag equals bit 0 of the
-lookup's tag. The words are moved exactly as read, tag included. In
-beat 2 V replaces whatever way ``w`` of the other row held, which was not
-read. Between the beats V is in neither level, and X is never in both.
+lookup's tag. The words are moved exactly as read, tag included. Between
+beat 1 and beat 2 V is in neither level, and X is never in both. Parity
+errors seen by the read are neither reported nor cleared, although such a
+way can be chosen for V.
 
-A beat is written in the first cycle, from the one after the start, in
-which no lookup reads bank ``b`` (the p1 stage is empty or reads the other
-bank) and no update is written. The predictor top gives up a p0 cycle once
-its own queue of updates has filled, so a beat cannot wait forever while
-commits go on.
+Each access goes in the first cycle, from the one after the start, in which
+no lookup reads bank ``b`` (the p1 stage is empty or reads the other bank)
+and no update is written. Beat 2 can go at the earliest two cycles after
+the read. The predictor top gives up a p0 cycle once its own queue of
+updates has filled, so an access cannot wait forever while commits go on.
 
 Reset and initialization
 ========================

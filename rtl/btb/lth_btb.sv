@@ -93,6 +93,7 @@ module lth_btb
   lth_btb_word_t [PRED_BANKS-1:0][BTB_L2_WAYS-1:0] l2_rdata;
   logic [PRED_BANKS-1:0][BTB_L2_WAYS-1:0] l2_rerr;
   logic [PRED_BANKS-1:0] bank_read;
+  logic [PRED_BANKS-1:0] own_read;
   logic [RAMS-1:0] ram_we;
   logic [RAMS-1:0] ram_inject;
   logic [RAMS-1:0] ram_inject_done;
@@ -120,6 +121,7 @@ module lth_btb
   logic [BTB_L1_ROW_W-1:0] own_row1;
   logic [BTB_L1_WAYS-1:0] own_l1_we;
   lth_btb_word_t [BTB_L1_WAYS-1:0] own_l1_wdata;
+  logic own_l2_read;
   logic [BTB_L2_WAYS-1:0] own_l2_we;
   logic [BTB_L2_ROW_W-1:0] own_l2_row;
   lth_btb_word_t [BTB_L2_WAYS-1:0] own_l2_wdata;
@@ -236,6 +238,7 @@ module lth_btb
   always_comb begin
     for (int b = 0; b < PRED_BANKS; b++) begin
       bank_read[b] = live_p1_q && (bank_p1_q == 1'(b));
+      own_read[b]  = own_l2_read && (own_bank == 1'(b));
       for (int w = 0; w < BTB_L1_WAYS; w++) begin
         l1_we[b][w] = 1'b0;
         l1_addr[b][w] = row1_p1_q;
@@ -324,7 +327,7 @@ module lth_btb
           .WIDTH(BTB_WORD_W)
       ) u_ram (
           .clk               (clk),
-          .req               (bank_read[b] || l2_we[b][w]),
+          .req               (bank_read[b] || own_read[b] || l2_we[b][w]),
           .we                (l2_we[b][w]),
           .addr              (l2_addr[b][w]),
           .wdata             (l2_wdata[b][w]),
@@ -375,23 +378,26 @@ module lth_btb
 
   // Own writes
   lth_btb_own_write u_own_write (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (own_start_p2),
-      .own_in      (own_p2),
-      .read_busy   (live_p1_q),
-      .read_bank   (bank_p1_q),
-      .update_write(update_valid_u1_q),
-      .pending     (own_pending),
-      .beat_write  (own_beat),
-      .last_beat   (own_last_beat),
-      .bank        (own_bank),
-      .row1        (own_row1),
-      .l1_we       (own_l1_we),
-      .l1_wdata    (own_l1_wdata),
-      .l2_we       (own_l2_we),
-      .l2_row      (own_l2_row),
-      .l2_wdata    (own_l2_wdata)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (own_start_p2),
+      .own_in         (own_p2),
+      .read_busy      (live_p1_q),
+      .read_bank      (bank_p1_q),
+      .update_write   (update_valid_u1_q),
+      .l2_rdata       (l2_rdata[own_bank]),
+      .l2_parity_error(l2_rerr[own_bank]),
+      .pending        (own_pending),
+      .beat_write     (own_beat),
+      .last_beat      (own_last_beat),
+      .bank           (own_bank),
+      .row1           (own_row1),
+      .l1_we          (own_l1_we),
+      .l1_wdata       (own_l1_wdata),
+      .l2_read        (own_l2_read),
+      .l2_we          (own_l2_we),
+      .l2_row         (own_l2_row),
+      .l2_wdata       (own_l2_wdata)
   );
 
   // p3 answer and error report
