@@ -260,11 +260,13 @@ The value is chosen as follows, in this order:
    not valid or has bad parity, or the allocation counter when all six are
    valid and good.
 
-Replacement uses two counters. The allocation counter counts 0 to 5 and
+Replacement uses two counters, and a lookup uses their values in its p2
+cycle. The allocation counter counts 0 to 5 and
 wraps. It starts at 0 and steps by one for every update taken with level 0
 or 3 in its meta. The victim counter counts 0 to 3 and wraps. It starts at
 0 and steps by one for every promotion started while all four level-1 ways
-of the row were valid and good.
+of the row were valid and good. A counter that steps in a cycle shows the
+new value from the next cycle on.
 
 Commit-time update
 ==================
