@@ -261,12 +261,12 @@ The value is chosen as follows, in this order:
    valid and good.
 
 Replacement uses two counters, and a lookup uses their values in its p2
-cycle. The allocation counter counts 0 to 5 and
-wraps. It starts at 0 and steps by one for every update taken with level 0
-or 3 in its meta. The victim counter counts 0 to 3 and wraps. It starts at
-0 and steps by one for every promotion started while all four level-1 ways
-of the row were valid and good. A counter that steps in a cycle shows the
-new value from the next cycle on.
+cycle. The allocation counter counts 0 to 5 and wraps. It starts at 0 and
+steps by one for every update taken with level 0 or 3 in its meta. The
+victim counter counts 0 to 3 and wraps. It starts at 0 and steps by one for
+every promotion started while all four level-1 ways of the row were valid
+and good. A counter that steps in a cycle shows the new value from the next
+cycle on.
 
 Commit-time update
 ==================
@@ -300,7 +300,7 @@ An update writes without reading, so the location named by the meta can
 have changed since the lookup. The block may then replace a different
 block, or sit in two places for a while (for example in level 1 after a
 promotion and again in level 2). A later lookup that finds such a copy
-removes it, as described under invalidations.
+removes it, as described in the next section.
 
 The predictor top presents an update only in a cycle in which the lookup
 at p0, if any, reads the other bank. Since both are one cycle later in the
