@@ -30,6 +30,11 @@ package lth_btb_ref_pkg;
     word_t word;
   } write_t;
 
+  // Own-write accesses
+  localparam int OWN_BEAT1 = 0;
+  localparam int OWN_READ = 1;
+  localparam int OWN_BEAT2 = 2;
+
   typedef struct {
     bit valid;
     int bank;
@@ -38,7 +43,8 @@ package lth_btb_ref_pkg;
     write_t beat1[L1_WAYS+L2_WAYS];
     bit has_beat2;
     write_t beat2;
-    int beats_done;
+    int phase;
+    int hold;
   } own_write_t;
 
   typedef struct {
@@ -61,6 +67,9 @@ package lth_btb_ref_pkg;
     int victim_same_row;
     int victim_other_row;
     int victim_counter;
+    int victim_other_free_way;
+    int victim_other_way_w;
+    int victim_over_bad_way;
     int promotion_blocked_busy;
     int promotion_blocked_row;
     int promotion_after_last_beat;
@@ -215,6 +224,7 @@ package lth_btb_ref_pkg;
     logic out_init_done;
     write_t writes[$];
     bit beat_now;
+    bit read_now;
     bit start_now;
     own_write_t started;
     bit victim_step;
@@ -268,6 +278,8 @@ package lth_btb_ref_pkg;
       $display("promotion %0d, no victim %0d, same row %0d, other row %0d, victim counter %0d",
                events.promotion, events.promotion_no_victim, events.victim_same_row,
                events.victim_other_row, events.victim_counter);
+      $display("victim into the other row: free way %0d, way w %0d, over a failing way %0d",
+               events.victim_other_free_way, events.victim_other_way_w, events.victim_over_bad_way);
       $display("promotion after a last beat %0d, blocked busy %0d, blocked row %0d",
                events.promotion_after_last_beat, events.promotion_blocked_busy,
                events.promotion_blocked_row);
@@ -354,20 +366,29 @@ package lth_btb_ref_pkg;
         if (update_writes) writes.push_back(update_word);
       end
 
-      // Own-write beat, when p1 leaves its bank alone and no update writes
-      beat_now = own.valid && !(p1.valid && (bank_of(p1.pc) == own.bank)) && !update_writes;
+      // Own-write access (beat 1, read of the victim's row, beat 2), when p1
+      // leaves its bank alone and no update writes
+      beat_now = 1'b0;
+      read_now = 1'b0;
       last_beat_now = 1'b0;
-      if (beat_now) begin
-        if (own.beats_done == 0) begin
-          for (int i = 0; i < own.beat1_count; i++) writes.push_back(own.beat1[i]);
-          last_beat_now = !own.has_beat2;
-        end else begin
-          writes.push_back(own.beat2);
-          last_beat_now = 1'b1;
-        end
-      end else if (own.valid) begin
-        events.beat_waited++;
+      if (own.valid && !(p1.valid && (bank_of(p1.pc) == own.bank)) && !update_writes) begin
+        case (own.phase)
+          OWN_BEAT1: begin
+            beat_now = 1'b1;
+            for (int i = 0; i < own.beat1_count; i++) writes.push_back(own.beat1[i]);
+            last_beat_now = !own.has_beat2;
+          end
+          OWN_READ: read_now = 1'b1;
+          default: begin
+            if (own.hold == 0) begin
+              beat_now = 1'b1;
+              writes.push_back(own.beat2);
+              last_beat_now = 1'b1;
+            end
+          end
+        endcase
       end
+      if (own.valid && !beat_now && !read_now) events.beat_waited++;
 
       if (!p2.valid || !p2.live) return;
 
@@ -570,14 +591,33 @@ package lth_btb_ref_pkg;
         else l2_mem[writes[i].bank][writes[i].row][writes[i].way] = writes[i].word;
       end
 
-      // Own write state
-      if (beat_now) begin
-        own.beats_done++;
-        if ((own.beats_done == 2) || !own.has_beat2) own.valid = 1'b0;
+      // Own write state. The read picks beat 2's way: the lowest of that
+      // row that is not valid or fails parity, otherwise way w.
+      if (own.valid && (own.phase == OWN_BEAT2) && (own.hold > 0)) own.hold--;
+      if (read_now) begin
+        int way;
+        way = -1;
+        for (int w = L2_WAYS - 1; w >= 0; w--) begin
+          word_t word;
+          word = l2_mem[own.bank][own.beat2.row][w];
+          if (!word_valid(word) || word_bad(word)) way = w;
+        end
+        if (way >= 0) begin
+          own.beat2.way = way;
+          events.victim_other_free_way++;
+          if (word_bad(l2_mem[own.bank][own.beat2.row][way])) events.victim_over_bad_way++;
+        end else begin
+          events.victim_other_way_w++;
+        end
+        own.phase = OWN_BEAT2;
+        own.hold  = 1;
+      end else if (beat_now && (own.phase == OWN_BEAT1) && own.has_beat2) begin
+        own.phase = OWN_READ;
+      end else if (beat_now) begin
+        own.valid = 1'b0;
       end
       if (start_now) begin
         own = started;
-        own.beats_done = 0;
       end
       if (victim_step) victim_counter = (victim_counter + 1) % L1_WAYS;
 

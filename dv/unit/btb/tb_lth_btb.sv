@@ -159,18 +159,18 @@ module tb_lth_btb;
     blocks.push_back(block);
   endfunction
 
-  // A new working set for each phase
+  // A new working set for each phase, the kinds in turn
   function automatic void new_phase();
     logic [7:0] r1;
     int bank;
     int count;
     blocks.delete();
-    phase = phase_e'($urandom_range(PHASE_COUNT - 1));
+    phase = phase_e'((int'(phase) + 1) % PHASE_COUNT);
     bank = $urandom_range(1);
     hot_bank = bank;
     r1 = 8'($urandom);
     case (phase)
-      PHASE_ONE_ROW: count = $urandom_range(24, 10);
+      PHASE_ONE_ROW: count = $urandom_range(30, 14);
       PHASE_FEW_ROWS: count = $urandom_range(40, 12);
       PHASE_WIDE: count = $urandom_range(400, 100);
       default: count = $urandom_range(30, 8);
@@ -199,7 +199,7 @@ module tb_lth_btb;
     return u;
   endfunction
 
-  task automatic drive_cycle();
+  task automatic drive_cycle(bit force_lookup);
     bit lookup_now;
     int pick;
 
@@ -234,6 +234,7 @@ module tb_lth_btb;
       if (lookup_now) cov[COV_P0_GIVEN_UP]++;
       lookup_now = 1'b0;
     end
+    lookup_now = lookup_now || force_lookup;
     pick = $urandom_range(blocks.size() - 1);
     req_valid_p0 = lookup_now;
     req_pc_p0 = lookup_now ? blocks[pick].pc : VA_W'({$urandom, $urandom});
@@ -386,6 +387,7 @@ module tb_lth_btb;
     foreach (cov[i]) cov[i] = 0;
     model = new();
     drive_idle();
+    phase = phase_e'($urandom_range(PHASE_COUNT - 1));
     new_phase();
 
     // A real falling edge, so the asynchronous reset acts before the first clock
@@ -406,11 +408,11 @@ module tb_lth_btb;
         if (model.own.valid) cov[COV_RESET_OWN_WRITE]++;
         apply_reset($urandom_range(4, 1));
         model.eval();
-        drive_cycle();
-        if (req_valid_p0) cov[COV_FIRST_CYCLE_LOOKUP]++;
+        drive_cycle(1'b1);
+        cov[COV_FIRST_CYCLE_LOOKUP]++;
       end else begin
         model.eval();
-        drive_cycle();
+        drive_cycle(1'b0);
       end
       #1;
       check_cycle();
@@ -433,6 +435,9 @@ module tb_lth_btb;
     if (model.events.promotion_no_victim == 0 || model.events.victim_same_row == 0 ||
         model.events.victim_other_row == 0 || model.events.victim_counter == 0) begin
       fail("a promotion kind never happened");
+    end
+    if (model.events.victim_other_free_way == 0 || model.events.victim_other_way_w == 0) begin
+      fail("a victim placement in the other level-2 row never happened");
     end
     if (model.events.promotion_blocked_busy == 0 || model.events.promotion_blocked_row == 0) begin
       fail("a blocked promotion never happened");

@@ -413,7 +413,7 @@ module tb_lth_tage;
     last_answer_valid = 1'b0;
   endfunction
 
-  task automatic drive_cycle();
+  task automatic drive_cycle(bit force_lookup);
     bit   lookup_now;
     logic bank;
 
@@ -442,7 +442,7 @@ module tb_lth_tage;
     end
 
     // p0 lookup along the blocks
-    lookup_now = ($urandom_range(9) < 8);
+    lookup_now = ($urandom_range(9) < 8) || force_lookup;
     req_valid_p0 = lookup_now;
     it_req_hist = model.hist;
     req_pc_p0 = lookup_now ? blocks[position].pc : VA_W'({$urandom, $urandom});
@@ -800,11 +800,11 @@ module tb_lth_tage;
         cov[COV_RESET_IN_TRAFFIC]++;
         apply_reset($urandom_range(4, 1));
         check_registered();
-        drive_cycle();
-        if (req_valid_p0) cov[COV_FIRST_CYCLE_LOOKUP]++;
+        drive_cycle(1'b1);
+        cov[COV_FIRST_CYCLE_LOOKUP]++;
       end else begin
         check_registered();
-        drive_cycle();
+        drive_cycle(1'b0);
       end
       #1;
       check_handshakes();
