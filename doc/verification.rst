@@ -60,7 +60,7 @@ bit, a stale row image in the metadata or a lost write shows up at the next
 lookup that reads the row. A stand-in for the predictor top drives lookups,
 takes the answers and sends the commit-time updates with the metadata they
 carried, never into the bank that p0 reads in the same cycle and held
-until ready. Both run 60,000 cycles a seed with a reset in mid-traffic
+until ready. Both run 150,000 cycles a seed with a reset in mid-traffic
 every 20,000 to 25,000 cycles, and fail when a listed case never happened.
 
 ``dv/unit/btb`` draws its blocks from working sets that change every 4,000

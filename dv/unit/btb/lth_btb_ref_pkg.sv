@@ -188,6 +188,10 @@ package lth_btb_ref_pkg;
     return entry;
   endfunction
 
+  function automatic logic [ERR_LOCATION_W-1:0] l2_location(int bank, logic [8:0] r2, int way);
+    return {1'b1, 2'b00, 1'(bank), r2, 3'(way)};
+  endfunction
+
   function automatic logic [BTB_META_W-1:0] make_meta(logic [1:0] level, int way, bit promoted);
     logic [BTB_META_W-1:0] meta;
     meta = '0;
@@ -438,7 +442,7 @@ package lth_btb_ref_pkg;
       for (int w = 0; w < int'(L2_WAYS); w++) begin
         if (word_bad(p2.l2[w]) && !next_err_valid) begin
           next_err_valid = 1'b1;
-          next_err.location = {1'b1, 2'b00, 1'(bank), r2_of(p2.pc), 3'(w)};
+          next_err.location = l2_location(bank, r2_of(p2.pc), w);
           events.l2_parity++;
         end
       end

@@ -369,6 +369,25 @@ module tb_lth_btb;
     rst_n = 1'b1;
   endtask
 
+  // The document's own examples, against the model
+  task automatic check_examples();
+    lth_btb_entry_t entry;
+    lth_btb_entry_t read_back;
+    word_t word;
+    entry = '0;
+    entry.slot[0].valid = 1'b1;
+    entry.slot[0].offset = 6'd8;
+    entry.slot[0].br_type = BR_COND;
+    entry.slot[0].target = 48'h0000_2010;
+    word = encode(entry, 48'h0000_1ff0);
+    read_back = decode(word, 48'h0000_1ff0);
+    if ((word[46:45] != 2'd1) || (word[44:33] != 12'h008) ||
+        (read_back.slot[0].target != 48'h0000_2010)) begin
+      fail("model: slot 0 region example");
+    end
+    if (l2_location(1, 9'h105, 4) != 16'h982c) fail("model: error location example");
+  endtask
+
   // Main loop
   // ---------------------------------------------------------------------------
 
@@ -386,6 +405,7 @@ module tb_lth_btb;
     reset_wanted = 1'b0;
     foreach (cov[i]) cov[i] = 0;
     model = new();
+    check_examples();
     drive_idle();
     phase = phase_e'($urandom_range(PHASE_COUNT - 1));
     new_phase();

@@ -6,7 +6,7 @@ here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 root="$(cd "${here}/../../.." && pwd)"
 build="${BUILD_DIR:-${LTH_BUILD_DIR:-/tmp/lth_C}/tage}"
 seeds="${SEEDS:-${LTH_SEEDS:-1 2 3}}"
-cycles="${LTH_CYCLES:-60000}"
+cycles="${LTH_CYCLES:-150000}"
 
 command -v verilator >/dev/null || { echo "FAIL: verilator not found"; exit 1; }
 

@@ -67,6 +67,7 @@ module tb_lth_tage;
     COV_INJECT_OTHER_CLASS,
     COV_MISPREDICT,
     COV_DIRECTED_ALLOCATION,
+    COV_INJECT_ARMED_IN_WALK,
     COV_COUNT
   } cov_e;
 
@@ -483,13 +484,14 @@ module tb_lth_tage;
       end
     end
 
-    // Injections, held until done
+    // Injections, held until done. One armed during the walk waits for the
+    // first update.
     if (it_inject.arm && it_inject_was_done) begin
       it_inject = '0;
     end else if (it_inject.arm) begin
       it_inject_age++;
       if ((it_inject.array != ARRAY_ITTAGE) && (it_inject_age > 20)) it_inject = '0;
-    end else if (it_init_done && ($urandom_range(199) == 0)) begin
+    end else if ($urandom_range(199) == 0) begin
       it_inject.arm = 1'b1;
       it_inject.array = ($urandom_range(9) == 0) ? ARRAY_TAGE : ARRAY_ITTAGE;
       it_inject.bit_index = 10'($urandom_range(63));
@@ -505,13 +507,14 @@ module tb_lth_tage;
         cov[COV_INJECT_OTHER_CLASS]++;
         inject = '0;
       end
-    end else if (init_done && ($urandom_range(199) == 0)) begin
+    end else if ($urandom_range(199) == 0) begin
       inject.arm = 1'b1;
       inject.array = ($urandom_range(9) == 0) ? ARRAY_BTB : ARRAY_TAGE;
       inject.bit_index = 10'($urandom_range(19));
       inject_age = 0;
     end
     inject_was_done = 1'b0;
+    if ((inject.arm || it_inject.arm) && !init_done) cov[COV_INJECT_ARMED_IN_WALK]++;
   endtask
 
   // Checks
