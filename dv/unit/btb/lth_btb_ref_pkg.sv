@@ -70,6 +70,7 @@ package lth_btb_ref_pkg;
     int victim_other_free_way;
     int victim_other_way_w;
     int victim_over_bad_way;
+    int start_with_update_taken;
     int promotion_blocked_busy;
     int promotion_blocked_row;
     int promotion_after_last_beat;
@@ -284,6 +285,7 @@ package lth_btb_ref_pkg;
                events.victim_other_row, events.victim_counter);
       $display("victim into the other row: free way %0d, way w %0d, over a failing way %0d",
                events.victim_other_free_way, events.victim_other_way_w, events.victim_over_bad_way);
+      $display("own write started with an update taken %0d", events.start_with_update_taken);
       $display("promotion after a last beat %0d, blocked busy %0d, blocked row %0d",
                events.promotion_after_last_beat, events.promotion_blocked_busy,
                events.promotion_blocked_row);
@@ -622,6 +624,7 @@ package lth_btb_ref_pkg;
       end
       if (start_now) begin
         own = started;
+        if (update_fire) events.start_with_update_taken++;
       end
       if (victim_step) victim_counter = (victim_counter + 1) % L1_WAYS;
 

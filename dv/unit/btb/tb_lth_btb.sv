@@ -456,6 +456,7 @@ module tb_lth_btb;
         model.events.victim_other_row == 0 || model.events.victim_counter == 0) begin
       fail("a promotion kind never happened");
     end
+    if (model.events.start_with_update_taken == 0) fail("no own write started beside an update");
     if (model.events.victim_other_free_way == 0 || model.events.victim_other_way_w == 0) begin
       fail("a victim placement in the other level-2 row never happened");
     end
