@@ -140,8 +140,8 @@ module tb_lth_btb;
     return entry;
   endfunction
 
-  // Block start with a chosen bank and level-1 row; bit 22 picks the
-  // level-2 row through the tag's low bit
+  // Block start with a chosen bank and level-1 row. Bit 22 picks the
+  // level-2 row through the tag's low bit.
   function automatic logic [VA_W-1:0] pc_in_row(int bank, logic [7:0] r1);
     logic [VA_W-1:0] pc;
     pc = VA_W'({$urandom, $urandom});

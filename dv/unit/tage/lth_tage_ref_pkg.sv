@@ -578,8 +578,8 @@ package lth_tage_ref_pkg;
       if (perr) events.perr++;
     endfunction
 
-    // Returns whether the write takes an armed injection; with apply clear
-    // nothing changes
+    // Returns whether the write takes an armed injection. With apply clear
+    // nothing changes.
     function bit update(lth_ittage_update_t u, lth_inject_t inject, bit apply);
       it_word_t word;
       bit write;

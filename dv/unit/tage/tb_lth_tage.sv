@@ -160,7 +160,7 @@ module tb_lth_tage;
     if (errors >= MAX_ERRORS) $fatal(1, "FAIL: too many errors");
   endfunction
 
-  // Program of blocks walked in a loop, and the predictor top stand-in
+  // Blocks walked in a loop, and the predictor top stand-in
   // ---------------------------------------------------------------------------
 
   block_t blocks[$];
@@ -229,7 +229,7 @@ module tb_lth_tage;
     position  = 0;
     iteration = 0;
 
-    // Lookups of the old blocks are dropped, its mispredict with them
+    // Lookups of the old set are dropped, and so is a waiting mispredict
     epoch++;
     plan = '{default: 0};
     wrong_path = 1'b0;
@@ -400,7 +400,7 @@ module tb_lth_tage;
     end
   endtask
 
-  // Resume the blocks after a block and squash what is in flight
+  // Go on after block b and squash what is in flight
   function automatic void resume_after(int b, int iter);
     position  = b + 1;
     iteration = iter;
@@ -442,7 +442,7 @@ module tb_lth_tage;
       resume_after(last_answer.block, last_answer.iteration);
     end
 
-    // p0 lookup along the blocks
+    // p0 lookup of the next block
     lookup_now = ($urandom_range(9) < 8) || force_lookup;
     req_valid_p0 = lookup_now;
     it_req_hist = model.hist;
