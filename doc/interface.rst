@@ -209,9 +209,8 @@ APB and interrupt
 ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12 bits),
 ``apb_pwdata`` (32), ``apb_pstrb`` (4), ``apb_prdata`` (32), ``apb_pready``
 and ``apb_pslverr`` follow the AMBA APB protocol (APB4, with strobes) on
-``clk``. ``ras_irq`` is a level interrupt. The RAS register bank is not built
-yet: every access completes in its access phase with ``apb_pslverr`` high,
-reads return zero, and ``ras_irq`` stays low.
+``clk``. ``ras_irq`` is a level interrupt. The registers behind the port are
+given in the section on the RAS register bank below.
 
 Micro-op format
 ===============
@@ -611,6 +610,226 @@ supported.
 An SFENCE.VMA taken while a request is outstanding does not cancel it. Its
 answer is dropped when it arrives and the walk is requested again if fetch
 still needs it.
+
+RAS register bank
+=================
+
+The register bank sits behind the APB port. It keeps an error record and a
+corrected-error counter for each array class, counts poisoned fills and
+dropped predictor updates, arms error injection and drives ``ras_irq``.
+Every register is 32 bits wide and resets to zero, so after reset no error is
+recorded, every counter reads zero, injection is disarmed and ``ras_irq`` is
+low.
+
+Register map
+------------
+
+Offsets are from the base of the bank. Address bits 1:0 are ignored. The
+records and counters of class ``k`` (the value of ``lth_array_e``, 0 to 11)
+sit at ``0x100 + 4k`` and ``0x200 + 4k``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 16 48
+
+   * - Offset
+     - Register
+     - Access
+     - Contents
+   * - 0x000
+     - ``IRQ_STATUS``
+     - W1C
+     - Bit ``k`` (11:0) is set by every error report of class ``k``,
+       corrected or not. Bit 12 (``POISON``) is set by every poisoned fill.
+       Bits 31:13 read zero.
+   * - 0x004
+     - ``IRQ_ENABLE``
+     - RW
+     - The same bit positions. Bits 31:13 read zero and ignore writes.
+   * - 0x008
+     - ``INJECT``
+     - RW, ``ARM`` cleared by hardware
+     - Error injection control, fields below.
+   * - 0x00C
+     - ``POISON_COUNT``
+     - RW, saturating
+     - Fills with a poisoned beat, 32 bits.
+   * - 0x010
+     - ``DROP_COUNT``
+     - RW, saturating
+     - Commit-time predictor updates that were dropped, 32 bits.
+   * - 0x100 to 0x12C
+     - ``ERR_RECORD[k]``
+     - fields below
+     - Error record of class ``k``.
+   * - 0x200 to 0x22C
+     - ``CE_COUNT[k]``
+     - RW, saturating
+     - Corrected errors of class ``k`` in bits 15:0. Bits 31:16 read zero
+       and ignore writes.
+
+``ras_irq`` is high in exactly the cycles in which ``IRQ_STATUS`` and
+``IRQ_ENABLE`` have a set bit in common. It is a flop output and changes in
+the same cycle as the registers.
+
+.. list-table:: ``ERR_RECORD[k]``
+   :header-rows: 1
+   :widths: 12 16 12 60
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 31
+     - ``VALID``
+     - W1C
+     - An error of the class is recorded. Writing 1 clears the whole record
+       except ``OVERFLOW``.
+   * - 30
+     - ``OVERFLOW``
+     - W1C
+     - Another error of the class was reported while ``VALID`` was set. Its
+       details were not kept.
+   * - 29:17
+     - reserved
+     - RO
+     - Zero.
+   * - 16
+     - ``CORRECTED``
+     - RO
+     - The recorded error was recovered (by invalidation and refetch, or at
+       the cost of a misprediction).
+   * - 15:0
+     - ``LOCATION``
+     - RO
+     - Where the recorded error was found, in the class's own format
+       (table below).
+
+A report of class ``k`` while ``VALID`` is clear sets ``VALID`` and loads
+``CORRECTED`` and ``LOCATION`` from the report. A report while ``VALID`` is
+set only sets ``OVERFLOW``, so the record keeps the first error until
+software clears it. For example, two ITLB errors at entries 5 and 9 leave
+``ERR_RECORD[4]`` at 0xC001_0005 and ``CE_COUNT[4]`` at 2.
+
+.. list-table:: ``INJECT``
+   :header-rows: 1
+   :widths: 12 16 22 50
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 25:16
+     - ``BIT``
+     - RW
+     - Bit of the stored word to flip, bit 0 being its least significant
+       bit.
+   * - 7:4
+     - ``ARRAY``
+     - RW
+     - Array class (``lth_array_e``).
+   * - 0
+     - ``ARM``
+     - RW, cleared by hardware
+     - The injection is armed.
+
+Other bits read zero and ignore writes. Writing ``ARM`` as 1 arms a one-shot
+flip: the next word written into an array of class ``ARRAY`` is stored with
+bit ``BIT`` inverted, parity bits included, and ``ARM`` reads 0 once that
+word has been written. A ``BIT`` beyond the stored word's width leaves the
+word unchanged, and the injection still completes. While ``ARM`` is set, a
+write can only clear it, which cancels the injection, and its other fields
+are ignored. A write that sets ``ARM`` with an ``ARRAY`` value of 12 or more
+stores ``ARRAY`` and ``BIT`` and leaves ``ARM`` clear.
+
+.. list-table:: Array classes
+   :header-rows: 1
+   :widths: 8 20 32 40
+
+   * - Value
+     - Class
+     - Stored word
+     - ``LOCATION``
+   * - 0
+     - ``ARRAY_IC_TAG``
+     - not reported in this release
+     -
+   * - 1
+     - ``ARRAY_IC_DATA``
+     - not reported in this release
+     -
+   * - 2, 3
+     - ``ARRAY_UC_TAG``, ``ARRAY_UC_DATA``
+     - not built in this release
+     -
+   * - 4
+     - ``ARRAY_ITLB``
+     - 99 bits: even parity in bit 0, then ``perm_u`` (1), ``perm_x`` (2),
+       ``ppn`` (38:3), ``machine`` (39), ``global_map`` (40), ``asid``
+       (56:41), ``mode`` (60:57), ``page_size`` (62:61) and ``vpn`` (98:63)
+     - Entry number, 0 to 47. Always corrected.
+   * - 5, 6
+     - ``ARRAY_FTQ``, ``ARRAY_UQ``
+     - not reported in this release
+     -
+   * - 7 to 11
+     - ``ARRAY_BTB``, ``ARRAY_UBTB``, ``ARRAY_TAGE``, ``ARRAY_ITTAGE``,
+       ``ARRAY_RSTACK``
+     - not built in this release
+     -
+
+An error is in the registers by the second cycle after the lookup that
+found it. An ITLB error is found by a fetch lookup of the entry. The
+prefetch lookup never uses a failing entry, but leaves it for the next fetch
+lookup to find and report.
+
+Counters
+--------
+
+``CE_COUNT[k]`` counts the reports of class ``k`` that have ``CORRECTED``
+set, and holds at 0xFFFF. ``POISON_COUNT`` counts fills of which either beat
+came back poisoned, whether or not a fetch used the data, and
+``DROP_COUNT`` counts the predictor updates that were dropped. Both hold at
+0xFFFF_FFFF. Software clears a counter by writing zero, and can preset it to
+any value.
+
+Access rules
+------------
+
+Every access phase completes in its first cycle, apart from the cycles
+after reset described under Clock and reset. A read returns the register as it was at the start of the access
+cycle. A write takes effect at the end of it and honours ``apb_pstrb``: a
+byte lane whose strobe is low is not written, and a 1 in such a lane clears
+no W1C bit. Writes to read-only fields are ignored and no register has a
+side effect on a read. Only unmapped offsets raise ``apb_pslverr``: the
+access completes, a read returns zero and a write changes nothing.
+
+In a cycle where an APB write and a hardware update reach the same register,
+the write applies first and the hardware update applies to its result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Register
+     - In one cycle
+     - Outcome
+   * - ``IRQ_STATUS``
+     - 1 written to bit ``k`` and a report of class ``k``
+     - The bit stays set.
+   * - ``ERR_RECORD[k]``
+     - 1 written to ``VALID`` and a report
+     - The record holds the new error with ``VALID`` set. ``OVERFLOW`` is
+       as the write left it.
+   * - ``ERR_RECORD[k]``
+     - 1 written to ``OVERFLOW`` alone and a report while ``VALID`` is set
+     - ``OVERFLOW`` stays set.
+   * - Any counter
+     - A value written and an event
+     - The written value plus one, held at the maximum.
+   * - ``INJECT``
+     - Any write and the completion of the armed injection
+     - ``ARM`` is clear, and the write's other fields are ignored.
 
 Where requests meet
 ===================

@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# Builds the RAS register bank testbench with Verilator and runs it on three seeds
+set -euo pipefail
+
+here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
+root="$(cd "${here}/../../.." && pwd)"
+build="${BUILD_DIR:-${LTH_BUILD_DIR:-/tmp/lth_C}/ras_regs}"
+seeds="${SEEDS:-${LTH_SEEDS:-1 2 3}}"
+cycles="${LTH_CYCLES:-40000}"
+
+mkdir -p "${build}"
+
+# The register header must compile as C on its own
+cc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c "${root}/include/lth_ifu_ras.h" || {
+  echo "FAIL: include/lth_ifu_ras.h does not compile"
+  exit 3
+}
+
+verilator --binary --timing --assert -Wall -Wno-fatal \
+  --x-initial unique --x-assign unique \
+  --build-jobs "${JOBS:-2}" -Mdir "${build}" --top-module tb_lth_ras_regs \
+  "${root}/rtl/pkg/lth_pkg.sv" \
+  "${root}/rtl/ras/lth_ras_pkg.sv" \
+  "${root}/rtl/ras/lth_ras_regs.sv" \
+  "${root}/rtl/ras/lth_ras_regs_checker.sv" \
+  "${here}/tb_lth_ras_regs.sv" >"${build}/build.log" 2>&1 || {
+  cat "${build}/build.log"
+  echo "FAIL: build"
+  exit 3
+}
+
+status=0
+for seed in ${seeds}; do
+  log="${build}/seed_${seed}.log"
+  if "${build}/Vtb_lth_ras_regs" +verilator+rand+reset+2 "+verilator+seed+${seed}" \
+    "+seed=${seed}" "+cycles=${cycles}" >"${log}" 2>&1 && grep -q '^PASS' "${log}"; then
+    echo "PASS: ras_regs seed ${seed}"
+  else
+    tail -n 30 "${log}"
+    echo "FAIL: ras_regs seed ${seed}"
+    status=1
+  fi
+done
+exit "${status}"
