@@ -1,4 +1,4 @@
-// APB requester: random reads and writes of the register bank
+// APB requester: random reads and writes of the register bank, ITLB injection
 module lth_tb_apb
   import lth_pkg::*;
   import lth_tb_pkg::*;
@@ -24,25 +24,184 @@ module lth_tb_apb
   // Access phase bound, counting the cycles the synchronized reset holds it
   localparam int unsigned ACCESS_BOUND = 6;
 
+  // Register map
+  localparam logic [11:0] IRQ_STATUS = 12'h000;
+  localparam logic [11:0] IRQ_ENABLE = 12'h004;
+  localparam logic [11:0] INJECT = 12'h008;
+  localparam logic [11:0] POISON_COUNT = 12'h00C;
+  localparam logic [11:0] DROP_COUNT = 12'h010;
+  localparam logic [11:0] ERR_RECORD = 12'h100;
+  localparam logic [11:0] CE_COUNT = 12'h200;
+  localparam int unsigned CLASSES = 12;
+  localparam logic [31:0] IRQ_BITS = 32'h0000_1FFF;
+  localparam logic [31:0] INJECT_FIELDS = 32'h03FF_00F1;
+  localparam logic [31:0] RECORD_FIELDS = 32'hC001_FFFF;
+  localparam logic [31:0] CE_MAX = 32'h0000_FFFF;
+  localparam int unsigned ITLB_WORD_BITS = 99;
+
   int unsigned access_permille;
-  bit expect_error;
+  int unsigned inject_permille;
 
   initial begin
     access_permille = arg_int("apb_permille", 5);
-    // The register bank is not built yet: every access ends in an error
-    expect_error = arg_int("apb_expect_slverr", 1) != 0;
+    // ITLB injections through INJECT; random writes never arm any other class
+    inject_permille = arg_int("apb_itlb_inject_permille", 0);
   end
+
+  // What the testbench knows of the registers: enables are plain RW, and a
+  // counter only grows between writes
+  logic [31:0] enable_value;
+  logic [31:0] poison_floor;
+  logic [31:0] drop_floor;
+  logic [31:0] ce_floor[CLASSES];
+  bit inject_armed;
 
   bit reset_seen_high;
   bit first_access;
   int unsigned wait_cycles;
   int unsigned accesses;
+  int unsigned injections_armed;
+  int unsigned injections_done;
+
+  function automatic int reg_of(logic [11:0] addr);
+    int word;
+    word = int'(addr[11:2]);
+    if (word <= 4) return word;
+    if (word >= 'h40 && word < 'h40 + CLASSES) return 16 + word - 'h40;
+    if (word >= 'h80 && word < 'h80 + CLASSES) return 32 + word - 'h80;
+    return -1;
+  endfunction
+
+  function automatic logic [11:0] random_addr();
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 30) return 12'($urandom_range(4) * 4);
+    if (pick < 50) return ERR_RECORD + 12'($urandom_range(CLASSES - 1) * 4);
+    if (pick < 70) return CE_COUNT + 12'($urandom_range(CLASSES - 1) * 4);
+    return 12'($urandom_range(1023) * 4);
+  endfunction
+
+  function automatic void forget_registers();
+    enable_value = '0;
+    poison_floor = '0;
+    drop_floor   = '0;
+    foreach (ce_floor[k]) ce_floor[k] = '0;
+    inject_armed = 0;
+  endfunction
+
+  // Read value against the register map
+  function automatic void check_read(logic [11:0] addr, logic [31:0] data);
+    int r;
+    r = reg_of(addr);
+    case (r)
+      0: if ((data & ~IRQ_BITS) != 0) tb_error($sformatf("APB: IRQ_STATUS reads %h", data));
+      1:
+      if (data != enable_value) begin
+        tb_error($sformatf("APB: IRQ_ENABLE reads %h, %h was written", data, enable_value));
+      end
+      2: begin
+        if ((data & ~INJECT_FIELDS) != 0) tb_error($sformatf("APB: INJECT reads %h", data));
+        if (data[0] && !inject_armed) tb_error("APB: INJECT armed without a write");
+        if (!data[0] && inject_armed) begin
+          inject_armed = 0;
+          injections_done++;
+          cover_hit("apb_itlb_inject_done");
+        end
+      end
+      3: begin
+        if (data < poison_floor) tb_error($sformatf("APB: POISON_COUNT fell to %h", data));
+        poison_floor = data;
+      end
+      4: begin
+        if (data < drop_floor) tb_error($sformatf("APB: DROP_COUNT fell to %h", data));
+        drop_floor = data;
+      end
+      default: begin
+        if (r >= 16 && r < 16 + CLASSES) begin
+          if ((data & ~RECORD_FIELDS) != 0) begin
+            tb_error($sformatf("APB: ERR_RECORD[%0d] reads %h", r - 16, data));
+          end
+          if (data[31] && (r - 16) == int'(ARRAY_ITLB)) cover_hit("apb_itlb_error_recorded");
+        end else if (r >= 32 && r < 32 + CLASSES) begin
+          if ((data & ~CE_MAX) != 0 || data < ce_floor[r-32]) begin
+            tb_error($sformatf("APB: CE_COUNT[%0d] reads %h", r - 32, data));
+          end
+          ce_floor[r-32] = data;
+        end
+      end
+    endcase
+  endfunction
+
+  // Effect of a write on what the testbench knows
+  function automatic void note_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] mask;
+    int r;
+    mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    r = reg_of(addr);
+    case (r)
+      1: enable_value = ((enable_value & ~mask) | (data & mask)) & IRQ_BITS;
+      2: begin
+        if (!inject_armed && strb[0] && data[0] && int'(data[7:4]) < CLASSES) begin
+          inject_armed = 1;
+          injections_armed++;
+          cover_hit("apb_itlb_inject_armed");
+        end
+      end
+      3: poison_floor = (poison_floor & ~mask) | (data & mask);
+      4: drop_floor = (drop_floor & ~mask) | (data & mask);
+      default: if (r >= 32 && r < 32 + CLASSES) ce_floor[r-32] = (data & mask) & CE_MAX;
+    endcase
+  endfunction
+
+  // Recovery time of an ITLB error: from the lookup that found it to the
+  // first micro-op of the re-walked page taken by rename
+  bit recovery_open;
+  longint unsigned recovery_start;
+  logic [VPN_W-1:0] recovery_vpn;
+  int unsigned recovery_samples;
+  int unsigned recovery_max;
+  longint unsigned recovery_sum;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      recovery_open <= 1'b0;
+    end else begin
+      if (lth_tb_top.u_dut.u_itlb.error_clear != '0) begin
+        recovery_open  <= 1'b1;
+        recovery_start <= tb_cycle;
+        recovery_vpn   <= lth_tb_top.u_dut.icache_itlb_vpn_f1;
+        cover_hit("itlb_parity_error");
+      end else if (recovery_open) begin
+        if (lth_tb_top.be_ifu_redirect_valid) begin
+          recovery_open <= 1'b0;
+        end else if (lth_tb_top.rename_ifu_ready) begin
+          bit page_seen;
+          page_seen = 0;
+          for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+            if (lth_tb_top.ifu_rename_valid[lane] &&
+                lth_tb_top.ifu_rename_uop[lane].pc[VA_W-1:PAGE_OFFSET_W] == recovery_vpn) begin
+              page_seen = 1;
+            end
+          end
+          if (page_seen) begin
+            recovery_open <= 1'b0;
+            recovery_samples++;
+            recovery_sum += tb_cycle - recovery_start;
+            if (tb_cycle - recovery_start > recovery_max) begin
+              recovery_max = int'(tb_cycle - recovery_start);
+            end
+          end
+        end
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_seen_high = 1'b0;
       first_access = 1'b0;
       wait_cycles = 0;
+      forget_registers();
       apb_psel <= 1'b0;
       apb_penable <= 1'b0;
       apb_pwrite <= 1'b0;
@@ -50,17 +209,23 @@ module lth_tb_apb
       apb_pwdata <= '0;
       apb_pstrb <= '0;
     end else begin
-      if (ras_irq) tb_error("APB: ras_irq raised while the register bank is absent");
+      if (ras_irq && enable_value == 0) tb_error("APB: ras_irq high with every source disabled");
 
       if (apb_psel && apb_penable) begin
         // Access phase
         if (apb_pready) begin
           accesses++;
           if (first_access) cover_hit("first_cycle_apb_done");
-          if (expect_error && !apb_pslverr)
-            tb_error($sformatf("APB: access to %h ended without PSLVERR", apb_paddr));
-          if (expect_error && !apb_pwrite && apb_prdata != 0)
-            tb_error("APB: read of an absent register not zero");
+          if (apb_pslverr != (reg_of(apb_paddr) < 0)) begin
+            tb_error($sformatf("APB: access to %h ended with PSLVERR %0b", apb_paddr, apb_pslverr));
+          end
+          if (apb_pwrite) begin
+            if (!apb_pslverr) note_write(apb_paddr, apb_pwdata, apb_pstrb);
+          end else if (apb_pslverr) begin
+            if (apb_prdata != 0) tb_error("APB: read of an unmapped offset not zero");
+          end else begin
+            check_read(apb_paddr, apb_prdata);
+          end
           apb_psel <= 1'b0;
           apb_penable <= 1'b0;
           first_access = 1'b0;
@@ -81,17 +246,43 @@ module lth_tb_apb
       end else if (apb_psel) begin
         // Setup phase
         apb_penable <= 1'b1;
+      end else if (!inject_armed && chance_permille(inject_permille)) begin
+        wait_cycles = 0;
+        apb_psel <= 1'b1;
+        apb_penable <= 1'b0;
+        apb_pwrite <= 1'b1;
+        apb_paddr <= INJECT;
+        apb_pwdata <= {6'd0, 10'($urandom_range(ITLB_WORD_BITS - 1)), 8'd0, 4'(ARRAY_ITLB), 4'd1};
+        apb_pstrb <= 4'hf;
+      end else if (inject_armed && chance_permille(50)) begin
+        wait_cycles = 0;
+        apb_psel <= 1'b1;
+        apb_penable <= 1'b0;
+        apb_pwrite <= 1'b0;
+        apb_paddr <= ($urandom_range(1) == 1) ? INJECT : ERR_RECORD + 12'(int'(ARRAY_ITLB) * 4);
+        apb_pstrb <= '0;
       end else if ((first_cycle_access && !reset_seen_high) || chance_permille(
               access_permille
           )) begin
+        logic [11:0] addr;
+        logic [31:0] data;
+        bit write;
         first_access = first_cycle_access && !reset_seen_high;
-        wait_cycles  = 0;
+        wait_cycles = 0;
+        addr = random_addr();
+        write = ($urandom_range(1) == 1);
+        data = $urandom;
+        // Random traffic never arms an injection, nor cancels one
+        if (reg_of(addr) == 2) begin
+          data[0] = 1'b0;
+          if (inject_armed) write = 0;
+        end
         apb_psel <= 1'b1;
         apb_penable <= 1'b0;
-        apb_pwrite <= $urandom % 2;
-        apb_paddr <= APB_ADDR_W'(($urandom % 64) * 4);
-        apb_pwdata <= $urandom;
-        apb_pstrb <= APB_STRB_W'($urandom);
+        apb_pwrite <= write;
+        apb_paddr <= addr;
+        apb_pwdata <= data;
+        apb_pstrb <= write ? APB_STRB_W'($urandom) : '0;
       end
       reset_seen_high = 1'b1;
     end

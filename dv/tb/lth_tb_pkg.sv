@@ -22,6 +22,8 @@ package lth_tb_pkg;
   localparam int unsigned REDIRECT_BUDGET = 8;
   localparam int unsigned REDIRECT_BUDGET_CROSSING = 9;
   localparam int unsigned REDIRECT_LIMIT_ICACHE_HIT = 9;
+  // Error recovery: one L2 round trip, with the L2 models at 20 cycles, plus 60
+  localparam int unsigned RECOVERY_LIMIT = 20 + 60;
 
   // Plusargs
   function automatic int unsigned arg_int(string name, int unsigned default_value);

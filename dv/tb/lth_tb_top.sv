@@ -216,6 +216,22 @@ module lth_tb_top;
         end
       end
     end
+    if (u_apb.injections_armed != 0) begin
+      $display("STATS ITLB injections: %0d armed, %0d seen done, %0d recovery samples",
+               u_apb.injections_armed, u_apb.injections_done, u_apb.recovery_samples);
+    end
+    if (arg_int("measure_recovery", 0) != 0) begin
+      if (u_apb.recovery_samples == 0) begin
+        tb_error("no ITLB recovery sample");
+      end else begin
+        $display("MEASURE recovery_itlb max %0d mean %0.2f", u_apb.recovery_max,
+                 real'(u_apb.recovery_sum) / real'(u_apb.recovery_samples));
+        if (u_apb.recovery_max > RECOVERY_LIMIT) begin
+          tb_error($sformatf(
+                   "ITLB recovery took %0d cycles, limit %0d", u_apb.recovery_max, RECOVERY_LIMIT));
+        end
+      end
+    end
     if (u_backend.measure_delivery) begin
       if (!u_backend.steady_last_seen || u_backend.steady_last_cycle <= u_backend.steady_first_cycle)
       begin

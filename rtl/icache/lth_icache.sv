@@ -53,7 +53,8 @@ module lth_icache
     output logic icache_l2_inv_ready,
     output logic icache_l2_inv_ack,
 
-    input lth_inject_t ras_icache_inject
+    input lth_inject_t ras_icache_inject,
+    output logic icache_ras_poison_fill
 );
 
   // Fetch queue to lookup
@@ -362,5 +363,28 @@ module lth_icache
   assign icache_uc_purge_inv_valid = probe_all_clear_valid;
   assign icache_uc_purge_inv_set = probe_all_clear_set;
   assign icache_uc_purge_inv_ways = probe_all_clear_ways;
+
+  // Poisoned fills for the RAS counter. Beat 0 always comes first, so its
+  // poison bit waits per MSHR for beat 1 to end the fill.
+  logic [MSHR_COUNT-1:0] fill_poison_q;
+  logic poison_fill_q;
+  logic fill_beat_fire;
+
+  assign fill_beat_fire = l2_icache_resp_valid && icache_l2_resp_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_poison_q <= '0;
+      poison_fill_q <= 1'b0;
+    end else begin
+      poison_fill_q <= fill_beat_fire && l2_icache_resp.beat &&
+          (l2_icache_resp.poison || fill_poison_q[l2_icache_resp.mshr]);
+      if (fill_beat_fire && !l2_icache_resp.beat) begin
+        fill_poison_q[l2_icache_resp.mshr] <= l2_icache_resp.poison;
+      end
+    end
+  end
+
+  assign icache_ras_poison_fill = poison_fill_q;
 
 endmodule

@@ -5,7 +5,9 @@
 // and the answer is written into the pseudo-LRU victim, except a faulting
 // answer, which is handed once to the next lookup of the same VPN. The
 // prefetch port searches the same CAM but never walks and never updates the
-// replacement bits.
+// replacement bits. An entry that fails parity is never used: a fetch lookup
+// that matches it invalidates it, reports it and misses, so the page is
+// walked again.
 module lth_itlb
   import lth_pkg::*;
   import lth_itlb_pkg::*;
@@ -32,7 +34,10 @@ module lth_itlb
     input  lth_l2tlb_resp_t l2tlb_itlb_resp,
     output logic            itlb_l2tlb_resp_ready,
 
-    input lth_inject_t ras_itlb_inject
+    input lth_inject_t ras_itlb_inject,
+    output logic itlb_ras_inject_done,
+    output logic itlb_ras_err_valid,
+    output lth_err_report_t itlb_ras_err
 );
 
   localparam int unsigned INJECT_BIT_W = $bits(ras_itlb_inject.bit_index);
@@ -65,11 +70,14 @@ module lth_itlb
   logic inject_request;
   logic inject_seen_q;
   logic inject_pending_q;
+  logic inject_flip;
+  logic inject_done_q;
   logic [INJECT_BIT_W-1:0] inject_bit_q;
   logic [WORD_BIT_W-1:0] inject_index;
 
   // Lookup results
   logic [ITLB_ENTRIES-1:0] fetch_match_onehot;
+  logic [ITLB_ENTRIES-1:0] fetch_error_vec;
   logic fetch_match;
   logic fetch_allowed;
   lth_exc_e fetch_fault;
@@ -78,9 +86,11 @@ module lth_itlb
   logic prefetch_allowed;
   logic [PPN_W-1:0] prefetch_ppn;
   // Prefetch lookups leave the replacement bits alone and report a
-  // permission failure as a plain miss
+  // permission failure as a plain miss. A failing entry is left for the
+  // next fetch lookup of its page to find, report and invalidate.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ITLB_ENTRIES-1:0] prefetch_match_onehot;
+  logic [ITLB_ENTRIES-1:0] prefetch_error_vec;
   lth_exc_e prefetch_fault;
   /* verilator lint_on UNUSEDSIGNAL */
   logic fault_hit;
@@ -103,19 +113,23 @@ module lth_itlb
   logic [ITLB_ENTRIES-1:0] flush_vec;
   lth_itlb_word_t fill_word;
 
-  // Parity is stored now and acted on when ITLB recovery lands
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Parity check and recovery
   logic [ITLB_ENTRIES-1:0] itlb_entry_parity_error;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ITLB_ENTRIES-1:0] error_clear;
+  logic [ITLB_IDX_W-1:0] error_index;
+  logic err_valid_q;
+  logic [ITLB_IDX_W-1:0] err_index_q;
 
   lth_itlb_lookup #(
       .ENTRIES(ITLB_ENTRIES)
   ) u_fetch_lookup (
       .entry_valid (entry_valid_q),
+      .entry_error (itlb_entry_parity_error),
       .entry_word  (entry_word_q),
       .ctx         (recovery_itlb_ctx),
       .vpn         (icache_itlb_vpn_f1),
       .match_onehot(fetch_match_onehot),
+      .error_vec   (fetch_error_vec),
       .match       (fetch_match),
       .allowed     (fetch_allowed),
       .fault       (fetch_fault),
@@ -126,10 +140,12 @@ module lth_itlb
       .ENTRIES(ITLB_ENTRIES)
   ) u_prefetch_lookup (
       .entry_valid (entry_valid_q),
+      .entry_error (itlb_entry_parity_error),
       .entry_word  (entry_word_q),
       .ctx         (recovery_itlb_ctx),
       .vpn         (icache_itlb_pf_vpn),
       .match_onehot(prefetch_match_onehot),
+      .error_vec   (prefetch_error_vec),
       .match       (prefetch_match),
       .allowed     (prefetch_allowed),
       .fault       (prefetch_fault),
@@ -283,13 +299,15 @@ module lth_itlb
       ((icache_itlb_req_valid_f1 && fetch_match) ? fetch_match_onehot : '0);
   assign mru_set = entry_mru_q | touch_vec;
 
+  // A fill may pick a failing entry as its victim in the cycle it is
+  // found, so the fill is applied after the clear
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q <= '0;
       entry_mru_q   <= '0;
     end else begin
-      entry_valid_q <= (entry_valid_q & ~flush_vec) | fill_onehot;
-      entry_mru_q   <= ((&mru_set) ? touch_vec : mru_set) & ~flush_vec;
+      entry_valid_q <= (entry_valid_q & ~flush_vec & ~error_clear) | fill_onehot;
+      entry_mru_q   <= ((&mru_set) ? touch_vec : mru_set) & ~flush_vec & ~error_clear;
     end
   end
 
@@ -305,7 +323,7 @@ module lth_itlb
     fill_word.entry.perm_x = l2tlb_itlb_resp.perm_x;
     fill_word.entry.perm_u = l2tlb_itlb_resp.perm_u;
     fill_word.parity = ^fill_word.entry;
-    if (inject_pending_q && (32'(inject_bit_q) < ITLB_WORD_W)) begin
+    if (inject_flip && (32'(inject_bit_q) < ITLB_WORD_W)) begin
       fill_word[inject_index] = ~fill_word[inject_index];
     end
   end
@@ -318,28 +336,69 @@ module lth_itlb
     end
   end
 
+  // Parity check of every stored word
   always_comb begin
     for (int i = 0; i < ITLB_ENTRIES; i++) begin
       itlb_entry_parity_error[i] = entry_valid_q[i] && (^entry_word_q[i]);
     end
   end
 
-  // One flip per arming of the injection request, on the next entry written
+  // A fetch lookup that meets a failing entry invalidates it even when a
+  // squash arrives in the same cycle
+  assign error_clear = icache_itlb_req_valid_f1 ? fetch_error_vec : '0;
+
+  always_comb begin
+    error_index = '0;
+    for (int i = ITLB_ENTRIES - 1; i >= 0; i--) begin
+      if (error_clear[i]) begin
+        error_index = ITLB_IDX_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= |error_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|error_clear) begin
+      err_index_q <= error_index;
+    end
+  end
+
+  always_comb begin
+    itlb_ras_err_valid = err_valid_q;
+    itlb_ras_err.array = ARRAY_ITLB;
+    itlb_ras_err.location = ERR_LOCATION_W'(err_index_q);
+    itlb_ras_err.corrected = 1'b1;
+  end
+
+  // One flip per rising edge of the injection request, on the next entry
+  // written. Dropping the request before that cancels the flip.
   assign inject_request = ras_itlb_inject.arm && (ras_itlb_inject.array == ARRAY_ITLB);
+  assign inject_flip = inject_pending_q && inject_request;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inject_seen_q <= 1'b0;
       inject_pending_q <= 1'b0;
+      inject_done_q <= 1'b0;
     end else begin
       inject_seen_q <= inject_request;
+      inject_done_q <= inject_flip && walk_install;
       if (inject_request && !inject_seen_q) begin
         inject_pending_q <= 1'b1;
-      end else if (walk_install) begin
+      end else if (walk_install || !inject_request) begin
         inject_pending_q <= 1'b0;
       end
     end
   end
+
+  assign itlb_ras_inject_done = inject_done_q;
 
   assign inject_index = inject_bit_q[WORD_BIT_W-1:0];
 

@@ -1,4 +1,4 @@
-// Assertions on the ITLB answers and the L2 TLB handshake
+// Assertions on the ITLB answers, the L2 TLB handshake and parity recovery
 module lth_itlb_checker
   import lth_pkg::*;
 (
@@ -18,7 +18,14 @@ module lth_itlb_checker
     input logic itlb_l2tlb_resp_ready,
     input logic walk_install,
     input logic [ITLB_ENTRIES-1:0] fill_onehot,
-    input logic [ITLB_ENTRIES-1:0] entry_mru_q
+    input logic [ITLB_ENTRIES-1:0] entry_mru_q,
+    input logic [ITLB_ENTRIES-1:0] entry_valid_q,
+    input logic [ITLB_ENTRIES-1:0] itlb_entry_parity_error,
+    input logic [ITLB_ENTRIES-1:0] fetch_match_onehot,
+    input logic [ITLB_ENTRIES-1:0] prefetch_match_onehot,
+    input logic [ITLB_ENTRIES-1:0] error_clear,
+    input logic itlb_ras_err_valid,
+    input logic itlb_ras_inject_done
 );
 
   logic outstanding_q;
@@ -100,6 +107,34 @@ module lth_itlb_checker
   a_mru_not_full :
   assert property (@(posedge clk) disable iff (!rst_n) !(&entry_mru_q));
 
+  // No entry that failed parity is ever used
+  a_fetch_hit_good :
+  assert property (@(posedge clk) disable iff (!rst_n) !itlb_icache_resp_f1.hit ||
+    ((fetch_match_onehot & itlb_entry_parity_error) == '0));
+
+  a_prefetch_hit_good :
+  assert property (@(posedge clk) disable iff (!rst_n) !itlb_icache_pf_resp.hit ||
+    ((prefetch_match_onehot & itlb_entry_parity_error) == '0));
+
+  // A found error is invalidated and reported in the next cycle
+  a_error_invalidated :
+  assert property (@(posedge clk) disable iff (!rst_n) (error_clear != '0) |=>
+    ((entry_valid_q & $past(
+      error_clear & ~fill_onehot
+  )) == '0));
+
+  a_error_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) == 1'b0 || (itlb_ras_err_valid == $past(
+      error_clear != '0
+  )));
+
+  a_inject_done_after_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) !itlb_ras_inject_done || $past(
+      walk_install
+  ));
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -118,5 +153,12 @@ bind lth_itlb lth_itlb_checker u_lth_itlb_checker (
     .itlb_l2tlb_resp_ready   (itlb_l2tlb_resp_ready),
     .walk_install            (walk_install),
     .fill_onehot             (fill_onehot),
-    .entry_mru_q             (entry_mru_q)
+    .entry_mru_q             (entry_mru_q),
+    .entry_valid_q           (entry_valid_q),
+    .itlb_entry_parity_error (itlb_entry_parity_error),
+    .fetch_match_onehot      (fetch_match_onehot),
+    .prefetch_match_onehot   (prefetch_match_onehot),
+    .error_clear             (error_clear),
+    .itlb_ras_err_valid      (itlb_ras_err_valid),
+    .itlb_ras_inject_done    (itlb_ras_inject_done)
 );

@@ -3,7 +3,8 @@
 // Every valid entry is compared against the VPN and the context in parallel.
 // Two entries can match the same VPN only when the page tables were changed
 // without an SFENCE.VMA, so we take the lowest-numbered match instead of
-// OR-ing the two translations together.
+// OR-ing the two translations together. An entry that fails parity never
+// matches, and its stored tag matching the lookup is reported instead.
 module lth_itlb_lookup
   import lth_pkg::*;
   import lth_itlb_pkg::*;
@@ -11,10 +12,12 @@ module lth_itlb_lookup
     parameter int unsigned ENTRIES = ITLB_ENTRIES
 ) (
     input logic [ENTRIES-1:0] entry_valid,
+    input logic [ENTRIES-1:0] entry_error,
     input lth_itlb_word_t [ENTRIES-1:0] entry_word,
     input lth_ctx_t ctx,
     input logic [VPN_W-1:0] vpn,
     output logic [ENTRIES-1:0] match_onehot,
+    output logic [ENTRIES-1:0] error_vec,
     output logic match,
     output logic allowed,
     output lth_exc_e fault,
@@ -24,6 +27,7 @@ module lth_itlb_lookup
   lth_satp_mode_e mode;
   logic machine;
   logic [ENTRIES-1:0] match_vec;
+  logic [ENTRIES-1:0] usable_vec;
   lth_itlb_entry_t selected;
 
   assign mode = ctx_mode(ctx);
@@ -43,9 +47,11 @@ module lth_itlb_lookup
     end
   end
 
-  // Lowest match wins
-  assign match_onehot = match_vec & ~(match_vec - 1'b1);
-  assign match = |match_vec;
+  // Lowest good match wins
+  assign usable_vec = match_vec & ~entry_error;
+  assign error_vec = match_vec & entry_error;
+  assign match_onehot = usable_vec & ~(usable_vec - 1'b1);
+  assign match = |usable_vec;
 
   always_comb begin
     selected = '0;

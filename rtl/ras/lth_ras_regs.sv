@@ -35,6 +35,7 @@ module lth_ras_regs
     output lth_inject_t ras_all_inject
 );
 
+  localparam int unsigned CLASS_W = $clog2(ARRAY_CLASSES);
   localparam logic [RAS_CE_COUNT_W-1:0] CE_COUNT_MAX = '1;
   localparam logic [RAS_EVENT_COUNT_W-1:0] EVENT_COUNT_MAX = '1;
 
@@ -71,6 +72,8 @@ module lth_ras_regs
   logic [RAS_INJECT_BIT_W-1:0] inject_bit_q;
   logic [RAS_INJECT_BIT_W-1:0] inject_bit_d;
   logic inject_complete;
+  logic [APB_DATA_W-1:0] inject_value;
+  logic [APB_DATA_W-1:0] inject_written;
   logic [RAS_EVENT_COUNT_W-1:0] poison_count_q;
   logic [RAS_EVENT_COUNT_W-1:0] poison_count_d;
   logic [RAS_EVENT_COUNT_W-1:0] drop_count_q;
@@ -91,8 +94,8 @@ module lth_ras_regs
 
   // Address decode
   assign access = bank_ready_q && apb_psel && apb_penable;
-  assign group = apb_paddr[APB_ADDR_W-1-:RAS_GROUP_W];
-  assign index = apb_paddr[2+:RAS_INDEX_W];
+  assign group  = apb_paddr[APB_ADDR_W-1-:RAS_GROUP_W];
+  assign index  = apb_paddr[2+:RAS_INDEX_W];
 
   always_comb begin
     unique case (group)
@@ -115,21 +118,19 @@ module lth_ras_regs
   assign write_status = write && (group == RAS_GROUP_CONTROL) && (index == RAS_IRQ_STATUS);
   assign write_enable = write && (group == RAS_GROUP_CONTROL) && (index == RAS_IRQ_ENABLE);
   assign write_inject = write && (group == RAS_GROUP_CONTROL) && (index == RAS_INJECT);
-  assign write_poison_count = write && (group == RAS_GROUP_CONTROL) &&
-      (index == RAS_POISON_COUNT);
+  assign write_poison_count = write && (group == RAS_GROUP_CONTROL) && (index == RAS_POISON_COUNT);
   assign write_drop_count = write && (group == RAS_GROUP_CONTROL) && (index == RAS_DROP_COUNT);
 
   always_comb begin
     for (int k = 0; k < ARRAY_CLASSES; k++) begin
-      write_record[k] = write && (group == RAS_GROUP_RECORD) && (32'(index) == k);
+      write_record[k]   = write && (group == RAS_GROUP_RECORD) && (32'(index) == k);
       write_ce_count[k] = write && (group == RAS_GROUP_CE_COUNT) && (32'(index) == k);
     end
   end
 
   // Merge of the written bytes into a register's old value
-  function automatic logic [APB_DATA_W-1:0] merge(logic [APB_DATA_W-1:0] old_value,
-                                                  logic [APB_DATA_W-1:0] data,
-                                                  logic [APB_DATA_W-1:0] mask);
+  function automatic logic [APB_DATA_W-1:0] merge(
+      logic [APB_DATA_W-1:0] old_value, logic [APB_DATA_W-1:0] data, logic [APB_DATA_W-1:0] mask);
     return (old_value & ~mask) | (data & mask);
   endfunction
 
@@ -139,12 +140,13 @@ module lth_ras_regs
     if (write_status) begin
       irq_status_d = irq_status_q & ~write_ones[RAS_IRQ_W-1:0];
     end
-    irq_status_d[ARRAY_CLASSES-1:0] = irq_status_d[ARRAY_CLASSES-1:0] | all_ras_err_valid;
+    irq_status_d[ARRAY_CLASSES-1:0]  = irq_status_d[ARRAY_CLASSES-1:0] | all_ras_err_valid;
     irq_status_d[RAS_IRQ_POISON_BIT] = irq_status_d[RAS_IRQ_POISON_BIT] || icache_ras_poison_fill;
   end
 
-  assign irq_enable_d = write_enable ?
-      RAS_IRQ_W'(merge(APB_DATA_W'(irq_enable_q), apb_pwdata, write_mask)) : irq_enable_q;
+  assign irq_enable_d = write_enable ? RAS_IRQ_W'(merge(
+      APB_DATA_W'(irq_enable_q), apb_pwdata, write_mask
+  )) : irq_enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -165,6 +167,15 @@ module lth_ras_regs
   // Injection control. While armed, a write can only cancel, so a unit
   // always sees arm fall before the next arming.
   always_comb begin
+    inject_value = '0;
+    inject_value[RAS_INJECT_ARM_BIT] = inject_arm_q;
+    inject_value[RAS_INJECT_ARRAY_LSB+:RAS_INJECT_ARRAY_W] = inject_array_q;
+    inject_value[RAS_INJECT_BIT_LSB+:RAS_INJECT_BIT_W] = inject_bit_q;
+  end
+
+  assign inject_written = merge(inject_value, apb_pwdata, write_mask);
+
+  always_comb begin
     inject_arm_d   = inject_arm_q;
     inject_array_d = inject_array_q;
     inject_bit_d   = inject_bit_q;
@@ -174,13 +185,9 @@ module lth_ras_regs
           inject_arm_d = 1'b0;
         end
       end else begin
-        inject_array_d = RAS_INJECT_ARRAY_W'(merge(
-            APB_DATA_W'(inject_array_q) << RAS_INJECT_ARRAY_LSB, apb_pwdata, write_mask
-        ) >> RAS_INJECT_ARRAY_LSB);
-        inject_bit_d = RAS_INJECT_BIT_W'(merge(
-            APB_DATA_W'(inject_bit_q) << RAS_INJECT_BIT_LSB, apb_pwdata, write_mask
-        ) >> RAS_INJECT_BIT_LSB);
-        inject_arm_d = write_ones[RAS_INJECT_ARM_BIT] && (32'(inject_array_d) < ARRAY_CLASSES);
+        inject_array_d = inject_written[RAS_INJECT_ARRAY_LSB+:RAS_INJECT_ARRAY_W];
+        inject_bit_d = inject_written[RAS_INJECT_BIT_LSB+:RAS_INJECT_BIT_W];
+        inject_arm_d = inject_written[RAS_INJECT_ARM_BIT] && (32'(inject_array_d) < ARRAY_CLASSES);
       end
     end
     if (inject_complete) begin
@@ -189,7 +196,7 @@ module lth_ras_regs
   end
 
   assign inject_complete = inject_arm_q && (32'(inject_array_q) < ARRAY_CLASSES) &&
-      all_ras_inject_done[inject_array_q[$clog2(ARRAY_CLASSES)-1:0]];
+      all_ras_inject_done[inject_array_q[CLASS_W-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,8 +227,9 @@ module lth_ras_regs
     return base;
   endfunction
 
-  assign poison_count_d = event_count_next(poison_count_q, write_poison_count,
-                                           icache_ras_poison_fill);
+  assign poison_count_d = event_count_next(
+      poison_count_q, write_poison_count, icache_ras_poison_fill
+  );
   assign drop_count_d = event_count_next(drop_count_q, write_drop_count, bpu_ras_update_drop);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -264,9 +272,8 @@ module lth_ras_regs
         end
       end
 
-      count = write_ce_count[k] ?
-          RAS_CE_COUNT_W'(merge(APB_DATA_W'(ce_count_q[k]), apb_pwdata, write_mask)) :
-          ce_count_q[k];
+      count = write_ce_count[k] ? RAS_CE_COUNT_W
+          '(merge(APB_DATA_W'(ce_count_q[k]), apb_pwdata, write_mask)) : ce_count_q[k];
       if (all_ras_err_valid[k] && all_ras_err[k].corrected && (count != CE_COUNT_MAX)) begin
         count = count + 1'b1;
       end
@@ -298,11 +305,7 @@ module lth_ras_regs
         unique case (index)
           RAS_IRQ_STATUS: read_data = APB_DATA_W'(irq_status_q);
           RAS_IRQ_ENABLE: read_data = APB_DATA_W'(irq_enable_q);
-          RAS_INJECT: begin
-            read_data[RAS_INJECT_ARM_BIT] = inject_arm_q;
-            read_data[RAS_INJECT_ARRAY_LSB+:RAS_INJECT_ARRAY_W] = inject_array_q;
-            read_data[RAS_INJECT_BIT_LSB+:RAS_INJECT_BIT_W] = inject_bit_q;
-          end
+          RAS_INJECT: read_data = inject_value;
           RAS_POISON_COUNT: read_data = poison_count_q;
           RAS_DROP_COUNT: read_data = drop_count_q;
           default: read_data = '0;

@@ -67,8 +67,7 @@ module lth_ras_regs_checker
   )));
 
   a_setup_to_access_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) setup_phase |=>
-    ($stable(
+  assert property (@(posedge clk) disable iff (!rst_n) setup_phase |=> ($stable(
       apb_pwrite
   ) && $stable(
       apb_paddr
@@ -113,9 +112,12 @@ module lth_ras_regs_checker
     assert property (@(posedge clk) disable iff (!rst_n) !all_ras_err_valid[k] ||
       (all_ras_err[k].array == lth_array_e'(k)));
 
+    // A unit may register its done pulse, so it can follow a cancel by a cycle
     a_done_when_armed :
     assert property (@(posedge clk) disable iff (!rst_n) !all_ras_inject_done[k] ||
-      (ras_all_inject.arm && (ras_all_inject.array == lth_array_e'(k))));
+      (ras_all_inject.arm && (ras_all_inject.array == lth_array_e'(k))) || $past(
+        ras_all_inject.arm && (ras_all_inject.array == lth_array_e'(k))
+    ));
   end
 
   a_arm_known_class :

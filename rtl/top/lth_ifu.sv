@@ -132,8 +132,16 @@ module lth_ifu
   lth_pred_update_t ftq_pred_update;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Error injection from the register bank
+  // Error reports, injection and event counts of the register bank
   lth_inject_t ras_all_inject;
+  logic [ARRAY_CLASSES-1:0] all_ras_err_valid;
+  lth_err_report_t [ARRAY_CLASSES-1:0] all_ras_err;
+  logic [ARRAY_CLASSES-1:0] all_ras_inject_done;
+  logic itlb_ras_err_valid;
+  lth_err_report_t itlb_ras_err;
+  logic itlb_ras_inject_done;
+  logic icache_ras_poison_fill;
+  logic bpu_ras_update_drop;
 
   lth_reset_sync u_reset_sync (
       .clk      (clk),
@@ -300,7 +308,10 @@ module lth_ifu
       .l2tlb_itlb_resp_valid     (l2tlb_ifu_resp_valid),
       .l2tlb_itlb_resp           (l2tlb_ifu_resp),
       .itlb_l2tlb_resp_ready     (ifu_l2tlb_resp_ready),
-      .ras_itlb_inject           (ras_all_inject)
+      .ras_itlb_inject           (ras_all_inject),
+      .itlb_ras_inject_done      (itlb_ras_inject_done),
+      .itlb_ras_err_valid        (itlb_ras_err_valid),
+      .itlb_ras_err              (itlb_ras_err)
   );
 
   lth_icache u_icache (
@@ -335,7 +346,8 @@ module lth_ifu
       .l2_icache_inv_line          (l2_ifu_inv_line),
       .icache_l2_inv_ready         (ifu_l2_inv_ready),
       .icache_l2_inv_ack           (ifu_l2_inv_ack),
-      .ras_icache_inject           (ras_all_inject)
+      .ras_icache_inject           (ras_all_inject),
+      .icache_ras_poison_fill      (icache_ras_poison_fill)
   );
 
   lth_predecode u_predecode (
@@ -402,20 +414,45 @@ module lth_ifu
   assign pred_fag_resp_p3 = '0;
   assign pred_fag_init_done = 1'b1;
 
+  // Error reports and injection completions by array class. The I-cache,
+  // FTQ and micro-op queue store parity but do not check it or report their
+  // injections yet, and the micro-op cache and the predictors are not in the
+  // design, so their slots stay quiet and software cancels an injection
+  // armed for them.
+  always_comb begin
+    all_ras_err_valid = '0;
+    all_ras_err = '0;
+    all_ras_inject_done = '0;
+    for (int k = 0; k < ARRAY_CLASSES; k++) begin
+      all_ras_err[k].array = lth_array_e'(k);
+    end
+    all_ras_err_valid[ARRAY_ITLB] = itlb_ras_err_valid;
+    all_ras_err[ARRAY_ITLB] = itlb_ras_err;
+    all_ras_inject_done[ARRAY_ITLB] = itlb_ras_inject_done;
+  end
+
+  // No predictor updates exist to be dropped until the predictors land
+  assign bpu_ras_update_drop = 1'b0;
+
   lth_ras_regs u_ras_regs (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .apb_psel      (apb_psel),
-      .apb_penable   (apb_penable),
-      .apb_pwrite    (apb_pwrite),
-      .apb_paddr     (apb_paddr),
-      .apb_pwdata    (apb_pwdata),
-      .apb_pstrb     (apb_pstrb),
-      .apb_prdata    (apb_prdata),
-      .apb_pready    (apb_pready),
-      .apb_pslverr   (apb_pslverr),
-      .ras_irq       (ras_irq),
-      .ras_all_inject(ras_all_inject)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .apb_psel              (apb_psel),
+      .apb_penable           (apb_penable),
+      .apb_pwrite            (apb_pwrite),
+      .apb_paddr             (apb_paddr),
+      .apb_pwdata            (apb_pwdata),
+      .apb_pstrb             (apb_pstrb),
+      .apb_prdata            (apb_prdata),
+      .apb_pready            (apb_pready),
+      .apb_pslverr           (apb_pslverr),
+      .ras_irq               (ras_irq),
+      .all_ras_err_valid     (all_ras_err_valid),
+      .all_ras_err           (all_ras_err),
+      .all_ras_inject_done   (all_ras_inject_done),
+      .icache_ras_poison_fill(icache_ras_poison_fill),
+      .bpu_ras_update_drop   (bpu_ras_update_drop),
+      .ras_all_inject        (ras_all_inject)
   );
 
 endmodule

@@ -127,7 +127,8 @@ module tb_lth_icache;
       .l2_icache_inv_line          (inv_line),
       .icache_l2_inv_ready         (inv_ready),
       .icache_l2_inv_ack           (inv_ack),
-      .ras_icache_inject           (inject)
+      .ras_icache_inject           (inject),
+      .icache_ras_poison_fill      (poison_fill)
   );
 
   // ---------------------------------------------------------------------
@@ -298,6 +299,10 @@ module tb_lth_icache;
   bit l2_release = 1'b0;
   int unsigned l2_requests = 0;
   int unsigned l2_beats_poisoned = 0;
+  // Fills with a poisoned beat, sent and counted by the RAS pulse, since reset
+  int unsigned poison_fills_sent = 0;
+  int unsigned poison_fill_pulses = 0;
+  logic poison_fill;
 
   task automatic l2_reset();
     for (int m = 0; m < int'(MSHR_COUNT); m++) begin
@@ -379,7 +384,10 @@ module tb_lth_icache;
       poison_sent[l2_slot[m].pa_index][b] = 1'b1;
       l2_beats_poisoned++;
     end
-    if (b == 1) l2_slot[m].active = 1'b0;
+    if (b == 1) begin
+      l2_slot[m].active = 1'b0;
+      if (l2_slot[m].poison[0] || l2_slot[m].poison[1]) poison_fills_sent++;
+    end
   endtask
 
   function automatic bit l2_idle();
@@ -752,6 +760,7 @@ module tb_lth_icache;
     invalidation_t inv;
     bit restart;
     cycle++;
+    if (rst_n && poison_fill) poison_fill_pulses++;
     if (!rst_n) begin
       first_cycle <= 1'b1;
     end else begin
@@ -1115,6 +1124,8 @@ module tb_lth_icache;
     tlb_fault_ready = '0;
     for (int i = 0; i < int'(PA_LINES); i++) floor_version[i] = memory_version[i];
     wait_cycles(3);
+    poison_fills_sent  = 0;
+    poison_fill_pulses = 0;
     if (first_cycle_traffic) begin
       fetch_block(page_va(1, 0), 0, 32);
       store_line(64, 1'b1);
@@ -1701,6 +1712,9 @@ module tb_lth_icache;
 
     $display("stats: %0d blocks, %0d line accesses, %0d L2 requests, %0d poisoned beats", blocks,
              delivered, l2_requests, l2_beats_poisoned);
+    $display("stats: %0d poisoned fills since the last reset, %0d counted", poison_fills_sent,
+             poison_fill_pulses);
+    if (poison_fill_pulses != poison_fills_sent) tb_error("poisoned-fill pulses miscounted");
     $display("stats: %0d squashes, %0d fence.i, %0d invalidations, %0d resets", squashes, fences,
              inv_acks, resets);
     for (int c = 0; c < int'(COVER_COUNT); c++) begin

@@ -8,6 +8,8 @@ module tb_lth_itlb;
   localparam int unsigned REGIONS = 8;
   localparam int unsigned WATCHDOG_CYCLES = 2000;
   localparam int unsigned MAX_ERRORS = 10;
+  // Stored entry word: even parity in bit 0, then the entry fields
+  localparam int unsigned WORD_W = 99;
 
   // Table spaces of the L2 TLB model
   localparam logic [2:0] SPACE_SV39 = 3'd0;
@@ -77,6 +79,14 @@ module tb_lth_itlb;
     COV_RESET_MID_WALK,
     COV_FIRST_CYCLE_LOOKUP,
     COV_INJECT,
+    COV_INJECT_DONE,
+    COV_INJECT_PAST_WORD,
+    COV_INJECT_CANCELLED,
+    COV_BACKDOOR_FLIP,
+    COV_ERROR_FOUND,
+    COV_ERROR_WITH_SQUASH,
+    COV_ERROR_OTHER_VPN,
+    COV_ERROR_REFILLED,
     COV_COUNT
   } cov_e;
 
@@ -100,6 +110,9 @@ module tb_lth_itlb;
   lth_l2tlb_resp_t l2_resp;
   logic l2_resp_ready;
   lth_inject_t inject;
+  logic inject_done;
+  logic err_valid;
+  lth_err_report_t err;
 
   lth_itlb u_dut (
       .clk                       (clk),
@@ -120,7 +133,10 @@ module tb_lth_itlb;
       .l2tlb_itlb_resp_valid     (l2_resp_valid),
       .l2tlb_itlb_resp           (l2_resp),
       .itlb_l2tlb_resp_ready     (l2_resp_ready),
-      .ras_itlb_inject           (inject)
+      .ras_itlb_inject           (inject),
+      .itlb_ras_inject_done      (inject_done),
+      .itlb_ras_err_valid        (err_valid),
+      .itlb_ras_err              (err)
   );
 
   initial clk = 1'b0;
@@ -260,6 +276,18 @@ module tb_lth_itlb;
   bit ref_inject_seen;
   bit ref_inject_pending;
   bit ref_parity_bad[ITLB_ENTRIES];
+  bit ref_inject_done;
+  bit ref_err_valid;
+  int ref_err_index;
+
+  // Pages whose entry was dropped for a parity error, to see them walked again
+  bit dropped_page[logic [VPN_W-1:0]];
+
+  // Register-bank side of the injection: arm held until done or cancelled
+  bit injector_armed;
+  lth_array_e injector_array;
+  logic [9:0] injector_bit;
+  int injector_cooldown;
 
   // Fault forgotten by a squash, to see it asked for again
   bit forgotten_valid;
@@ -274,11 +302,46 @@ module tb_lth_itlb;
     return ref_entry[i].global_map || (ref_entry[i].asid == c.asid);
   endfunction
 
+  // Only entries with good parity can be used
   function automatic int ref_find(lth_ctx_t c, logic [VPN_W-1:0] vpn);
     for (int i = 0; i < ITLB_ENTRIES; i++) begin
-      if (ref_match(i, c, vpn)) return i;
+      if (ref_match(i, c, vpn) && !ref_parity_bad[i]) return i;
     end
     return -1;
+  endfunction
+
+  // Stored word of a reference entry, as the register map lays it out
+  function automatic logic [WORD_W-1:0] ref_pack(int i);
+    logic [WORD_W-2:0] fields;
+    fields = {
+      ref_entry[i].vpn,
+      2'(ref_entry[i].size),
+      4'(ref_entry[i].mode),
+      ref_entry[i].asid,
+      ref_entry[i].global_map,
+      ref_entry[i].machine,
+      ref_entry[i].ppn,
+      ref_entry[i].perm_x,
+      ref_entry[i].perm_u
+    };
+    return {fields, ^fields ^ ref_parity_bad[i]};
+  endfunction
+
+  // Flips one stored bit of a reference entry, fields and parity alike
+  function automatic void ref_flip(int i, int bit_index);
+    logic [WORD_W-1:0] word;
+    word = ref_pack(i);
+    word[bit_index] = ~word[bit_index];
+    ref_entry[i].perm_u = word[1];
+    ref_entry[i].perm_x = word[2];
+    ref_entry[i].ppn = word[38:3];
+    ref_entry[i].machine = word[39];
+    ref_entry[i].global_map = word[40];
+    ref_entry[i].asid = word[56:41];
+    ref_entry[i].mode = lth_satp_mode_e'(word[60:57]);
+    ref_entry[i].size = lth_page_size_e'(word[62:61]);
+    ref_entry[i].vpn = word[98:63];
+    ref_parity_bad[i] = ^word;
   endfunction
 
   function automatic bit ref_allowed(int i, lth_ctx_t c);
@@ -321,6 +384,11 @@ module tb_lth_itlb;
     forgotten_valid = 0;
     ref_inject_seen = 0;
     ref_inject_pending = 0;
+    ref_inject_done = 0;
+    ref_err_valid = 0;
+    ref_err_index = 0;
+    injector_armed = 0;
+    injector_cooldown = 0;
     foreach (ref_parity_bad[i]) ref_parity_bad[i] = 0;
   endtask
 
@@ -354,6 +422,9 @@ module tb_lth_itlb;
     bit touch[ITLB_ENTRIES];
     bit all_set;
     bit inject_request;
+    bit inject_flip;
+    bit error_seen;
+    int error_first;
 
     hit_index = req_valid ? ref_find(ctx, req_vpn) : -1;
     fault_hit = ref_fault_valid && (ref_fault_vpn == req_vpn);
@@ -400,7 +471,32 @@ module tb_lth_itlb;
       end
     end
 
+    // Parity errors met by the fetch lookup, squash or not
+    error_seen  = 0;
+    error_first = 0;
+    if (req_valid) begin
+      for (int i = ITLB_ENTRIES - 1; i >= 0; i--) begin
+        if (ref_match(i, ctx, req_vpn) && ref_parity_bad[i]) begin
+          if (ref_entry[i].vpn != req_vpn) cov[COV_ERROR_OTHER_VPN]++;
+          ref_entry[i].valid = 0;
+          ref_mru[i] = 0;
+          error_seen = 1;
+          error_first = i;
+        end
+      end
+      if (error_seen) begin
+        cov[COV_ERROR_FOUND]++;
+        dropped_page[req_vpn] = 1;
+        if (squash_valid) cov[COV_ERROR_WITH_SQUASH]++;
+      end
+    end
+    ref_err_valid = error_seen;
+    if (error_seen) ref_err_index = error_first;
+
     // Fill
+    inject_request = inject.arm && (inject.array == ARRAY_ITLB);
+    inject_flip = ref_inject_pending && inject_request;
+    ref_inject_done = inject_flip && install;
     if (install) begin
       ref_entry[victim].valid = 1;
       ref_entry[victim].vpn = ref_walk_req.vpn;
@@ -412,8 +508,16 @@ module tb_lth_itlb;
       ref_entry[victim].ppn = l2_resp.ppn;
       ref_entry[victim].perm_x = l2_resp.perm_x;
       ref_entry[victim].perm_u = l2_resp.perm_u;
-      ref_parity_bad[victim] = ref_inject_pending;
-      ref_inject_pending = 0;
+      ref_parity_bad[victim] = 0;
+      if (inject_flip) begin
+        if (int'(inject.bit_index) < WORD_W) ref_flip(victim, int'(inject.bit_index));
+        else cov[COV_INJECT_PAST_WORD]++;
+        cov[COV_INJECT_DONE]++;
+      end
+      if (dropped_page.exists(ref_walk_req.vpn)) begin
+        cov[COV_ERROR_REFILLED]++;
+        dropped_page.delete(ref_walk_req.vpn);
+      end
     end
 
     // Fault hand-over
@@ -449,9 +553,9 @@ module tb_lth_itlb;
     end
     ref_resp_ready = 1;
 
-    // Injection arming
-    inject_request = inject.arm && (inject.array == ARRAY_ITLB);
+    // Injection arming: one flip per rising edge, dropped with the request
     if (inject_request && !ref_inject_seen) ref_inject_pending = 1;
+    else if (install || !inject_request) ref_inject_pending = 0;
     ref_inject_seen = inject_request;
   endtask
 
@@ -561,17 +665,48 @@ module tb_lth_itlb;
       fetch_wait = 0;
     end
 
+    // A lookup that will meet a failing entry often comes with a squash
+    if (req_valid && !squash_valid && $urandom_range(2) == 0) begin
+      for (int i = 0; i < ITLB_ENTRIES; i++) begin
+        if (ref_match(i, ctx, req_vpn) && ref_parity_bad[i]) squash_valid = 1;
+      end
+    end
+
     // Prefetch lookups
     if ($urandom_range(1) == 1) begin
       pf_valid = 1;
       pf_vpn   = random_vpn();
     end
 
-    // Error injection on the parity bit, so the translation stays intact
-    if ($urandom_range(499) == 0) begin
-      inject.arm = 1;
-      inject.array = ($urandom_range(3) == 0) ? ARRAY_UQ : ARRAY_ITLB;
-      inject.bit_index = 10'd0;
+    // Error injection held like the register bank holds it, at any bit,
+    // sometimes past the word or for another class, now and then cancelled
+    if (injector_cooldown > 0) begin
+      injector_cooldown--;
+    end else if (!injector_armed && $urandom_range(299) == 0) begin
+      injector_armed = 1;
+      injector_array = ($urandom_range(4) == 0) ? ARRAY_UQ : ARRAY_ITLB;
+      injector_bit = ($urandom_range(9) == 0) ? 10'($urandom_range(1023, WORD_W)) :
+          10'($urandom_range(WORD_W - 1));
+    end else if (injector_armed && $urandom_range(999) == 0) begin
+      injector_armed = 0;
+      injector_cooldown = 2;
+      cov[COV_INJECT_CANCELLED]++;
+    end
+    inject.arm = injector_armed;
+    inject.array = injector_array;
+    inject.bit_index = injector_bit;
+
+    // Backdoor flip of one bit of a good valid entry
+    if ($urandom_range(199) == 0) begin
+      int e;
+      int b;
+      e = $urandom_range(ITLB_ENTRIES - 1);
+      b = $urandom_range(WORD_W - 1);
+      if (ref_entry[e].valid && !ref_parity_bad[e]) begin
+        u_dut.entry_word_q[e] = u_dut.entry_word_q[e] ^ (WORD_W'(1) << b);
+        ref_flip(e, b);
+        cov[COV_BACKDOOR_FLIP]++;
+      end
     end
   endtask
 
@@ -683,7 +818,22 @@ module tb_lth_itlb;
       if (ref_walk == REF_WAIT || ref_walk == REF_REQ) cov[COV_SFENCE_PENDING]++;
     end
 
-    // Injected parity bit shows up on exactly the reference's entry
+    // Error report and injection completion
+    if (err_valid !== ref_err_valid) begin
+      fail($sformatf("error report valid %b, expected %b", err_valid, ref_err_valid));
+    end else if (ref_err_valid && (err.array !== ARRAY_ITLB || err.corrected !== 1'b1 ||
+                                   err.location !== 16'(ref_err_index))) begin
+      fail($sformatf("error report %p, expected entry %0d", err, ref_err_index));
+    end
+    if (inject_done !== ref_inject_done) begin
+      fail($sformatf("injection done %b, expected %b", inject_done, ref_inject_done));
+    end
+    if (inject_done === 1'b1 && injector_armed) begin
+      injector_armed = 0;
+      injector_cooldown = 1;
+    end
+
+    // Injected and flipped bits show up on exactly the reference's entries
     for (int e = 0; e < ITLB_ENTRIES; e++) begin
       bit expected_error;
       expected_error = ref_parity_bad[e] && ref_entry[e].valid;
@@ -761,6 +911,10 @@ module tb_lth_itlb;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 60000;
     void'($urandom(seed));
     $display("tb_lth_itlb: seed %0d, %0d cycles", seed, cycles);
+    if ($bits(u_dut.entry_word_q[0]) != WORD_W) begin
+      $fatal(1, "stored ITLB word is %0d bits, the register map says %0d",
+             $bits(u_dut.entry_word_q[0]), WORD_W);
+    end
 
     errors = 0;
     cycle  = 0;

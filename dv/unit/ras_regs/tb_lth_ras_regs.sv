@@ -190,10 +190,10 @@ module tb_lth_ras_regs;
           if (strb[0] && !data[0]) m_arm = 0;
         end else begin
           logic [31:0] value;
-          value = merged(model_read(INJECT), data, strb);
+          value   = merged(model_read(INJECT), data, strb);
           m_array = value[7:4];
-          m_bit = value[25:16];
-          m_arm = value[0] && (int'(m_array) < CLASSES);
+          m_bit   = value[25:16];
+          m_arm   = value[0] && (int'(m_array) < CLASSES);
         end
       end
       3: m_poison = merged(m_poison, data, strb);
@@ -278,24 +278,24 @@ module tb_lth_ras_regs;
     BUS_ACCESS
   } bus_e;
   bus_e bus;
-  int bus_wait;
-  int idle_gap;
-  bit first_cycle;
+  int   bus_wait;
+  int   idle_gap;
+  bit   first_cycle;
 
   // Event rates in parts per thousand
-  int report_permille;
-  int poison_permille;
-  int drop_permille;
-  int done_permille;
+  int   report_permille;
+  int   poison_permille;
+  int   drop_permille;
+  int   done_permille;
 
   function automatic apb_op_t op(bit write, logic [11:0] addr, logic [31:0] data = '0,
                                  logic [3:0] strb = 4'hf, bit meet = 0);
     apb_op_t o;
     o.write = write;
-    o.addr = addr;
-    o.data = data;
-    o.strb = write ? strb : 4'h0;
-    o.meet = meet;
+    o.addr  = addr;
+    o.data  = data;
+    o.strb  = write ? strb : 4'h0;
+    o.meet  = meet;
     o.first = 0;
     return o;
   endfunction
@@ -327,9 +327,9 @@ module tb_lth_ras_regs;
     logic [11:0] addr;
     bit write;
     logic [3:0] strb;
-    addr = random_addr();
+    addr  = random_addr();
     write = ($urandom_range(1) == 1);
-    strb = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hf;
+    strb  = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hf;
     return op(write, addr, random_data(addr), strb, $urandom_range(5) == 0);
   endfunction
 
@@ -427,7 +427,7 @@ module tb_lth_ras_regs;
         end
       end
       BUS_SETUP: bus = BUS_ACCESS;
-      default: ;
+      default:   ;
     endcase
     if (bus != BUS_IDLE) begin
       apb_psel = 1;
@@ -461,7 +461,7 @@ module tb_lth_ras_regs;
           fail($sformatf("read %h gave %h, expected %h", current.addr, apb_prdata, expected));
         end
       end
-      if (!mapped) cov[current.write ? COV_UNMAPPED_WRITE : COV_UNMAPPED_READ]++;
+      if (!mapped) cov[current.write?COV_UNMAPPED_WRITE : COV_UNMAPPED_READ]++;
       if (mapped && current.addr[1:0] != 0) cov[COV_UNALIGNED]++;
       if (mapped && current.write && current.strb != 4'hf && current.strb != 0) begin
         cov[COV_PARTIAL_STROBE]++;
@@ -486,7 +486,7 @@ module tb_lth_ras_regs;
   task automatic model_step();
     bit armed_before;
     bit irq_before;
-    irq_before = |(m_status & m_enable);
+    irq_before   = |(m_status & m_enable);
     armed_before = m_arm;
     if (apb_psel && apb_penable && m_ready) begin
       if (current.write) begin
@@ -623,11 +623,11 @@ module tb_lth_ras_regs;
     drain();
     report_permille = 300;
     poison_permille = 300;
-    drop_permille = 300;
+    drop_permille   = 300;
     repeat (40) run_cycle();
     report_permille = 0;
     poison_permille = 0;
-    drop_permille = 0;
+    drop_permille   = 0;
     for (int c = 0; c < CLASSES; c++) queue.push_back(op(0, ERR_RECORD + 12'(c * 4)));
     queue.push_back(op(0, CE_COUNT + 12'(k * 4)));
     queue.push_back(op(0, POISON_COUNT));
@@ -678,7 +678,7 @@ module tb_lth_ras_regs;
     $display("tb_lth_ras_regs: seed %0d, %0d cycles", seed, cycles);
 
     errors = 0;
-    cycle = 0;
+    cycle  = 0;
     foreach (cov[i]) cov[i] = 0;
     report_permille = 0;
     poison_permille = 0;
@@ -701,8 +701,8 @@ module tb_lth_ras_regs;
       if (queue.size() < 2) queue.push_back(random_op());
       report_permille = (cycle % 4000 < 2000) ? 20 : 200;
       poison_permille = 30;
-      drop_permille = 30;
-      done_permille = 50;
+      drop_permille   = 30;
+      done_permille   = 50;
       if (cycle % 9000 == 8999) begin
         cov[COV_RESET_IN_TRAFFIC]++;
         apply_reset($urandom_range(4, 1), 1);
