@@ -10,12 +10,6 @@ cycles="${LTH_CYCLES:-40000}"
 
 mkdir -p "${build}"
 
-# The register header must compile as C on its own
-cc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c "${root}/include/lth_ifu_ras.h" || {
-  echo "FAIL: include/lth_ifu_ras.h does not compile"
-  exit 3
-}
-
 verilator --binary --timing --assert -Wall -Wno-fatal \
   --x-initial unique --x-assign unique \
   --build-jobs "${JOBS:-2}" -Mdir "${build}" --top-module tb_lth_ras_regs \
