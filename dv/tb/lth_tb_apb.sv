@@ -41,11 +41,13 @@ module lth_tb_apb
 
   int unsigned access_permille;
   int unsigned inject_permille;
+  int unsigned backdoor_permille;
 
   initial begin
-    access_permille = arg_int("apb_permille", 5);
+    access_permille   = arg_int("apb_permille", 5);
     // ITLB injections through INJECT; random writes never arm any other class
-    inject_permille = arg_int("apb_itlb_inject_permille", 0);
+    inject_permille   = arg_int("apb_itlb_inject_permille", 0);
+    backdoor_permille = arg_int("itlb_backdoor_permille", 0);
   end
 
   // What the testbench knows of the registers: enables are plain RW, and a
@@ -153,8 +155,25 @@ module lth_tb_apb
     endcase
   endfunction
 
+  // Backdoor: one bit of a valid ITLB entry with good parity flipped in place
+  always @(negedge clk) begin
+    if (rst_n && backdoor_permille != 0 && chance_permille(backdoor_permille)) begin
+      int entry;
+      int bit_index;
+      entry = $urandom_range(ITLB_ENTRIES - 1);
+      bit_index = $urandom_range(ITLB_WORD_BITS - 1);
+      if (lth_tb_top.u_dut.u_itlb.entry_valid_q[entry] &&
+          !lth_tb_top.u_dut.u_itlb.itlb_entry_parity_error[entry]) begin
+        lth_tb_top.u_dut.u_itlb.entry_word_q[entry] =
+            lth_tb_top.u_dut.u_itlb.entry_word_q[entry] ^ (ITLB_WORD_BITS'(1) << bit_index);
+        cover_hit("itlb_backdoor_flip");
+      end
+    end
+  end
+
   // Recovery time of an ITLB error: from the lookup that found it to the
-  // first micro-op of the re-walked page taken by rename
+  // first micro-op of the re-walked page taken by rename. A back-end
+  // redirect in between moves fetch elsewhere, so it drops the sample.
   bit recovery_open;
   longint unsigned recovery_start;
   logic [VPN_W-1:0] recovery_vpn;

@@ -216,7 +216,7 @@ module lth_tb_top;
         end
       end
     end
-    if (u_apb.injections_armed != 0) begin
+    if (u_apb.injections_armed != 0 || u_apb.recovery_samples != 0) begin
       $display("STATS ITLB injections: %0d armed, %0d seen done, %0d recovery samples",
                u_apb.injections_armed, u_apb.injections_done, u_apb.recovery_samples);
     end
