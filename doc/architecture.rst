@@ -224,6 +224,63 @@ The micro-op queue stores them without their PC, in 8 banks with rotated
 lanes, accepts them only in FTQ order and forms each PC and predicted next
 PC at its output from the FTQ's address table.
 
+Parity errors and the RAS registers
+===================================
+
+Every array class of ``lth_array_e`` has exactly one reporter, which
+presents at most one ``lth_err_report_t`` a cycle. The top level collects
+the reports into one vector indexed by class and hands it to
+``lth_ras_regs``, together with each unit's injection done pulse and the
+poisoned-fill and dropped-update pulses. The bank applies a report in the
+cycle it arrives. Units that do not check parity yet (the I-cache, the FTQ
+and the micro-op queue) and the units that are not built keep their slots
+at zero.
+
+The register bank is small and flat. Each class has a record (valid,
+overflow, corrected, location) and a 16-bit corrected-error counter, and
+there are two 32-bit event counters, an interrupt status and enable pair and
+the injection control. In every register we apply the cycle's APB write
+first and the hardware update on top of it, so software that clears a
+record or a counter never loses the event that arrives in the same cycle.
+For example, if software writes 1 to ``VALID`` of the ITLB record in the
+cycle an ITLB error is reported, the record ends up holding the new error.
+The bank answers every access without wait states, and only unmapped
+offsets raise ``PSLVERR``.
+
+Injection is one shared ``lth_inject_t`` bus, ``ras_all_inject``, that
+every unit watches for its own class. The bank raises ``arm`` with the class
+and bit, holds all three steady while armed, and drops ``arm`` the cycle
+after the armed class pulses its done. A unit takes one flip for each
+rising edge of ``arm`` with its class, flips that bit of the next word it
+writes, and pulses done once the word is stored. If ``arm`` falls before
+that (software cancelled), the unit forgets the flip. Because a write
+cannot re-arm a bank that is still armed, ``arm`` is always low for at
+least a cycle between two injections, so edge detection is safe. A unit may
+register its done pulse, and the bank ignores a done that arrives when it
+is no longer armed.
+
+ITLB recovery
+-------------
+
+The ITLB keeps its 48 entries in flops, each as a 99-bit word with one
+even-parity bit over the whole entry. The parity of every entry is checked
+in f1 next to the CAM compare, and a failing entry is never allowed to
+match, on the fetch port or the prefetch port. When the fetch lookup's VPN
+and context match the stored tag of a failing entry, the entry is
+invalidated at the end of that cycle and the error is reported the cycle
+after, with the entry number as location and the corrected flag set. The
+lookup itself answers as a miss, so the waiting fetch starts a walk and
+the L2 TLB supplies a fresh translation. This happens whether or not a
+squash arrives in the same cycle, so the entry is gone and logged even
+when the redirect sends fetch elsewhere.
+
+We only look for errors on fetch lookups that match the stored tag. A flip
+in a tag bit can leave an entry that no lookup ever matches, and it then
+sits unused until it is replaced or removed by SFENCE.VMA. The prefetch
+port skips a failing entry without reporting it, so the two ports never
+report in the same cycle. A fill can choose a failing entry as its victim
+in the cycle the error is found, and the fill then wins.
+
 Rules for the parts not built yet
 =================================
 

@@ -26,9 +26,11 @@ What is run
        and recovery control (random traffic against a model of the FTQ,
        plus directed cases from the design review), I-cache (own L2 model,
        misses, MSHR reuse, invalidation races, alias probes, fence.i with a
-       fill in flight, poison, squashes), ITLB, predecode, decoder, micro-op
-       queue, and the reference model's cross-check of the decoder and the
-       RVC expander over every halfword and a few million 32-bit words.
+       fill in flight, poison and its RAS count, squashes), ITLB (with
+       parity errors from injection and from backdoor flips at every bit),
+       RAS register bank, predecode, decoder, micro-op queue, and the
+       reference model's cross-check of the decoder and the RVC expander
+       over every halfword and a few million 32-bit words.
    * - ``make test-top``
      - The tests of ``dv/tests/top_tests.txt`` on seed 1: every program
        end to end with rename backpressure and random L2 and L2 TLB latency,
@@ -38,8 +40,11 @@ What is run
        faults, fence.i with fills in flight, SFENCE.VMA during a pending
        ITLB miss, M and S/U fetches of Bare pages under PMP, poisoned fills
        on the correct and a wrong path, invalidations of lines in use and
-       of aliases, reset in mid-traffic, and a redirect, an invalidation and
-       an APB access in the first cycle after reset.
+       of aliases, reset in mid-traffic, a redirect, an invalidation and an
+       APB access in the first cycle after reset, and ITLB parity errors
+       injected through APB and by the backdoor with the recovery time
+       measured. Every test makes random APB accesses and checks them
+       against the register map.
    * - ``make mutants``
      - The rows of ``dv/mutants/mutants.tsv`` for the units built so far,
        each a deliberate test bug applied to a copy and run against its
@@ -47,6 +52,37 @@ What is run
    * - ``make model``
      - The Murphi models of the I-cache fill and invalidation protocol, and
        their planted fault (not in CI).
+
+RAS register bank and ITLB parity
+=================================
+
+The register bank's testbench (``dv/unit/ras_regs``) keeps its own model of
+the register map, written from the interface specification, and compares
+every read, ``PSLVERR``, ``ras_irq`` and the injection bus with it in every
+cycle. It reads every register after reset, writes all ones, all zeros and
+partial strobes to each, sweeps every unmapped word, drives counters into
+saturation from preset values, overflows records, raises and clears the
+interrupt, arms, completes and cancels injections, and makes a hardware
+update meet an APB write on the same register in the access cycle, for
+each register kind. Random traffic with resets in mid-traffic and an
+access in the first cycle after each reset follows.
+
+The ITLB testbench's reference ITLB stores each entry as the word the
+register map describes, so a flipped bit changes the reference's tag and
+translation exactly as it changes the design's. Bits are flipped in place
+through the backdoor and injected through the bank's handshake (held
+until done, sometimes cancelled, sometimes past the word or for another
+class). Every answer is checked against the reference and every hit
+against the live page tables, and the error report and the done pulse are
+checked cycle by cycle, also when the error meets a squash.
+
+At the top level, ``itlb_inject_apb`` arms injections into the ITLB through
+the register bank and ``itlb_inject_backdoor`` flips bits of valid entries in
+place, both at random bits with the L2 and L2 TLB models at 20 cycles. The
+back-end model checks the committed stream against the trace as in every
+test. The recovery time runs from the lookup that finds the error to the
+first micro-op of that page taken by rename, and a sample is dropped when a
+back-end redirect comes first.
 
 Planned tests
 =============
@@ -64,6 +100,6 @@ These cases wait for units that are not built yet.
   delivery stays at or above 5.5 micro-ops a cycle.
 * A queue parity error in the same cycle as a p2 override, at the top
   level (the unit-level case passes).
-* Every single-bit error injected into each protected array, with the
-  committed stream unchanged and recovery within one L2 round trip plus 60
-  cycles.
+* Every single-bit error injected into each protected array other than the
+  ITLB, with the committed stream unchanged and recovery within one L2
+  round trip plus 60 cycles.

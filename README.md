@@ -15,8 +15,8 @@ and the back end.
                       v                                      v     |
  +---------------------------------------+           +----------------+
  | recovery control                      |<--errors--| RAS registers  |
- +---------------------------------------+           | (planned)      |
-      | restart            | update                  +----------------+
+ +---------------------------------------+           +----------------+
+      | restart            | update
       v                    v
  +---------+  p2/p3  +---------------------------+
  | fetch   |<--------| BTB, TAGE, return stack,  |
@@ -55,7 +55,9 @@ and the back end.
   queue restart and override paths, the fetch context, in-order commit.
 - 48-entry ITLB for Bare, Sv39 and Sv48 with 4 KiB to 512 GiB pages, Bare
   identity entries tagged M or S/U, SFENCE.VMA by the RISC-V rules, one
-  outstanding L2 TLB walk, a prefetch lookup port.
+  outstanding L2 TLB walk, a prefetch lookup port, and parity checked on
+  every lookup: a failing entry is never used, and is invalidated, reported
+  and walked again.
 - 64 KiB 4-way VIPT I-cache: 4 MSHRs with line buffers, fills marked not to
   install on invalidation, fence.i or poison, invalidations that probe all
   four alias sets, next-line and FTQ-directed prefetch, stored parity.
@@ -65,13 +67,17 @@ and the back end.
   instructions.
 - 64-entry micro-op queue in 8 banks, written in FTQ order, 6 micro-ops a
   cycle to rename with PCs formed at the output.
+- RAS register bank on APB: an error record and a saturating
+  corrected-error counter per array class, poisoned-fill and
+  dropped-update counters, one-shot error injection, and an interrupt with
+  status and enable. The C header is `include/lth_ifu_ras.h`.
 - RAM wrappers with stored parity, write-side error injection and a
   testbench backdoor; a reset synchronizer.
 
 ## Documents
 
-- `doc/interface.rst`: everything seen at the ports, the micro-op format
-  and the targets.
+- `doc/interface.rst`: everything seen at the ports, the micro-op format,
+  the RAS register map and the targets.
 - `doc/architecture.rst`: how the inside works.
 - `doc/design_review.rst`: the review findings and what covers each.
 - `doc/protocol_model.rst`: the Murphi models of the I-cache fill and
@@ -109,7 +115,9 @@ committed traces).
 | Redirect to first micro-op, I-cache hit | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency` |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured (no micro-op cache) | |
 | Micro-op delivery on loop kernels | at least 5.5 a cycle | 0.89 (kernel_alu), 0.78 (kernel_mixed), 1.10 (kernel_norvc) | `make top-delivery_upc` |
-| Error recovery | one L2 round trip + 60 cycles | not measured (parity recovery not built) | |
+| Error recovery, ITLB (APB injection) | one L2 round trip + 60 cycles (80) | 58 cycles worst | `make top-itlb_inject_apb` |
+| Error recovery, ITLB (backdoor flips) | one L2 round trip + 60 cycles (80) | 29 cycles worst | `make top-itlb_inject_backdoor` |
+| Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
 | Top-level tests | all pass | 31 of 31 pass on seed 1 (delivery_upc prints a missed figure, listed below) | `make test-top` |
 | Mutants | all killed or proved equivalent | 16 of 17 killed, 1 waived | `make mutants` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros) | `make synth` |
@@ -119,9 +127,19 @@ committed traces).
 ## Known issues
 
 - Not built yet: the micro-BTB, main BTB, TAGE, return stack, indirect
-  predictor, micro-op cache, parity checking and recovery, and the RAS
-  register bank. Every APB access completes with PSLVERR set, reads return
-  zero and `ras_irq` stays low.
+  predictor, micro-op cache, and parity checking and recovery in the
+  I-cache, FTQ and micro-op queue. Their error records stay empty.
+- The I-cache, FTQ and micro-op queue do not report injection done, so an
+  injection armed for their classes flips one word but `ARM` stays set
+  until software clears it. The FTQ takes a new flip in every cycle that
+  `arm` is high, so an injection armed for `ARRAY_FTQ` flips every
+  metadata word written until it is cancelled.
+- An ITLB error is found only by a fetch lookup that matches the failing
+  entry's stored tag. A flip that changes the tag leaves an entry that no
+  lookup uses and that is never reported, until it is replaced or removed
+  by SFENCE.VMA.
+- The ITLB parity check (an XOR tree over each 99-bit entry beside the f1
+  CAM compare) has not been through synthesis.
 - The delivery target (5.5 micro-ops a cycle) is missed: without predictors
   and the micro-op cache every taken branch costs a fetch-side correction or
   a back-end mispredict. The `delivery_upc` top-level test prints the figure
