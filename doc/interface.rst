@@ -630,41 +630,49 @@ sit at ``0x100 + 4k`` and ``0x200 + 4k``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 22 16 48
+   :widths: 14 20 16 10 40
 
    * - Offset
      - Register
      - Access
+     - Reset
      - Contents
    * - 0x000
      - ``IRQ_STATUS``
      - W1C
+     - 0x0
      - Bit ``k`` (11:0) is set by every error report of class ``k``,
        corrected or not. Bit 12 (``POISON``) is set by every poisoned fill.
        Bits 31:13 read zero.
    * - 0x004
      - ``IRQ_ENABLE``
      - RW
+     - 0x0
      - The same bit positions. Bits 31:13 read zero and ignore writes.
    * - 0x008
      - ``INJECT``
      - RW, ``ARM`` cleared by hardware
+     - 0x0
      - Error injection control, fields below.
    * - 0x00C
      - ``POISON_COUNT``
      - RW, saturating
+     - 0x0
      - Fills with a poisoned beat, 32 bits.
    * - 0x010
      - ``DROP_COUNT``
      - RW, saturating
+     - 0x0
      - Commit-time predictor updates that were dropped, 32 bits.
    * - 0x100 to 0x12C
      - ``ERR_RECORD[k]``
      - fields below
+     - 0x0
      - Error record of class ``k``.
    * - 0x200 to 0x22C
      - ``CE_COUNT[k]``
      - RW, saturating
+     - 0x0
      - Corrected errors of class ``k`` in bits 15:0. Bits 31:16 read zero
        and ignore writes.
 
