@@ -155,17 +155,26 @@ module lth_tb_apb
     endcase
   endfunction
 
-  // Backdoor: one bit of a valid ITLB entry with good parity flipped in place
+  // Backdoor: one bit of a random valid ITLB entry with good parity flipped
+  // in place
   always @(negedge clk) begin
     if (rst_n && backdoor_permille != 0 && chance_permille(backdoor_permille)) begin
       int entry;
       int bit_index;
-      entry = $urandom_range(ITLB_ENTRIES - 1);
+      int candidates[$];
+      candidates.delete();
+      for (int e = 0; e < ITLB_ENTRIES; e++) begin
+        if (lth_tb_top.u_dut.u_itlb.entry_valid_q[e] &&
+            !lth_tb_top.u_dut.u_itlb.itlb_entry_parity_error[e]) begin
+          candidates.push_back(e);
+        end
+      end
+      entry = (candidates.size() != 0) ? candidates[$urandom_range(candidates.size()-1)] : 0;
       bit_index = $urandom_range(ITLB_WORD_BITS - 1);
-      if (lth_tb_top.u_dut.u_itlb.entry_valid_q[entry] &&
-          !lth_tb_top.u_dut.u_itlb.itlb_entry_parity_error[entry]) begin
+      if (candidates.size() != 0) begin
         lth_tb_top.u_dut.u_itlb.entry_word_q[entry] =
             lth_tb_top.u_dut.u_itlb.entry_word_q[entry] ^ (ITLB_WORD_BITS'(1) << bit_index);
+        tb_info($sformatf("ITLB entry %0d bit %0d flipped", entry, bit_index));
         cover_hit("itlb_backdoor_flip");
       end
     end
@@ -173,7 +182,8 @@ module lth_tb_apb
 
   // Recovery time of an ITLB error: from the lookup that found it to the
   // first micro-op of the re-walked page taken by rename. A back-end
-  // redirect in between moves fetch elsewhere, so it drops the sample.
+  // redirect in the same cycle or in between moves fetch elsewhere, so it
+  // drops the sample.
   bit recovery_open;
   longint unsigned recovery_start;
   logic [VPN_W-1:0] recovery_vpn;
@@ -186,7 +196,7 @@ module lth_tb_apb
       recovery_open <= 1'b0;
     end else begin
       if (lth_tb_top.u_dut.u_itlb.error_clear != '0) begin
-        recovery_open  <= 1'b1;
+        recovery_open  <= !lth_tb_top.be_ifu_redirect_valid;
         recovery_start <= tb_cycle;
         recovery_vpn   <= lth_tb_top.u_dut.icache_itlb_vpn_f1;
         cover_hit("itlb_parity_error");
@@ -203,6 +213,10 @@ module lth_tb_apb
             end
           end
           if (page_seen) begin
+            tb_info(
+                $sformatf(
+                "ITLB recovery of page %h took %0d cycles", recovery_vpn, tb_cycle - recovery_start
+                ));
             recovery_open <= 1'b0;
             recovery_samples++;
             recovery_sum += tb_cycle - recovery_start;
@@ -265,7 +279,8 @@ module lth_tb_apb
       end else if (apb_psel) begin
         // Setup phase
         apb_penable <= 1'b1;
-      end else if (!inject_armed && chance_permille(inject_permille)) begin
+      end else if (!inject_armed && !recovery_open && chance_permille(inject_permille)) begin
+        // One error at a time: no new injection while a recovery is timed
         wait_cycles = 0;
         apb_psel <= 1'b1;
         apb_penable <= 1'b0;
