@@ -119,7 +119,7 @@ committed traces).
 | Error recovery, ITLB (backdoor flips) | one L2 round trip + 60 cycles (80) | 48 cycles worst on seed 1 (66 over seeds 1 to 6) | `make top-itlb_inject_backdoor` |
 | Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
 | Top-level tests | all pass | 33 of 33 pass on seed 1 (delivery_upc prints a missed figure, listed below) | `make test-top` |
-| Mutants | all killed or proved equivalent | 16 of 17 killed, 1 waived | `make mutants` |
+| Mutants | all killed or proved equivalent | 17 of 18 killed, 1 waived | `make mutants` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros) | `make synth` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | queue at 8 entries proved; FTQ at 4 entries 21 of 22 proved, the reset-ready check fails | `make formal` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
