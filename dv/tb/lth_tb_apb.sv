@@ -44,10 +44,11 @@ module lth_tb_apb
   int unsigned backdoor_permille;
 
   initial begin
-    access_permille   = arg_int("apb_permille", 5);
+    access_permille = arg_int("apb_permille", 5);
     // ITLB injections through INJECT; random writes never arm any other class
-    inject_permille   = arg_int("apb_itlb_inject_permille", 0);
+    inject_permille = arg_int("apb_itlb_inject_permille", 0);
     backdoor_permille = arg_int("itlb_backdoor_permille", 0);
+    irq_mode = inject_permille != 0;
   end
 
   // What the testbench knows of the registers: enables are plain RW, and a
@@ -57,6 +58,14 @@ module lth_tb_apb
   logic [31:0] drop_floor;
   logic [31:0] ce_floor[CLASSES];
   bit inject_armed;
+
+  // Interrupt exercise of the injection tests: the ITLB source is enabled,
+  // and each interrupt is cleared by a W1C write of its status bit
+  bit irq_mode;
+  bit enable_pending;
+  bit clear_pending;
+  bit expect_irq_low;
+  bit error_at_clear;
 
   bit reset_seen_high;
   bit first_access;
@@ -235,6 +244,9 @@ module lth_tb_apb
       first_access = 1'b0;
       wait_cycles = 0;
       forget_registers();
+      enable_pending = irq_mode;
+      clear_pending  = 1'b0;
+      expect_irq_low = 1'b0;
       apb_psel <= 1'b0;
       apb_penable <= 1'b0;
       apb_pwrite <= 1'b0;
@@ -244,6 +256,18 @@ module lth_tb_apb
     end else begin
       if (ras_irq && enable_value == 0) tb_error("APB: ras_irq high with every source disabled");
 
+      // The cycle after the status clear, only an error reported in the
+      // clearing cycle itself may keep the interrupt up
+      if (expect_irq_low) begin
+        if (!ras_irq) cover_hit("ras_irq_cleared");
+        else if (!error_at_clear) tb_error("APB: ras_irq still high after its status was cleared");
+        expect_irq_low = 1'b0;
+      end
+      if (irq_mode && ras_irq && !clear_pending) begin
+        clear_pending = 1'b1;
+        cover_hit("ras_irq_raised");
+      end
+
       if (apb_psel && apb_penable) begin
         // Access phase
         if (apb_pready) begin
@@ -251,6 +275,10 @@ module lth_tb_apb
           if (first_access) cover_hit("first_cycle_apb_done");
           if (apb_pslverr != (reg_of(apb_paddr) < 0)) begin
             tb_error($sformatf("APB: access to %h ended with PSLVERR %0b", apb_paddr, apb_pslverr));
+          end
+          if (irq_mode && apb_pwrite && reg_of(apb_paddr) == 0) begin
+            expect_irq_low = 1'b1;
+            error_at_clear = lth_tb_top.u_dut.itlb_ras_err_valid;
           end
           if (apb_pwrite) begin
             if (!apb_pslverr) note_write(apb_paddr, apb_pwdata, apb_pstrb);
@@ -279,6 +307,24 @@ module lth_tb_apb
       end else if (apb_psel) begin
         // Setup phase
         apb_penable <= 1'b1;
+      end else if (reset_seen_high && enable_pending) begin
+        enable_pending = 1'b0;
+        wait_cycles = 0;
+        apb_psel <= 1'b1;
+        apb_penable <= 1'b0;
+        apb_pwrite <= 1'b1;
+        apb_paddr <= IRQ_ENABLE;
+        apb_pwdata <= 32'h1 << ARRAY_ITLB;
+        apb_pstrb <= 4'hf;
+      end else if (clear_pending) begin
+        clear_pending = 1'b0;
+        wait_cycles   = 0;
+        apb_psel <= 1'b1;
+        apb_penable <= 1'b0;
+        apb_pwrite <= 1'b1;
+        apb_paddr <= IRQ_STATUS;
+        apb_pwdata <= 32'h1 << ARRAY_ITLB;
+        apb_pstrb <= 4'hf;
       end else if (!inject_armed && !recovery_open && chance_permille(inject_permille)) begin
         // One error at a time: no new injection while a recovery is timed
         wait_cycles = 0;
@@ -306,11 +352,13 @@ module lth_tb_apb
         addr = random_addr();
         write = ($urandom_range(1) == 1);
         data = $urandom;
-        // Random traffic never arms an injection, nor cancels one
+        // Random traffic never arms an injection, nor cancels one, and
+        // leaves the interrupt registers to the exercise above
         if (reg_of(addr) == 2) begin
           data[0] = 1'b0;
           if (inject_armed) write = 0;
         end
+        if (irq_mode && reg_of(addr) >= 0 && reg_of(addr) <= 1) write = 0;
         apb_psel <= 1'b1;
         apb_penable <= 1'b0;
         apb_pwrite <= write;
