@@ -79,6 +79,8 @@ checked cycle by cycle, also when the error meets a squash.
 At the top level, ``itlb_inject_apb`` arms injections into the ITLB through
 the register bank and ``itlb_inject_backdoor`` flips bits of valid entries in
 place, both at random bits with the L2 and L2 TLB models at 20 cycles. The
+first also enables the ITLB interrupt, and clears each one with a W1C write
+of its status bit, after which ``ras_irq`` must fall. The
 back-end model checks the committed stream against the trace as in every
 test. The recovery time runs from the lookup that finds the error to the
 first micro-op of that page taken by rename, and a sample is dropped when a
