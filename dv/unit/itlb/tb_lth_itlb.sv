@@ -453,25 +453,8 @@ module tb_lth_itlb;
     foreach (touch[i]) if (!(ref_mru[i] || touch[i])) all_set = 0;
     foreach (ref_mru[i]) ref_mru[i] = all_set ? touch[i] : (ref_mru[i] || touch[i]);
 
-    // SFENCE.VMA
-    if (sfence_valid) begin
-      for (int i = 0; i < ITLB_ENTRIES; i++) begin
-        bit address_match;
-        bit space_match;
-        if (!ref_entry[i].valid) continue;
-        address_match = !sfence.rs1_valid || (((sfence.vaddr[VA_W-1:PAGE_OFFSET_W] ^
-            ref_entry[i].vpn) & size_mask(ref_entry[i].size)) == '0);
-        space_match = !sfence.rs2_valid ||
-            (!ref_entry[i].global_map && ref_entry[i].asid == sfence.asid);
-        if (ref_entry[i].mode == SATP_BARE || (address_match && space_match)) begin
-          ref_entry[i].valid = 0;
-          ref_mru[i] = 0;
-          ref_parity_bad[i] = 0;
-        end
-      end
-    end
-
-    // Parity errors met by the fetch lookup, squash or not
+    // Parity errors met by the fetch lookup, squash or not, found in the
+    // entries as they were before this cycle's SFENCE.VMA
     error_seen  = 0;
     error_first = 0;
     if (req_valid) begin
@@ -492,6 +475,25 @@ module tb_lth_itlb;
     end
     ref_err_valid = error_seen;
     if (error_seen) ref_err_index = error_first;
+
+    // SFENCE.VMA
+    if (sfence_valid) begin
+      for (int i = 0; i < ITLB_ENTRIES; i++) begin
+        bit address_match;
+        bit space_match;
+        if (!ref_entry[i].valid) continue;
+        address_match = !sfence.rs1_valid || (((sfence.vaddr[VA_W-1:PAGE_OFFSET_W] ^
+            ref_entry[i].vpn) & size_mask(ref_entry[i].size)) == '0);
+        space_match = !sfence.rs2_valid ||
+            (!ref_entry[i].global_map && ref_entry[i].asid == sfence.asid);
+        if (ref_entry[i].mode == SATP_BARE || (address_match && space_match)) begin
+          ref_entry[i].valid = 0;
+          ref_mru[i] = 0;
+          ref_parity_bad[i] = 0;
+        end
+      end
+    end
+
 
     // Fill
     inject_request = inject.arm && (inject.array == ARRAY_ITLB);
