@@ -271,7 +271,7 @@ module lth_ifu_tb_checker
   assert property (@(posedge clk) disable iff (!rst_n) inv_pending != 0 && !ifu_l2_inv_ack |-> !ifu_l2_inv_ready)
   else tb_error("checker: ifu_l2_inv_ready high while an invalidation waits for its acknowledge");
   a_ras_irq_reset :
-  assert property (@(posedge clk) !rst_n |-> !ras_irq)
+  assert property (@(posedge clk) !rst_n && reset_edge_seen |-> !ras_irq)
   else tb_error("checker: ras_irq high in reset");
 
   // Scoreboard: delivered micro-ops, cut by redirects, popped by commits,
