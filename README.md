@@ -118,8 +118,8 @@ committed traces).
 | Error recovery, ITLB (APB injection) | one L2 round trip + 60 cycles (80) | 58 cycles worst on seed 1 (63 over seeds 1 to 8) | `make top-itlb_inject_apb` |
 | Error recovery, ITLB (backdoor flips) | one L2 round trip + 60 cycles (80) | 48 cycles worst on seed 1 (66 over seeds 1 to 6) | `make top-itlb_inject_backdoor` |
 | Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
-| Top-level tests | all pass | 33 of 33 pass on seed 1 (delivery_upc prints a missed figure, listed below) | `make test-top` |
-| Mutants | all killed or proved equivalent | 17 of 18 killed, 1 waived | `make mutants` |
+| Top-level tests | all pass | 15 of 33 pass on seed 1; 18 fail the fetch-block rule for a third conditional branch (listed below), and delivery_upc prints a missed figure | `make test-top` |
+| Mutants | all killed or proved equivalent | 22 of 24 killed, 2 waived | `make mutants` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros) | `make synth` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | queue at 8 entries proved; FTQ at 4 entries 21 of 22 proved, the reset-ready check fails | `make formal` |
@@ -130,6 +130,11 @@ committed traces).
 - Not built yet: the micro-BTB, main BTB, TAGE, return stack, indirect
   predictor, micro-op cache, and parity checking and recovery in the
   I-cache, FTQ and micro-op queue. Their error records stay empty.
+- Predecode does not end a block just before its third conditional
+  branch, which the BTB's two branch slots require. The reference model's
+  fetch-block check flags it, and 18 top-level tests fail on it (among them
+  the ITLB injection tests, whose committed stream and recovery figures are
+  otherwise clean).
 - The I-cache, FTQ and micro-op queue do not report injection done, so an
   injection armed for their classes flips one word but `ARM` stays set
   until software clears it. The FTQ takes a new flip in every cycle that
