@@ -113,11 +113,15 @@ Fetch blocks
 
 A block is at most 8 instructions that start in the 32 bytes from its start,
 and it ends at a predicted-taken branch, after the eighth instruction, after
-the last instruction starting in the window, or before a branch the BTB has
-no slot for. The last instruction may end 2 bytes past the window, so every
-block ends on an instruction boundary. Because of the 8-instruction limit one
-block is exactly one micro-op cache line, and a 12-instruction loop body is
-always two blocks of 8 and 4.
+the last instruction starting in the window, or just before its third
+conditional branch. Predecode applies these rules whatever was predicted,
+so a block fetched after a BTB miss obeys them too. The last instruction may
+end 2 bytes past the window, so every block ends on an instruction boundary.
+Because of the 8-instruction limit one block is exactly one micro-op cache
+line. A 12-instruction loop body is two blocks of 8 and 4 unless three
+conditional branches fall among its first eight instructions, in which case
+it takes three blocks. The delivery kernels are written with at most two
+conditional branches in each block, as compiled loops mostly are.
 
 Until the BTB is built, p0 guesses that every block ends at start+32 and is
 not taken. Predecode finds the true end and sends a fetch-side correction
@@ -318,10 +322,11 @@ the indirect predictor (``lth_ittage``) and the return stack
 at p0 is answered two cycles later at p2, and the level-2 BTB a cycle after
 that. The shared types are in ``lth_pkg``.
 
-A BTB entry describes one block with two branch slots. Slot 0 holds a
-conditional branch only, slot 1 any control transfer, and a valid slot 1 is
-the block's last instruction. So a block holds at most two conditional
-branches and ends just before a third one. TAGE answers a direction for
+A BTB entry describes one block with two branch slots. Slot 0 holds the
+block's first conditional branch, and slot 1 its second conditional branch
+or its unconditional transfer, which always ends the block. Because a block
+ends just before its third conditional branch, the two slots hold every
+branch of a block. TAGE answers a direction for
 each slot, and the block's final prediction is the first slot that is
 predicted taken (an unconditional transfer is always taken), with its target
 taken from the return stack for a return, from the indirect predictor for an

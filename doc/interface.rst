@@ -409,7 +409,7 @@ FTQ entry. A block starts at any 2-byte aligned address and holds at most 8
 instructions, all starting in the 32 bytes from its start, in program order.
 It ends after the first instruction predicted taken, after its eighth
 instruction, after the last instruction that starts in the 32-byte window,
-or just before a branch that its BTB entry has no slot for. A 32-bit
+or just before its third conditional branch, whatever was predicted. A 32-bit
 instruction at offset 30 ends at offset 34, so the fall-through address is
 always an instruction boundary and no instruction belongs to two blocks.
 
