@@ -324,9 +324,11 @@ that. The shared types are in ``lth_pkg``.
 
 A BTB entry describes one block with two branch slots. Slot 0 holds the
 block's first conditional branch, and slot 1 its second conditional branch
-or its unconditional transfer, which always ends the block. Because a block
-ends just before its third conditional branch, the two slots hold every
-branch of a block. TAGE answers a direction for
+or its unconditional transfer, which always ends the block. A block whose
+two conditional branches are followed by an unconditional transfer has no
+slot for the transfer. It is then corrected by predecode when it is direct
+and by the back end when it is indirect, which costs a redirect each time
+but never a wrong micro-op. TAGE answers a direction for
 each slot, and the block's final prediction is the first slot that is
 predicted taken (an unconditional transfer is always taken), with its target
 taken from the return stack for a return, from the indirect predictor for an
