@@ -221,8 +221,22 @@ the block start, joins instructions split across lines and pages, expands
 compressed instructions, applies the block rule and sends fetch-side
 corrections. The decoder turns four instructions a cycle into micro-ops.
 The micro-op queue stores them without their PC, in 8 banks with rotated
-lanes, accepts them only in FTQ order and forms each PC and predicted next
-PC at its output from the FTQ's address table.
+lanes, and accepts them only in FTQ order. Its six output lanes are flops
+that drive rename directly. Each cycle the queue picks the next micro-ops
+from the bank read registers, which hold the eight slots behind the output
+lanes, or from the lanes being written, reads the FTQ's address table for
+them and forms each PC and predicted next PC on the way into the output
+lanes. A micro-op written into an empty queue is therefore at rename in the
+next cycle.
+
+A squash is checked against the output lanes and the lanes being loaded,
+which withdraws squashed micro-ops in the squash cycle. Only the queue's
+tail waits for the full compare of every held slot. A squash inside a block
+also rewrites that block's prediction, and the FTQ's address table passes
+the new prediction on in the squash cycle. A block's end-of-block micro-op
+reaches the queue no earlier than the cycle of a squash that cuts the
+block, so it never sits in an output lane with the old prediction (the
+queue's checker asserts this).
 
 Rules for the parts not built yet
 =================================

@@ -25,7 +25,9 @@ module lth_uop_queue_proof
     input lth_inject_t ras_uq_inject,
     input logic [PTR_W-1:0] head_q,
     input logic [PTR_W-1:0] tail_q,
+    input logic [PTR_W-1:0] fill_q,
     input logic [UQ_WRITE_WIDTH-1:0] bank_write,
+    input lth_uq_entry_t bank_out_entry[UQ_WRITE_WIDTH],
     input logic [OUT_COUNT_W-1:0] out_count_q,
     input logic inject_pending_q,
     input lth_fetch_pos_t slot_pos_q[DEPTH],
@@ -115,6 +117,8 @@ module lth_uop_queue_proof
   logic bound_in_window;
   logic bound_is_newest;
   logic [RENAME_WIDTH-1:0] out_matches;
+  logic [PTR_W-1:0] window_stored;
+  logic [LANES-1:0] window_matches;
   logic [DEPTH-1:0] slot_in_window;
   logic [DEPTH-1:0] slot_sorted;
   logic [DEPTH-1:0] slot_early_fits;
@@ -302,6 +306,22 @@ module lth_uop_queue_proof
     end
   end
 
+  // Bank read registers hold the stored slots among the eight from fill
+  assign window_stored = tail_q - fill_q;
+
+  always_comb begin
+    for (int b = 0; b < LANES; b++) begin
+      logic [PTR_W-1:0] lane;
+      lth_uq_entry_t expected;
+      lane = PTR_W'(IDX_W'(b) - IDX_W'(fill_q[IDX_W-1:0])) & PTR_W'(LANES - 1);
+      expected = stored[IDX_W'(fill_q[IDX_W-1:0]+IDX_W'(lane))];
+      window_matches[b] = (lane >= window_stored) ||
+          ((bank_out_entry[b].pos == expected.pos) &&
+           (bank_out_entry[b].raw[EARLY_TAG] == expected.raw[EARLY_TAG]) &&
+           (bank_out_entry[b].raw[LATE_TAG] == expected.raw[LATE_TAG]));
+    end
+  end
+
   assign bound_in_window = in_window(bound_pos.ptr, window_base_q);
   assign bound_is_newest = bound_inclusive ? pos_after(
       bound_pos, slot_pos_q[newest_slot]
@@ -391,6 +411,12 @@ module lth_uop_queue_proof
   // watched micro-ops agree
   a_out_count :
   assert property (@(posedge clk) disable iff (!rst_n) out_count_q == out_expected);
+
+  a_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_q == head_q + PTR_W'(out_count_q));
+
+  a_window_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) window_matches == '1);
 
   a_no_inject_pending :
   assert property (@(posedge clk) disable iff (!rst_n) !inject_pending_q);
@@ -494,11 +520,13 @@ bind lth_uop_queue lth_uop_queue_proof #(
     .ras_uq_inject           (ras_uq_inject),
     .head_q                  (head_q),
     .tail_q                  (tail_q),
+    .fill_q                  (fill_q),
     .bank_write              (bank_write),
+    .bank_out_entry          (bank_out_entry),
     .out_count_q             (out_count_q),
     .inject_pending_q        (inject_pending_q),
     .slot_pos_q              (slot_pos_q),
-    .out_entry               (out_entry),
+    .out_entry               (out_entry_q),
     .bank_mem_0              (g_bank[0].u_bank.mem),
     .bank_mem_1              (g_bank[1].u_bank.mem),
     .bank_mem_2              (g_bank[2].u_bank.mem),

@@ -108,16 +108,16 @@ run_cover() {
 }
 
 run_mutants() {
-  # Output lane k reads the slot k places before the head instead of after it
+  # The k-th next micro-op comes from the slot k places before fill instead of after it
   check_mutant uq_lane_order uop_queue_d8.sby bmc rtl/uop_queue/lth_uop_queue.sv \
-    "assign bank = head_q[BANK_W-1:0] + BANK_W'(k);" \
-    "assign bank = head_q[BANK_W-1:0] - BANK_W'(k);" \
-    "a_early_once a_late_once a_late_after_early a_early_drains a_late_drains"
+    "assign bank = fill_q[BANK_W-1:0] + BANK_W'(i);" \
+    "assign bank = fill_q[BANK_W-1:0] - BANK_W'(i);" \
+    "a_early_once a_late_once a_late_after_early a_early_drains a_late_drains a_out_count a_out_matches_slot"
   # The read pointer moves by the lanes kept instead of the lanes taken
   check_mutant uq_read_step uop_queue_d8.sby bmc rtl/uop_queue/lth_uop_queue.sv \
     "assign head_next = head_q + PTR_W'(take_count);" \
     "assign head_next = head_q + PTR_W'(keep_count);" \
-    "a_early_once a_late_once a_late_after_early a_early_drains a_late_drains"
+    "a_early_once a_late_once a_late_after_early a_early_drains a_late_drains a_out_count a_out_matches_slot"
   # The update reads the entry after the one being released
   check_mutant ftq_update_entry ftq_d4.sby bmc rtl/ftq/lth_ftq.sv \
     "assign release_idx = release_q[IDX_W-1:0];" \

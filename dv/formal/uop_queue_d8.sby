@@ -16,7 +16,7 @@ cover: depth 24
 [engines]
 prove: smtbmc bitwuzla
 cover: smtbmc yices
-bmc: abc bmc3
+bmc: smtbmc yices
 
 [script]
 read_slang -G DEPTH=8 --top lth_uop_queue lth_pkg.sv lth_regfile_1r1w.sv lth_uop_queue_lane.sv lth_uop_queue_order.sv lth_uop_queue.sv lth_uop_queue_ref.sv lth_uop_queue_token.sv lth_uop_queue_proof.sv

@@ -431,13 +431,20 @@ module lth_ftq
     end
   end
 
-  // Address table for the micro-op queue
+  // Address table for the micro-op queue. The queue forms PCs a cycle before
+  // rename sees them, so a cut passes its new prediction on in its own cycle.
   always_comb begin
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      ftq_uq_addr_q[k].start_va = start_q[uq_ftq_addr_idx_q[k][IDX_W-1:0]];
-      ftq_uq_addr_q[k].taken = pred_q[uq_ftq_addr_idx_q[k][IDX_W-1:0]].taken;
-      ftq_uq_addr_q[k].next_va = pred_q[uq_ftq_addr_idx_q[k][IDX_W-1:0]].next_va;
-      ftq_uq_addr_q[k].addr_fault = exc_q[uq_ftq_addr_idx_q[k][IDX_W-1:0]] != EXC_NONE;
+      logic [IDX_W-1:0] idx;
+      idx = uq_ftq_addr_idx_q[k][IDX_W-1:0];
+      ftq_uq_addr_q[k].start_va = start_q[idx];
+      ftq_uq_addr_q[k].taken = pred_q[idx].taken;
+      ftq_uq_addr_q[k].next_va = pred_q[idx].next_va;
+      ftq_uq_addr_q[k].addr_fault = exc_q[idx] != EXC_NONE;
+      if (recovery_ftq_cut_valid && recovery_ftq_cut_pred_valid && (cut_idx == idx)) begin
+        ftq_uq_addr_q[k].taken   = recovery_ftq_cut_pred.taken;
+        ftq_uq_addr_q[k].next_va = recovery_ftq_cut_pred.next_va;
+      end
     end
   end
 

@@ -1,13 +1,12 @@
 // Micro-op queue between the delivery paths and rename
 //
 // Micro-ops are written in FTQ order, up to eight a cycle, into eight 1R1W
-// register-file banks where slot i lives in bank i mod 8, so a group of
-// consecutive slots never needs two ports of one bank. The read registers of
-// the banks form the output stage: every cycle each bank that owns one of the
-// next six slots reads it, or captures the write data when that slot is being
-// written in the same cycle, so a micro-op written into an empty queue is at
-// rename one cycle later. Slot positions are also kept in flops so a squash
-// can trim the queue in the cycle it arrives.
+// register-file banks where slot i lives in bank i mod 8. The output lanes
+// are flops that hold whole micro-ops with their PCs. Behind them the bank
+// read registers hold the next eight slots, and every cycle we pick the next
+// six micro-ops from those registers or from the write lanes, read the FTQ
+// address table and form the PCs, so a micro-op written into an empty queue
+// is at rename one cycle later.
 module lth_uop_queue
   import lth_pkg::*;
 #(
@@ -44,6 +43,7 @@ module lth_uop_queue
     input lth_inject_t ras_uq_inject
 );
 
+
   localparam int unsigned BANKS = UQ_WRITE_WIDTH;
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned ROWS = DEPTH / BANKS;
@@ -59,8 +59,10 @@ module lth_uop_queue
   // A block can hold up to eight micro-ops, so eight free slots are kept
   localparam int unsigned ROOM = BLOCK_MAX_INSTS;
 
-  // Pointers and the output stage
+  // Pointers. Slots from head to fill sit in the output lanes, and the eight
+  // slots from fill on in the bank read registers.
   logic [PTR_W-1:0] head_q;
+  logic [PTR_W-1:0] fill_q;
   logic [PTR_W-1:0] tail_q;
   logic [OUT_COUNT_W-1:0] out_count_q;
   logic ready_q;
@@ -70,6 +72,17 @@ module lth_uop_queue
 
   lth_fetch_pos_t restart_pos_q;
 
+  // Output lanes
+  lth_uop_t out_uop_q[RENAME_WIDTH];
+  logic [RENAME_WIDTH-1:0] out_wrap_q;
+  // Parity is stored now and acted on when the queue parity restart lands
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RENAME_WIDTH-1:0] uq_parity_error_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lth_uq_entry_t out_entry_q[RENAME_WIDTH];
+  logic [RENAME_WIDTH-1:0] out_visible;
+  logic [OUT_COUNT_W-1:0] visible_count;
+
   // Squash
   logic [PTR_W-1:0] count;
   logic [DEPTH-1:0] slot_occupied;
@@ -77,14 +90,12 @@ module lth_uop_queue
   logic [DEPTH-1:0] squash_boundary;
   logic [IDX_W-1:0] boundary_idx;
   logic [PTR_W-1:0] survivor_count;
-  logic [OUT_COUNT_W-1:0] out_survivors;
 
   // Dequeue
   logic [OUT_COUNT_W-1:0] take_count;
   logic [OUT_COUNT_W-1:0] keep_count;
   logic [PTR_W-1:0] head_next;
   logic [PTR_W-1:0] stored_end;
-  logic [PTR_W-1:0] stored_available;
 
   // Enqueue
   logic decode_accept;
@@ -94,7 +105,6 @@ module lth_uop_queue
   logic [LANE_COUNT_W-1:0] write_count;
   logic [PTR_W-1:0] tail_next;
   logic [PTR_W-1:0] count_next;
-  logic [OUT_COUNT_W-1:0] out_count_next;
   lth_ftq_ptr_t last_written_ptr;
   logic last_written_end;
   // Only the bound checker reads this until the micro-op cache path lands,
@@ -108,8 +118,7 @@ module lth_uop_queue
   logic [ROW_W-1:0] bank_write_row[BANKS];
   lth_uq_entry_t bank_write_entry[BANKS];
   logic [WORD_W-1:0] bank_write_word[BANKS];
-  logic [BANKS-1:0] bank_load;
-  logic [BANKS-1:0] bank_bypass;
+  logic [BANKS-1:0] bank_capture;
   logic [BANKS-1:0] bank_read;
   logic [ROW_W-1:0] bank_read_row[BANKS];
   lth_uq_entry_t bank_read_entry[BANKS];
@@ -117,9 +126,27 @@ module lth_uop_queue
   lth_uq_entry_t bank_out_entry[BANKS];
   logic [BANKS-1:0] bank_out_parity_error;
 
-  // Output lanes
+  // Next micro-ops: the window of eight slots from fill, then the six
+  // oldest of them in order
+  logic [PTR_W-1:0] stored_count;
+  logic [BANKS-1:0] window_stored;
+  logic [BANKS-1:0] window_valid;
+  lth_uq_entry_t window_entry[BANKS];
+  logic [BANKS-1:0] window_parity_error;
   lth_satp_mode_e fetch_mode;
-  lth_uq_entry_t out_entry[RENAME_WIDTH];
+  lth_uq_entry_t stream_entry[RENAME_WIDTH];
+  lth_uop_t stream_uop[RENAME_WIDTH];
+  logic [RENAME_WIDTH-1:0] stream_valid;
+  logic [RENAME_WIDTH-1:0] stream_parity_error;
+
+  // Output lanes of the next cycle
+  logic [RENAME_WIDTH-1:0] out_load;
+  lth_uop_t out_uop_next[RENAME_WIDTH];
+  logic [RENAME_WIDTH-1:0] out_wrap_next;
+  logic [RENAME_WIDTH-1:0] out_parity_error_next;
+  logic [RENAME_WIDTH-1:0] out_valid_next;
+  logic [OUT_COUNT_W-1:0] out_count_next;
+  logic [PTR_W-1:0] fill_next;
   lth_fetch_pos_t restart_candidate;
 
   // Error injection
@@ -135,16 +162,52 @@ module lth_uop_queue
   /* verilator lint_on UNUSEDSIGNAL */
   logic [WORD_W-1:0] inject_mask;
 
-  // Parity is stored now and acted on when the queue parity restart lands
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [RENAME_WIDTH-1:0] uq_parity_error_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   function automatic logic [ROW_W-1:0] row_of(logic [IDX_W-1:0] slot);
     return ROW_W'(slot >> BANK_W);
   endfunction
 
-  // Squash trims the young end of the queue
+  // Output lanes as queue entries
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      out_entry_q[k].pos.ptr.wrap = out_wrap_q[k];
+      out_entry_q[k].pos.ptr.idx = out_uop_q[k].ftq_idx;
+      out_entry_q[k].pos.offset = out_uop_q[k].offset;
+      out_entry_q[k].rvc = out_uop_q[k].rvc;
+      out_entry_q[k].raw = out_uop_q[k].raw;
+      out_entry_q[k].end_of_block = out_uop_q[k].end_of_block;
+      out_entry_q[k].dec = out_uop_q[k].dec;
+      out_entry_q[k].exc = out_uop_q[k].exc;
+      out_entry_q[k].exc_second_half = out_uop_q[k].exc_second_half;
+    end
+  end
+
+  // A squash withdraws its lanes in the squash cycle, so rename never sees
+  // a micro-op after the squash point once the redirect has been taken
+  always_comb begin
+    visible_count = '0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      out_visible[k] = (OUT_COUNT_W'(k) < out_count_q) &&
+          !(recovery_uq_squash_valid && pos_squashed(out_entry_q[k].pos, recovery_uq_squash.pos));
+      if (out_visible[k]) begin
+        visible_count = OUT_COUNT_W'(k + 1);
+      end
+    end
+  end
+
+  assign uq_rename_valid = out_visible;
+
+  for (genvar k = 0; k < RENAME_WIDTH; k++) begin : g_rename
+    assign uq_rename_uop[k] = out_uop_q[k];
+  end
+
+  // Dequeue
+  assign take_count = rename_uq_ready ? visible_count : '0;
+  assign keep_count = rename_uq_ready ? '0 : visible_count;
+  assign head_next = head_q + PTR_W'(take_count);
+
+  // Squash trims the young end of the queue. Only the tail pointer waits for
+  // this search, so the output lanes and the bank reads check the squash
+  // point on their own few lanes instead.
   assign count = tail_q - head_q;
 
   always_comb begin
@@ -172,16 +235,10 @@ module lth_uop_queue
 
   assign survivor_count = (|slot_squashed) ?
       PTR_W'(IDX_W'(boundary_idx - head_q[IDX_W-1:0])) : count;
-  assign out_survivors = (survivor_count < PTR_W'(out_count_q)) ?
-      OUT_COUNT_W'(survivor_count) : out_count_q;
-
-  // Dequeue
-  assign take_count = rename_uq_ready ? out_survivors : '0;
-  assign keep_count = rename_uq_ready ? '0 : out_survivors;
-  assign head_next = head_q + PTR_W'(take_count);
 
   // Enqueue. In a squash cycle only the lanes before the squash point are
-  // written, behind the micro-ops the squash leaves.
+  // written, and then nothing stored is squashed, so writes always start at
+  // the tail.
 
   // Decode always holds the oldest block until the micro-op cache path lands
   assign uq_decode_ready_d1 = ready_q;
@@ -236,34 +293,19 @@ module lth_uop_queue
   );
 
   assign stored_end = recovery_uq_squash_valid ? (head_q + survivor_count) : tail_q;
-  assign tail_next = stored_end + PTR_W'(write_count);
+  assign tail_next  = stored_end + PTR_W'(write_count);
   assign count_next = tail_next - head_next;
-  assign out_count_next = (count_next > PTR_W'(RENAME_WIDTH)) ?
-      OUT_COUNT_W'(RENAME_WIDTH) : OUT_COUNT_W'(count_next);
-  assign stored_available = stored_end - head_next;
 
-  // Bank ports. Write lane j goes to bank (tail + j) mod 8 and output lane k
-  // comes from bank (head + k) mod 8.
+  // Write lane j goes to bank (tail + j) mod 8
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       logic [BANK_W-1:0] write_lane;
-      logic [BANK_W-1:0] out_lane;
       logic [ IDX_W-1:0] write_slot;
-      logic [ IDX_W-1:0] read_slot;
-
-      write_lane = BANK_W'(b) - stored_end[BANK_W-1:0];
-      write_slot = stored_end[IDX_W-1:0] + IDX_W'(write_lane);
+      write_lane = BANK_W'(b) - tail_q[BANK_W-1:0];
+      write_slot = tail_q[IDX_W-1:0] + IDX_W'(write_lane);
       bank_write[b] = (LANE_COUNT_W'(write_lane) < write_count);
       bank_write_row[b] = row_of(write_slot);
       bank_write_entry[b] = write_entry[write_lane];
-
-      out_lane = BANK_W'(b) - head_next[BANK_W-1:0];
-      read_slot = head_next[IDX_W-1:0] + IDX_W'(out_lane);
-      bank_load[b] = (OUT_COUNT_W'(out_lane) < out_count_next) &&
-          (OUT_COUNT_W'(out_lane) >= keep_count);
-      bank_bypass[b] = (PTR_W'(out_lane) >= stored_available);
-      bank_read[b] = bank_load[b] && !bank_bypass[b];
-      bank_read_row[b] = row_of(read_slot);
     end
   end
 
@@ -276,7 +318,7 @@ module lth_uop_queue
       inject_mask[inject_bit_q] = 1'b1;
     end
     for (int b = 0; b < BANKS; b++) begin
-      bank_inject[b] = inject_pending_q && inject_in_range_q && (BANK_W'(b) == stored_end[BANK_W-1:0]);
+      bank_inject[b] = inject_pending_q && inject_in_range_q && (BANK_W'(b) == tail_q[BANK_W-1:0]);
       bank_write_word[b] = {^bank_write_entry[b], bank_write_entry[b]} ^
           (bank_inject[b] ? inject_mask : '0);
     end
@@ -303,6 +345,23 @@ module lth_uop_queue
     end
   end
 
+  // Bank b reads its slot among the eight from the next fill pointer. A slot
+  // written in this cycle is captured from the write data instead, because
+  // the bank would return the old word.
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      logic [BANK_W-1:0] read_lane;
+      logic [ IDX_W-1:0] read_slot;
+      logic [ PTR_W-1:0] write_distance;
+      read_lane = BANK_W'(b) - fill_next[BANK_W-1:0];
+      read_slot = fill_next[IDX_W-1:0] + IDX_W'(read_lane);
+      bank_read_row[b] = row_of(read_slot);
+      write_distance = tail_q + PTR_W'(BANK_W'(BANK_W'(b) - tail_q[BANK_W-1:0])) - fill_next;
+      bank_capture[b] = bank_write[b] && (write_distance < PTR_W'(BANKS));
+      bank_read[b] = !bank_capture[b];
+    end
+  end
+
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     lth_regfile_1r1w #(
         .DEPTH(ROWS),
@@ -321,17 +380,16 @@ module lth_uop_queue
         .inject_done    (bank_inject_done[b])
     );
 
-    // Write data captured for a slot read in the cycle it is written
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         bypass_sel_q[b] <= 1'b0;
-      end else if (bank_load[b]) begin
-        bypass_sel_q[b] <= bank_bypass[b];
+      end else begin
+        bypass_sel_q[b] <= bank_capture[b];
       end
     end
 
     always_ff @(posedge clk) begin
-      if (bank_load[b] && bank_bypass[b]) begin
+      if (bank_capture[b]) begin
         bypass_word_q[b] <= bank_write_word[b];
       end
     end
@@ -341,15 +399,101 @@ module lth_uop_queue
         bank_read_parity_error[b];
   end
 
+  // Window: a slot already stored comes from its read register, the next
+  // ones from the write lanes of this cycle
+  assign stored_count = tail_q - fill_q;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      logic [BANK_W-1:0] window_lane;
+      window_lane = BANK_W'(b) - fill_q[BANK_W-1:0];
+      window_stored[b] = (PTR_W'(window_lane) < stored_count);
+      window_valid[b] = window_stored[b] || bank_write[b];
+      window_entry[b] = window_stored[b] ? bank_out_entry[b] : bank_write_word[b][ENTRY_W-1:0];
+      window_parity_error[b] = window_stored[b] ? bank_out_parity_error[b] : ^bank_write_word[b];
+    end
+  end
+
+  // The next six micro-ops and their PCs
+  assign fetch_mode = ctx_mode(recovery_uq_ctx);
+
+  for (genvar i = 0; i < RENAME_WIDTH; i++) begin : g_stream
+    logic [BANK_W-1:0] bank;
+    assign bank = fill_q[BANK_W-1:0] + BANK_W'(i);
+    assign stream_entry[i] = window_entry[bank];
+    assign stream_parity_error[i] = window_parity_error[bank];
+    assign stream_valid[i] = window_valid[bank] && !(recovery_uq_squash_valid && pos_squashed(
+        stream_entry[i].pos, recovery_uq_squash.pos
+    ));
+    assign uq_ftq_addr_idx_q[i] = stream_entry[i].pos.ptr.idx;
+
+    lth_uop_queue_lane u_lane (
+        .entry   (stream_entry[i]),
+        .addr    (ftq_uq_addr_q[i]),
+        .fault_pc(ftq_uq_fault_pc),
+        .mode    (fetch_mode),
+        .uop     (stream_uop[i])
+    );
+  end
+
+  // Output lanes: lanes rename keeps stay, the others take the next
+  // micro-ops in order. Lanes behind a squash point are never valid, since
+  // everything younger is squashed too.
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      int unsigned source;
+      source = rename_uq_ready ? k : (k - int'(out_count_q));
+      out_load[k] = (OUT_COUNT_W'(k) >= keep_count);
+      out_uop_next[k] = stream_uop[0];
+      out_wrap_next[k] = stream_entry[0].pos.ptr.wrap;
+      out_parity_error_next[k] = stream_parity_error[0];
+      out_valid_next[k] = 1'b0;
+      for (int i = 0; i < RENAME_WIDTH; i++) begin
+        if (source == i) begin
+          out_uop_next[k] = stream_uop[i];
+          out_wrap_next[k] = stream_entry[i].pos.ptr.wrap;
+          out_parity_error_next[k] = stream_parity_error[i];
+          out_valid_next[k] = stream_valid[i];
+        end
+      end
+      if (!out_load[k]) begin
+        out_valid_next[k] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    out_count_next = '0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (out_valid_next[k] && (out_count_next == OUT_COUNT_W'(k))) begin
+        out_count_next = OUT_COUNT_W'(k + 1);
+      end
+    end
+  end
+
+  assign fill_next = head_next + PTR_W'(out_count_next);
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (out_load[k]) begin
+        out_uop_q[k] <= out_uop_next[k];
+        out_wrap_q[k] <= out_wrap_next[k];
+        uq_parity_error_q[k] <= out_parity_error_next[k];
+      end
+    end
+  end
+
   // State
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q <= '0;
+      fill_q <= '0;
       tail_q <= '0;
       out_count_q <= '0;
       ready_q <= 1'b0;
     end else begin
       head_q <= head_next;
+      fill_q <= fill_next;
       tail_q <= tail_next;
       out_count_q <= out_count_next;
       ready_q <= (PTR_W'(DEPTH) - count_next) >= PTR_W'(ROOM);
@@ -364,44 +508,19 @@ module lth_uop_queue
     end
   end
 
-  // Output lanes
-  assign fetch_mode = ctx_mode(recovery_uq_ctx);
-
-  for (genvar k = 0; k < RENAME_WIDTH; k++) begin : g_lane
-    logic [BANK_W-1:0] bank;
-    assign bank = head_q[BANK_W-1:0] + BANK_W'(k);
-    assign out_entry[k] = bank_out_entry[bank];
-    assign uq_parity_error_q[k] = (OUT_COUNT_W'(k) < out_count_q) && bank_out_parity_error[bank];
-    // A squash withdraws its lanes in the squash cycle, so rename never sees
-    // a micro-op after the squash point once the redirect has been taken
-    assign uq_rename_valid[k] = (OUT_COUNT_W'(k) < out_count_q) &&
-        !(recovery_uq_squash_valid && pos_squashed(
-        out_entry[k].pos, recovery_uq_squash.pos
-    ));
-    assign uq_ftq_addr_idx_q[k] = out_entry[k].pos.ptr.idx;
-
-    lth_uop_queue_lane u_lane (
-        .entry   (out_entry[k]),
-        .addr    (ftq_uq_addr_q[k]),
-        .fault_pc(ftq_uq_fault_pc),
-        .mode    (fetch_mode),
-        .uop     (uq_rename_uop[k])
-    );
-  end
-
   // Restart point: the first micro-op rename has not taken
   always_comb begin
     lth_fetch_pos_t last_pos;
     logic last_end;
     logic last_rvc;
-    last_pos = out_entry[0].pos;
-    last_end = out_entry[0].end_of_block;
-    last_rvc = out_entry[0].rvc;
+    last_pos = out_entry_q[0].pos;
+    last_end = out_entry_q[0].end_of_block;
+    last_rvc = out_entry_q[0].rvc;
     for (int k = 1; k < RENAME_WIDTH; k++) begin
       if (OUT_COUNT_W'(k) < take_count) begin
-        last_pos = out_entry[k].pos;
-        last_end = out_entry[k].end_of_block;
-        last_rvc = out_entry[k].rvc;
+        last_pos = out_entry_q[k].pos;
+        last_end = out_entry_q[k].end_of_block;
+        last_rvc = out_entry_q[k].rvc;
       end
     end
     restart_candidate = restart_pos_q;

@@ -45,6 +45,7 @@ module lth_uop_queue_checker
   lth_fetch_pos_t newest_pos;
   logic out_of_order;
   logic group_out_of_order;
+  logic stale_end;
 
   // Strictly later position in FTQ order
   function automatic logic pos_after(lth_fetch_pos_t a, lth_fetch_pos_t b);
@@ -87,6 +88,20 @@ module lth_uop_queue_checker
               slot_pos_q[i], recovery_uq_squash_pos
           )) begin
         squashed = squashed + 1'b1;
+      end
+    end
+  end
+
+  // The output lanes hold PCs formed from the FTQ a cycle or more ago, and
+  // the FTQ passes a cut's new prediction on only in the cut's own cycle. A
+  // squash must therefore never leave an end-of-block micro-op of its own
+  // block in the output lanes.
+  always_comb begin
+    stale_end = 1'b0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (recovery_uq_squash_valid && uq_rename_valid[k] && out_entry[k].end_of_block &&
+          (out_entry[k].pos.ptr == recovery_uq_squash_pos.ptr)) begin
+        stale_end = 1'b1;
       end
     end
   end
@@ -197,6 +212,9 @@ module lth_uop_queue_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (decode_uq_valid_d1 & (decode_uq_valid_d1 + 1'b1)) == '0);
 
+  a_no_stale_end :
+  assert property (@(posedge clk) disable iff (!rst_n) !stale_end);
+
   a_rename_lanes_packed :
   assert property (@(posedge clk) disable iff (!rst_n)
     (uq_rename_valid & (uq_rename_valid + 1'b1)) == '0);
@@ -230,7 +248,7 @@ bind lth_uop_queue lth_uop_queue_checker #(
     .head_q                   (head_q),
     .tail_q                   (tail_q),
     .slot_pos_q               (slot_pos_q),
-    .out_entry                (out_entry),
+    .out_entry                (out_entry_q),
     .write_count              (write_count),
     .write_in_order           (write_in_order)
 );

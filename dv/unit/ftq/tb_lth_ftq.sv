@@ -490,6 +490,13 @@ module tb_lth_ftq;
         exp_addr.taken = model.ent[seq].pred.taken;
         exp_addr.next_va = model.ent[seq].pred.next_va;
         exp_addr.addr_fault = model.ent[seq].exc != EXC_NONE;
+        // A cut shows its new prediction in its own cycle; the broadcast
+        // itself is checked against the model separately
+        if (recovery_ftq_cut_valid && recovery_ftq_cut_pred_valid &&
+            (recovery_ftq_cut_pos.ptr.idx == uq_ftq_addr_idx_q[k])) begin
+          exp_addr.taken   = recovery_ftq_cut_pred.taken;
+          exp_addr.next_va = recovery_ftq_cut_pred.next_va;
+        end
         if (ftq_uq_addr_q[k] != exp_addr) begin
           model.fail($sformatf(
                      "address table port %0d entry %0d: %0h, expected %0h",

@@ -151,8 +151,6 @@ committed traces).
   survives and is waived: the flop's value in the first cycle after reset
   is masked by valid bits the same reset clears. It was not proved
   equivalent with eqy.
-- The micro-op queue forms rename PCs combinationally after its output
-  register (lane rotation, FTQ table read and a 48-bit add).
 - `make ci` takes about 8.5 minutes on an 8-core host and about 15 on a
   2-core host (unit tests 6, top level 1.5, mutants more than 6), above the
   aim of 10 minutes. Building the testbenches without C++ optimization made
