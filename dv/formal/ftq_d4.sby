@@ -25,10 +25,6 @@ prep -top lth_ftq
 # output ports is dropped to keep the solver's problem small
 delete -output lth_ftq/o:*
 opt_clean
-# The seeded faults are judged on the order properties. The FTQ fails the
-# reset check without any fault, and the bounded engine stops at the first
-# failure, so that one check is left out here.
-bmc: delete lth_ftq/u_lth_ftq_proof.a_quiet_in_reset
 
 [files]
 ../../rtl/pkg/lth_pkg.sv

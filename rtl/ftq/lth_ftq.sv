@@ -144,6 +144,7 @@ module lth_ftq
   logic squash_now;
 
   // Allocation and fetch
+  logic alloc_open_q;
   logic alloc;
   logic [IDX_W-1:0] alloc_idx;
   ptr_t tail_next;
@@ -264,7 +265,7 @@ module lth_ftq
 
   // Allocation at the tail left by the cut
   assign ftq_fag_alloc_ptr = from_ptr(tail_cut);
-  assign ftq_fag_alloc_ready = tail_cut_age < ptr_t'(DEPTH);
+  assign ftq_fag_alloc_ready = alloc_open_q && (tail_cut_age < ptr_t'(DEPTH));
   assign alloc = fag_ftq_alloc_valid_p0;
   assign alloc_idx = tail_cut[IDX_W-1:0];
   assign tail_next = alloc ? tail_cut + 1'b1 : tail_cut;
@@ -341,6 +342,15 @@ module lth_ftq
   assign release_next = update_issue ? release_q + 1'b1 : release_q;
   assign release_idx = release_q[IDX_W-1:0];
   assign ftq_recovery_head = from_ptr(head_q);
+
+  // Ready rises the cycle after reset ends
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_open_q <= 1'b0;
+    end else begin
+      alloc_open_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -471,9 +471,9 @@ module tb_lth_ftq;
 
   // Outputs that must be low while reset is held
   task automatic check_reset_outputs();
-    if (ifu_be_redirect_ready || ifu_be_commit_ready || ftq_icache_req_valid_f0 ||
-        ftq_icache_prefetch_valid || fag_pred_req_valid_p0 || ftq_pred_update_valid ||
-        recovery_all_squash_valid || recovery_icache_fencei_valid ||
+    if (ifu_be_redirect_ready || ifu_be_commit_ready || ftq_fag_alloc_ready ||
+        ftq_icache_req_valid_f0 || ftq_icache_prefetch_valid || fag_pred_req_valid_p0 ||
+        ftq_pred_update_valid || recovery_all_squash_valid || recovery_icache_fencei_valid ||
         recovery_itlb_sfence_valid || fag_ftq_alloc_valid_p0) begin
       model.fail("valid or ready output high in reset");
     end

@@ -113,7 +113,7 @@ committed traces).
 | Top-level tests | all pass | 31 of 31 pass on seed 1 (delivery_upc prints a missed figure, listed below) | `make test-top` |
 | Mutants | all killed or proved equivalent | 16 of 17 killed, 1 waived | `make mutants` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros) | `make synth` |
-| FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | queue at 8 entries proved; FTQ at 4 entries 21 of 22 proved, the reset-ready check fails | `make formal` |
+| FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | queue at 8 entries and FTQ at 4 entries, every property proved | `make formal` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
 
 ## Known issues
@@ -155,10 +155,6 @@ committed traces).
   2-core host (unit tests 6, top level 1.5, mutants more than 6), above the
   aim of 10 minutes. Building the testbenches without C++ optimization made
   the run-heavy unit tests slower overall and was dropped.
-- The FTQ's allocation ready to fetch address generation is high during
-  reset, which the unit contract forbids; the formal reset check fails on it
-  (`make formal`, not in CI). Fetch address generation does not allocate in
-  reset, so nothing is written.
 - The FTQ unit test fails on seed 5 (not one of the three CI seeds): with a
   redirect every cycle, checkpoint restores keep predictor updates from
   being read out and one is reported missing.
