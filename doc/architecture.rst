@@ -191,6 +191,12 @@ instruction, and an exception or refetch squashes at it. The entry is cut
 there, and an entry left empty is dropped. The back end commits every entry
 that had at least one instruction commit, exactly once and in order.
 
+Each commit sends the entry's predictor update (``ftq_pred_update_valid``)
+exactly three cycles after the commit is taken, one update a cycle. Every
+update is sent and none waits longer. A restore on a redirect reads the
+checkpoints in the same cycles, so the update reads its own copy of them.
+Otherwise a redirect in every cycle would hold updates back without limit.
+
 L1 I-cache, ITLB and L2
 =======================
 

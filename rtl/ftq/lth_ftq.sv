@@ -74,6 +74,7 @@ module lth_ftq
   localparam int unsigned INJECT_W = $bits(lth_inject_t) - $bits(lth_array_e) - 1;
   localparam int unsigned META_SLICE_W = 45;
   localparam int unsigned META_SLICES = (META_W + META_SLICE_W - 1) / META_SLICE_W;
+  localparam int unsigned CKPT_SLICES = (CKPT_W + META_SLICE_W - 1) / META_SLICE_W;
 
   // Queue pointer with a wrap bit above the index
   typedef logic [IDX_W:0] ptr_t;
@@ -190,17 +191,18 @@ module lth_ftq
   logic facts_write;
   block_facts_t facts_in;
 
-  // Checkpoint and metadata store
-  logic meta_rd_en;
-  logic [IDX_W-1:0] meta_rd_addr;
+  // Checkpoint and metadata stores
   logic [META_W-1:0] meta_rd_data;
+  logic [CKPT_W-1:0] ckpt_rd_data;
   logic restore_valid_q;
   logic inject_armed_q;
   logic [INJECT_W-1:0] inject_bit_q;
-  logic inject_done;
+  logic meta_inject_done;
+  logic ckpt_inject_done;
   // Parity is stored now and acted on when FTQ read recovery lands
   /* verilator lint_off UNUSEDSIGNAL */
   logic [META_SLICES-1:0] meta_parity_error;
+  logic [CKPT_SLICES-1:0] ckpt_parity_error;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign tail_age = tail_q - release_q;
@@ -338,7 +340,7 @@ module lth_ftq
   // pointers stay consistent, and the checker flags it
   assign head_next = (recovery_ftq_commit_valid && (ptr_t'(head_q - release_q) < tail_age)) ?
       head_q + 1'b1 : head_q;
-  assign update_issue = (release_q != head_seen_q) && !recovery_ftq_restore_valid;
+  assign update_issue = release_q != head_seen_q;
   assign release_next = update_issue ? release_q + 1'b1 : release_q;
   assign release_idx = release_q[IDX_W-1:0];
   assign ftq_recovery_head = from_ptr(head_q);
@@ -460,20 +462,17 @@ module lth_ftq
 
   assign ftq_uq_fault_pc = fault_pc_q;
 
-  // Checkpoint and metadata: written at p2 and p3, read for a restore when a
-  // redirect or fix is presented and otherwise for the update
-  assign meta_rd_en = recovery_ftq_restore_valid || update_issue;
-  assign meta_rd_addr = recovery_ftq_restore_valid ?
-      recovery_ftq_restore_idx[IDX_W-1:0] : release_idx;
-
+  // Checkpoint and metadata, written at p2 and p3. The update reads its own
+  // copy of the checkpoint, so a restore in every cycle never holds an update
+  // back and each one leaves a fixed three cycles after its commit.
   lth_ftq_meta_store #(
       .DEPTH  (DEPTH),
       .WIDTH  (META_W),
       .SLICE_W(META_SLICE_W)
   ) u_meta_store (
       .clk            (clk),
-      .rd_en          (meta_rd_en),
-      .rd_addr        (meta_rd_addr),
+      .rd_en          (update_issue),
+      .rd_addr        (release_idx),
       .rd_data        (meta_rd_data),
       .rd_parity_error(meta_parity_error),
       .wr_en          (fag_ftq_final_valid),
@@ -481,7 +480,26 @@ module lth_ftq
       .wr_data        ({fag_ftq_final.meta, fag_ftq_final.ckpt}),
       .inject_arm     (inject_armed_q),
       .inject_bit     (inject_bit_q),
-      .inject_done    (inject_done)
+      .inject_done    (meta_inject_done)
+  );
+
+  // Both copies take the same injected flip, so they stay equal
+  lth_ftq_meta_store #(
+      .DEPTH  (DEPTH),
+      .WIDTH  (CKPT_W),
+      .SLICE_W(META_SLICE_W)
+  ) u_ckpt_store (
+      .clk            (clk),
+      .rd_en          (recovery_ftq_restore_valid),
+      .rd_addr        (recovery_ftq_restore_idx[IDX_W-1:0]),
+      .rd_data        (ckpt_rd_data),
+      .rd_parity_error(ckpt_parity_error),
+      .wr_en          (fag_ftq_final_valid),
+      .wr_addr        (fag_ftq_final.ptr.idx[IDX_W-1:0]),
+      .wr_data        (fag_ftq_final.ckpt),
+      .inject_arm     (inject_armed_q),
+      .inject_bit     (inject_bit_q),
+      .inject_done    (ckpt_inject_done)
   );
 
   // One-shot error injection
@@ -492,7 +510,7 @@ module lth_ftq
     end else if (ras_ftq_inject.arm && (ras_ftq_inject.array == ARRAY_FTQ)) begin
       inject_armed_q <= 1'b1;
       inject_bit_q   <= ras_ftq_inject.bit_index;
-    end else if (inject_done) begin
+    end else if (meta_inject_done || ckpt_inject_done) begin
       inject_armed_q <= 1'b0;
     end
   end
@@ -506,7 +524,7 @@ module lth_ftq
   end
 
   assign ftq_fag_restore_valid = restore_valid_q;
-  assign ftq_fag_restore_ckpt  = meta_rd_data[CKPT_W-1:0];
+  assign ftq_fag_restore_ckpt  = ckpt_rd_data;
 
   // Update read-out
   always_ff @(posedge clk or negedge rst_n) begin

@@ -6,6 +6,12 @@ set -euo pipefail
 repo=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${BUILD_DIR:-${LTH_FTQ_BUILD:-/tmp/lth_A/tb_ftq}}
 seeds=${SEEDS:-${LTH_FTQ_SEEDS:-"1 2 3"}}
+# Seed 5 always runs: it keeps a redirect in nearly every cycle for a long
+# stretch, which checks that predictor updates still leave on time
+case " ${seeds} " in
+  *" 5 "*) ;;
+  *) seeds="${seeds} 5" ;;
+esac
 cycles=${LTH_FTQ_CYCLES:-30000}
 empty_commit=${LTH_FTQ_EMPTY_COMMIT:-1}
 

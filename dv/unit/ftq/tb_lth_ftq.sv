@@ -5,7 +5,7 @@ module tb_lth_ftq;
 
   localparam int CLOCK_HALF = 5;
   localparam int WATCHDOG_CYCLES = 3000;
-  localparam int UPDATE_DEADLINE = 12;
+  localparam int UPDATE_DEADLINE = 3;
   localparam int BYPASS_SLACK = 24;
   localparam int STIMULUS_DELAY = 1;
   localparam int CASE_DELAY = 2;

@@ -155,9 +155,6 @@ committed traces).
   2-core host (unit tests 6, top level 1.5, mutants more than 6), above the
   aim of 10 minutes. Building the testbenches without C++ optimization made
   the run-heavy unit tests slower overall and was dropped.
-- The FTQ unit test fails on seed 5 (not one of the three CI seeds): with a
-  redirect every cycle, checkpoint restores keep predictor updates from
-  being read out and one is reported missing.
 - The 16-entry micro-op queue proof takes about 20 minutes and runs only in
   `dv/formal/run.sh long`; the formal target is not in CI yet.
 - Timing is not closed. The synthesized top misses the 2,500 ps clock by
