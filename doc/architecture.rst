@@ -215,6 +215,15 @@ waiting takes such data, once, and a later miss sends a fresh request. An
 invalidation probes the four sets a physical line can occupy. Prefetch is
 next-line on a demand miss plus FTQ-directed.
 
+The tag and data RAMs have one port. A fill write goes first, then an
+invalidation probe's tag read, then fetch, then a prefetch tag probe. The
+exception is the first two line accesses after a squash, which go ahead of
+fills and probe reads so that background traffic never delays a redirect.
+They can hold a fill or probe read back for at most two cycles after each
+squash. A completed fill keeps its line in the MSHR until the write is
+granted. A fetch that misses on the line meanwhile, in the same set, takes
+it from the MSHR, so the line never gets a second copy in that set.
+
 The ITLB is a 48-entry CAM of 4 KiB to 512 GiB pages tagged with ASID, global
 bit and mode. Bare mode uses identity entries fetched from the L2 TLB, tagged
 M or S/U, so PMP results always come from there.

@@ -583,6 +583,10 @@ the store's line, and no earlier than the cycle after the store, and the
 back end sends a fence.i redirect only after every older store has been made
 at the L2. ``ifu_l2_inv_ready`` stays low from the cycle an invalidation is
 taken until its acknowledge, so one invalidation is in progress at a time.
+The acknowledge comes at most 20 cycles after the cycle the invalidation is
+taken, plus two cycles for every squash in between (a back-end redirect, or
+a correction the front end makes itself), because the first line accesses
+after a squash go ahead of the probe's tag reads.
 
 An invalidation names a physical line. The front end removes every copy of
 it from the I-cache (a physical line can sit in four sets, because the cache
@@ -682,7 +686,8 @@ The targets are measured by the top-level tests.
      - at most 9 cycles
      - The same, with the target's line in the I-cache and not in the
        micro-op cache (8 cycles, or 9 when the first instruction crosses
-       two lines).
+       two lines), whatever fills, prefetches and invalidations are in
+       progress.
    * - Error recovery
      - within one L2 round trip plus 60 cycles
      - With the L2 model at 20 cycles: from the cycle a parity error is

@@ -23,6 +23,7 @@ module lth_tb_backend
     input logic ifu_l2_req_valid,
     input logic l2_ifu_resp_valid,
     input logic ifu_l2tlb_req_valid,
+    input logic ifu_l2_inv_ready,
 
     output logic done,
     output longint unsigned last_commit_cycle
@@ -110,6 +111,7 @@ module lth_tb_backend
   int unsigned sfence_wait_tlb;
   int unsigned sfence_hold_after;
   bit measure_latency;
+  bit latency_traffic;
   bit measure_delivery;
   bit xmod_lure;
   bit sfence_lure;
@@ -134,6 +136,7 @@ module lth_tb_backend
     sfence_wait_tlb = arg_int("sfence_wait_tlb", 0);
     sfence_hold_after = arg_int("sfence_hold_after", 30);
     measure_latency = arg_int("measure_latency", 0) != 0;
+    latency_traffic = arg_int("latency_traffic", 0) != 0;
     measure_delivery = arg_int("measure_delivery", 0) != 0;
     xmod_lure = arg_int("xmod_lure", 0) != 0;
     sfence_lure = arg_int("sfence_lure", 0) != 0;
@@ -196,6 +199,8 @@ module lth_tb_backend
   // Latency measurement
   bit measure_armed;
   bit measure_quiet;
+  bit measure_busy;
+  bit measure_probe;
   bit measure_ready;
   longint unsigned measure_from;
   bit [63:0] measure_target;
@@ -409,6 +414,8 @@ module lth_tb_backend
 
     measure_armed = 1'b1;
     measure_quiet = 1'b1;
+    measure_busy = 1'b0;
+    measure_probe = 1'b0;
     measure_ready = rename_ifu_ready;
     measure_from = tb_cycle;
     measure_target = driven.redirect.target;
@@ -1064,13 +1071,21 @@ module lth_tb_backend
 
       // Activity since the last redirect; a sample needs none, rename ready
       // throughout, and the target's line in the I-cache
-      if (ifu_l2_req_valid || l2_ifu_resp_valid || ifu_l2tlb_req_valid) measure_quiet = 1'b0;
+      // With latency_traffic, L2 requests, fills and invalidations may run
+      // meanwhile. A sample still needs the target in the I-cache and ITLB.
+      if (!ifu_l2_inv_ready) measure_probe = 1'b1;
+      if (ifu_l2_req_valid || l2_ifu_resp_valid || measure_probe) measure_busy = 1'b1;
+      if ((!latency_traffic && measure_busy) || ifu_l2tlb_req_valid) measure_quiet = 1'b0;
       if (!rename_ifu_ready) measure_ready = 1'b0;
       if (measure_armed && ifu_rename_valid[0]) begin
         bit sample;
         sample = measure_quiet && measure_ready && !pend_valid && !driving && !ending;
         sample = sample && ifu_rename_uop[0].pc == measure_target;
-        if (sample && target_resident(ifu_rename_uop[0])) latency_sample(ifu_rename_uop[0]);
+        if (sample && target_resident(ifu_rename_uop[0])) begin
+          if (measure_busy) cover_hit("latency_sample_with_l2_traffic");
+          if (measure_probe) cover_hit("latency_sample_during_probe");
+          latency_sample(ifu_rename_uop[0]);
+        end
         measure_armed = 1'b0;
       end
 

@@ -126,6 +126,7 @@ module lth_tb_top;
       .ifu_l2_req_valid(ifu_l2_req_valid),
       .l2_ifu_resp_valid(l2_ifu_resp_valid),
       .ifu_l2tlb_req_valid(ifu_l2tlb_req_valid),
+      .ifu_l2_inv_ready(ifu_l2_inv_ready),
       .done(backend_done),
       .last_commit_cycle(last_commit_cycle)
   );

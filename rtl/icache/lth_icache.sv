@@ -4,7 +4,9 @@
 // at f0, translate at f1 and compare physical tags at f2. Misses go to four
 // MSHRs that fill from the L2 and hand the line to the waiting fetch.
 // Invalidation probes, fills and prefetch tag probes share the one RAM port
-// with fetch: a fill wins, then a probe, then fetch, then prefetch.
+// with fetch: a fill wins, then a probe, then fetch, then prefetch. The two
+// line accesses of the first block after a squash go ahead of fills and
+// probes, so background traffic never adds to the redirect latency.
 module lth_icache
   import lth_pkg::*;
   import lth_icache_pkg::*;
@@ -68,6 +70,14 @@ module lth_icache
   logic lookup_queue_done_second;
 
   // RAM port arbitration
+  logic [1:0] first_left_q;
+  logic [1:0] held_q;
+  logic [1:0] held_base;
+  logic first_access_f0;
+  logic first_priority_f0;
+  logic background_request;
+  logic mshr_arrays_install_request;
+  logic arrays_mshr_install_grant;
   logic lookup_arrays_request_f0;
   logic probe_arrays_read_request;
   logic prefetch_arrays_read_request;
@@ -103,6 +113,7 @@ module lth_icache
   // Demand misses
   lth_icache_line_pa_t lookup_mshr_line_f2;
   logic mshr_lookup_match_f2;
+  logic mshr_lookup_pending_f2;
   logic mshr_lookup_free_f2;
   logic lookup_mshr_attach_f2;
   logic lookup_mshr_allocate_f2;
@@ -162,12 +173,35 @@ module lth_icache
       .lookup_queue_done_second    (lookup_queue_done_second)
   );
 
-  // RAM port: fill, then invalidation probe, then fetch, then prefetch
-  assign arrays_probe_read_grant = probe_arrays_read_request && !mshr_all_install_valid;
-  assign arrays_lookup_grant_f0 = lookup_arrays_request_f0 && !mshr_all_install_valid &&
-      !probe_arrays_read_request;
-  assign arrays_prefetch_read_grant = prefetch_arrays_read_request && !mshr_all_install_valid &&
-      !probe_arrays_read_request && !lookup_arrays_request_f0;
+  // RAM port: fill, then invalidation probe, then fetch, then prefetch. A
+  // first access goes ahead of a waiting fill or probe read for at most two
+  // cycles after each squash, which bounds how long those can wait.
+  assign first_access_f0 = recovery_icache_squash_valid || (first_left_q != '0);
+  assign held_base = recovery_icache_squash_valid ? '0 : held_q;
+  assign background_request = mshr_arrays_install_request || probe_arrays_read_request;
+  assign first_priority_f0 = lookup_arrays_request_f0 && first_access_f0 && (held_base != 2'd2);
+
+  assign arrays_mshr_install_grant = !first_priority_f0;
+  assign arrays_probe_read_grant = probe_arrays_read_request && !mshr_arrays_install_request &&
+      !first_priority_f0;
+  assign arrays_lookup_grant_f0 = lookup_arrays_request_f0 &&
+      (first_priority_f0 || !background_request);
+  assign arrays_prefetch_read_grant = prefetch_arrays_read_request && !background_request &&
+      !lookup_arrays_request_f0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_left_q <= '0;
+      held_q <= '0;
+    end else begin
+      if (recovery_icache_squash_valid) begin
+        first_left_q <= arrays_lookup_grant_f0 ? 2'd1 : 2'd2;
+      end else if (arrays_lookup_grant_f0 && (first_left_q != '0)) begin
+        first_left_q <= first_left_q - 1'b1;
+      end
+      held_q <= (first_priority_f0 && background_request) ? held_base + 1'b1 : '0;
+    end
+  end
 
   assign all_arrays_read_valid = arrays_probe_read_grant || arrays_lookup_grant_f0 ||
       arrays_prefetch_read_grant;
@@ -248,6 +282,7 @@ module lth_icache
       .probe_all_clear_ways        (probe_all_clear_ways),
       .lookup_mshr_line_f2         (lookup_mshr_line_f2),
       .mshr_lookup_match_f2        (mshr_lookup_match_f2),
+      .mshr_lookup_pending_f2      (mshr_lookup_pending_f2),
       .mshr_lookup_free_f2         (mshr_lookup_free_f2),
       .lookup_mshr_attach_f2       (lookup_mshr_attach_f2),
       .lookup_mshr_allocate_f2     (lookup_mshr_allocate_f2),
@@ -272,6 +307,7 @@ module lth_icache
       .lookup_mshr_line_f2         (lookup_mshr_line_f2),
       .lookup_mshr_set_f2          (lookup_arrays_set_f2),
       .mshr_lookup_match_f2        (mshr_lookup_match_f2),
+      .mshr_lookup_pending_f2      (mshr_lookup_pending_f2),
       .mshr_lookup_free_f2         (mshr_lookup_free_f2),
       .lookup_mshr_attach_f2       (lookup_mshr_attach_f2),
       .lookup_mshr_allocate_f2     (lookup_mshr_allocate_f2),
@@ -287,6 +323,8 @@ module lth_icache
       .mshr_prefetch_free          (mshr_prefetch_free),
       .prefetch_mshr_allocate      (prefetch_mshr_allocate),
       .prefetch_mshr_set           (prefetch_mshr_set),
+      .mshr_arrays_install_request (mshr_arrays_install_request),
+      .arrays_mshr_install_grant   (arrays_mshr_install_grant),
       .mshr_all_install_valid      (mshr_all_install_valid),
       .mshr_all_install_set        (mshr_all_install_set),
       .mshr_arrays_install_tag     (mshr_arrays_install_tag),

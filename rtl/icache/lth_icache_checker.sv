@@ -69,8 +69,13 @@ module lth_icache_checker
   // Shadow of the installed tags, to catch a line installed twice in a set
   logic [IC_TAG_W-1:0] shadow_tag[IC_SETS][IC_WAYS];
   logic duplicate_install;
+  // The specification's acknowledge bound without squashes
+  localparam int unsigned INV_ACK_CYCLES = 20;
+
   int unsigned inv_taken;
   int unsigned inv_acked;
+  int unsigned inv_age;
+  int unsigned inv_allowance;
   logic [MSHR_COUNT-1:0] lines_unique;
 
   always_ff @(posedge clk) begin
@@ -106,8 +111,17 @@ module lth_icache_checker
     if (!rst_n) begin
       inv_taken <= 0;
       inv_acked <= 0;
+      inv_age <= 0;
+      inv_allowance <= 0;
     end else begin
       inv_taken <= inv_taken + 32'(l2_icache_inv_valid && icache_l2_inv_ready);
+      if (l2_icache_inv_valid && icache_l2_inv_ready) begin
+        inv_age <= 0;
+        inv_allowance <= INV_ACK_CYCLES + (recovery_icache_squash_valid ? 2 : 0);
+      end else if (inv_taken != inv_acked) begin
+        inv_age <= inv_age + 1;
+        inv_allowance <= inv_allowance + (recovery_icache_squash_valid ? 2 : 0);
+      end
       inv_acked <= inv_acked + 32'(icache_l2_inv_ack);
     end
   end
@@ -246,6 +260,11 @@ module lth_icache_checker
   a_inv_ack_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     (inv_acked <= inv_taken) && (inv_taken - inv_acked <= 1));
+
+  // First accesses after each squash may hold the probe back for two cycles
+  a_inv_ack_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (inv_taken == inv_acked) || (inv_age < inv_allowance));
 
   a_inv_ack_owed :
   assert property (@(posedge clk) disable iff (!rst_n) icache_l2_inv_ack |-> (inv_taken > inv_acked));

@@ -55,6 +55,7 @@ module lth_icache_lookup
     // Miss handling
     output lth_icache_line_pa_t lookup_mshr_line_f2,
     input logic mshr_lookup_match_f2,
+    input logic mshr_lookup_pending_f2,
     input logic mshr_lookup_free_f2,
     output logic lookup_mshr_attach_f2,
     output logic lookup_mshr_allocate_f2,
@@ -117,6 +118,7 @@ module lth_icache_lookup
   logic deliver_hit;
   logic deliver_fill;
   logic deliver_filled;
+  logic deliver_pending;
   logic fill_take;
   logic fill_capture;
   logic fill_lost;
@@ -191,6 +193,7 @@ module lth_icache_lookup
     deliver_hit = 1'b0;
     deliver_fill = 1'b0;
     deliver_filled = 1'b0;
+    deliver_pending = 1'b0;
     fill_take = 1'b0;
     replay = 1'b0;
     want_mshr = 1'b0;
@@ -203,6 +206,8 @@ module lth_icache_lookup
             replay = 1'b1;
           end else if (hit) begin
             deliver_hit = out_room;
+          end else if (mshr_lookup_pending_f2) begin
+            deliver_pending = out_room;
           end else begin
             want_mshr = 1'b1;
           end
@@ -210,6 +215,8 @@ module lth_icache_lookup
         F2_ALLOCATE: begin
           if (stale_now) begin
             replay = 1'b1;
+          end else if (mshr_lookup_pending_f2) begin
+            deliver_pending = out_room;
           end else begin
             want_mshr = 1'b1;
           end
@@ -227,7 +234,9 @@ module lth_icache_lookup
     end
   end
 
-  // Only unmarked MSHRs still waiting for beat 1 are reported as a match
+  // Only unmarked MSHRs still waiting for beat 1 are reported as a match. A
+  // line whose install into this set is still waiting for the arrays is read
+  // from its MSHR, and one bound for another alias set is requested afresh.
   assign attach = want_mshr && mshr_lookup_match_f2;
   assign allocate = want_mshr && !mshr_lookup_match_f2 && mshr_lookup_free_f2;
   assign lookup_mshr_attach_f2 = attach;
@@ -244,7 +253,7 @@ module lth_icache_lookup
       (mshr_all_install_valid && (mshr_all_install_set == r2_fill_set_q) &&
        (arrays_mshr_install_way == r2_fill_way_q));
 
-  assign deliver = deliver_exc || deliver_hit || deliver_fill || deliver_filled;
+  assign deliver = deliver_exc || deliver_hit || deliver_fill || deliver_filled || deliver_pending;
   assign r2_leave = r2_valid_q && (r2_kill || deliver || replay);
 
   // Replacement touch on a hit
@@ -266,7 +275,13 @@ module lth_icache_lookup
     r2_line.last_offset = r2_access_q.last_offset;
     r2_line.last_access = r2_access_q.last_access;
     r2_line.exc = r2_exc_q;
-    if (deliver_fill) begin
+    if (deliver_pending) begin
+      r2_line.data = mshr_lookup_data_f2;
+      r2_line.poison = '0;
+      r2_line.installed = 1'b0;
+      r2_line.set = r2_set;
+      r2_line.way = '0;
+    end else if (deliver_fill) begin
       r2_line.data = mshr_lookup_data_f2;
       r2_line.poison = mshr_lookup_poison_f2;
       r2_line.installed = mshr_lookup_installed_f2 && (mshr_lookup_set_f2 == r2_set);

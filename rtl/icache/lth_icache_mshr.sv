@@ -1,10 +1,12 @@
 // Miss status holding registers, their line buffers and the L2 channels
 //
-// Each MSHR holds one line request from allocation until the cycle after its
-// second beat, in which the fill completes: the line is installed unless the
-// MSHR was marked (by an invalidation of its line, fence.i or a poisoned
-// beat), the waiting fetch takes it, and the MSHR frees. A later miss joins
-// only an unmarked MSHR that is still waiting for its second beat.
+// Each MSHR holds one line request from allocation until its fill completes
+// after the second beat: the waiting fetch takes the line in the first cycle
+// after that beat, and the line is installed once the arrays grant the write,
+// unless the MSHR was marked (by an invalidation of its line, fence.i or a
+// poisoned beat). The MSHR frees after the install, or at once when marked.
+// A later miss joins only an unmarked MSHR that is still waiting for its
+// second beat.
 module lth_icache_mshr
   import lth_pkg::*;
   import lth_icache_pkg::*;
@@ -22,6 +24,7 @@ module lth_icache_mshr
     input lth_icache_line_pa_t lookup_mshr_line_f2,
     input logic [IC_SET_W-1:0] lookup_mshr_set_f2,
     output logic mshr_lookup_match_f2,
+    output logic mshr_lookup_pending_f2,
     output logic mshr_lookup_free_f2,
     input logic lookup_mshr_attach_f2,
     input logic lookup_mshr_allocate_f2,
@@ -41,6 +44,8 @@ module lth_icache_mshr
     input logic [IC_SET_W-1:0] prefetch_mshr_set,
 
     // Fill into the arrays
+    output logic mshr_arrays_install_request,
+    input logic arrays_mshr_install_grant,
     output logic mshr_all_install_valid,
     output logic [IC_SET_W-1:0] mshr_all_install_set,
     output logic [IC_TAG_W-1:0] mshr_arrays_install_tag,
@@ -81,6 +86,9 @@ module lth_icache_mshr
 
   // Fill, marks and release
   logic [MSHR_COUNT-1:0] install_candidate;
+  logic [MSHR_COUNT-1:0] install_pending;
+  logic [MSHR_IDX_W-1:0] pending_index;
+  logic [MSHR_IDX_W-1:0] data_index;
   logic [MSHR_IDX_W-1:0] install_index;
   logic [MSHR_COUNT-1:0] installing;
   logic [MSHR_COUNT-1:0] mark_now;
@@ -101,6 +109,8 @@ module lth_icache_mshr
           (line_q[m] == lookup_mshr_line_f2);
       prefetch_match[m] = busy[m] && !marked_q[m] && (line_q[m] == prefetch_mshr_line);
       install_candidate[m] = (state_q[m] == MSHR_FULL) && !marked_q[m];
+      install_pending[m] = install_candidate[m] && (line_q[m] == lookup_mshr_line_f2) &&
+          (set_q[m] == lookup_mshr_set_f2);
       requesting[m] = state_q[m] == MSHR_REQUEST;
     end
   end
@@ -111,6 +121,7 @@ module lth_icache_mshr
     demand_index = '0;
     prefetch_index = '0;
     install_index = '0;
+    pending_index = '0;
     request_index = '0;
     waiter_index = '0;
     for (int m = MSHR_COUNT - 1; m >= 0; m--) begin
@@ -125,6 +136,9 @@ module lth_icache_mshr
       end
       if (install_candidate[m]) begin
         install_index = MSHR_IDX_W'(m);
+      end
+      if (install_pending[m]) begin
+        pending_index = MSHR_IDX_W'(m);
       end
       if (requesting[m]) begin
         request_index = MSHR_IDX_W'(m);
@@ -148,13 +162,15 @@ module lth_icache_mshr
   end
 
   assign mshr_lookup_match_f2 = |demand_match;
+  assign mshr_lookup_pending_f2 = |install_pending;
   assign mshr_lookup_free_f2 = |free;
   assign mshr_prefetch_inflight = |prefetch_match;
   assign mshr_prefetch_free = prefetch_free;
 
-  // Fill: beats arrive one a cycle, so at most one MSHR completes a cycle and
-  // its install always gets the arrays
-  assign mshr_all_install_valid = |install_candidate;
+  // Fill. An install may wait for the arrays, so two can be pending, and the
+  // lower index goes first.
+  assign mshr_arrays_install_request = |install_candidate;
+  assign mshr_all_install_valid = mshr_arrays_install_request && arrays_mshr_install_grant;
   assign mshr_all_install_set = set_q[install_index];
   assign mshr_arrays_install_tag = line_tag(line_q[install_index]);
   assign mshr_arrays_install_data = buffer_q[install_index];
@@ -182,9 +198,11 @@ module lth_icache_mshr
   end
 
   // Line for the waiting fetch, which takes it in the completion cycle. A
-  // fence.i in that cycle cancels the install.
+  // fence.i in that cycle cancels the install. A fetch that finds its line
+  // still waiting for the install reads it from here as well.
   assign mshr_lookup_ready_f2 = (state_q[waiter_index] == MSHR_FULL) && waiter_q[waiter_index];
-  assign mshr_lookup_data_f2 = buffer_q[waiter_index];
+  assign data_index = (waiter_q != '0) ? waiter_index : pending_index;
+  assign mshr_lookup_data_f2 = buffer_q[data_index];
   assign mshr_lookup_poison_f2 = poison_q[waiter_index];
   assign mshr_lookup_set_f2 = set_q[waiter_index];
   assign mshr_lookup_way_f2 = arrays_mshr_install_way;
@@ -216,7 +234,7 @@ module lth_icache_mshr
           end else if (beat_now[m]) begin
             state_q[m] <= l2_icache_resp.beat ? MSHR_FULL : MSHR_HALF;
             poison_q[m][l2_icache_resp.beat] <= l2_icache_resp.poison;
-          end else if (state_q[m] == MSHR_FULL) begin
+          end else if ((state_q[m] == MSHR_FULL) && (installing[m] || marked_q[m])) begin
             state_q[m] <= MSHR_FREE;
           end
           if (mark_now[m]) begin

@@ -107,6 +107,7 @@ committed traces).
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency` |
+| The same while fills, prefetches and invalidations run | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency_traffic` |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured (no micro-op cache) | |
 | Micro-op delivery on loop kernels | at least 5.5 a cycle | 0.89 (kernel_alu), 0.78 (kernel_mixed), 1.10 (kernel_norvc) | `make top-delivery_upc` |
 | Error recovery | one L2 round trip + 60 cycles | not measured (parity recovery not built) | |
@@ -126,9 +127,6 @@ committed traces).
   and the micro-op cache every taken branch costs a fetch-side correction or
   a back-end mispredict. The `delivery_upc` top-level test prints the figure
   and is listed in `dv/tests/known_failures.txt`.
-- A redirect that meets an L2 invalidation probe reaches rename later than
-  9 cycles (11 seen), because the probe's tag reads take priority over
-  fetch.
 - A p2 or p3 override that cuts a block whose line access is already in the
   I-cache leaves predecode with the old prediction: the last kept
   instruction gets no end-of-block flag. Overrides cannot happen until the
