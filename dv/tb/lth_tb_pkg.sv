@@ -23,6 +23,9 @@ package lth_tb_pkg;
   localparam int unsigned REDIRECT_BUDGET_CROSSING = 9;
   localparam int unsigned REDIRECT_LIMIT_ICACHE_HIT = 9;
 
+  // Micro-ops a cycle that must reach rename on the loop kernels
+  localparam real DELIVERY_TARGET_UPC = 5.5;
+
   // Plusargs
   function automatic int unsigned arg_int(string name, int unsigned default_value);
     int unsigned value;

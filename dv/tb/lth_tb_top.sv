@@ -228,6 +228,13 @@ module lth_tb_top;
                  u_backend.steady_first_step, u_backend.steady_last_step, cycles,
                  u_backend.steady_taken);
         $display("MEASURE delivery_upc %s %0.2f", program_name, real'(delivered) / real'(cycles));
+        if (real'(delivered) < DELIVERY_TARGET_UPC * real'(cycles)) begin
+          tb_error($sformatf(
+                   "delivery of %0.2f micro-ops a cycle is below the target of %0.1f",
+                   real'(delivered) / real'(cycles),
+                   DELIVERY_TARGET_UPC
+                   ));
+        end
       end
     end
   endfunction

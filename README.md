@@ -125,8 +125,8 @@ committed traces).
   zero and `ras_irq` stays low.
 - The delivery target (5.5 micro-ops a cycle) is missed: without predictors
   and the micro-op cache every taken branch costs a fetch-side correction or
-  a back-end mispredict. The `delivery_upc` top-level test prints the figure
-  and is listed in `dv/tests/known_failures.txt`.
+  a back-end mispredict. The `delivery_upc` top-level test fails on the
+  figure and is listed in `dv/tests/known_failures.txt`.
 - A p2 or p3 override that cuts a block whose line access is already in the
   I-cache leaves predecode with the old prediction: the last kept
   instruction gets no end-of-block flag. Overrides cannot happen until the
