@@ -12,24 +12,26 @@ TOP_ARGS="${TOP_ARGS:-}"
 JOBS="${JOBS:-2}"
 RTL_F="${RTL_F:-rtl/lth_ifu.f}"
 SVA_F="${SVA_F:-rtl/lth_ifu_sva.f}"
-MODEL=dv/model/lth_ref_model_pkg.sv
+TB_F=dv/tb/lth_tb.f
 LIST=dv/tests/top_tests.txt
 KNOWN=dv/tests/known_failures.txt
 SIM="$TOP_BUILD/obj/lth_tb_top"
 
 # Every source of the build, file lists included
 sources() {
-  for list in "$RTL_F" "$SVA_F" dv/tb/lth_tb.f; do
-    [ -f "$list" ] || continue
+  for list in "$RTL_F" "$SVA_F" "$TB_F"; do
     echo "$list"
     grep -v '^//' "$list"
   done
-  [ -f "$MODEL" ] && echo "$MODEL"
 }
 
 build() {
   command -v verilator >/dev/null || { echo "top: verilator not found"; exit 1; }
-  [ -f "$RTL_F" ] || { echo "top: $RTL_F not found"; exit 1; }
+  # The design, its bound checkers, the reference model and the block
+  # checker are all fixed parts of the build, so a missing file fails it
+  for file in $(sources); do
+    [ -f "$file" ] || { echo "top: $file not found"; exit 1; }
+  done
   if [ -x "$SIM" ]; then
     stale=0
     for file in $(sources); do
@@ -37,20 +39,12 @@ build() {
     done
     [ "$stale" -eq 0 ] && { echo "top: $SIM is up to date"; return 0; }
   fi
-  extra=""
-  [ -f "$SVA_F" ] && extra="-f $SVA_F"
-  # The reference decoder joins the build once it exists
-  if [ -f "$MODEL" ]; then
-    extra="$extra +define+LTH_REF_MODEL $MODEL"
-    grep -q 'class ref_block_checker' "$MODEL" && extra="$extra +define+LTH_REF_BLOCK_CHECKER"
-  fi
   mkdir -p "$TOP_BUILD"
   # RTL warnings belong to make lint, so they do not stop the testbench build
-  # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique --top-module lth_tb_top \
     --build-jobs "$JOBS" -Mdir "$TOP_BUILD/obj" -o lth_tb_top \
-    -f "$RTL_F" $extra -f dv/tb/lth_tb.f >"$TOP_BUILD/build.log" 2>&1; then
+    -f "$RTL_F" -f "$SVA_F" -f "$TB_F" >"$TOP_BUILD/build.log" 2>&1; then
     echo "top: build failed (log $TOP_BUILD/build.log)"
     grep -m 20 '%Error' "$TOP_BUILD/build.log"
     exit 1

@@ -1,3 +1,4 @@
+dv/model/lth_ref_model_pkg.sv
 dv/tb/lth_tb_pkg.sv
 dv/tb/lth_tb_l2.sv
 dv/tb/lth_tb_l2tlb.sv

@@ -219,9 +219,7 @@ module lth_tb_backend
   longint unsigned steady_last_cycle;
   int unsigned steady_taken;
 
-`ifdef LTH_REF_BLOCK_CHECKER
   lth_ref_model_pkg::ref_block_checker block_checker = new();
-`endif
 
   // Statistics
   int unsigned committed_insts;
@@ -353,13 +351,11 @@ module lth_tb_backend
     if (tb_cycle == last_redirect_cycle + 1) cover_hit("redirect_back_to_back");
     last_redirect_cycle = tb_cycle;
     cursor = driven.resume_step;
-`ifdef LTH_REF_BLOCK_CHECKER
     if (!driven.initial_one) begin
       block_checker.squash(driven.redirect.ftq_idx,
                            driven.redirect.offset + ((driven.at || driven.redirect.cause == CAUSE_REFETCH) ? 0 :
                                                      (driven.redirect.rvc ? 2 : 4)));
     end
-`endif
     if (driven.initial_one) begin
       if (measure_delivery && !steady_known) find_steady_state();
       started = 1'b1;
@@ -603,15 +599,12 @@ module lth_tb_backend
 
   // Decoded fields and illegal flag against the reference model
   function automatic void check_decode(lth_uop_t uop);
-`ifdef LTH_REF_MODEL
     lth_decoded_t expected_dec;
     lth_exc_e expected_exc;
     string block_error;
-`ifdef LTH_REF_BLOCK_CHECKER
     block_checker.push(uop);
     block_error = block_checker.error();
     if (block_error != "") tb_error({"back end: ", block_error});
-`endif
     if (uop.exc == EXC_PAGE_FAULT || uop.exc == EXC_ACCESS_FAULT) return;
     lth_ref_model_pkg::ref_decode(uop.raw, uop.rvc, expected_dec, expected_exc);
     if (uop.exc != expected_exc || uop.dec != expected_dec) begin
@@ -627,10 +620,6 @@ module lth_tb_backend
                )
                ));
     end
-`else
-    if (uop.exc == EXC_ILLEGAL && uop.dec != '0)
-      tb_error("back end: illegal micro-op with decoded fields");
-`endif
   endfunction
 
   // A correct-path micro-op arrives
@@ -1031,9 +1020,7 @@ module lth_tb_backend
       next_idx_known = 1'b0;
       measure_armed = 1'b0;
       reset_released = 1'b0;
-`ifdef LTH_REF_BLOCK_CHECKER
       block_checker = new();
-`endif
       hold_until = 0;
       sfence_waiting = 1'b0;
       lure_active = 1'b0;
