@@ -46,7 +46,7 @@ model:
 	dv/protocol/run.sh
 
 traces:
-	dv/scripts/gen_traces.sh
+	$(MAKE) -C dv/tests/cases/prog BUILD_DIR=$(abspath $(BUILD))/traces traces
 
 clean:
 	rm -rf $(BUILD)

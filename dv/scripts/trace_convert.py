@@ -3,8 +3,9 @@
 
 import argparse
 import re
-import struct
+import subprocess
 import sys
+import tempfile
 
 RAM_BASE = 0x8000_0000
 RAM_SIZE = 0x20_0000
@@ -51,39 +52,24 @@ class ConvertError(Exception):
     pass
 
 
-def read_elf(path):
-    """Return the loadable bytes as (paddr, data) pairs and the symbol table."""
-    with open(path, "rb") as handle:
-        image = handle.read()
-    if image[:4] != b"\x7fELF" or image[4] != 2 or image[5] != 1:
-        raise ConvertError(f"{path}: not a little-endian ELF64 file")
-    (phoff, shoff) = struct.unpack_from("<QQ", image, 0x20)
-    (phentsize, phnum, shentsize, shnum) = struct.unpack_from("<HHHH", image, 0x36)
-
-    segments = []
-    for index in range(phnum):
-        base = phoff + index * phentsize
-        (p_type, _flags, p_offset, _vaddr, p_paddr, p_filesz) = struct.unpack_from("<IIQQQQ", image, base)
-        if p_type == 1 and p_filesz:
-            segments.append((p_paddr, image[p_offset : p_offset + p_filesz]))
-
-    sections = []
-    for index in range(shnum):
-        base = shoff + index * shentsize
-        fields = struct.unpack_from("<IIQQQQIIQQ", image, base)
-        sections.append(fields)
-    symbols = {}
-    for (_name, sh_type, _flags, _addr, offset, size, link, _info, _align, entsize) in sections:
-        if sh_type != 2:
-            continue
-        strtab = sections[link]
-        for entry in range(size // entsize):
-            (st_name, _st_info, _other, _shndx, st_value, _st_size) = struct.unpack_from(
-                "<IBBHQQ", image, offset + entry * entsize
-            )
-            end = image.index(b"\0", strtab[4] + st_name)
-            symbols[image[strtab[4] + st_name : end].decode()] = st_value
-    return segments, symbols
+def load_elf(path, cross):
+    """Load the ELF's bytes through objcopy and find tohost through nm."""
+    memory = Memory()
+    with tempfile.NamedTemporaryFile(mode="r", suffix=".hex") as image:
+        subprocess.run([cross + "objcopy", "-O", "verilog", path, image.name], check=True)
+        address = 0
+        for token in image.read().split():
+            if token.startswith("@"):
+                address = int(token[1:], 16)
+            else:
+                memory.write(address, bytes([int(token, 16)]))
+                address += 1
+    symbols = subprocess.run([cross + "nm", path], check=True, capture_output=True, text=True)
+    for line in symbols.stdout.splitlines():
+        fields = line.split()
+        if len(fields) == 3 and fields[2] == "tohost":
+            return memory, int(fields[0], 16)
+    raise ConvertError("the ELF has no tohost symbol")
 
 
 class Memory:
@@ -306,15 +292,11 @@ def main():
     parser.add_argument("--mem", required=True, help="memory image to write")
     parser.add_argument("--trace", required=True, help="commit trace to write")
     parser.add_argument("--header", required=True, help="first line of both outputs")
+    parser.add_argument("--cross", default="riscv64-unknown-elf-", help="binutils prefix")
     args = parser.parse_args()
 
     try:
-        (segments, symbols) = read_elf(args.elf)
-        if "tohost" not in symbols:
-            raise ConvertError("the ELF has no tohost symbol")
-        memory = Memory()
-        for (paddr, data) in segments:
-            memory.write(paddr, data)
+        (memory, tohost) = load_elf(args.elf, args.cross)
 
         with open(args.mem, "w") as handle:
             handle.write(args.header + "\n")
@@ -323,7 +305,7 @@ def main():
                 if word:
                     handle.write(f"{RAM_BASE + offset:016x} {word:016x}\n")
 
-        converter = Converter(memory, symbols["tohost"])
+        converter = Converter(memory, tohost)
         with open(args.log) as handle:
             converter.run(handle)
     except ConvertError as error:
