@@ -48,9 +48,9 @@ module lth_ftq_proof
   localparam int unsigned LATE_TAG = 1;
   // Entries ahead of a watched one are handed to fetch one a cycle
   localparam int unsigned FETCH_LIMIT = DEPTH - 1;
-  // Up to DEPTH - 1 committed entries ahead of it are read out one a cycle,
-  // and its own update leaves a cycle after its read
-  localparam int unsigned UPDATE_LIMIT = DEPTH;
+  // The update leaves three cycles after the commit, two after the token
+  // marks the entry committed, whatever restores there are
+  localparam int unsigned UPDATE_LIMIT = 2;
 
   typedef logic [IDX_W:0] ptr_t;
 
@@ -206,7 +206,7 @@ module lth_ftq_proof
       .squash_cycle  (squash_cycle),
       .fetch_step    (early_fetch_step),
       .update_hit    (early_update),
-      .update_stall  (recovery_ftq_restore_valid),
+      .update_stall  (1'b0),
       .idle          (early_idle),
       .held          (early_held),
       .committed     (early_committed),
@@ -232,7 +232,7 @@ module lth_ftq_proof
       .squash_cycle  (squash_cycle),
       .fetch_step    (late_fetch_step),
       .update_hit    (late_update),
-      .update_stall  (recovery_ftq_restore_valid),
+      .update_stall  (1'b0),
       .idle          (late_idle),
       .held          (late_held),
       .committed     (late_committed),
