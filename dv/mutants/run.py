@@ -50,8 +50,9 @@ def run_one(row):
     lines[index] = indent + new + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
+    # Mutants run JOBS at a time, so each builds with one job
     env = dict(os.environ, BUILD_DIR=os.path.join(work, "build"), SEEDS="1",
-               MUTANT=ident)
+               MUTANT=ident, JOBS="1")
     try:
         proc = subprocess.run([os.path.join(work, test)], cwd=work, env=env,
                               capture_output=True, text=True,
