@@ -64,7 +64,7 @@ and the back end.
 - 4-wide decoder for RV64IMAFDC, Zicsr, Zifencei and the privileged
   instructions.
 - 64-entry micro-op queue in 8 banks, written in FTQ order, 6 micro-ops a
-  cycle to rename with PCs formed at the output.
+  cycle to rename from registered output lanes with their PCs.
 - RAM wrappers with stored parity, write-side error injection and a
   testbench backdoor; a reset synchronizer.
 
@@ -111,9 +111,10 @@ committed traces).
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured (no micro-op cache) | |
 | Micro-op delivery on loop kernels | at least 5.5 a cycle | 0.89 (kernel_alu), 0.78 (kernel_mixed), 1.10 (kernel_norvc) | `make top-delivery_upc` |
 | Error recovery | one L2 round trip + 60 cycles | not measured (parity recovery not built) | |
-| Top-level tests | all pass | 31 of 31 pass on seed 1 (delivery_upc prints a missed figure, listed below) | `make test-top` |
+| Top-level tests | all pass | 31 of 32 pass on seed 1 (delivery_upc fails on its figure, listed below) | `make test-top` |
 | Mutants | all killed or proved equivalent | 16 of 17 killed, 1 waived | `make mutants` |
-| Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros) | `make synth` |
+| Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros), measured before the micro-op queue's output lanes were registered | `make synth` |
+| Setup slack, micro-op queue synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +41.1 ps (83,959 cells) | `make synth-uop_queue` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | queue at 8 entries and FTQ at 4 entries, every property proved | `make formal` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
 
@@ -149,18 +150,33 @@ committed traces).
   survives and is waived: the flop's value in the first cycle after reset
   is masked by valid bits the same reset clears. It was not proved
   equivalent with eqy.
-- `make ci` takes about 8.5 minutes on an 8-core host and about 15 on a
-  2-core host (unit tests 6, top level 1.5, mutants more than 6), above the
-  aim of 10 minutes. Building the testbenches without C++ optimization made
-  the run-heavy unit tests slower overall and was dropped.
+- `make ci JOBS=4` took 20.3 minutes on the shared 8-core host while its
+  load average stood at 13 to 15 (lint and elab 1, unit tests 8, top level
+  2, mutants 9.4), above the aim of 10 minutes. Unit testbenches now run
+  JOBS at a time and every mutant builds with one job. On an idle 8-core
+  host the run took about 8.5 minutes before that change.
 - The 16-entry micro-op queue proof takes about 20 minutes and runs only in
-  `dv/formal/run.sh long`; the formal target is not in CI yet.
-- Timing is not closed. The synthesized top misses the 2,500 ps clock by
-  58.8 ps at the slow corner before placement, on the micro-op queue's path
-  from its head pointer to the rename payload, and the queue alone misses by
-  146.5 ps on its squash-to-bank-read path. Only the decoder has been placed
+  `dv/formal/run.sh long`; the formal target is not in CI yet. It has not
+  been run on the registered output lanes; the 8-entry proof has.
+- Timing is not closed for the whole design. `make synth` last missed the
+  2,500 ps clock by 58.8 ps at the slow corner before placement, on the
+  micro-op queue's path from its head pointer to the rename payload, which
+  now leaves from flops; the top has not been synthesized since. The queue
+  alone meets the clock with 41.1 ps to spare on its path from the decode
+  valid bits to the bank read registers. Only the decoder has been placed
   and routed; the top and the FTQ need more memory than this 23 GB machine
   has for `make pnr`, and no gate-level simulation has been run.
+- The micro-op queue forms PCs a cycle before rename sees them. A squash
+  that cut a block behind an end-of-block micro-op already in the output
+  lanes would leave that micro-op with the old prediction. Predecode's
+  timing rules this out and the queue's checker asserts it, but overrides
+  from the predictors have not been run against it.
+- A fetch that finds its line still waiting in an MSHR for the install
+  takes it from there and marks it not installed, so such a block will not
+  be built into the micro-op cache.
+- An invalidation's acknowledge bound grows by two cycles for every squash
+  while it is in progress, so squashes in every other cycle (back-to-back
+  back-end redirects, say) hold it back for as long as they last.
 - The I-cache tag word is 65 bits and takes two 256x34 macros a way, where
   one 256x64 macro a way was planned. The FTQ metadata stays in flops
   because each slice is under the 4,096-bit macro threshold.
