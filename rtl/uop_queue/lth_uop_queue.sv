@@ -442,6 +442,7 @@ module lth_uop_queue
   always_comb begin
     for (int k = 0; k < RENAME_WIDTH; k++) begin
       int unsigned source;
+      // While rename holds its lanes, the next micro-ops fill in behind them
       source = rename_uq_ready ? k : (k - int'(out_count_q));
       out_load[k] = (OUT_COUNT_W'(k) >= keep_count);
       out_uop_next[k] = stream_uop[0];
