@@ -22,9 +22,11 @@ What is run
    * - Make target
      - Contents
    * - ``make test-unit``
-     - Unit testbenches on three seeds: FTQ with fetch address generation
-       and recovery control (random traffic against a model of the FTQ,
-       plus directed cases from the design review), I-cache (own L2 model,
+     - Unit testbenches on three seeds, JOBS at a time: FTQ with fetch
+       address generation and recovery control (random traffic against a
+       model of the FTQ, plus directed cases from the design review, and
+       seed 5 as well, whose redirects in nearly every cycle check the
+       predictor update bound), I-cache (own L2 model,
        misses, MSHR reuse, invalidation races, alias probes, fence.i with a
        fill in flight, poison, squashes), ITLB, predecode, decoder, micro-op
        queue, and the reference model's cross-check of the decoder and the
@@ -33,7 +35,8 @@ What is run
      - The tests of ``dv/tests/top_tests.txt`` on seed 1: every program
        end to end with rename backpressure and random L2 and L2 TLB latency,
        every redirect cause back to back and with a commit in the same
-       cycle, the redirect latency measurement, a 32-bit instruction across
+       cycle, the redirect latency measurement, alone and under fill,
+       prefetch and invalidation traffic, a 32-bit instruction across
        a page whose second half misses in the ITLB and whose second page
        faults, fence.i with fills in flight, SFENCE.VMA during a pending
        ITLB miss, M and S/U fetches of Bare pages under PMP, poisoned fills

@@ -91,7 +91,8 @@ The test command, which CI runs through `.ci/run`, is
 It runs `make lint` (Verilator -Wall and slang on the design and on the
 design with its bound checkers), `make elab` (Yosys reads the whole design
 and reports no latch, combinational loop, undriven or multiply driven net),
-`make test` (unit testbenches on three seeds and the top-level tests on one)
+`make test` (unit testbenches on three seeds, the FTQ's also on seed 5, and
+the top-level tests on one)
 and `make mutants` (the mutant table's rows for the units built so far).
 Verilator 5.052, slang and Yosys come with the machine image; `.ci/run`
 installs ccache and the RISC-V binutils from Debian.
