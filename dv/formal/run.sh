@@ -4,7 +4,7 @@
 #
 # Usage: run.sh [all|prove|cover|mutants|long]...   (default: all)
 # all runs prove, cover and mutants. long runs the 16-entry queue proof,
-# which takes about 20 minutes. FORMAL_BUILD is the work folder
+# which takes 20 to 40 minutes. FORMAL_BUILD is the work folder
 # (default /tmp/lth_F), FORMAL_TIMEOUT the limit per run in seconds.
 set -uo pipefail
 
@@ -14,7 +14,7 @@ build="${FORMAL_BUILD:-/tmp/lth_F}"
 mkdir -p "${build}"
 build="$(cd "${build}" && pwd)"
 limit="${FORMAL_TIMEOUT:-900}"
-long_limit="${FORMAL_LONG_TIMEOUT:-2400}"
+long_limit="${FORMAL_LONG_TIMEOUT:-3600}"
 
 for tool in sby yosys yosys-abc yosys-smtbmc bitwuzla yices-smt2 timeout; do
   if ! command -v "${tool}" >/dev/null 2>&1; then

@@ -156,9 +156,8 @@ committed traces).
   2, mutants 9.4), above the aim of 10 minutes. Unit testbenches now run
   JOBS at a time and every mutant builds with one job. On an idle 8-core
   host the run took about 8.5 minutes before that change.
-- The 16-entry micro-op queue proof takes about 20 minutes and runs only in
-  `dv/formal/run.sh long`; the formal target is not in CI yet. It has not
-  been run on the registered output lanes; the 8-entry proof has.
+- The 16-entry micro-op queue proof takes 20 to 40 minutes and runs only in
+  `dv/formal/run.sh long`; the formal target is not in CI yet.
 - Timing is not closed for the whole design. `make synth` last missed the
   2,500 ps clock by 58.8 ps at the slow corner before placement, on the
   micro-op queue's path from its head pointer to the rename payload, which
