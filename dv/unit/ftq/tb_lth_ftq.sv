@@ -5,7 +5,7 @@ module tb_lth_ftq;
 
   localparam int CLOCK_HALF = 5;
   localparam int WATCHDOG_CYCLES = 3000;
-  localparam int UPDATE_DEADLINE = 12;
+  localparam int UPDATE_DEADLINE = 3;
   localparam int BYPASS_SLACK = 24;
   localparam int STIMULUS_DELAY = 1;
   localparam int CASE_DELAY = 2;
@@ -471,9 +471,9 @@ module tb_lth_ftq;
 
   // Outputs that must be low while reset is held
   task automatic check_reset_outputs();
-    if (ifu_be_redirect_ready || ifu_be_commit_ready || ftq_icache_req_valid_f0 ||
-        ftq_icache_prefetch_valid || fag_pred_req_valid_p0 || ftq_pred_update_valid ||
-        recovery_all_squash_valid || recovery_icache_fencei_valid ||
+    if (ifu_be_redirect_ready || ifu_be_commit_ready || ftq_fag_alloc_ready ||
+        ftq_icache_req_valid_f0 || ftq_icache_prefetch_valid || fag_pred_req_valid_p0 ||
+        ftq_pred_update_valid || recovery_all_squash_valid || recovery_icache_fencei_valid ||
         recovery_itlb_sfence_valid || fag_ftq_alloc_valid_p0) begin
       model.fail("valid or ready output high in reset");
     end
@@ -490,6 +490,13 @@ module tb_lth_ftq;
         exp_addr.taken = model.ent[seq].pred.taken;
         exp_addr.next_va = model.ent[seq].pred.next_va;
         exp_addr.addr_fault = model.ent[seq].exc != EXC_NONE;
+        // A cut shows its new prediction in its own cycle; the broadcast
+        // itself is checked against the model separately
+        if (recovery_ftq_cut_valid && recovery_ftq_cut_pred_valid &&
+            (recovery_ftq_cut_pos.ptr.idx == uq_ftq_addr_idx_q[k])) begin
+          exp_addr.taken   = recovery_ftq_cut_pred.taken;
+          exp_addr.next_va = recovery_ftq_cut_pred.next_va;
+        end
         if (ftq_uq_addr_q[k] != exp_addr) begin
           model.fail($sformatf(
                      "address table port %0d entry %0d: %0h, expected %0h",
