@@ -75,8 +75,6 @@ low bit first:
      - Set when the row was allocated.
 
 The history lengths of tables 1 to 6 are 8, 14, 25, 44, 78 and 138 bits.
-Indices and tags of every table come from the same lookup, so one block
-reads the same bank in every array.
 Every RAM stores one even-parity bit above the data (bit 4 of a bimodal row,
 bit 17 of a tagged row, bit 58 of an ITTAGE row).
 
@@ -97,8 +95,8 @@ up ``lth_ghist_state_t`` together with ``P``:
 * ``fold_tag[k-1]``, 9 bits, is the XOR of ``h[i] << (i mod 9)`` over
   ``0 <= i < L_k``.
 
-A verifier can recompute both from the raw history, and they must match
-``tage_pred_hist`` in every cycle.
+Both can be recomputed from the raw history at any time, and
+``tage_pred_hist`` must always match them.
 
 Push, repair and clear
 ----------------------
