@@ -45,6 +45,10 @@ and an update in the other go ahead in the same cycle.
      - 256 rows
      - 58 bits and parity
 
+With parity the arrays hold about 160 Kbit (20 Kbit bimodal, 110 Kbit
+tagged, 30 Kbit ITTAGE). In the ASAP7 flow they map onto 44
+``fakeram_512x8`` macros for TAGE and two ``fakeram_256x64`` for ITTAGE.
+
 A bimodal row holds a 2-bit counter for each slot, ``{ctr1[1:0],
 ctr0[1:0]}``. A counter predicts taken when its upper bit is set.
 
