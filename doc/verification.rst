@@ -82,7 +82,9 @@ and then with a cleared history), refetches after the last answered block,
 and commits each correct-path block. The folded histories are also checked
 against folds recomputed from the raw history bits. A directed pass after
 each reset allocates into each of the six tables and looks the block up
-again under the same history, which must find the new row as provider. The
+again under the same history, which must find the new row as provider,
+and then builds a block whose higher tables hold only useful rows of other
+tags, so that its lookup plans to clear a usefulness bit. The
 indirect predictor is looked up with every block and trained on blocks with
 cycling or history-dependent targets.
 
