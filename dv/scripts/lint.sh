@@ -1,9 +1,9 @@
 #!/bin/sh
 # Verilator -Wall and slang on each shipped build: the design, and the design
-# with its bound checkers
+# with its bound checkers; the C register header
 set -eu
 cd "$(dirname "$0")/../.."
-for tool in verilator slang; do
+for tool in verilator slang cc; do
   command -v "$tool" >/dev/null || { echo "lint: $tool not found"; exit 1; }
 done
 fail=0
@@ -17,6 +17,8 @@ for top in lth_tage lth_ittage; do
   verilator --lint-only -Wall $predictor_files --top-module $top || fail=1
   slang --quiet $predictor_files --top $top || fail=1
 done
+# The register header compiles as C on its own
+cc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c include/lth_ifu_ras.h || fail=1
 if [ "$fail" -ne 0 ]; then
   echo "lint: FAIL"
   exit 1
