@@ -1,0 +1,549 @@
+==============
+Micro-op cache
+==============
+
+The micro-op cache (``lth_uop_cache``) keeps the decoded micro-ops of recently
+fetched blocks, so a block that hits is written into the micro-op queue eight
+micro-ops a cycle without touching the I-cache data arrays, predecode or the
+decoder. It holds 4,096 micro-ops as 64 sets by 8 ways by 8 micro-ops, and one
+line holds exactly one fetch block. Every FTQ entry that the fetch path takes
+is also looked up here. A miss goes down the I-cache path as before, and the
+decoder's micro-ops of that block are collected and written back as a new
+line. The cache stays inclusive of the I-cache, because every line remembers
+which I-cache lines it was built from and is purged with them.
+
+Organization
+============
+
+A line is indexed by bits 11:6 of the block's start address and tagged with
+the rest of the start address and the fetch context. The tag word is
+``lth_uc_tag_t`` in ``lth_uop_cache_pkg``, 61 bits plus one stored parity bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Tag field
+     - Bits
+     - Contents
+   * - ``va_high``
+     - 36
+     - Start address bits 47:12
+   * - ``va_low``
+     - 5
+     - Start address bits 5:1
+   * - ``priv``
+     - 2
+     - Privilege of the context (``lth_priv_e``)
+   * - ``mode``
+     - 2
+     - Effective translation mode, ``ctx_mode(ctx)``: 0 Bare, 1 Sv39, 2 Sv48
+   * - ``asid``
+     - 16
+     - ASID of the context, kept whatever the mode
+
+The tags sit in one ``lth_regfile_1r1w`` per way (64 rows by 61 bits with one
+parity bit, a fakeregfile_64x64 on ASAP7). The micro-ops sit in one
+``lth_sram_1p`` of 512 rows, addressed by ``set * 8 + way``. A row holds eight
+slots of ``lth_uc_slot_t`` (115 bits each) with one parity bit per slot, so
+the stored row is 928 bits. Slot k occupies bits ``115k`` to ``115k + 114``
+and its parity bit is bit ``920 + k``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Slot field
+     - Bits
+     - Contents
+   * - ``valid``
+     - 1
+     - The slot holds a micro-op. Valid slots are packed from slot 0 in
+       program order.
+   * - ``offset``
+     - 6
+     - Byte offset of the instruction from the block start
+   * - ``rvc``
+     - 1
+     - 16-bit instruction
+   * - ``raw``
+     - 32
+     - Instruction bits as fetched
+   * - ``dec``
+     - 70
+     - ``lth_decoded_t`` from the decoder
+   * - ``exc``
+     - 2
+     - ``EXC_NONE`` or ``EXC_ILLEGAL``
+   * - ``br_type``
+     - 3
+     - Predecode bits: the control-transfer type of the instruction, as
+       predecode classifies it
+
+Valid bits, covered ends, purge keys and replacement state are flops, one set
+of them per line or per set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Flop state
+     - Bits
+     - Contents
+   * - valid
+     - 1 a line
+     - The line may hit. Cleared by reset.
+   * - covered end
+     - 6 a line
+     - Byte offset just past the line's last instruction (2 to 34)
+   * - start key
+     - 4 a line
+     - Bits 13:12 of the start address (the two I-cache set bits above the
+       UC index) and the I-cache way of the start line
+   * - spill key
+     - 3 a line
+     - Whether the block runs into the next 64-byte line, and that line's
+       I-cache way
+   * - replacement
+     - 7 a set
+     - Tree pseudo-LRU, cleared by reset
+
+The I-cache set of a line's start line is ``{start key bits, UC set}``, and the
+spill line sits in the next I-cache set (one higher, modulo 256).
+
+Ports
+=====
+
+All types are in ``lth_pkg`` unless they start with ``lth_uc_``. Stage
+suffixes follow the lookup pipeline below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 22 42
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock and active-low asynchronous reset
+   * - ``recovery_uc_ctx``
+     - in
+     - ``lth_ctx_t``
+     - Fetch context of every lookup accepted in this cycle
+   * - ``recovery_uc_squash_valid``
+     - in
+     - 1
+     - A squash point is broadcast
+   * - ``recovery_uc_squash``
+     - in
+     - ``lth_squash_t``
+     - The squash point. ``delivery_only`` is treated like any squash.
+   * - ``recovery_uc_clear_valid``
+     - in
+     - 1
+     - A fence.i or SFENCE.VMA redirect is taken in this cycle
+   * - ``ftq_uc_req_valid_u0``
+     - in
+     - 1
+     - A lookup is presented
+   * - ``ftq_uc_req_u0``
+     - in
+     - ``lth_fetch_req_t``
+     - The FTQ entry: pointer, start address, begin offset, prediction,
+       address fault
+   * - ``ftq_uc_req_guess_u0``
+     - in
+     - 1
+     - The entry's prediction is p0's guess because the micro-BTB had no
+       entry for the block
+   * - ``uc_ftq_req_ready_u0``
+     - out
+     - 1
+     - The lookup is accepted in a cycle with valid and ready. Ready does not
+       depend on ``ftq_uc_req_valid_u0``.
+   * - ``uc_icache_take_valid_u1``
+     - out
+     - 1
+     - Pulses once per hitting lookup, in its decision cycle: the micro-op
+       cache delivers this block and the I-cache path must not
+   * - ``uc_icache_take_ptr_u1``
+     - out
+     - ``lth_ftq_ptr_t``
+     - FTQ pointer of that block
+   * - ``uc_icache_touch_valid``
+     - out
+     - 2
+     - Pseudo-LRU touches of the hit line's start line (bit 0) and spill
+       line (bit 1), one cycle after the decision
+   * - ``uc_icache_touch_set``
+     - out
+     - 2 x 8
+     - I-cache set of each touch
+   * - ``uc_icache_touch_way``
+     - out
+     - 2 x 2
+     - I-cache way of each touch
+   * - ``icache_uc_purge_valid``
+     - in
+     - 1
+     - An I-cache line is evicted or invalidated. At most one a cycle.
+   * - ``icache_uc_purge_set``, ``icache_uc_purge_way``
+     - in
+     - 8, 2
+     - The I-cache set and way of that line
+   * - ``icache_uc_line_valid_f2``
+     - in
+     - 1
+     - A line access leaves the I-cache for predecode (valid and ready at
+       that interface)
+   * - ``icache_uc_line_f2``
+     - in
+     - ``lth_fetch_line_t``
+     - That access. Only ``ptr``, ``line_va``, ``exc``, ``poison``,
+       ``installed`` and ``way`` are used.
+   * - ``decode_uc_valid_d1``
+     - in
+     - 4
+     - Lane k of the decoder is written into the micro-op queue in this cycle
+   * - ``decode_uc_entry_d1``
+     - in
+     - 4 x ``lth_uq_entry_t``
+     - The decoder's micro-ops
+   * - ``uc_uq_valid_u2``
+     - out
+     - 8
+     - Micro-ops of one hitting block, packed from lane 0
+   * - ``uc_uq_entry_u2``
+     - out
+     - 8 x ``lth_uq_entry_t``
+     - The micro-ops, lane 0 oldest
+   * - ``uq_uc_ready_u2``
+     - in
+     - 1
+     - The queue writes every valid lane in this cycle
+   * - ``uc_ftq_info_valid``
+     - out
+     - 1
+     - Block facts of a delivered block, as predecode would report them
+   * - ``uc_ftq_info``
+     - out
+     - ``lth_block_info_t``
+     - The facts
+   * - ``uc_recovery_fix_valid``
+     - out
+     - 1
+     - Fetch-side correction found from the line's predecode bits
+   * - ``uc_recovery_fix``
+     - out
+     - ``lth_fetch_fix_t``
+     - The correction, in predecode's format
+   * - ``uc_recovery_refetch_valid``
+     - out
+     - 1
+     - A hit was refused after its decision (data parity error or an end that
+       cuts an instruction). Delivery must restart at the position through
+       the I-cache path, with no new prediction.
+   * - ``uc_recovery_refetch_pos``
+     - out
+     - ``lth_fetch_pos_t``
+     - The block's pointer and begin offset 0
+   * - ``uc_ras_tag_err_valid``, ``uc_ras_tag_err``
+     - out
+     - 1, ``lth_err_report_t``
+     - A tag parity error (``ARRAY_UC_TAG``)
+   * - ``uc_ras_data_err_valid``, ``uc_ras_data_err``
+     - out
+     - 1, ``lth_err_report_t``
+     - A data parity error (``ARRAY_UC_DATA``)
+   * - ``ras_uc_inject``
+     - in
+     - ``lth_inject_t``
+     - Error injection
+   * - ``uc_ras_inject_done``
+     - out
+     - 1
+     - The armed flip has been written
+
+Lookup
+======
+
+A lookup goes through three stages. In u0 the request is accepted and the
+tag register files of all 8 ways are read at the set. In u1 the tags are
+compared and the hit is decided, and a hit reads its data row. In u2 the row
+is checked and masked, and the micro-ops are loaded into the output register,
+which drives ``uc_uq_valid_u2``. Without stalls a lookup accepted in cycle c
+is decided in c+1 and its micro-ops are presented in c+3, so after a redirect
+in cycle t (u0 in t+1) the first micro-op is written into the queue in t+4 and
+is at rename in t+5.
+
+A stage holds its block while the next one is full. The output register
+empties when ``uq_uc_ready_u2`` is high or when a squash removes every lane.
+The decision cycle is the cycle the block moves from u1 to u2. The data row is
+read only in that cycle, and only for a hit.
+
+Hit rule
+--------
+
+A lookup is eligible when its begin offset is 0 and its address fault is
+``EXC_NONE``. Otherwise it never hits and never starts a build. In the
+decision cycle, way w matches when its valid bit is set, its stored tag equals
+the tag formed from the start address and the context that was on
+``recovery_uc_ctx`` when the lookup was accepted, and its tag word has no
+parity error. A matching way hits when
+
+* ``ftq_uc_req_guess_u0`` was set, or
+* the predicted end (``pred.end_offset``) is at or before the line's covered
+  end.
+
+When any valid way of the set has a tag parity error the lookup misses,
+whatever the other ways hold. A lookup hits at most one way. A hit touches
+the set's replacement state in its decision cycle and pulses
+``uc_icache_take_valid_u1``. One cycle later ``uc_icache_touch_valid`` names
+the I-cache start line and, when the line has a spill key, the spill line.
+
+A miss is handed to the I-cache path and may start a build (below). A lookup
+that a squash removes from u1 neither hits nor builds.
+
+Delivered micro-ops
+-------------------
+
+The block end ``E`` is the line's covered end when the guess flag was set,
+and the predicted end otherwise. The block gets every valid slot whose offset
+is below ``E``, in order, in lanes 0 upward. Each lane carries the block's
+FTQ pointer, the slot's offset, ``rvc``, ``raw``, ``dec`` and ``exc``, with
+``exc_second_half`` clear and ``end_of_block`` set on the last lane only.
+
+The last delivered instruction must end exactly at ``E``. When it ends past
+``E`` (a 32-bit instruction at ``E - 2``), the hit is refused: the line is
+invalidated, nothing is written to the queue, and
+``uc_recovery_refetch_valid`` is raised for the block. Predecode then deals
+with the block through the I-cache path.
+
+For example, line A at 0x8000_1010 holds ``add, lw, beq, sub, jal`` with
+offsets 0, 4, 8, 12, 16 (all 32-bit), covered end 20. A lookup of A predicted
+taken at the ``beq`` (end 12) hits and delivers three micro-ops with
+``end_of_block`` on the ``beq``. A lookup predicted to end at 32 misses,
+unless the guess flag is set, in which case it delivers all five. A
+prediction ending at 14 hits and is then refused, because the ``sub`` spans
+offsets 12 to 16.
+
+Block check
+-----------
+
+The UC repeats predecode's check of the block against its prediction, using
+the stored ``br_type`` of the last delivered instruction. With ``L`` that
+instruction, the corrected prediction is
+
+* taken, with the target ``start + L.offset + jump distance``, when ``L`` is
+  a ``BR_JAL`` or ``BR_CALL``,
+* taken with the predicted target when the prediction was taken, ends at
+  ``E`` and ``L`` is ``BR_COND``, ``BR_JALR``, ``BR_CALL_IND`` or
+  ``BR_RET``,
+* not taken with the fall-through ``start + E`` otherwise.
+
+Its ``end_offset`` is ``E`` and its ``br_type`` is ``L.br_type``. When its end
+differs from the FTQ's predicted end, its taken bit differs, or ``L`` is a
+direct jump whose target differs from ``pred.next_va``, the UC raises
+``uc_recovery_fix_valid`` with ``extend`` clear, ``old_end_offset`` the
+predicted end and ``pred`` the corrected prediction. The jump distance is the
+one predecode computes from ``raw``.
+
+Every delivered block also raises ``uc_ftq_info_valid``. The info carries the
+pointer, ``end_offset`` ``E``, a ``cond_mask`` with bit ``offset / 2`` set
+for each delivered ``BR_COND``, and ``last_br_type``, ``last_br_offset`` and
+``last_br_target`` of ``L`` (the target is ``start + L.offset + jump
+distance`` for ``BR_COND``, ``BR_JAL`` and ``BR_CALL``, zero otherwise).
+
+The fix and the info are registered with the output. Both are valid for
+exactly one cycle, the first cycle the block is presented on
+``uc_uq_valid_u2``. A block that was cut by a squash before it reached the
+output register (a squash point inside the block) raises neither, and
+delivers only its lanes before the squash point.
+
+Streaming and build modes
+=========================
+
+The unit keeps no mode register. The mode follows from the lookups, and the
+queue enforces FTQ order between the two paths.
+
+In streaming mode consecutive FTQ entries hit. Each is taken from the
+I-cache path by ``uc_icache_take_valid_u1`` and written to the queue in one
+cycle, eight micro-ops at most, so a new block can be accepted every cycle.
+
+A miss switches to build mode. The block goes down the I-cache path, and
+lookups carry on for the younger entries. A later hit switches back: its
+micro-ops stay in the output register until the queue raises
+``uq_uc_ready_u2``, which the queue does only once the decode path has written
+every older micro-op. Younger lookups wait behind the held output.
+
+Build
+=====
+
+Starting a build
+----------------
+
+A build is started in the decision cycle of an eligible lookup that misses,
+unless one of these holds, in which case nothing is built:
+
+* a build in flight has the same start address and context (a duplicate),
+* all four build slots are busy,
+* the lookup is squashed in that cycle, or ``recovery_uc_clear_valid`` is
+  high.
+
+The slot records the FTQ pointer, the start address, the context and the set.
+When the miss came only from the covered-end rule (a valid way matched the
+tag but its covered end was short of the prediction), the slot also records
+that way, and the build will overwrite it. A tag is present in at most one
+valid line, so a build is never started for a tag that is already present in
+any other way, and no build for such a tag is ever written.
+
+Collection
+----------
+
+A slot collects its block from two inputs, both matched on the FTQ pointer.
+
+Line accesses on ``icache_uc_line_valid_f2``: an access whose ``line_va`` is
+the start line records the start way, and an access of the next line records
+the spill way. An access with ``exc`` other than ``EXC_NONE``, any
+``poison`` bit set, or ``installed`` clear marks the slot bad.
+
+Micro-ops on ``decode_uc_valid_d1``: each lane whose pointer matches is
+appended in lane order. A micro-op with ``EXC_PAGE_FAULT`` or
+``EXC_ACCESS_FAULT`` marks the slot bad, and ``EXC_ILLEGAL`` is kept. The
+micro-op with ``end_of_block`` completes the slot, and its offset plus its size
+is the covered end.
+
+A completed slot is written when it is good, has a recorded start way, and
+has a recorded spill way whenever ``start[5:0] + covered end`` exceeds 64. A
+completed slot failing any of these is dropped.
+
+Ending a build
+--------------
+
+A slot is dropped, whatever its state, when
+
+* ``recovery_uc_clear_valid`` is high (this includes a slot being written in
+  that cycle, whose write is cancelled),
+* a squash point is older than its pointer, or lies in its entry, except a
+  point at or past the covered end of a completed slot,
+* a purge names its recorded start line or spill line.
+
+Write
+-----
+
+One completed slot is written a cycle, the lowest-numbered first. The write
+gives way to lookups: it waits while a hit reads the data array, and while
+the slot's set is being read in u0 or held in u1. The written way is the
+recorded way when there is one, otherwise the lowest-numbered invalid way of
+the set, otherwise the pseudo-LRU victim. The write fills the tag, the data
+row (unused slots with ``valid`` clear), the valid bit, the covered end and
+both keys, and touches the set's replacement state. The slot is free in the
+next cycle.
+
+Replacement
+-----------
+
+Each set has a 7-bit tree. Node 0 chooses between ways 0 to 3 and 4 to 7,
+nodes 1 and 2 choose between pairs of those halves, and nodes 3 to 6 choose
+within the pairs (0/1, 2/3, 4/5, 6/7). A node bit of 0 points to its lower
+half. The victim is found by following the bits from node 0. A touch of way w
+sets every node on w's path to point away from w.
+
+Purge and clear
+===============
+
+``icache_uc_purge_valid`` with I-cache set S and way W clears, in that cycle,
+
+* every valid line of UC set ``S[5:0]`` whose start key is ``(S[7:6], W)``,
+* every valid line of UC set ``(S - 1)[5:0]`` that has a spill key with way W
+  and a start key whose set bits are ``(S - 1)[7:6]``,
+
+and drops every build slot whose start or spill line is (S, W). The cleared
+lines miss for lookups decided in a later cycle. The I-cache acknowledges an
+L2 invalidation no earlier than the cycle after its purges.
+
+``recovery_uc_clear_valid`` clears every valid bit and drops every build slot
+in that cycle, and a build write in the same cycle leaves its line invalid.
+Only lookups accepted after the clear start builds. A clear comes with the
+redirect's squash, which removes every lookup in flight.
+
+Squash
+======
+
+A squash removes every lookup in u1 or u2 whose first position,
+``(ptr, begin offset)``, is at or after the point, and every output lane at
+or after the point. A lookup whose entry holds the point further in keeps its
+lanes before the point. A lookup accepted in the squash cycle is not affected,
+because the FTQ presents only blocks that survive it. A squash has no effect
+on the arrays.
+
+Parity
+======
+
+Tag parity is checked on every way whose valid bit is set, in the cycle the
+lookup leaves u1, by its decision or by a squash. Each failing way is invalidated and the lookup misses. The lowest
+failing way is reported on ``uc_ras_tag_err`` in the next cycle, with
+``array`` ``ARRAY_UC_TAG``, ``location`` ``set * 8 + way`` and ``corrected``
+set.
+
+Data parity is checked on all eight slots of the row in u2, before any of
+its micro-ops reach the output register. A failing row is handled in the
+cycle the block leaves u2, or is removed from u2 by a squash: the line is
+invalidated, and the error is reported on ``uc_ras_data_err`` in the next
+cycle with ``ARRAY_UC_DATA``, location ``set * 8 + way`` and ``corrected``
+set. Unless the block was squashed, nothing is written to the output
+register and ``uc_recovery_refetch_valid`` is raised in that next cycle for
+the block's pointer with offset 0. A parity error in the same cycle as a
+redirect is therefore still invalidated and reported, and the redirect
+decides where fetch goes.
+
+Error injection
+===============
+
+When ``ras_uc_inject.arm`` rises with ``array`` ``ARRAY_UC_TAG``, the bit
+``bit_index`` of the next tag word written (0 to 61, bit 61 being the
+parity bit) is flipped. With ``ARRAY_UC_DATA`` it is bit ``bit_index`` of the
+next data row written (0 to 927). ``uc_ras_inject_done`` pulses in the cycle
+of that write. An index past the word flips nothing and still completes.
+
+Testbench backdoor
+==================
+
+``lth_uop_cache`` has three functions for testbenches, left out of synthesis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Function
+     - Effect
+   * - ``backdoor_read_line(set, way)``
+     - Returns ``lth_uc_line_view_t``: the valid bit, the start address
+       (48 bits), the context, the covered end, the start and spill keys,
+       the tag and data parity status, and the eight slots.
+   * - ``backdoor_flip_tag(set, way, bit_index)``
+     - Flips one bit of the stored tag word (0 to 61)
+   * - ``backdoor_flip_data(set, way, bit_index)``
+     - Flips one bit of the stored data row (0 to 927)
+
+A top-level checker can sweep every set and way each few cycles and compare
+each valid line with the decode of memory at its start address.
+
+Reset
+=====
+
+While ``rst_n`` is low ``uc_ftq_req_ready_u0`` and every valid output are
+low, every valid bit and build slot is cleared and the replacement state is
+zero. Tags and data are not reset.
+
+Assertions
+==========
+
+``lth_uop_cache_checker`` is bound to the unit. It checks that a lookup hits
+at most one way, that the output lanes are packed, in offset order and held
+while not taken, that a row with a data parity error never reaches the output
+register, that the ready and valid outputs are low in reset, and that a clear
+leaves no valid bit and no build slot behind.
