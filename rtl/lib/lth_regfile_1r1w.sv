@@ -284,6 +284,13 @@ module lth_regfile_1r1w #(
       mem[row][bit_index] = ~mem[row][bit_index];
     end
   endfunction
+
+  function automatic logic [STORED_W-1:0] backdoor_read(input int unsigned row);
+    if (row < DEPTH) begin
+      return mem[row];
+    end
+    return '0;
+  endfunction
 `endif
 
 endmodule

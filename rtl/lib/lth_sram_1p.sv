@@ -412,6 +412,13 @@ module lth_sram_1p #(
     end
   endfunction
 
+  function automatic logic [STORED_W-1:0] backdoor_read(input int unsigned row);
+    if (row < DEPTH) begin
+      return mem[row];
+    end
+    return '0;
+  endfunction
+
 `endif
 
 endmodule

@@ -1,0 +1,703 @@
+// Micro-op cache: 64 sets by 8 ways, one fetch block of up to 8 micro-ops a
+// line, tagged by start address and fetch context
+//
+// A lookup reads all 8 tag register files in u0, compares them in u1 and
+// reads the hitting way's data row, and in u2 checks parity, masks the line
+// to the block end and loads the queue-facing output register. Misses start
+// builds, which collect the decoder's micro-ops and write one line a cycle
+// when no lookup needs the data array. Valid bits, covered ends, purge keys
+// and the pseudo-LRU trees are flops, so a purge by I-cache (set, way)
+// clears exactly the lines built from that line in one cycle.
+module lth_uop_cache
+  import lth_pkg::*;
+  import lth_uop_cache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Recovery
+    input lth_ctx_t recovery_uc_ctx,
+    input logic recovery_uc_squash_valid,
+    // A delivery-only squash drops the same lookups as any other
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lth_squash_t recovery_uc_squash,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic recovery_uc_clear_valid,
+
+    // Lookup
+    input logic ftq_uc_req_valid_u0,
+    input lth_fetch_req_t ftq_uc_req_u0,
+    input logic ftq_uc_req_guess_u0,
+    output logic uc_ftq_req_ready_u0,
+
+    // I-cache: blocks taken from the fetch path, pseudo-LRU touches, purges
+    output logic uc_icache_take_valid_u1,
+    output lth_ftq_ptr_t uc_icache_take_ptr_u1,
+    output logic [1:0] uc_icache_touch_valid,
+    output logic [IC_SET_W-1:0] uc_icache_touch_set[2],
+    output logic [IC_WAY_W-1:0] uc_icache_touch_way[2],
+    input logic icache_uc_purge_valid,
+    input logic [IC_SET_W-1:0] icache_uc_purge_set,
+    input logic [IC_WAY_W-1:0] icache_uc_purge_way,
+
+    // Build facts from the fetch path
+    input logic icache_uc_line_valid_f2,
+    // Only the pointer, line address, fault, poison, installed and way are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lth_fetch_line_t icache_uc_line_f2,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [DECODE_WIDTH-1:0] decode_uc_valid_d1,
+    input lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uc_entry_d1,
+
+    // Micro-op queue
+    output logic [UC_WIDTH-1:0] uc_uq_valid_u2,
+    output lth_uq_entry_t [UC_WIDTH-1:0] uc_uq_entry_u2,
+    input logic uq_uc_ready_u2,
+
+    // Block facts, corrections and refetches
+    output logic uc_ftq_info_valid,
+    output lth_block_info_t uc_ftq_info,
+    output logic uc_recovery_fix_valid,
+    output lth_fetch_fix_t uc_recovery_fix,
+    output logic uc_recovery_refetch_valid,
+    output lth_fetch_pos_t uc_recovery_refetch_pos,
+
+    // Parity reports and injection
+    output logic uc_ras_tag_err_valid,
+    output lth_err_report_t uc_ras_tag_err,
+    output logic uc_ras_data_err_valid,
+    output lth_err_report_t uc_ras_data_err,
+    input lth_inject_t ras_uc_inject,
+    output logic uc_ras_inject_done
+);
+
+  localparam int unsigned TAG_BIT_W = $clog2(UC_TAG_STORED_W + 1);
+  localparam int unsigned ROW_BIT_W = $clog2(UC_ROW_STORED_W + 1);
+  localparam logic [TAG_BIT_W-1:0] TAG_BIT_NONE = '1;
+
+  logic live_q;
+
+  // Line state
+  logic [UC_WAYS-1:0] valid_q[UC_SETS];
+  logic [BLOCK_OFFSET_W-1:0] covered_q[UC_SETS][UC_WAYS];
+  lth_uc_start_key_t start_key_q[UC_SETS][UC_WAYS];
+  lth_uc_spill_key_t spill_key_q[UC_SETS][UC_WAYS];
+  logic [UC_PLRU_W-1:0] plru_q[UC_SETS];
+
+  // u0
+  logic accept_u0;
+  logic [UC_SET_W-1:0] set_u0;
+
+  // u1
+  logic u1_valid_q;
+  lth_fetch_req_t u1_req_q;
+  logic u1_guess_q;
+  lth_uc_tag_t u1_tag_q;
+  logic u1_cut_valid_q;
+  logic [BLOCK_OFFSET_W-1:0] u1_cut_offset_q;
+  logic [UC_SET_W-1:0] u1_set;
+  lth_uc_tag_t tag_read[UC_WAYS];
+  logic [UC_WAYS-1:0] tag_parity_error;
+  logic [UC_WAYS-1:0] way_valid;
+  logic [UC_WAYS-1:0] way_match;
+  logic [UC_WAYS-1:0] way_end_ok;
+  logic [UC_WAYS-1:0] way_hit;
+  logic [UC_WAYS-1:0] tag_error_ways;
+  logic [UC_WAY_W-1:0] hit_way;
+  logic [UC_WAY_W-1:0] match_way;
+  logic [UC_WAY_W-1:0] tag_error_way;
+  logic u1_eligible;
+  logic u1_hit;
+  logic u1_kill;
+  logic u1_leave;
+  logic u1_advance;
+  logic u1_cut_now;
+  logic u1_cut_valid;
+  logic [BLOCK_OFFSET_W-1:0] u1_cut_offset;
+  logic take;
+  logic lookup_dup;
+  logic slot_free;
+  logic alloc;
+  logic alloc_replace;
+
+  // u2
+  logic u2_valid_q;
+  lth_ftq_ptr_t u2_ptr_q;
+  logic [VA_W-1:0] u2_start_va_q;
+  lth_block_pred_t u2_pred_q;
+  logic u2_guess_q;
+  logic [UC_SET_W-1:0] u2_set_q;
+  logic [UC_WAY_W-1:0] u2_way_q;
+  logic [BLOCK_OFFSET_W-1:0] u2_covered_q;
+  logic u2_cut_valid_q;
+  logic [BLOCK_OFFSET_W-1:0] u2_cut_offset_q;
+  logic u2_kill;
+  logic u2_free;
+  logic u2_leave;
+  logic u2_advance;
+  logic u2_cut_now;
+  logic u2_cut_valid;
+  logic [BLOCK_OFFSET_W-1:0] u2_cut_offset;
+  lth_uc_slot_t [UC_SLOTS-1:0] row_read;
+  logic [UC_SLOTS-1:0] row_parity_error;
+  logic data_error;
+  logic [UC_SLOTS-1:0] lane_valid;
+  lth_uq_entry_t [UC_SLOTS-1:0] lane_entry;
+  logic refuse;
+  logic refuse_block;
+  logic fix_valid;
+  lth_fetch_fix_t fix;
+  lth_block_info_t info;
+  logic load_out;
+  logic u2_invalidate;
+
+  // Output register
+  logic [UC_WIDTH-1:0] out_valid_q;
+  lth_uq_entry_t [UC_WIDTH-1:0] out_entry_q;
+  logic out_free;
+  logic [UC_WIDTH-1:0] out_squashed;
+
+  // Build write
+  logic write_valid;
+  logic [UC_SET_W-1:0] write_set;
+  lth_uc_tag_t write_tag;
+  logic write_replace;
+  logic [UC_WAY_W-1:0] write_replace_way;
+  logic [BLOCK_OFFSET_W-1:0] write_covered_end;
+  lth_uc_start_key_t write_start_key;
+  lth_uc_spill_key_t write_spill_key;
+  lth_uc_slot_t [UC_SLOTS-1:0] write_row;
+  logic write_fire;
+  logic [UC_WAY_W-1:0] write_way;
+  logic [UC_WAYS-1:0] write_set_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [UC_BUILDS-1:0] build_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Purge
+  logic [UC_SET_W-1:0] purge_start_set;
+  logic [IC_SET_W-1:0] purge_previous;
+  logic [UC_WAYS-1:0] purge_hit[UC_SETS];
+
+  // Injection
+  logic inject_request;
+  logic inject_seen_q;
+  logic inject_pending_q;
+  logic inject_data_q;
+  logic [9:0] inject_bit_q;
+  logic [TAG_BIT_W-1:0] inject_tag_bit;
+  logic [UC_WAYS-1:0] tag_inject_done;
+  logic data_inject_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // u0: tag read of the set
+  assign set_u0 = uc_set_of(ftq_uc_req_u0.start_va);
+  assign uc_ftq_req_ready_u0 = live_q && (!u1_valid_q || u1_kill || u2_free);
+  assign accept_u0 = ftq_uc_req_valid_u0 && uc_ftq_req_ready_u0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u1_valid_q <= 1'b0;
+    end else if (accept_u0) begin
+      u1_valid_q <= 1'b1;
+    end else if (u1_leave) begin
+      u1_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_u0) begin
+      u1_req_q <= ftq_uc_req_u0;
+      u1_guess_q <= ftq_uc_req_guess_u0;
+      u1_tag_q <= uc_tag_of(ftq_uc_req_u0.start_va, recovery_uc_ctx);
+      u1_cut_valid_q <= 1'b0;
+      u1_cut_offset_q <= '0;
+    end else if (u1_valid_q) begin
+      u1_cut_valid_q  <= u1_cut_valid;
+      u1_cut_offset_q <= u1_cut_offset;
+    end
+  end
+
+  // u1: compare, decide, read the data row
+  assign u1_set = uc_set_of(u1_req_q.start_va);
+  assign way_valid = valid_q[u1_set];
+
+  always_comb begin
+    for (int w = 0; w < UC_WAYS; w++) begin
+      way_match[w]  = way_valid[w] && (tag_read[w] == u1_tag_q) && !tag_parity_error[w];
+      way_end_ok[w] = u1_guess_q || (u1_req_q.pred.end_offset <= covered_q[u1_set][w]);
+    end
+  end
+
+  assign way_hit = way_match & way_end_ok;
+  assign tag_error_ways = way_valid & tag_parity_error;
+  assign u1_eligible = (u1_req_q.begin_offset == '0) && (u1_req_q.addr_exc == EXC_NONE);
+  assign u1_hit = u1_eligible && (way_hit != '0) && (tag_error_ways == '0);
+
+  always_comb begin
+    hit_way = '0;
+    match_way = '0;
+    tag_error_way = '0;
+    for (int w = UC_WAYS - 1; w >= 0; w--) begin
+      if (way_hit[w]) begin
+        hit_way = UC_WAY_W'(w);
+      end
+      if (way_match[w]) begin
+        match_way = UC_WAY_W'(w);
+      end
+      if (tag_error_ways[w]) begin
+        tag_error_way = UC_WAY_W'(w);
+      end
+    end
+  end
+
+  assign u1_kill = recovery_uc_squash_valid && pos_squashed(
+      {u1_req_q.ptr, u1_req_q.begin_offset}, recovery_uc_squash.pos
+  );
+  assign u1_leave = u1_valid_q && (u1_kill || u2_free);
+  assign u1_advance = u1_valid_q && !u1_kill && u2_free;
+  assign take = u1_advance && u1_hit;
+
+  // A squash further into the entry keeps the lanes before it
+  assign u1_cut_now = recovery_uc_squash_valid && !u1_kill &&
+      (recovery_uc_squash.pos.ptr == u1_req_q.ptr);
+  always_comb begin
+    u1_cut_valid  = u1_cut_valid_q;
+    u1_cut_offset = u1_cut_offset_q;
+    if (u1_cut_now && (!u1_cut_valid_q || (recovery_uc_squash.pos.offset < u1_cut_offset_q))) begin
+      u1_cut_valid  = 1'b1;
+      u1_cut_offset = recovery_uc_squash.pos.offset;
+    end
+  end
+
+  // A tag match refused only by the covered end is rebuilt into that way
+  assign alloc_replace = (way_match != '0);
+  assign alloc = u1_advance && u1_eligible && !u1_hit && !lookup_dup && slot_free &&
+      !recovery_uc_clear_valid && !u1_cut_valid;
+
+  assign uc_icache_take_valid_u1 = take;
+  assign uc_icache_take_ptr_u1 = u1_req_q.ptr;
+
+  // u2: parity, block end, checks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u2_valid_q <= 1'b0;
+    end else if (take) begin
+      u2_valid_q <= 1'b1;
+    end else if (u2_leave) begin
+      u2_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      u2_ptr_q <= u1_req_q.ptr;
+      u2_start_va_q <= u1_req_q.start_va;
+      u2_pred_q <= u1_req_q.pred;
+      u2_guess_q <= u1_guess_q;
+      u2_set_q <= u1_set;
+      u2_way_q <= hit_way;
+      u2_covered_q <= covered_q[u1_set][hit_way];
+      u2_cut_valid_q <= u1_cut_valid;
+      u2_cut_offset_q <= u1_cut_offset;
+    end else if (u2_valid_q) begin
+      u2_cut_valid_q  <= u2_cut_valid;
+      u2_cut_offset_q <= u2_cut_offset;
+    end
+  end
+
+  assign u2_kill = recovery_uc_squash_valid && pos_squashed(
+      {u2_ptr_q, BLOCK_OFFSET_W'(0)}, recovery_uc_squash.pos
+  );
+  assign out_free = (out_valid_q == '0) || uq_uc_ready_u2;
+  assign u2_free = !u2_valid_q || u2_kill || out_free;
+  assign u2_leave = u2_valid_q && (u2_kill || out_free);
+  assign u2_advance = u2_valid_q && !u2_kill && out_free;
+
+  assign u2_cut_now = recovery_uc_squash_valid && !u2_kill &&
+      (recovery_uc_squash.pos.ptr == u2_ptr_q);
+  always_comb begin
+    u2_cut_valid  = u2_cut_valid_q;
+    u2_cut_offset = u2_cut_offset_q;
+    if (u2_cut_now && (!u2_cut_valid_q || (recovery_uc_squash.pos.offset < u2_cut_offset_q))) begin
+      u2_cut_valid  = 1'b1;
+      u2_cut_offset = recovery_uc_squash.pos.offset;
+    end
+  end
+
+  assign data_error = row_parity_error != '0;
+
+  lth_uop_cache_deliver u_deliver (
+      .row        (row_read),
+      .ptr        (u2_ptr_q),
+      .start_va   (u2_start_va_q),
+      .pred       (u2_pred_q),
+      .guess      (u2_guess_q),
+      .covered_end(u2_covered_q),
+      .cut_valid  (u2_cut_valid),
+      .cut_offset (u2_cut_offset),
+      .lane_valid (lane_valid),
+      .lane_entry (lane_entry),
+      .refuse     (refuse),
+      .fix_valid  (fix_valid),
+      .fix        (fix),
+      .info       (info)
+  );
+
+  // A cut block never delivers its end, so only parity can refuse it
+  assign refuse_block = data_error || (refuse && !u2_cut_valid);
+  assign load_out = u2_advance && !refuse_block;
+  assign u2_invalidate = (u2_leave && data_error) || (u2_advance && refuse_block);
+
+  // Output register toward the queue
+  always_comb begin
+    for (int k = 0; k < UC_WIDTH; k++) begin
+      out_squashed[k] = recovery_uc_squash_valid &&
+          pos_squashed(out_entry_q[k].pos, recovery_uc_squash.pos);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= '0;
+      uc_ftq_info_valid <= 1'b0;
+      uc_recovery_fix_valid <= 1'b0;
+      uc_recovery_refetch_valid <= 1'b0;
+    end else begin
+      if (load_out) begin
+        out_valid_q <= lane_valid;
+      end else if (uq_uc_ready_u2) begin
+        out_valid_q <= '0;
+      end else if (recovery_uc_squash_valid) begin
+        out_valid_q <= out_valid_q & ~out_squashed;
+      end
+      uc_ftq_info_valid <= load_out && !u2_cut_valid;
+      uc_recovery_fix_valid <= load_out && !u2_cut_valid && fix_valid;
+      uc_recovery_refetch_valid <= u2_advance && refuse_block;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_out) begin
+      out_entry_q <= lane_entry;
+      uc_ftq_info <= info;
+      uc_recovery_fix <= fix;
+    end
+    if (u2_advance) begin
+      uc_recovery_refetch_pos <= '{ptr: u2_ptr_q, offset: '0};
+    end
+  end
+
+  assign uc_uq_valid_u2 = out_valid_q;
+  assign uc_uq_entry_u2 = out_entry_q;
+
+  // Builds
+  lth_uop_cache_build u_build (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear_valid      (recovery_uc_clear_valid),
+      .squash_valid     (recovery_uc_squash_valid),
+      .squash_pos       (recovery_uc_squash.pos),
+      .purge_valid      (icache_uc_purge_valid),
+      .purge_set        (icache_uc_purge_set),
+      .purge_way        (icache_uc_purge_way),
+      .lookup_tag       (u1_tag_q),
+      .lookup_set       (u1_set),
+      .lookup_dup       (lookup_dup),
+      .slot_free        (slot_free),
+      .alloc_valid      (alloc),
+      .alloc_ptr        (u1_req_q.ptr),
+      .alloc_start_va   (u1_req_q.start_va),
+      .alloc_tag        (u1_tag_q),
+      .alloc_replace    (alloc_replace),
+      .alloc_replace_way(match_way),
+      .line_valid       (icache_uc_line_valid_f2),
+      .line             (icache_uc_line_f2),
+      .decode_valid     (decode_uc_valid_d1),
+      .decode_entry     (decode_uc_entry_d1),
+      .write_valid      (write_valid),
+      .write_set        (write_set),
+      .write_tag        (write_tag),
+      .write_replace    (write_replace),
+      .write_replace_way(write_replace_way),
+      .write_covered_end(write_covered_end),
+      .write_start_key  (write_start_key),
+      .write_spill_key  (write_spill_key),
+      .write_row        (write_row),
+      .write_take       (write_fire),
+      .slot_busy        (build_busy)
+  );
+
+  // The write waits for the data port and for sets being looked up
+  assign write_fire = write_valid && live_q && !take && !recovery_uc_clear_valid &&
+      !(accept_u0 && (set_u0 == write_set)) && !(u1_valid_q && (u1_set == write_set));
+  assign write_set_valid = valid_q[write_set];
+
+  always_comb begin
+    write_way = uc_plru_victim(plru_q[write_set]);
+    for (int w = UC_WAYS - 1; w >= 0; w--) begin
+      if (!write_set_valid[w]) begin
+        write_way = UC_WAY_W'(w);
+      end
+    end
+    if (write_replace) begin
+      write_way = write_replace_way;
+    end
+  end
+
+  // Purge keys of I-cache set S: start lines in UC set S, spill lines in S-1
+  assign purge_start_set = icache_uc_purge_set[UC_SET_W-1:0];
+  assign purge_previous  = icache_uc_purge_set - 1'b1;
+
+  always_comb begin
+    for (int s = 0; s < UC_SETS; s++) begin
+      for (int w = 0; w < UC_WAYS; w++) begin
+        purge_hit[s][w] = icache_uc_purge_valid &&
+            (((UC_SET_W'(s) == purge_start_set) &&
+              (start_key_q[s][w].set_high == icache_uc_purge_set[IC_SET_W-1:UC_SET_W]) &&
+              (start_key_q[s][w].way == icache_uc_purge_way)) ||
+             ((UC_SET_W'(s) == purge_previous[UC_SET_W-1:0]) && spill_key_q[s][w].valid &&
+              (start_key_q[s][w].set_high == purge_previous[IC_SET_W-1:UC_SET_W]) &&
+              (spill_key_q[s][w].way == icache_uc_purge_way)));
+      end
+    end
+  end
+
+  // Valid bits: clear, then the write, then invalidations
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < UC_SETS; s++) begin
+        valid_q[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < UC_SETS; s++) begin
+        for (int w = 0; w < UC_WAYS; w++) begin
+          if (recovery_uc_clear_valid) begin
+            valid_q[s][w] <= 1'b0;
+          end else if (write_fire && (UC_SET_W'(s) == write_set) && (UC_WAY_W'(w) == write_way)) begin
+            valid_q[s][w] <= 1'b1;
+          end else if (purge_hit[s][w] ||
+                       (u1_leave && (UC_SET_W'(s) == u1_set) && tag_error_ways[w]) ||
+                       (u2_invalidate && (UC_SET_W'(s) == u2_set_q) &&
+                        (UC_WAY_W'(w) == u2_way_q))) begin
+            valid_q[s][w] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Line facts are only read under a valid bit
+  always_ff @(posedge clk) begin
+    if (write_fire) begin
+      covered_q[write_set][write_way]   <= write_covered_end;
+      start_key_q[write_set][write_way] <= write_start_key;
+      spill_key_q[write_set][write_way] <= write_spill_key;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < UC_SETS; s++) begin
+        plru_q[s] <= '0;
+      end
+    end else if (take) begin
+      plru_q[u1_set] <= uc_plru_touch(plru_q[u1_set], hit_way);
+    end else if (write_fire) begin
+      plru_q[write_set] <= uc_plru_touch(plru_q[write_set], write_way);
+    end
+  end
+
+  // Pseudo-LRU touches of the I-cache lines behind a hit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uc_icache_touch_valid <= '0;
+    end else begin
+      uc_icache_touch_valid[0] <= take;
+      uc_icache_touch_valid[1] <= take && spill_key_q[u1_set][hit_way].valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      uc_icache_touch_set[0] <= {start_key_q[u1_set][hit_way].set_high, u1_set};
+      uc_icache_touch_set[1] <= {start_key_q[u1_set][hit_way].set_high, u1_set} + 1'b1;
+      uc_icache_touch_way[0] <= start_key_q[u1_set][hit_way].way;
+      uc_icache_touch_way[1] <= spill_key_q[u1_set][hit_way].way;
+    end
+  end
+
+  // Arrays
+  assign inject_request = ras_uc_inject.arm &&
+      ((ras_uc_inject.array == ARRAY_UC_TAG) || (ras_uc_inject.array == ARRAY_UC_DATA));
+  assign inject_tag_bit = (32'(inject_bit_q) < UC_TAG_STORED_W) ?
+      TAG_BIT_W'(inject_bit_q) : TAG_BIT_NONE;
+
+  for (genvar w = 0; w < UC_WAYS; w++) begin : g_way
+    logic [UC_TAG_W-1:0] tag_word;
+
+    lth_regfile_1r1w #(
+        .DEPTH(UC_SETS),
+        .WIDTH(UC_TAG_W)
+    ) u_tag (
+        .clk            (clk),
+        .rd_en          (accept_u0),
+        .rd_addr        (set_u0),
+        .rd_data        (tag_word),
+        .rd_parity_error(tag_parity_error[w]),
+        .wr_en          (write_fire && (write_way == UC_WAY_W'(w))),
+        .wr_addr        (write_set),
+        .wr_data        (write_tag),
+        .inject_arm     (inject_pending_q && !inject_data_q && (write_way == UC_WAY_W'(w))),
+        .inject_bit     (inject_tag_bit),
+        .inject_done    (tag_inject_done[w])
+    );
+
+    assign tag_read[w] = lth_uc_tag_t'(tag_word);
+  end
+
+  lth_sram_1p #(
+      .DEPTH       (UC_ROWS),
+      .WIDTH       (UC_ROW_W),
+      .PARITY_GRAIN(UC_SLOT_W)
+  ) u_data (
+      .clk               (clk),
+      .req               (take || write_fire),
+      .we                (write_fire),
+      .addr              (write_fire ? {write_set, write_way} : {u1_set, hit_way}),
+      .wdata             (write_row),
+      .rdata             (row_read),
+      .rdata_parity_error(row_parity_error),
+      .inject_arm        (inject_pending_q && inject_data_q),
+      .inject_bit        (ROW_BIT_W'(inject_bit_q)),
+      .inject_done       (data_inject_done)
+  );
+
+  // Injection flips a bit of the next tag or row written after arming
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_seen_q <= 1'b0;
+      inject_pending_q <= 1'b0;
+    end else begin
+      inject_seen_q <= inject_request;
+      if (inject_request && !inject_seen_q) begin
+        inject_pending_q <= 1'b1;
+      end else if (write_fire) begin
+        inject_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inject_request && !inject_seen_q) begin
+      inject_data_q <= ras_uc_inject.array == ARRAY_UC_DATA;
+      inject_bit_q  <= ras_uc_inject.bit_index;
+    end
+  end
+
+  assign uc_ras_inject_done = (tag_inject_done != '0) || data_inject_done;
+
+  // Parity reports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uc_ras_tag_err_valid  <= 1'b0;
+      uc_ras_data_err_valid <= 1'b0;
+    end else begin
+      uc_ras_tag_err_valid  <= u1_leave && (tag_error_ways != '0);
+      uc_ras_data_err_valid <= u2_leave && data_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (u1_leave) begin
+      uc_ras_tag_err.array <= ARRAY_UC_TAG;
+      uc_ras_tag_err.location <= ERR_LOCATION_W'({u1_set, tag_error_way});
+      uc_ras_tag_err.corrected <= 1'b1;
+    end
+    if (u2_leave) begin
+      uc_ras_data_err.array <= ARRAY_UC_DATA;
+      uc_ras_data_err.location <= ERR_LOCATION_W'({u2_set_q, u2_way_q});
+      uc_ras_data_err.corrected <= 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Testbench backdoor
+  function automatic logic [UC_TAG_STORED_W-1:0] backdoor_tag_word(input int unsigned set,
+                                                                   input int unsigned way);
+    case (way)
+      0: return g_way[0].u_tag.backdoor_read(set);
+      1: return g_way[1].u_tag.backdoor_read(set);
+      2: return g_way[2].u_tag.backdoor_read(set);
+      3: return g_way[3].u_tag.backdoor_read(set);
+      4: return g_way[4].u_tag.backdoor_read(set);
+      5: return g_way[5].u_tag.backdoor_read(set);
+      6: return g_way[6].u_tag.backdoor_read(set);
+      7: return g_way[7].u_tag.backdoor_read(set);
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic lth_uc_line_view_t backdoor_read_line(input int unsigned set,
+                                                           input int unsigned way);
+    lth_uc_line_view_t view;
+    logic [UC_TAG_STORED_W-1:0] tag_word;
+    logic [UC_ROW_STORED_W-1:0] row_word;
+    lth_uc_tag_t tag;
+    view = '0;
+    if ((set >= UC_SETS) || (way >= UC_WAYS)) begin
+      return view;
+    end
+    tag_word = backdoor_tag_word(set, way);
+    row_word = u_data.backdoor_read(set * UC_WAYS + way);
+    tag = lth_uc_tag_t'(tag_word[UC_TAG_W-1:0]);
+    view.valid = valid_q[set][way];
+    view.start_va = {tag.va_high, UC_SET_W'(set), tag.va_low, 1'b0};
+    view.priv = tag.priv;
+    view.mode = uc_mode_of(tag.mode);
+    view.asid = tag.asid;
+    view.covered_end = covered_q[set][way];
+    view.start_key = start_key_q[set][way];
+    view.spill_key = spill_key_q[set][way];
+    view.tag_parity_ok = !(^tag_word);
+    view.data_parity_ok = 1'b1;
+    for (int k = 0; k < UC_SLOTS; k++) begin
+      view.slot[k] = lth_uc_slot_t'(row_word[k*UC_SLOT_W+:UC_SLOT_W]);
+      if ((^row_word[k*UC_SLOT_W+:UC_SLOT_W]) != row_word[UC_ROW_W+k]) begin
+        view.data_parity_ok = 1'b0;
+      end
+    end
+    return view;
+  endfunction
+
+  function automatic void backdoor_flip_tag(input int unsigned set, input int unsigned way,
+                                            input int unsigned bit_index);
+    case (way)
+      0: g_way[0].u_tag.backdoor_flip(set, bit_index);
+      1: g_way[1].u_tag.backdoor_flip(set, bit_index);
+      2: g_way[2].u_tag.backdoor_flip(set, bit_index);
+      3: g_way[3].u_tag.backdoor_flip(set, bit_index);
+      4: g_way[4].u_tag.backdoor_flip(set, bit_index);
+      5: g_way[5].u_tag.backdoor_flip(set, bit_index);
+      6: g_way[6].u_tag.backdoor_flip(set, bit_index);
+      7: g_way[7].u_tag.backdoor_flip(set, bit_index);
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void backdoor_flip_data(input int unsigned set, input int unsigned way,
+                                             input int unsigned bit_index);
+    if ((set < UC_SETS) && (way < UC_WAYS)) begin
+      u_data.backdoor_flip(set * UC_WAYS + way, bit_index);
+    end
+  endfunction
+`endif
+
+endmodule

@@ -1,0 +1,130 @@
+// Assertions on micro-op cache lookups, output lanes and clears
+module lth_uop_cache_checker
+  import lth_pkg::*;
+  import lth_uop_cache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic recovery_uc_squash_valid,
+    input logic recovery_uc_clear_valid,
+    input logic uc_ftq_req_ready_u0,
+    input logic u1_valid_q,
+    input logic [UC_WAYS-1:0] way_match,
+    input logic [UC_WAYS-1:0] way_hit,
+    input logic take,
+    input logic u1_hit,
+    input logic load_out,
+    input logic data_error,
+    input logic write_fire,
+    input logic [UC_WIDTH-1:0] uc_uq_valid_u2,
+    input lth_uq_entry_t [UC_WIDTH-1:0] uc_uq_entry_u2,
+    input logic uq_uc_ready_u2,
+    input logic uc_icache_take_valid_u1,
+    input logic uc_recovery_refetch_valid,
+    input logic uc_ftq_info_valid,
+    input logic [UC_BUILDS-1:0] build_busy,
+    input logic [UC_WAYS-1:0] valid_q[UC_SETS]
+);
+
+  logic reset_applied_q;
+  logic [UC_WIDTH-1:0] lanes_ordered;
+  logic any_line_valid;
+
+  // Asynchronous reset is sampled on purpose here, to check the quiet outputs
+  /* verilator lint_off SYNCASYNCNET */
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_applied_q <= 1'b1;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+  always_comb begin
+    for (int k = 0; k < UC_WIDTH; k++) begin
+      lanes_ordered[k] = (k == 0) || !uc_uq_valid_u2[k] ||
+          (uc_uq_entry_u2[k].pos.offset > uc_uq_entry_u2[(k+UC_WIDTH-1)%UC_WIDTH].pos.offset);
+    end
+  end
+
+  always_comb begin
+    any_line_valid = 1'b0;
+    for (int s = 0; s < UC_SETS; s++) begin
+      any_line_valid = any_line_valid || (valid_q[s] != '0);
+    end
+  end
+
+  // Lookups
+  a_one_way_hits :
+  assert property (@(posedge clk) disable iff (!rst_n) !u1_valid_q || $onehot0(way_match));
+
+  a_hit_in_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n) !u1_hit || $onehot(way_hit));
+
+  a_take_is_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) !take || (u1_valid_q && u1_hit));
+
+  a_take_port :
+  assert property (@(posedge clk) disable iff (!rst_n) uc_icache_take_valid_u1 == take);
+
+  a_write_not_with_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_fire && take));
+
+  // Output lanes
+  a_lanes_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (uc_uq_valid_u2 & (uc_uq_valid_u2 + 1'b1)) == '0);
+
+  a_lanes_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) &lanes_ordered);
+
+  a_lanes_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((uc_uq_valid_u2 != '0) && !uq_uc_ready_u2 && !recovery_uc_squash_valid) |=>
+      ((uc_uq_valid_u2 == $past(
+      uc_uq_valid_u2
+  )) && (uc_uq_entry_u2 == $past(
+      uc_uq_entry_u2
+  ))));
+
+  a_no_bad_row_out :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_out && data_error));
+
+  a_refetch_not_with_info :
+  assert property (@(posedge clk) disable iff (!rst_n) !(uc_recovery_refetch_valid && uc_ftq_info_valid));
+
+  // Clears
+  a_clear_leaves_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    recovery_uc_clear_valid |=> (!any_line_valid && (build_busy == '0)));
+
+  // Reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
+    rst_n || !reset_applied_q || (!uc_ftq_req_ready_u0 && (uc_uq_valid_u2 == '0) &&
+    !uc_icache_take_valid_u1));
+
+endmodule
+
+bind lth_uop_cache lth_uop_cache_checker u_lth_uop_cache_checker (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .recovery_uc_squash_valid (recovery_uc_squash_valid),
+    .recovery_uc_clear_valid  (recovery_uc_clear_valid),
+    .uc_ftq_req_ready_u0      (uc_ftq_req_ready_u0),
+    .u1_valid_q               (u1_valid_q),
+    .way_match                (way_match),
+    .way_hit                  (way_hit),
+    .take                     (take),
+    .u1_hit                   (u1_hit),
+    .load_out                 (load_out),
+    .data_error               (data_error),
+    .write_fire               (write_fire),
+    .uc_uq_valid_u2           (uc_uq_valid_u2),
+    .uc_uq_entry_u2           (uc_uq_entry_u2),
+    .uq_uc_ready_u2           (uq_uc_ready_u2),
+    .uc_icache_take_valid_u1  (uc_icache_take_valid_u1),
+    .uc_recovery_refetch_valid(uc_recovery_refetch_valid),
+    .uc_ftq_info_valid        (uc_ftq_info_valid),
+    .build_busy               (build_busy),
+    .valid_q                  (valid_q)
+);
