@@ -429,7 +429,13 @@ A slot is dropped, whatever its state, when
   that cycle, whose write is cancelled),
 * a squash point is older than its pointer, or lies in its entry, except a
   point at or past the covered end of a completed slot,
-* a purge names its recorded start line or spill line.
+* a purge names its recorded start line or spill line,
+* it is not complete and a micro-op of a younger entry is written to the
+  queue, by the decoder (``decode_uc_valid_d1``) or by the UC itself (its
+  output taken with ``uq_uc_ready_u2``). The queue is written in FTQ order,
+  so such a block can no longer complete (a fetch fault ends a block without
+  an ``end_of_block`` micro-op, for example). A lane of the decoder that
+  completes the slot in the same cycle as a younger lane counts as complete.
 
 Write
 -----

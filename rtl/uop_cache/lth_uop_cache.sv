@@ -422,6 +422,8 @@ module lth_uop_cache
       .line             (icache_uc_line_f2),
       .decode_valid     (decode_uc_valid_d1),
       .decode_entry     (decode_uc_entry_d1),
+      .stream_written   ((out_valid_q != '0) && uq_uc_ready_u2),
+      .stream_ptr       (out_entry_q[0].pos.ptr),
       .write_valid      (write_valid),
       .write_set        (write_set),
       .write_tag        (write_tag),

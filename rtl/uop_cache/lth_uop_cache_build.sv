@@ -40,6 +40,8 @@ module lth_uop_cache_build
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [DECODE_WIDTH-1:0] decode_valid,
     input lth_uq_entry_t [DECODE_WIDTH-1:0] decode_entry,
+    input logic stream_written,
+    input lth_ftq_ptr_t stream_ptr,
 
     // Line write
     output logic write_valid,
@@ -85,6 +87,8 @@ module lth_uop_cache_build
   logic [UC_BUILD_W-1:0] write_idx;
   logic [UC_BUILDS-1:0] line_hit;
   logic [UC_BUILDS-1:0][DECODE_WIDTH-1:0] lane_hit;
+  logic [UC_BUILDS-1:0] end_now;
+  logic [UC_BUILDS-1:0] passed;
   lth_uc_slot_t [DECODE_WIDTH-1:0] lane_slot;
   logic [DECODE_WIDTH-1:0] lane_fault;
   logic [DECODE_WIDTH-1:0][BLOCK_OFFSET_W-1:0] lane_end;
@@ -125,7 +129,7 @@ module lth_uop_cache_build
             (purge_way == build_q[b].start_way)) ||
            (build_q[b].spill_seen && (purge_set == start_set + 1'b1) &&
             (purge_way == build_q[b].spill_way)));
-      drop[b] = busy_q[b] && (clear_valid || squashed || purged);
+      drop[b] = busy_q[b] && (clear_valid || squashed || purged || passed[b]);
       spill_needed[b] = ({1'b0, build_q[b].start_va[LINE_OFFSET_W-1:0]} +
                          (LINE_OFFSET_W + 1)'(build_q[b].covered_end)) >
           (LINE_OFFSET_W + 1)'(LINE_BYTES);
@@ -182,13 +186,25 @@ module lth_uop_cache_build
 
   assign slot_free = !(&busy_q);
 
-  // Facts matched on the FTQ pointer
+  // Facts matched on the FTQ pointer. The queue is written in FTQ order, so
+  // once a younger block is written an unfinished block never finishes (a
+  // fetch fault ends it without an end-of-block micro-op, for one).
   always_comb begin
     for (int b = 0; b < UC_BUILDS; b++) begin
       line_hit[b] = line_valid && busy_q[b] && !build_q[b].complete && (line.ptr == build_q[b].ptr);
+      end_now[b] = 1'b0;
+      passed[b] = !build_q[b].complete && stream_written && ftq_younger(stream_ptr, build_q[b].ptr);
       for (int k = 0; k < DECODE_WIDTH; k++) begin
         lane_hit[b][k] = decode_valid[k] && busy_q[b] && !build_q[b].complete &&
             (decode_entry[k].pos.ptr == build_q[b].ptr);
+        end_now[b] = end_now[b] || (lane_hit[b][k] && decode_entry[k].end_of_block);
+      end
+      for (int k = 0; k < DECODE_WIDTH; k++) begin
+        if (decode_valid[k] && !build_q[b].complete && !end_now[b] && ftq_younger(
+                decode_entry[k].pos.ptr, build_q[b].ptr
+            )) begin
+          passed[b] = 1'b1;
+        end
       end
     end
   end
@@ -198,7 +214,8 @@ module lth_uop_cache_build
       busy_q <= '0;
     end else begin
       for (int b = 0; b < UC_BUILDS; b++) begin
-        if (drop[b] || (write_take && write_hot[b]) || (build_q[b].complete && useless[b])) begin
+        if (drop[b] || (write_take && write_hot[b]) ||
+            (busy_q[b] && build_q[b].complete && useless[b])) begin
           busy_q[b] <= 1'b0;
         end else if (alloc_valid && alloc_hot[b]) begin
           busy_q[b] <= 1'b1;
