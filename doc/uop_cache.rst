@@ -188,12 +188,13 @@ suffixes follow the lookup pipeline below.
      - I-cache way of each touch
    * - ``icache_uc_purge_valid``
      - in
-     - 1
-     - An I-cache line is evicted or invalidated. At most one a cycle.
-   * - ``icache_uc_purge_set``, ``icache_uc_purge_way``
+     - 2
+     - Purge port p is used: I-cache lines of one set are evicted or
+       invalidated. Both ports may be used in one cycle.
+   * - ``icache_uc_purge_set``, ``icache_uc_purge_ways``
      - in
-     - 8, 2
-     - The I-cache set and way of that line
+     - 2 x 8, 2 x 4
+     - The I-cache set of port p and a mask of its ways
    * - ``icache_uc_line_valid_f2``
      - in
      - 1
@@ -461,7 +462,8 @@ sets every node on w's path to point away from w.
 Purge and clear
 ===============
 
-``icache_uc_purge_valid`` with I-cache set S and way W clears, in that cycle,
+A purge port with I-cache set S names every way W whose bit is set in its
+mask. For each such (S, W) it clears, in that cycle,
 
 * every valid line of UC set ``S[5:0]`` whose start key is ``(S[7:6], W)``,
 * every valid line of UC set ``(S - 1)[5:0]`` that has a spill key with way W
@@ -470,6 +472,12 @@ Purge and clear
 and drops every build slot whose start or spill line is (S, W). The cleared
 lines miss for lookups decided in a later cycle. The I-cache acknowledges an
 L2 invalidation no earlier than the cycle after its purges.
+
+For example, a line built from a block at 0x8000_3ff0 (UC set 63) whose 32
+bytes run into the line at 0x8000_4000 has the start key (3, way of the
+start line) and a spill key with the way of the second line, which sits in
+I-cache set 0. A purge of I-cache set 0 then checks UC set 63 for spill keys
+with start set bits 3.
 
 ``recovery_uc_clear_valid`` clears every valid bit and drops every build slot
 in that cycle, and a build write in the same cycle leaves its line invalid.

@@ -10,7 +10,7 @@
 # Runs go to $(LTH_SYN_DIR)/UNIT/STAGE, by default /tmp/lth_S.
 
 SYN_TOP ?= ifu
-SYN_UNITS ?= decode fag ftq icache itlb predecode recovery uop_queue ras
+SYN_UNITS ?= decode fag ftq icache itlb predecode recovery uop_queue uop_cache ras
 
 .PHONY: synth pnr synth-units ram-map-check
 

@@ -36,9 +36,9 @@ module lth_uop_cache
     output logic [1:0] uc_icache_touch_valid,
     output logic [IC_SET_W-1:0] uc_icache_touch_set[2],
     output logic [IC_WAY_W-1:0] uc_icache_touch_way[2],
-    input logic icache_uc_purge_valid,
-    input logic [IC_SET_W-1:0] icache_uc_purge_set,
-    input logic [IC_WAY_W-1:0] icache_uc_purge_way,
+    input logic [UC_PURGES-1:0] icache_uc_purge_valid,
+    input logic [UC_PURGES-1:0][IC_SET_W-1:0] icache_uc_purge_set,
+    input logic [UC_PURGES-1:0][IC_WAYS-1:0] icache_uc_purge_ways,
 
     // Build facts from the fetch path
     input logic icache_uc_line_valid_f2,
@@ -175,8 +175,7 @@ module lth_uop_cache
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Purge
-  logic [UC_SET_W-1:0] purge_start_set;
-  logic [IC_SET_W-1:0] purge_previous;
+  logic [UC_PURGES-1:0][IC_SET_W-1:0] purge_previous;
   logic [UC_WAYS-1:0] purge_hit[UC_SETS];
 
   // Injection
@@ -407,7 +406,7 @@ module lth_uop_cache
       .squash_pos       (recovery_uc_squash.pos),
       .purge_valid      (icache_uc_purge_valid),
       .purge_set        (icache_uc_purge_set),
-      .purge_way        (icache_uc_purge_way),
+      .purge_ways       (icache_uc_purge_ways),
       .lookup_tag       (u1_tag_q),
       .lookup_set       (u1_set),
       .lookup_dup       (lookup_dup),
@@ -455,19 +454,24 @@ module lth_uop_cache
   end
 
   // Purge keys of I-cache set S: start lines in UC set S, spill lines in S-1
-  assign purge_start_set = icache_uc_purge_set[UC_SET_W-1:0];
-  assign purge_previous  = icache_uc_purge_set - 1'b1;
-
   always_comb begin
+    for (int p = 0; p < UC_PURGES; p++) begin
+      purge_previous[p] = icache_uc_purge_set[p] - 1'b1;
+    end
     for (int s = 0; s < UC_SETS; s++) begin
       for (int w = 0; w < UC_WAYS; w++) begin
-        purge_hit[s][w] = icache_uc_purge_valid &&
-            (((UC_SET_W'(s) == purge_start_set) &&
-              (start_key_q[s][w].set_high == icache_uc_purge_set[IC_SET_W-1:UC_SET_W]) &&
-              (start_key_q[s][w].way == icache_uc_purge_way)) ||
-             ((UC_SET_W'(s) == purge_previous[UC_SET_W-1:0]) && spill_key_q[s][w].valid &&
-              (start_key_q[s][w].set_high == purge_previous[IC_SET_W-1:UC_SET_W]) &&
-              (spill_key_q[s][w].way == icache_uc_purge_way)));
+        purge_hit[s][w] = 1'b0;
+        for (int p = 0; p < UC_PURGES; p++) begin
+          if (icache_uc_purge_valid[p] &&
+              (((UC_SET_W'(s) == icache_uc_purge_set[p][UC_SET_W-1:0]) &&
+                (start_key_q[s][w].set_high == icache_uc_purge_set[p][IC_SET_W-1:UC_SET_W]) &&
+                icache_uc_purge_ways[p][start_key_q[s][w].way]) ||
+               ((UC_SET_W'(s) == purge_previous[p][UC_SET_W-1:0]) && spill_key_q[s][w].valid &&
+                (start_key_q[s][w].set_high == purge_previous[p][IC_SET_W-1:UC_SET_W]) &&
+                icache_uc_purge_ways[p][spill_key_q[s][w].way]))) begin
+            purge_hit[s][w] = 1'b1;
+          end
+        end
       end
     end
   end

@@ -16,9 +16,9 @@ module lth_uop_cache_build
     input logic clear_valid,
     input logic squash_valid,
     input lth_fetch_pos_t squash_pos,
-    input logic purge_valid,
-    input logic [IC_SET_W-1:0] purge_set,
-    input logic [IC_WAY_W-1:0] purge_way,
+    input logic [UC_PURGES-1:0] purge_valid,
+    input logic [UC_PURGES-1:0][IC_SET_W-1:0] purge_set,
+    input logic [UC_PURGES-1:0][IC_WAYS-1:0] purge_ways,
 
     // Lookup in its decision cycle
     input  lth_uc_tag_t                 lookup_tag,
@@ -124,11 +124,16 @@ module lth_uop_cache_build
           (ftq_younger(build_q[b].ptr, squash_pos.ptr) ||
            ((build_q[b].ptr == squash_pos.ptr) &&
             !(build_q[b].complete && (squash_pos.offset >= build_q[b].covered_end))));
-      purged = purge_valid &&
-          ((build_q[b].start_seen && (purge_set == start_set) &&
-            (purge_way == build_q[b].start_way)) ||
-           (build_q[b].spill_seen && (purge_set == start_set + 1'b1) &&
-            (purge_way == build_q[b].spill_way)));
+      purged = 1'b0;
+      for (int p = 0; p < UC_PURGES; p++) begin
+        if (purge_valid[p] &&
+            ((build_q[b].start_seen && (purge_set[p] == start_set) &&
+              purge_ways[p][build_q[b].start_way]) ||
+             (build_q[b].spill_seen && (purge_set[p] == start_set + 1'b1) &&
+              purge_ways[p][build_q[b].spill_way]))) begin
+          purged = 1'b1;
+        end
+      end
       drop[b] = busy_q[b] && (clear_valid || squashed || purged || passed[b]);
       spill_needed[b] = ({1'b0, build_q[b].start_va[LINE_OFFSET_W-1:0]} +
                          (LINE_OFFSET_W + 1)'(build_q[b].covered_end)) >

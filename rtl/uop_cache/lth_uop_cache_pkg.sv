@@ -14,6 +14,9 @@ package lth_uop_cache_pkg;
   localparam int unsigned UC_COUNT_W = $clog2(UC_SLOTS + 1);
   localparam int unsigned UC_PLRU_W = UC_WAYS - 1;
 
+  // I-cache purge ports: an eviction and an invalidation can meet in a cycle
+  localparam int unsigned UC_PURGES = 2;
+
   // Build slots
   localparam int unsigned UC_BUILDS = 4;
   localparam int unsigned UC_BUILD_W = $clog2(UC_BUILDS);
