@@ -17,6 +17,8 @@ module lth_predecode
     /* verilator lint_off UNUSEDSIGNAL */
     input lth_squash_t recovery_predecode_squash,
     /* verilator lint_on UNUSEDSIGNAL */
+    // The squash needs no cut point: the micro-op cache owns its entry
+    input logic uc_predecode_cut_skip,
     input logic icache_predecode_valid_f2,
     input lth_fetch_line_t icache_predecode_line_f2,
     output logic predecode_icache_ready_f2,
@@ -172,6 +174,7 @@ module lth_predecode
       .rst_n                    (rst_n),
       .recovery_cut_squash_valid(squash_valid),
       .recovery_cut_squash_pos  (squash_pos),
+      .recovery_cut_skip        (uc_predecode_cut_skip),
       .bound_cut_take_f3        (line_take_f3),
       .bound_cut_first_f3       (line_first_f3),
       .cut_bound_keep_offset_f3 (cut_keep_offset_f3),

@@ -15,6 +15,7 @@ module lth_predecode_cut
     input logic rst_n,
     input logic recovery_cut_squash_valid,
     input lth_fetch_pos_t recovery_cut_squash_pos,
+    input logic recovery_cut_skip,
     input logic bound_cut_take_f3,
     input lth_fetch_pos_t bound_cut_first_f3,
     output logic [BLOCK_OFFSET_W:0] cut_bound_keep_offset_f3,
@@ -28,7 +29,8 @@ module lth_predecode_cut
   logic [CUT_DEPTH-1:0] cut_free;
   logic cut_record;
 
-  assign cut_record = recovery_cut_squash_valid && (recovery_cut_squash_pos.offset != '0);
+  assign cut_record = recovery_cut_squash_valid && (recovery_cut_squash_pos.offset != '0) &&
+      !recovery_cut_skip;
 
   // Points that apply to the access
   always_comb begin

@@ -31,6 +31,9 @@ module lth_uop_cache
     output logic uc_ftq_req_ready_u0,
 
     // I-cache: blocks taken from the fetch path, pseudo-LRU touches, purges
+    output logic uc_icache_decide_valid_u1,
+    output lth_ftq_ptr_t uc_icache_decide_ptr_u1,
+    output logic [BLOCK_OFFSET_W-1:0] uc_icache_decide_begin_u1,
     output logic uc_icache_take_valid_u1,
     output lth_ftq_ptr_t uc_icache_take_ptr_u1,
     output logic [1:0] uc_icache_touch_valid,
@@ -281,6 +284,9 @@ module lth_uop_cache
   assign alloc = u1_advance && u1_eligible && !u1_hit && !lookup_dup && slot_free &&
       !recovery_uc_clear_valid && !u1_cut_valid;
 
+  assign uc_icache_decide_valid_u1 = u1_advance;
+  assign uc_icache_decide_ptr_u1 = u1_req_q.ptr;
+  assign uc_icache_decide_begin_u1 = u1_req_q.begin_offset;
   assign uc_icache_take_valid_u1 = take;
   assign uc_icache_take_ptr_u1 = u1_req_q.ptr;
 

@@ -78,6 +78,7 @@ module tb_lth_predecode;
       .rst_n                          (rst_n),
       .recovery_predecode_squash_valid(squash_valid),
       .recovery_predecode_squash      (squash),
+      .uc_predecode_cut_skip          (1'b0),
       .icache_predecode_valid_f2      (line_valid),
       .icache_predecode_line_f2       (line),
       .predecode_icache_ready_f2      (line_ready),
