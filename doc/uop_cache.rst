@@ -164,6 +164,15 @@ suffixes follow the lookup pipeline below.
      - 1
      - The lookup is accepted in a cycle with valid and ready. Ready does not
        depend on ``ftq_uc_req_valid_u0``.
+   * - ``uc_icache_decide_valid_u1``
+     - out
+     - 1
+     - Pulses once per lookup that leaves u1 by its decision, hit or miss (a
+       lookup removed by a squash gives no pulse)
+   * - ``uc_icache_decide_ptr_u1``, ``uc_icache_decide_begin_u1``
+     - out
+     - ``lth_ftq_ptr_t``, 6
+     - FTQ pointer and begin offset of that lookup
    * - ``uc_icache_take_valid_u1``
      - out
      - 1
@@ -545,6 +554,38 @@ Testbench backdoor
 
 A top-level checker can sweep every set and way each few cycles and compare
 each valid line with the decode of memory at its start address.
+
+In the top level
+================
+
+Every FTQ entry is handed to the I-cache and to the UC in the same cycle.
+The FTQ sees ready only when both are ready, and each side sees valid only
+when the other is ready, so a block is accepted by both or by neither. The
+guess flag is set when the entry's prediction is exactly p0's default
+(``end_offset`` 32, not taken, ``next_va`` the start plus 32).
+
+The I-cache path still looks up every block. ``lth_uop_cache_filter`` sits
+between the I-cache and predecode and holds each line access until the UC
+has decided its entry (``uc_icache_decide_valid_u1``). An access of an entry
+that the UC took is dropped, so predecode and the decoder never see that
+block. A squash at offset k inside a taken entry leaves the UC owning only
+the bytes before k, and the refetched accesses from k pass. Because the
+I-cache still reads its tags for a taken block, its own pseudo-LRU touch
+keeps those lines young, and the touch outputs are not used yet. The filter
+also tells predecode not to keep a cut point for a squash inside a taken
+entry, because no access of that entry from before the squash will arrive.
+
+``lth_uop_cache_join`` passes the older of a UC correction and a predecode
+correction to recovery control, and the older of a UC refetch and a queue
+restart. Recovery treats a refetch like the queue's restart: a delivery-only
+squash at the position and an FTQ rewind to it. Block facts of the UC wait
+in a 4-entry queue behind those of predecode for the FTQ's one facts port,
+and a squash removes the queued facts of its blocks.
+
+The micro-op queue writes the UC's block in a cycle in which its first
+micro-op is the next one in FTQ order, and holds the decoder otherwise. The
+I-cache purge ports are its fill eviction (port 0) and its invalidation probe
+(port 1), and the probe acknowledges one cycle after its last clear.
 
 Reset
 =====
