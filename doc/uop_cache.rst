@@ -234,6 +234,11 @@ suffixes follow the lookup pipeline below.
      - in
      - 1
      - The queue writes every valid lane in this cycle
+   * - ``uc_ftq_fix_valid``, ``uc_ftq_fix``
+     - out
+     - 1, ``lth_fetch_fix_t``
+     - The block check's correction, in the cycle the block is loaded into
+       the output register, for the FTQ entry's prediction
    * - ``uc_ftq_info_valid``
      - out
      - 1
@@ -369,7 +374,12 @@ distance`` for ``BR_COND``, ``BR_JAL`` and ``BR_CALL``, zero otherwise).
 
 The fix and the info are registered with the output. Both are valid for
 exactly one cycle, the first cycle the block is presented on
-``uc_uq_valid_u2``. A block that was cut by a squash before it reached the
+``uc_uq_valid_u2``. The same correction is also given to the FTQ one cycle
+earlier, on ``uc_ftq_fix_valid``, in the cycle the block is loaded. The FTQ
+writes it into the entry's prediction at once, so the micro-op queue already
+reads the corrected taken bit and target when the block's last micro-op
+reaches rename. Recovery applies the correction a cycle later, as it does for
+predecode. A block that was cut by a squash before it reached the
 output register (a squash point inside the block) raises neither, and
 delivers only its lanes before the squash point.
 
@@ -421,7 +431,8 @@ the spill way. An access with ``exc`` other than ``EXC_NONE``, any
 ``poison`` bit set, or ``installed`` clear marks the slot bad.
 
 Micro-ops on ``decode_uc_valid_d1``: each lane whose pointer matches is
-appended in lane order. A micro-op with ``EXC_PAGE_FAULT`` or
+appended in lane order. A lane that the squash of the same cycle removes is
+ignored, because the queue does not write it. A micro-op with ``EXC_PAGE_FAULT`` or
 ``EXC_ACCESS_FAULT`` marks the slot bad, and ``EXC_ILLEGAL`` is kept. The
 micro-op with ``end_of_block`` completes the slot, and its offset plus its size
 is the covered end.
@@ -437,8 +448,9 @@ A slot is dropped, whatever its state, when
 
 * ``recovery_uc_clear_valid`` is high (this includes a slot being written in
   that cycle, whose write is cancelled),
-* a squash point is older than its pointer, or lies in its entry, except a
-  point at or past the covered end of a completed slot,
+* a squash point is older than its pointer, or lies in its entry at or
+  before the offset of a micro-op it has already collected (a fetch-side
+  correction that ends the block early leaves the rest of it coming),
 * a purge names its recorded start line or spill line,
 * it is not complete and a micro-op of a younger entry is written to the
   queue, by the decoder (``decode_uc_valid_d1``) or by the UC itself (its
@@ -583,7 +595,8 @@ in a 4-entry queue behind those of predecode for the FTQ's one facts port,
 and a squash removes the queued facts of its blocks.
 
 The micro-op queue writes the UC's block in a cycle in which its first
-micro-op is the next one in FTQ order, and holds the decoder otherwise. The
+micro-op is the next one in FTQ order and is not removed by that cycle's
+squash, and holds the decoder otherwise. The
 I-cache purge ports are its fill eviction (port 0) and its invalidation probe
 (port 1), and the probe acknowledges one cycle after its last clear.
 

@@ -23,6 +23,11 @@ package lth_tb_pkg;
   localparam int unsigned REDIRECT_BUDGET_CROSSING = 9;
   localparam int unsigned REDIRECT_LIMIT_ICACHE_HIT = 9;
 
+  // Redirect latency on a micro-op cache hit, and the cycle in which the
+  // micro-op cache last wrote a block of each FTQ index into the queue
+  localparam int unsigned REDIRECT_LIMIT_UC_HIT = 5;
+  longint unsigned uc_block_written_cycle[FTQ_DEPTH];
+
   // Plusargs
   function automatic int unsigned arg_int(string name, int unsigned default_value);
     int unsigned value;

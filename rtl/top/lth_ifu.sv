@@ -131,6 +131,11 @@ module lth_ifu
   logic filter_predecode_valid_f2;
   lth_fetch_line_t filter_predecode_line_f2;
   logic filter_icache_ready_f2;
+  logic uc_ftq_fix_valid;
+  // The FTQ takes the entry index and the corrected prediction only
+  // verilator lint_off UNUSEDSIGNAL
+  lth_fetch_fix_t uc_ftq_fix;
+  // verilator lint_on UNUSEDSIGNAL
   logic uc_ftq_info_valid;
   lth_block_info_t uc_ftq_info;
   logic uc_recovery_fix_valid;
@@ -316,6 +321,9 @@ module lth_ifu
       .icache_ftq_prefetch_ready      (icache_ftq_prefetch_ready),
       .predecode_ftq_info_valid_f4    (join_ftq_info_valid),
       .predecode_ftq_info_f4          (join_ftq_info),
+      .uc_ftq_fix_valid               (uc_ftq_fix_valid),
+      .uc_ftq_fix_idx                 (uc_ftq_fix.ptr.idx),
+      .uc_ftq_fix_pred                (uc_ftq_fix.pred),
       .uq_ftq_addr_idx_q              (uq_ftq_addr_idx_q),
       .ftq_uq_addr_q                  (ftq_uq_addr_q),
       .ftq_uq_fault_pc                (ftq_uq_fault_pc),
@@ -453,6 +461,8 @@ module lth_ifu
       .uc_uq_valid_u2           (uc_uq_valid_u2),
       .uc_uq_entry_u2           (uc_uq_entry_u2),
       .uq_uc_ready_u2           (uq_uc_ready_u2),
+      .uc_ftq_fix_valid         (uc_ftq_fix_valid),
+      .uc_ftq_fix               (uc_ftq_fix),
       .uc_ftq_info_valid        (uc_ftq_info_valid),
       .uc_ftq_info              (uc_ftq_info),
       .uc_recovery_fix_valid    (uc_recovery_fix_valid),

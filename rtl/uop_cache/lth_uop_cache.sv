@@ -58,6 +58,8 @@ module lth_uop_cache
     input logic uq_uc_ready_u2,
 
     // Block facts, corrections and refetches
+    output logic uc_ftq_fix_valid,
+    output lth_fetch_fix_t uc_ftq_fix,
     output logic uc_ftq_info_valid,
     output lth_block_info_t uc_ftq_info,
     output logic uc_recovery_fix_valid,
@@ -369,6 +371,12 @@ module lth_uop_cache
     end
   end
 
+  // The FTQ entry takes the corrected prediction as the block enters the
+  // output register, a cycle before recovery applies the same correction,
+  // so the block's micro-ops never reach rename with the old one
+  assign uc_ftq_fix_valid = load_out && !u2_cut_valid && fix_valid;
+  assign uc_ftq_fix = fix;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= '0;
@@ -427,7 +435,7 @@ module lth_uop_cache
       .line             (icache_uc_line_f2),
       .decode_valid     (decode_uc_valid_d1),
       .decode_entry     (decode_uc_entry_d1),
-      .stream_written   ((out_valid_q != '0) && uq_uc_ready_u2),
+      .stream_written   ((uc_uq_valid_u2 != '0) && uq_uc_ready_u2),
       .stream_ptr       (out_entry_q[0].pos.ptr),
       .write_valid      (write_valid),
       .write_set        (write_set),

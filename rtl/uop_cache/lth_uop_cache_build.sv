@@ -88,6 +88,8 @@ module lth_uop_cache_build
   logic [UC_BUILDS-1:0] line_hit;
   logic [UC_BUILDS-1:0][DECODE_WIDTH-1:0] lane_hit;
   logic [UC_BUILDS-1:0] end_now;
+  logic [UC_BUILDS-1:0] holds_squashed;
+  logic [DECODE_WIDTH-1:0] lane_live;
   logic [UC_BUILDS-1:0] passed;
   lth_uc_slot_t [DECODE_WIDTH-1:0] lane_slot;
   logic [DECODE_WIDTH-1:0] lane_fault;
@@ -95,9 +97,12 @@ module lth_uop_cache_build
 
   logic [VA_W-LINE_OFFSET_W-1:0] line_start[UC_BUILDS];
 
-  // Decoder lanes in line format, with their predecode bits
+  // Decoder lanes in line format, with their predecode bits. A lane that this
+  // cycle's squash removes is not written to the queue.
   always_comb begin
     for (int k = 0; k < DECODE_WIDTH; k++) begin
+      lane_live[k] = decode_valid[k] &&
+          !(squash_valid && pos_squashed(decode_entry[k].pos, squash_pos));
       lane_slot[k].valid = 1'b1;
       lane_slot[k].offset = decode_entry[k].pos.offset;
       lane_slot[k].rvc = decode_entry[k].rvc;
@@ -112,6 +117,20 @@ module lth_uop_cache_build
     end
   end
 
+  // A squash inside the entry drops the slot only when it removes a micro-op
+  // already collected: a fetch-side correction that ends the block early
+  // leaves the rest of it coming
+  always_comb begin
+    for (int b = 0; b < UC_BUILDS; b++) begin
+      holds_squashed[b] = 1'b0;
+      for (int s = 0; s < UC_SLOTS; s++) begin
+        if (uops_q[b][s].valid && (uops_q[b][s].offset >= squash_pos.offset)) begin
+          holds_squashed[b] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Drops and the write candidate
   always_comb begin
     for (int b = 0; b < UC_BUILDS; b++) begin
@@ -120,10 +139,8 @@ module lth_uop_cache_build
       logic [IC_SET_W-1:0] start_set;
       line_start[b] = build_q[b].start_va[VA_W-1:LINE_OFFSET_W];
       start_set = build_q[b].start_va[LINE_OFFSET_W+:IC_SET_W];
-      squashed = squash_valid &&
-          (ftq_younger(build_q[b].ptr, squash_pos.ptr) ||
-           ((build_q[b].ptr == squash_pos.ptr) &&
-            !(build_q[b].complete && (squash_pos.offset >= build_q[b].covered_end))));
+      squashed = squash_valid && (ftq_younger(build_q[b].ptr, squash_pos.ptr) ||
+                                  ((build_q[b].ptr == squash_pos.ptr) && holds_squashed[b]));
       purged = 1'b0;
       for (int p = 0; p < UC_PURGES; p++) begin
         if (purge_valid[p] &&
@@ -200,12 +217,12 @@ module lth_uop_cache_build
       end_now[b] = 1'b0;
       passed[b] = !build_q[b].complete && stream_written && ftq_younger(stream_ptr, build_q[b].ptr);
       for (int k = 0; k < DECODE_WIDTH; k++) begin
-        lane_hit[b][k] = decode_valid[k] && busy_q[b] && !build_q[b].complete &&
+        lane_hit[b][k] = lane_live[k] && busy_q[b] && !build_q[b].complete &&
             (decode_entry[k].pos.ptr == build_q[b].ptr);
         end_now[b] = end_now[b] || (lane_hit[b][k] && decode_entry[k].end_of_block);
       end
       for (int k = 0; k < DECODE_WIDTH; k++) begin
-        if (decode_valid[k] && !build_q[b].complete && !end_now[b] && ftq_younger(
+        if (lane_live[k] && !build_q[b].complete && !end_now[b] && ftq_younger(
                 decode_entry[k].pos.ptr, build_q[b].ptr
             )) begin
           passed[b] = 1'b1;

@@ -102,6 +102,7 @@ module lth_uop_queue
   logic write_in_order;
   /* verilator lint_on UNUSEDSIGNAL */
   logic uc_in_order;
+  logic uc_first;
 
   // Banks
   logic [BANKS-1:0] bank_write;
@@ -184,8 +185,11 @@ module lth_uop_queue
   // written, behind the micro-ops the squash leaves.
 
   // The micro-op cache block goes first when it is the next one in FTQ order
-  assign uq_uc_ready_u2 = ready_q && uc_uq_valid_u2[0] && uc_in_order;
-  assign uq_decode_ready_d1 = ready_q && !(uc_uq_valid_u2[0] && uc_in_order);
+  // and this cycle's squash leaves it something to write
+  assign uc_first = uc_uq_valid_u2[0] && uc_in_order &&
+      !(recovery_uq_squash_valid && pos_squashed(uc_uq_entry_u2[0].pos, recovery_uq_squash.pos));
+  assign uq_uc_ready_u2 = ready_q && uc_first;
+  assign uq_decode_ready_d1 = ready_q && !uc_first;
 
   assign decode_accept = uq_decode_ready_d1 && decode_uq_valid_d1[0];
   assign uc_accept = uq_uc_ready_u2 && uc_uq_valid_u2[0];
