@@ -22,6 +22,8 @@ package lth_tb_pkg;
   localparam int unsigned REDIRECT_BUDGET = 8;
   localparam int unsigned REDIRECT_BUDGET_CROSSING = 9;
   localparam int unsigned REDIRECT_LIMIT_ICACHE_HIT = 9;
+  // Error recovery: one L2 round trip, with the L2 models at 20 cycles, plus 60
+  localparam int unsigned RECOVERY_LIMIT = 20 + 60;
 
   // Redirect latency on a micro-op cache hit, and the cycle in which the
   // micro-op cache last wrote a block of each FTQ index into the queue
