@@ -95,9 +95,10 @@ Units
      - ``lth_ras_regs``
      - APB slave for error records, counters and injection.
 
+The micro-op cache (``lth_uop_cache``) is described in its own document.
 The main BTB (``lth_btb``), TAGE (``lth_tage``), return stack
-(``lth_rstack``), indirect predictor (``lth_ittage``) and micro-op cache
-(``lth_uop_cache``) are planned and not built yet. Their interfaces are in
+(``lth_rstack``) and indirect predictor (``lth_ittage``) are planned and not
+built yet. Their interfaces are in
 place: ``lth_fag`` sends a lookup at p0 and takes answers at p2 and p3, and
 the FTQ sends a commit-time update. The top level ties the answers to "no
 prediction" for now.
@@ -144,7 +145,7 @@ instruction whose prediction changed, then restarts p0.
 
    * - Cycle
      - I-cache path
-     - Micro-op cache path (planned)
+     - Micro-op cache path
    * - t+1
      - p0 and f0: PC, FTQ write with bypass, I-cache tag and data address
      - p0 and u0: PC, micro-op cache tag address

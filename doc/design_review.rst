@@ -41,7 +41,8 @@ Plan review
      - High
      - Each line records the end it covers, and a lookup hits only when the
        predicted end is at or before it.
-     - Not built yet (micro-op cache).
+     - Micro-op cache unit test, hits and misses against the covered end,
+       and every top-level test with the micro-op cache on.
    * - R3
      - Checkpoints written at p0 miss the p2 effects of the two blocks
        ahead, so an override or mispredict in them loses a return address
@@ -67,7 +68,9 @@ Plan review
      - Builds in flight are matched by start address, tags sit in per-way
        1R1W register files, and an assertion checks that a lookup hits at
        most one way.
-     - Not built yet (micro-op cache).
+     - Micro-op cache unit test (duplicate builds in flight), and the
+       assertion ``a_one_way_hits`` of the micro-op cache checker in every
+       unit and top-level run.
    * - R6
      - A loop streams from the micro-op cache, its I-cache lines age in the
        pseudo-LRU, fills evict them and inclusion purges the loop again and
@@ -75,7 +78,10 @@ Plan review
      - Medium
      - A micro-op cache hit updates the I-cache pseudo-LRU of the lines it
        was built from.
-     - Not built yet (micro-op cache).
+     - The I-cache path still looks up every block that the micro-op cache
+       delivers, and that lookup touches the pseudo-LRU. The micro-op
+       cache's own touch outputs are not connected yet, and no test
+       measures evictions of a streaming loop.
    * - R7
      - The first block after a redirect is delivered with the micro-BTB's
        prediction before p3 changes it, and the back end follows a stale
@@ -91,7 +97,8 @@ Plan review
      - High
      - Removed with R1: one block is one line, checked before any of its
        micro-ops is written.
-     - Not built yet (micro-op cache).
+     - Assertion ``a_no_bad_row_out`` of the micro-op cache checker, and the
+       unit test's data parity cases.
    * - R9
      - A queue parity error re-predicted from the failing micro-op into a
        new entry, so no micro-op of the old entry carried end-of-block and
@@ -134,7 +141,9 @@ Plan review
      - Each way's 64-bit tag macro also holds the line's 16 data parity
        bits, and micro-op cache tags sit in one 64x64 register file per
        way.
-     - I-cache unit test. The micro-op cache is not built yet.
+     - I-cache unit test. The micro-op cache tags are eight 64-row
+       ``lth_regfile_1r1w`` files, which ``make synth-uop_cache`` maps onto
+       fakeregfile_64x64.
    * - R14
      - The flop arrays exceed the layout flow: the queue alone is about
        100,000 cells and the block about 200,000.
@@ -180,7 +189,9 @@ Second reading
      - High
      - Fence.i and SFENCE.VMA cancel every build being collected or
        waiting, including a write in the same cycle.
-     - Rule in the specification. Not built yet (micro-op cache).
+     - Micro-op cache unit test, fence.i and SFENCE.VMA with a build waiting
+       and with a build write in the same cycle, and the assertion
+       ``a_clear_leaves_nothing`` of the micro-op cache checker.
    * - S3
      - A bit of an FTQ start address flips after the fetch read, so the
        queue's output stage forms wrong PCs for the rest of the block and
@@ -211,7 +222,10 @@ Second reading
        younger than the changed instruction. On a micro-BTB miss the
        micro-op cache line's covered end sets the block end.
      - FTQ unit test, directed case of an override of the first block
-       after a redirect (passes). The micro-op cache part is not built.
+       after a redirect (passes). The micro-op cache takes the line's
+       covered end when the entry holds p0's default prediction, and
+       ``make top-redirect_latency`` measures micro-op cache hits after
+       redirects (5 cycles).
    * - S6
      - Updates that all need the bank prediction is reading halve the
        prediction rate on a steady loop, giving 3.0 micro-ops a cycle.

@@ -36,7 +36,9 @@ What is run
      - The tests of ``dv/tests/top_tests.txt`` on seed 1: every program
        end to end with rename backpressure and random L2 and L2 TLB latency,
        every redirect cause back to back and with a commit in the same
-       cycle, the redirect latency measurement, a 32-bit instruction across
+       cycle, the redirect latency measurement (on I-cache hits and on
+       micro-op cache hits, told apart by the blocks that the micro-op
+       cache writes into the queue), a 32-bit instruction across
        a page whose second half misses in the ITLB and whose second page
        faults, fence.i with fills in flight, SFENCE.VMA during a pending
        ITLB miss, M and S/U fetches of Bare pages under PMP, poisoned fills
@@ -128,13 +130,16 @@ Planned tests
 
 These cases wait for units that are not built yet.
 
-* A micro-op cache build waiting behind lookups when an SFENCE.VMA or
-  fence.i is taken: no line of the old translation becomes valid.
 * An FTQ start-address bit flipped after the fetch read while the block's
   micro-ops wait in the queue: no wrong PC reaches rename, and no micro-op
   is delivered twice.
 * Redirect to a block that is in the micro-op cache but not in the
-  micro-BTB: at most 5 cycles to the first micro-op.
+  micro-BTB, with the micro-BTB built: at most 5 cycles to the first
+  micro-op.
+* The top-level sweep of every valid micro-op cache line against the decode
+  of memory, self- and cross-modifying code while a loop streams from the
+  micro-op cache, an ASID or privilege change that must not hit old lines,
+  and a micro-op cache parity error in the same cycle as a redirect.
 * A 12-instruction loop whose two blocks map to the same predictor bank:
   delivery stays at or above 5.5 micro-ops a cycle.
 * A queue parity error in the same cycle as a p2 override, at the top

@@ -4,10 +4,11 @@ Lethem-IFU is the instruction-supply front end of an out-of-order RV64GC
 server core, written in SystemVerilog for one 400 MHz clock on ASAP7. It
 predicts fetch blocks, fetches them through a VIPT L1 instruction cache and
 ITLB, predecodes and expands compressed code, decodes four instructions a
-cycle and hands micro-ops to a 6-wide rename in program order. The branch
-predictors and the micro-op cache are planned and not built yet, so this
-release fetches sequentially and learns every taken branch from predecode
-and the back end.
+cycle and hands micro-ops to a 6-wide rename in program order. Blocks that
+were decoded before stream from a 4,096-micro-op cache, eight micro-ops a
+cycle. The branch predictors are planned and not built yet, so this release
+fetches sequentially and learns every taken branch from predecode and the
+back end.
 
 ```
              redirect, commit, context                     APB  ras_irq
@@ -35,7 +36,7 @@ and the back end.
       v                                                      v
  +-----------+                                 +------------------+
  | uop cache |-------------------------------->| micro-op queue   |--> rename
- | (planned) |                                 | 64, 6 a cycle    |
+ | 4,096     |                                 | 64, 6 a cycle    |
  +-----------+                                 +------------------+
 ```
 
@@ -65,8 +66,18 @@ and the back end.
   the fetch-block rule and its corrections.
 - 4-wide decoder for RV64IMAFDC, Zicsr, Zifencei and the privileged
   instructions.
-- 64-entry micro-op queue in 8 banks, written in FTQ order, 6 micro-ops a
-  cycle to rename with PCs formed at the output.
+- Micro-op cache of 64 sets by 8 ways by 8 micro-ops, one fetch block a
+  line, tagged by start address and fetch context: lookups beside the
+  I-cache with the hit decided one cycle after the FTQ read, 8 micro-ops a
+  cycle into the queue, a line's covered end against the predicted end,
+  the block check from stored predecode bits, builds from the decoder
+  filtered by installed, poisoned and faulting lines and matched in flight,
+  exact purges by I-cache set and way, fence.i and SFENCE.VMA clears, tag
+  and data parity with invalidation, report and refetch, error injection
+  and a testbench backdoor.
+- 64-entry micro-op queue in 8 banks, written in FTQ order from the decoder
+  and the micro-op cache, 6 micro-ops a cycle to rename with PCs formed at
+  the output.
 - RAS register bank on APB: an error record and a saturating
   corrected-error counter per array class, poisoned-fill and
   dropped-update counters, one-shot error injection, and an interrupt with
@@ -79,6 +90,8 @@ and the back end.
 - `doc/interface.rst`: everything seen at the ports, the micro-op format,
   the RAS register map and the targets.
 - `doc/architecture.rst`: how the inside works.
+- `doc/uop_cache.rst`: the micro-op cache, precisely enough to model and
+  test it from.
 - `doc/design_review.rst`: the review findings and what covers each.
 - `doc/protocol_model.rst`: the Murphi models of the I-cache fill and
   invalidation protocol and the rules they fixed.
@@ -113,8 +126,8 @@ committed traces).
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency` |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured (no micro-op cache) | |
-| Micro-op delivery on loop kernels | at least 5.5 a cycle | 0.89 (kernel_alu), 0.78 (kernel_mixed), 1.10 (kernel_norvc) | `make top-delivery_upc` |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (11 samples on seed 1) | `make top-redirect_latency` |
+| Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.50 (kernel_alu), 1.10 (kernel_mixed), 1.70 (kernel_norvc) | `make top-delivery_upc` |
 | Error recovery, ITLB (APB injection) | one L2 round trip + 60 cycles (80) | 58 cycles worst on seed 1 (63 over seeds 1 to 8) | `make top-itlb_inject_apb` |
 | Error recovery, ITLB (backdoor flips) | one L2 round trip + 60 cycles (80) | 48 cycles worst on seed 1 (66 over seeds 1 to 6) | `make top-itlb_inject_backdoor` |
 | Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
@@ -128,8 +141,26 @@ committed traces).
 ## Known issues
 
 - Not built yet: the micro-BTB, main BTB, TAGE, return stack, indirect
-  predictor, micro-op cache, and parity checking and recovery in the
-  I-cache, FTQ and micro-op queue. Their error records stay empty.
+  predictor, and parity checking and recovery in the I-cache, FTQ and
+  micro-op queue. Their error records stay empty.
+- The I-cache path still looks up, translates and reads the data arrays for
+  every block that the micro-op cache delivers, and a filter in front of
+  predecode drops those accesses. Streaming is therefore paced by the
+  I-cache's one access a cycle (two for a block that crosses a line), and
+  the data arrays are read in steady streaming.
+- The micro-op cache's pseudo-LRU touch outputs are not connected. The
+  I-cache's own lookup of every delivered block touches those lines instead.
+- Without a micro-BTB every block carries p0's default prediction, so the
+  micro-op cache takes every line's covered end and raises a fetch-side
+  correction for each line that ends before 32 bytes, each of which costs
+  a squash and a restart of prediction.
+- The micro-op cache's block facts share the FTQ's one facts port with
+  predecode and wait in a 4-entry queue; when it is full the oldest waiting
+  facts are dropped, and that block's predictor update goes without them.
+- The micro-op cache writes the corrected prediction into its FTQ entry a
+  cycle before recovery control takes the correction. If a queue parity
+  restart for a younger position won that cycle, the entry would keep the
+  correction without its squash. The queue restart is not built.
 - The I-cache, FTQ and micro-op queue do not report injection done, so an
   injection armed for their classes flips one word but `ARM` stays set
   until software clears it. The FTQ takes a new flip in every cycle that
@@ -160,7 +191,7 @@ committed traces).
   7 have directed I-cache unit tests; traces 3 and 4 (a fence.i or an
   invalidation in a fill's install cycle) are reached only by random
   traffic, trace 1 cannot happen in this design (an assertion checks it),
-  and trace 6 needs the micro-op cache.
+  and trace 6, which needs the micro-op cache, has no directed test yet.
 - PMP regions that govern instruction fetch must cover whole 4 KiB pages,
   because the ITLB keeps one PMP answer per page.
 - The reset-quiet assertions start at the second clock edge of reset: with
