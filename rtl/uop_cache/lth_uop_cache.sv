@@ -142,6 +142,8 @@ module lth_uop_cache
   logic u2_advance;
   logic u2_cut_now;
   logic u2_cut_valid;
+  logic [BLOCK_OFFSET_W-1:0] u2_block_end;
+  logic u2_cut;
   logic [BLOCK_OFFSET_W-1:0] u2_cut_offset;
   lth_uc_slot_t [UC_SLOTS-1:0] row_read;
   logic [UC_SLOTS-1:0] row_parity_error;
@@ -284,7 +286,7 @@ module lth_uop_cache
   // A tag match refused only by the covered end is rebuilt into that way
   assign alloc_replace = (way_match != '0);
   assign alloc = u1_advance && u1_eligible && !u1_hit && !lookup_dup && slot_free &&
-      !recovery_uc_clear_valid && !u1_cut_valid;
+      !recovery_uc_clear_valid;
 
   assign uc_icache_decide_valid_u1 = u1_advance;
   assign uc_icache_decide_ptr_u1 = u1_req_q.ptr;
@@ -339,6 +341,10 @@ module lth_uop_cache
     end
   end
 
+  // Only a squash point below the block end cuts the block
+  assign u2_block_end = u2_guess_q ? u2_covered_q : u2_pred_q.end_offset;
+  assign u2_cut = u2_cut_valid && (u2_cut_offset < u2_block_end);
+
   assign data_error = row_parity_error != '0;
 
   lth_uop_cache_deliver u_deliver (
@@ -348,7 +354,7 @@ module lth_uop_cache
       .pred       (u2_pred_q),
       .guess      (u2_guess_q),
       .covered_end(u2_covered_q),
-      .cut_valid  (u2_cut_valid),
+      .cut_valid  (u2_cut),
       .cut_offset (u2_cut_offset),
       .lane_valid (lane_valid),
       .lane_entry (lane_entry),
@@ -359,7 +365,7 @@ module lth_uop_cache
   );
 
   // A cut block never delivers its end, so only parity can refuse it
-  assign refuse_block = data_error || (refuse && !u2_cut_valid);
+  assign refuse_block = data_error || (refuse && !u2_cut);
   assign load_out = u2_advance && !refuse_block;
   assign u2_invalidate = (u2_leave && data_error) || (u2_advance && refuse_block);
 
@@ -374,7 +380,7 @@ module lth_uop_cache
   // The FTQ entry takes the corrected prediction as the block enters the
   // output register, a cycle before recovery applies the same correction,
   // so the block's micro-ops never reach rename with the old one
-  assign uc_ftq_fix_valid = load_out && !u2_cut_valid && fix_valid;
+  assign uc_ftq_fix_valid = load_out && !u2_cut && fix_valid;
   assign uc_ftq_fix = fix;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -391,8 +397,8 @@ module lth_uop_cache
       end else if (recovery_uc_squash_valid) begin
         out_valid_q <= out_valid_q & ~out_squashed;
       end
-      uc_ftq_info_valid <= load_out && !u2_cut_valid;
-      uc_recovery_fix_valid <= load_out && !u2_cut_valid && fix_valid;
+      uc_ftq_info_valid <= load_out && !u2_cut;
+      uc_recovery_fix_valid <= load_out && !u2_cut && fix_valid;
       uc_recovery_refetch_valid <= u2_advance && refuse_block;
     end
   end

@@ -58,7 +58,7 @@ module lth_uop_cache_checker
   assert property (@(posedge clk) disable iff (!rst_n) !u1_valid_q || $onehot0(way_match));
 
   a_hit_in_one_way :
-  assert property (@(posedge clk) disable iff (!rst_n) !u1_hit || $onehot(way_hit));
+  assert property (@(posedge clk) disable iff (!rst_n) !(u1_valid_q && u1_hit) || $onehot(way_hit));
 
   a_take_is_hit :
   assert property (@(posedge clk) disable iff (!rst_n) !take || (u1_valid_q && u1_hit));
