@@ -379,9 +379,13 @@ earlier, on ``uc_ftq_fix_valid``, in the cycle the block is loaded. The FTQ
 writes it into the entry's prediction at once, so the micro-op queue already
 reads the corrected taken bit and target when the block's last micro-op
 reaches rename. Recovery applies the correction a cycle later, as it does for
-predecode. A block that was cut by a squash before it reached the
-output register (a squash point inside the block) raises neither, and
-delivers only its lanes before the squash point.
+predecode.
+
+A squash point in the block's entry while the block is in u1 or u2 cuts the
+block when it lies below the block end ``E``. A cut block delivers only its
+lanes before the point, the end check and its refusal do not apply, and it
+raises neither a correction nor block facts. A point at or past ``E``
+leaves the block whole.
 
 Streaming and build modes
 =========================
@@ -414,9 +418,10 @@ unless one of these holds, in which case nothing is built:
   high.
 
 The slot records the FTQ pointer, the start address, the context and the set.
-When the miss came only from the covered-end rule (a valid way matched the
-tag but its covered end was short of the prediction), the slot also records
-that way, and the build will overwrite it. A tag is present in at most one
+When a valid way with a good tag matches but its covered end is short of the
+prediction, the slot also records that way, and the build will overwrite it.
+This holds also when a tag parity error in another way made the lookup
+miss. A tag is present in at most one
 valid line, so a build is never started for a tag that is already present in
 any other way, and no build for such a tag is ever written.
 
@@ -539,8 +544,9 @@ Error injection
 ===============
 
 When ``ras_uc_inject.arm`` rises with ``array`` ``ARRAY_UC_TAG``, the bit
-``bit_index`` of the next tag word written (0 to 61, bit 61 being the
-parity bit) is flipped. With ``ARRAY_UC_DATA`` it is bit ``bit_index`` of the
+``bit_index`` of the next tag word written after that cycle (0 to 61, bit 61
+being the parity bit) is flipped. A write in the cycle in which arm rises is
+not flipped. With ``ARRAY_UC_DATA`` it is bit ``bit_index`` of the
 next data row written (0 to 927). ``uc_ras_inject_done`` pulses in the cycle
 of that write. An index past the word flips nothing and still completes.
 
