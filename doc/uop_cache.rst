@@ -453,9 +453,11 @@ A slot is dropped, whatever its state, when
 
 * ``recovery_uc_clear_valid`` is high (this includes a slot being written in
   that cycle, whose write is cancelled),
-* a squash point is older than its pointer, or lies in its entry at or
-  before the offset of a micro-op it has already collected (a fetch-side
-  correction that ends the block early leaves the rest of it coming),
+* a squash point is older than its pointer, is at offset 0 of its entry
+  (the entry is gone and its index will be given to another block), or lies
+  in its entry at or before the offset of a micro-op it has already
+  collected (a fetch-side correction that ends the block early leaves the
+  rest of it coming),
 * a purge names its recorded start line or spill line,
 * it is not complete and a micro-op of a younger entry is written to the
   queue, by the decoder (``decode_uc_valid_d1``) or by the UC itself (its

@@ -117,9 +117,9 @@ module lth_uop_cache_build
     end
   end
 
-  // A squash inside the entry drops the slot only when it removes a micro-op
-  // already collected: a fetch-side correction that ends the block early
-  // leaves the rest of it coming
+  // A squash inside the entry drops the slot only when it removes the whole
+  // entry or a micro-op already collected: a fetch-side correction that ends
+  // the block early leaves the rest of it coming
   always_comb begin
     for (int b = 0; b < UC_BUILDS; b++) begin
       holds_squashed[b] = 1'b0;
@@ -140,7 +140,8 @@ module lth_uop_cache_build
       line_start[b] = build_q[b].start_va[VA_W-1:LINE_OFFSET_W];
       start_set = build_q[b].start_va[LINE_OFFSET_W+:IC_SET_W];
       squashed = squash_valid && (ftq_younger(build_q[b].ptr, squash_pos.ptr) ||
-                                  ((build_q[b].ptr == squash_pos.ptr) && holds_squashed[b]));
+                                  ((build_q[b].ptr == squash_pos.ptr) &&
+                                   ((squash_pos.offset == '0) || holds_squashed[b])));
       purged = 1'b0;
       for (int p = 0; p < UC_PURGES; p++) begin
         if (purge_valid[p] &&
