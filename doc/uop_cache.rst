@@ -4,8 +4,7 @@ Micro-op cache
 
 The micro-op cache (``lth_uop_cache``) keeps the decoded micro-ops of recently
 fetched blocks, so a block that hits is written into the micro-op queue eight
-micro-ops a cycle without touching the I-cache data arrays, predecode or the
-decoder. It holds 4,096 micro-ops as 64 sets by 8 ways by 8 micro-ops, and one
+micro-ops a cycle and never goes through predecode or the decoder. It holds 4,096 micro-ops as 64 sets by 8 ways by 8 micro-ops, and one
 line holds exactly one fetch block. Every FTQ entry that the fetch path takes
 is also looked up here. A miss goes down the I-cache path as before, and the
 decoder's micro-ops of that block are collected and written back as a new
