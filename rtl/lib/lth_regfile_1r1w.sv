@@ -12,6 +12,8 @@ module lth_regfile_1r1w #(
     parameter int unsigned WIDTH = 46,
     parameter int unsigned PARITY_GRAIN = WIDTH,
     parameter bit STORE_PARITY = 1'b1,
+    // Map onto a macro in the layout flow even below FLOP_MAX_BITS
+    parameter bit PREFER_MACRO = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned PARITY_W = (WIDTH + PARITY_GRAIN - 1) / PARITY_GRAIN,
     localparam int unsigned STORED_W = WIDTH + (STORE_PARITY ? PARITY_W : 0),
@@ -91,7 +93,7 @@ module lth_regfile_1r1w #(
   localparam bit MACRO_BUILD = 1'b0;
 `endif
 
-  localparam bit USE_MACROS = MACRO_BUILD && (DEPTH * STORED_W > FLOP_MAX_BITS);
+  localparam bit USE_MACROS = MACRO_BUILD && (PREFER_MACRO || (DEPTH * STORED_W > FLOP_MAX_BITS));
 
   // Stays empty when the array sits in macros
   /* verilator lint_off UNUSEDSIGNAL */

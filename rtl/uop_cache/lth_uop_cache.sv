@@ -569,9 +569,13 @@ module lth_uop_cache
   for (genvar w = 0; w < UC_WAYS; w++) begin : g_way
     logic [UC_TAG_W-1:0] tag_word;
 
+    // Each way's tags fill one 64x64 register-file macro, which is smaller
+    // than the same bits in flops, so the macro is asked for below the
+    // wrapper's flop limit
     lth_regfile_1r1w #(
-        .DEPTH(UC_SETS),
-        .WIDTH(UC_TAG_W)
+        .DEPTH       (UC_SETS),
+        .WIDTH       (UC_TAG_W),
+        .PREFER_MACRO(1'b1)
     ) u_tag (
         .clk            (clk),
         .rd_en          (accept_u0),
