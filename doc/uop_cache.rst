@@ -139,7 +139,8 @@ suffixes follow the lookup pipeline below.
    * - ``recovery_uc_squash``
      - in
      - ``lth_squash_t``
-     - The squash point. ``delivery_only`` is treated like any squash.
+     - The squash point. A delivery-only squash removes lookups and lanes
+       like any other.
    * - ``recovery_uc_clear_valid``
      - in
      - 1
@@ -597,7 +598,12 @@ entry, because no access of that entry from before the squash will arrive.
 ``lth_uop_cache_join`` passes the older of a UC correction and a predecode
 correction to recovery control, and the older of a UC refetch and a queue
 restart. Recovery treats a refetch like the queue's restart: a delivery-only
-squash at the position and an FTQ rewind to it. Block facts of the UC wait
+squash at the position and an FTQ rewind to it. The queue's order check
+counts any squash in an entry as ending that entry, so after a refetch of
+entry P the UC itself holds back (keeps ``uc_uq_valid_u2`` low for) every
+block younger than P until the decoder has written P's ``end_of_block``
+micro-op or any micro-op of a younger entry, or until a squash older than P,
+or one in P that is not delivery-only, arrives. Block facts of the UC wait
 in a 4-entry queue behind those of predecode for the FTQ's one facts port,
 and a squash removes the queued facts of its blocks.
 
