@@ -157,6 +157,10 @@ committed traces).
 - The micro-op cache's block facts share the FTQ's one facts port with
   predecode and wait in a 4-entry queue; when it is full the oldest waiting
   facts are dropped, and that block's predictor update goes without them.
+- The micro-op queue's order check counts a delivery-only squash in an
+  entry as ending that entry. The micro-op cache works around it for its
+  own refetches by holding younger blocks itself. The queue's parity
+  restart, not built, will need the order check fixed.
 - The micro-op cache writes the corrected prediction into its FTQ entry a
   cycle before recovery control takes the correction. If a queue parity
   restart for a younger position won that cycle, the entry would keep the
