@@ -600,10 +600,11 @@ correction to recovery control, and the older of a UC refetch and a queue
 restart. Recovery treats a refetch like the queue's restart: a delivery-only
 squash at the position and an FTQ rewind to it. The queue's order check
 counts any squash in an entry as ending that entry, so after a refetch of
-entry P the UC itself holds back (keeps ``uc_uq_valid_u2`` low for) every
-block younger than P until the decoder has written P's ``end_of_block``
-micro-op or any micro-op of a younger entry, or until a squash older than P,
-or one in P that is not delivery-only, arrives. Block facts of the UC wait
+entry P ``lth_uop_cache_order``, between the UC output and the queue, holds
+back every UC block younger than P until the decoder has written P's
+``end_of_block`` micro-op or any micro-op of a younger entry, or until a
+squash older than P, or one in P that is not delivery-only, arrives. The
+UC's own ports behave as described above. Block facts of the UC wait
 in a 4-entry queue behind those of predecode for the FTQ's one facts port,
 and a squash removes the queued facts of its blocks.
 

@@ -105,6 +105,9 @@ module lth_ifu
 
   // Micro-op cache path into the queue
   logic [UC_WIDTH-1:0] uc_uq_valid_u2;
+  logic [UC_WIDTH-1:0] order_uq_valid_u2;
+  lth_ftq_ptr_t [DECODE_WIDTH-1:0] decode_order_ptr_d1;
+  logic [DECODE_WIDTH-1:0] decode_order_end_d1;
   lth_uq_entry_t [UC_WIDTH-1:0] uc_uq_entry_u2;
   logic uq_uc_ready_u2;
 
@@ -505,6 +508,28 @@ module lth_ifu
       .predecode_filter_ready_f2   (predecode_icache_ready_f2)
   );
 
+  always_comb begin
+    for (int k = 0; k < DECODE_WIDTH; k++) begin
+      decode_order_ptr_d1[k] = decode_uq_entry_d1[k].pos.ptr;
+      decode_order_end_d1[k] = decode_uq_entry_d1[k].end_of_block;
+    end
+  end
+
+  lth_uop_cache_order u_uop_cache_order (
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .recovery_order_squash_valid(recovery_all_squash_valid),
+      .recovery_order_squash      (recovery_all_squash),
+      .uc_order_refetch_valid     (uc_recovery_refetch_valid),
+      .uc_order_refetch_ptr       (uc_recovery_refetch_pos.ptr),
+      .decode_order_written_d1    (decode_uq_valid_d1 & {DECODE_WIDTH{uq_decode_ready_d1}}),
+      .decode_order_ptr_d1        (decode_order_ptr_d1),
+      .decode_order_end_d1        (decode_order_end_d1),
+      .uc_order_valid_u2          (uc_uq_valid_u2),
+      .uc_order_ptr_u2            (uc_uq_entry_u2[0].pos.ptr),
+      .order_uq_valid_u2          (order_uq_valid_u2)
+  );
+
   lth_uop_cache_join u_uop_cache_join (
       .clk                        (clk),
       .rst_n                      (rst_sync_n),
@@ -539,7 +564,7 @@ module lth_ifu
       .decode_uq_valid_d1       (decode_uq_valid_d1),
       .decode_uq_entry_d1       (decode_uq_entry_d1),
       .uq_decode_ready_d1       (uq_decode_ready_d1),
-      .uc_uq_valid_u2           (uc_uq_valid_u2),
+      .uc_uq_valid_u2           (order_uq_valid_u2),
       .uc_uq_entry_u2           (uc_uq_entry_u2),
       .uq_uc_ready_u2           (uq_uc_ready_u2),
       .uq_ftq_addr_idx_q        (uq_ftq_addr_idx_q),

@@ -18,7 +18,10 @@ module lth_uop_cache
     // Recovery
     input lth_ctx_t recovery_uc_ctx,
     input logic recovery_uc_squash_valid,
+    // A delivery-only squash drops the same lookups as any other
+    /* verilator lint_off UNUSEDSIGNAL */
     input lth_squash_t recovery_uc_squash,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic recovery_uc_clear_valid,
 
     // Lookup
@@ -160,10 +163,6 @@ module lth_uop_cache
   lth_uq_entry_t [UC_WIDTH-1:0] out_entry_q;
   logic out_free;
   logic [UC_WIDTH-1:0] out_squashed;
-  logic refetch_hold_q;
-  lth_ftq_ptr_t refetch_ptr_q;
-  logic refetch_release;
-  logic out_behind_refetch;
 
   // Build write
   logic write_valid;
@@ -415,42 +414,7 @@ module lth_uop_cache
     end
   end
 
-  // A refused block goes back through the decode path on a delivery-only
-  // squash, which the queue does not count as ending the entry. We hold every
-  // younger block until the decode path has written the refetched one, or
-  // until a squash really ends it.
-  always_comb begin
-    refetch_release = recovery_uc_squash_valid &&
-        (ftq_younger(refetch_ptr_q, recovery_uc_squash.pos.ptr) ||
-         ((recovery_uc_squash.pos.ptr == refetch_ptr_q) && !recovery_uc_squash.delivery_only));
-    for (int k = 0; k < DECODE_WIDTH; k++) begin
-      if (decode_uc_valid_d1[k] && (ftq_younger(
-              decode_uc_entry_d1[k].pos.ptr, refetch_ptr_q
-          ) || ((decode_uc_entry_d1[k].pos.ptr == refetch_ptr_q) &&
-                decode_uc_entry_d1[k].end_of_block))) begin
-        refetch_release = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refetch_hold_q <= 1'b0;
-    end else if (u2_advance && refuse_block) begin
-      refetch_hold_q <= 1'b1;
-    end else if (refetch_release) begin
-      refetch_hold_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (u2_advance && refuse_block) begin
-      refetch_ptr_q <= u2_ptr_q;
-    end
-  end
-
-  assign out_behind_refetch = refetch_hold_q && ftq_younger(out_entry_q[0].pos.ptr, refetch_ptr_q);
-  assign uc_uq_valid_u2 = out_behind_refetch ? '0 : out_valid_q;
+  assign uc_uq_valid_u2 = out_valid_q;
   assign uc_uq_entry_u2 = out_entry_q;
 
   // Builds
