@@ -30,6 +30,9 @@ package lth_tb_pkg;
   localparam int unsigned REDIRECT_LIMIT_UC_HIT = 5;
   longint unsigned uc_block_written_cycle[FTQ_DEPTH];
 
+  // Micro-ops a cycle that must reach rename on the loop kernels
+  localparam real DELIVERY_TARGET_UPC = 5.5;
+
   // Plusargs
   function automatic int unsigned arg_int(string name, int unsigned default_value);
     int unsigned value;

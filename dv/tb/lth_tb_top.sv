@@ -126,6 +126,7 @@ module lth_tb_top;
       .ifu_l2_req_valid(ifu_l2_req_valid),
       .l2_ifu_resp_valid(l2_ifu_resp_valid),
       .ifu_l2tlb_req_valid(ifu_l2tlb_req_valid),
+      .ifu_l2_inv_ready(ifu_l2_inv_ready),
       .done(backend_done),
       .last_commit_cycle(last_commit_cycle)
   );
@@ -251,6 +252,13 @@ module lth_tb_top;
                  u_backend.steady_first_step, u_backend.steady_last_step, cycles,
                  u_backend.steady_taken);
         $display("MEASURE delivery_upc %s %0.2f", program_name, real'(delivered) / real'(cycles));
+        if (real'(delivered) < DELIVERY_TARGET_UPC * real'(cycles)) begin
+          tb_error($sformatf(
+                   "delivery of %0.2f micro-ops a cycle is below the target of %0.1f",
+                   real'(delivered) / real'(cycles),
+                   DELIVERY_TARGET_UPC
+                   ));
+        end
       end
     end
   endfunction
