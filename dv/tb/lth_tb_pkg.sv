@@ -25,6 +25,11 @@ package lth_tb_pkg;
   // Error recovery: one L2 round trip, with the L2 models at 20 cycles, plus 60
   localparam int unsigned RECOVERY_LIMIT = 20 + 60;
 
+  // Redirect latency on a micro-op cache hit, and the cycle in which the
+  // micro-op cache last wrote a block of each FTQ index into the queue
+  localparam int unsigned REDIRECT_LIMIT_UC_HIT = 5;
+  longint unsigned uc_block_written_cycle[FTQ_DEPTH];
+
   // Micro-ops a cycle that must reach rename on the loop kernels
   localparam real DELIVERY_TARGET_UPC = 5.5;
 
