@@ -15,6 +15,18 @@ package lth_uop_cache_ref_pkg;
   localparam int unsigned ROW_PARITY_LSB = 920;
   localparam int unsigned NO_CUT = 64;
 
+  // Rows written into the micro-op data array, one entry per write, filled by
+  // the probe bound into lth_sram_1p
+  int data_writes[$];
+  logic [63:0] tag_writes[$];
+
+  // Tag word as the document lays it out: start bits 47:12 and 5:1, privilege, mode, ASID
+  function automatic logic [TAG_WORD_BITS-2:0] tag_word(logic [VA_W-1:0] va, lth_ctx_t ctx);
+    logic [1:0] mode;
+    mode = (ctx_mode(ctx) == SATP_SV39) ? 2'd1 : ((ctx_mode(ctx) == SATP_SV48) ? 2'd2 : 2'd0);
+    return {va[47:12], va[5:1], ctx.priv, mode, ctx.asid};
+  endfunction
+
   typedef struct {
     bit valid;
     logic [BLOCK_OFFSET_W-1:0] offset;
@@ -58,6 +70,7 @@ package lth_uop_cache_ref_pkg;
     bit done;
     bit writable;
     bit bad;
+    bit reject;
     lth_ftq_ptr_t ptr;
     logic [VA_W-1:0] start_va;
     lth_ctx_t ctx;
@@ -92,6 +105,12 @@ package lth_uop_cache_ref_pkg;
     lth_uq_entry_t dec_entry[DECODE_WIDTH];
     bit uq_ready;
     lth_inject_t inject;
+    bit inject_done;
+    bit write_valid;
+    int write_set;
+    int write_way;
+    bit tag_valid;
+    logic [TAG_WORD_BITS-2:0] tag;
   } uc_in_t;
 
   // Registered outputs, expected one cycle after the event
@@ -191,6 +210,7 @@ package lth_uop_cache_ref_pkg;
     lth_ftq_ptr_t take_ptr;
     string problems[$];
     drop_cause_e drop_cause[BUILD_SLOTS];
+    bit valid_at_start[UC_SETS][UC_WAYS];
 
     function new();
       for (int s = 0; s < UC_SETS; s++) begin
@@ -468,7 +488,7 @@ package lth_uop_cache_ref_pkg;
             ev.build_completed = 1'b1;
             if (build[b].bad || !build[b].start_seen ||
                 (spills(build[b].start_va, build[b].covered_end) && !build[b].spill_seen)) begin
-              build[b].busy = 1'b0;
+              build[b].reject = 1'b1;
               ev.build_dropped_bad = 1'b1;
             end
           end
@@ -517,10 +537,12 @@ package lth_uop_cache_ref_pkg;
       bit u1_was_valid;
       int u1_set;
       int write_slot;
-      bit u1_blocked;
 
       late = '{default: '0};
       ev = '{default: '0};
+      for (int st = 0; st < UC_SETS; st++) begin
+        for (int w = 0; w < UC_WAYS; w++) valid_at_start[st][w] = line[st][w].valid;
+      end
       take_valid = 1'b0;
       sq = in.squash_valid;
       sp = in.squash;
@@ -626,9 +648,51 @@ package lth_uop_cache_ref_pkg;
         u1.set = int'(in.req.start_va[11:6]);
       end
 
-      // Collection. The build write is applied by write() once the unit is seen to make it.
+      // Collection, then the build write the unit made this cycle
       collect(in);
       for (int b = 0; b < BUILD_SLOTS; b++) drop_cause[b] = DROP_NONE;
+      write_slot = -1;
+      if (in.write_valid != in.tag_valid) problem("tag and data arrays not written in the same cycle");
+      if (in.write_valid) begin
+        for (int b = BUILD_SLOTS - 1; b >= 0; b--) begin
+          if (build[b].busy && build[b].done && build[b].writable && !build[b].reject &&
+              (build[b].set == in.write_set) && (tag_word(build[b].start_va, build[b].ctx) == in.tag)) begin
+            write_slot = b;
+          end
+        end
+        if (write_slot < 0) begin
+          problem($sformatf("build write to set %0d way %0d with no completed build of that set", in.write_set,
+                            in.write_way));
+        end
+      end
+      if (write_slot >= 0) begin
+        uc_build_t b;
+        int want;
+        bit valid_before[UC_WAYS];
+        b = build[write_slot];
+        for (int w = 0; w < UC_WAYS; w++) valid_before[w] = valid_at_start[b.set][w];
+        want = write_way(b, valid_before, plru[b.set]);
+        if (want != in.write_way) begin
+          problem($sformatf("build of %h written to set %0d way %0d, model way %0d", b.start_va, b.set,
+                            in.write_way, want));
+        end
+        if ((u1_was_valid && (u1_set == b.set)) ||
+            (in.req_valid && in.req_ready && (int'(in.req.start_va[11:6]) == b.set))) begin
+          problem($sformatf("build write to set %0d while a lookup of that set is in u0 or u1", b.set));
+        end
+        if (in.inject.arm && (in.inject.array inside {ARRAY_UC_TAG, ARRAY_UC_DATA}) && !in.inject_done) begin
+          problem("build write with injection armed and no uc_ras_inject_done");
+        end
+        ev.wrote = 1'b1;
+        ev.write_set = b.set;
+        ev.write_way = in.write_way;
+        ev.write_overwrote = b.has_way;
+        ev.write_victim = !b.has_way && (valid_before == '{default: 1'b1});
+        ev.write_purged = in.purge_valid && slot_uses(b, in.purge_set, in.purge_way);
+        ev.write_cleared = in.clear;
+        write(write_slot, in.write_way, in.inject, in.inject_done, ev.write_purged || ev.write_cleared);
+      end
+      if (in.inject_done && !ev.wrote) problem("uc_ras_inject_done without a build write");
 
       // Squash, purge and clear on the build slots and the lines
       if (sq) begin
@@ -665,8 +729,10 @@ package lth_uop_cache_ref_pkg;
         end
       end
 
-      // Slots started or completed this cycle take part from the next one
+      // Slots started or completed this cycle take part from the next one. A
+      // completed slot that fails the build filters is freed the cycle after.
       for (int b = 0; b < BUILD_SLOTS; b++) begin
+        if (build[b].writable && build[b].reject) build[b].busy = 1'b0;
         build[b].fresh = 1'b0;
         if (build[b].busy && build[b].done) build[b].writable = 1'b1;
       end
@@ -724,7 +790,7 @@ package lth_uop_cache_ref_pkg;
     // Cycle in which some completed slot would be written if nothing blocks it
     function bit write_pending();
       for (int b = 0; b < BUILD_SLOTS; b++) begin
-        if (build[b].busy && build[b].done && build[b].writable) return 1'b1;
+        if (build[b].busy && build[b].done && build[b].writable && !build[b].reject) return 1'b1;
       end
       return 1'b0;
     endfunction

@@ -29,6 +29,7 @@ verilator --binary --timing --assert -Wall -Wno-fatal \
   "${units[@]}" \
   "${root}/dv/model/lth_ref_model_pkg.sv" \
   "${here}/lth_uop_cache_ref_pkg.sv" \
+  "${here}/tb_lth_uop_cache_probe.sv" \
   "${here}/tb_lth_uop_cache.sv" >"${build}/build.log" 2>&1 || {
   cat "${build}/build.log"
   echo "FAIL: build"

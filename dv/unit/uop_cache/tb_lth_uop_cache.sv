@@ -57,6 +57,7 @@ module tb_lth_uop_cache;
     bit not_installed;
     bit access_fault;
     int uop_fault;
+    int access_cycle;
   } entry_t;
 
   typedef enum int {
@@ -714,6 +715,7 @@ module tb_lth_uop_cache;
           n.line.set = l[7:0];
           n.line.way = IC_WAY_W'(way);
           entries[i].sent++;
+          entries[i].access_cycle = cycle;
           break;
         end
       end
@@ -724,7 +726,8 @@ module tb_lth_uop_cache;
       for (int lane = 0; (lane < lanes) && (open >= 0) && (open < entries.size()); ) begin
         entry_t e;
         e = entries[open];
-        if ((e.state != ST_MISS) || (e.sent < e.accesses)) break;
+        // Decode follows the last line access by at least three cycles, as f2 does d1
+        if ((e.state != ST_MISS) || (e.sent < e.accesses) || (cycle < e.access_cycle + 3)) break;
         if ((e.next_uop >= e.n) || (int'(e.uop[e.next_uop].pos.offset) >= e.cut)) begin
           entries[open].state = ST_DONE;
           open++;
@@ -1010,7 +1013,8 @@ module tb_lth_uop_cache;
     for (int s = 0; s < IC_SETS; s++) for (int w = 0; w < IC_WAYS; w++) dir_valid[s][w] = 1'b0;
     next_ptr = '{wrap: 1'($urandom), idx: FTQ_IDX_W'($urandom)};
     rewind_pending = 1'b0;
-    for (int b = 0; b < BUILD_SLOTS; b++) pend[b] = 1'b0;
+    data_writes.delete();
+    tag_writes.delete();
     in_next = '{default: '0};
     in_next.ctx = contexts[ctx_now];
     model.reset();
@@ -1053,6 +1057,12 @@ module tb_lth_uop_cache;
     if (ev.purged_lines != 0) cov[COV_PURGE_START]++;
     if (ev.purged_spill) cov[COV_PURGE_SPILL]++;
     if (ev.held_for_order) cov[COV_HELD_FOR_ORDER]++;
+    if (ev.wrote) cov[COV_BUILD_WRITE]++;
+    if (ev.write_overwrote) cov[COV_OVERWRITE]++;
+    if (ev.write_victim) cov[COV_VICTIM]++;
+    if (ev.write_cleared) cov[COV_CLEAR_WRITE]++;
+    if (ev.wrote && in_now.inject_done && (in_now.inject.array == ARRAY_UC_TAG)) cov[COV_INJECT_TAG]++;
+    if (ev.wrote && in_now.inject_done && (in_now.inject.array == ARRAY_UC_DATA)) cov[COV_INJECT_DATA]++;
     if (ev.tag_error) cov[COV_TAG_ERROR]++;
     if (ev.data_error) cov[COV_DATA_ERROR]++;
     if (model.late.fix_valid) cov[COV_FIX]++;
@@ -1072,122 +1082,21 @@ module tb_lth_uop_cache;
 
   int busy_before[BUILD_SLOTS];
 
-  // State before each step, to place a build write the unit made in that cycle
-  bit pend[BUILD_SLOTS];
-  uc_build_t pend_slot[BUILD_SLOTS];
-  int pend_age[BUILD_SLOTS];
-  bit pre_valid[UC_SETS][UC_WAYS];
-  logic [6:0] pre_plru[UC_SETS];
-  lth_uc_line_view_t pre_view[BUILD_SLOTS][UC_WAYS];
-  int pre_u1_set;
-  int pre_accept_set;
-  uc_in_t in_prev;
-  bit inject_done_prev;
   localparam int unsigned WRITE_BOUND = 300;
+  int pend_age[BUILD_SLOTS];
 
-  function automatic bit view_is(lth_uc_line_view_t v, uc_build_t b);
-    return (v.start_va == b.start_va) && (v.priv == b.ctx.priv) && (v.mode == ctx_mode(b.ctx)) &&
-        (v.asid == b.ctx.asid) && (int'(v.covered_end) == b.covered_end);
-  endfunction
-
-  task automatic capture_before_step();
-    pre_u1_set = model.u1.valid ? model.u1.set : -1;
-    pre_accept_set = (in_now.req_valid && in_now.req_ready) ? int'(in_now.req.start_va[11:6]) : -1;
-    for (int s = 0; s < UC_SETS; s++) begin
-      pre_plru[s] = model.plru[s];
-      for (int w = 0; w < UC_WAYS; w++) pre_valid[s][w] = model.line[s][w].valid;
-    end
+  // A completed build must be written within a bound
+  task automatic check_write_progress();
     for (int b = 0; b < BUILD_SLOTS; b++) begin
-      pend[b] = model.build[b].busy && model.build[b].done && model.build[b].writable;
-      pend_slot[b] = model.build[b];
-      if (!pend[b]) pend_age[b] = 0;
-      if (pend[b]) begin
-        for (int w = 0; w < UC_WAYS; w++) pre_view[b][w] = dut.backdoor_read_line(pend_slot[b].set, w);
-      end
-    end
-    in_prev = in_now;
-    inject_done_prev = inject_done;
-  endtask
-
-  // Find the build writes the unit made in the cycle just stepped and apply them to the model
-  task automatic detect_writes();
-    int writes;
-    writes = 0;
-    model.ev.wrote = 1'b0;
-    for (int b = 0; b < BUILD_SLOTS; b++) begin
-      int found;
-      bit changed_invalid;
-      uc_build_t p;
-      if (!pend[b]) continue;
-      p = pend_slot[b];
-      found = -1;
-      changed_invalid = 1'b0;
-      for (int w = 0; w < UC_WAYS; w++) begin
-        lth_uc_line_view_t v;
-        v = dut.backdoor_read_line(p.set, w);
-        if (!view_is(v, p)) continue;
-        if (v.valid && !(pre_valid[p.set][w] && pre_view[b][w].valid && view_is(pre_view[b][w], p))) found = w;
-        if (!v.valid && (!view_is(pre_view[b][w], p) || pre_view[b][w].valid)) changed_invalid = 1'b1;
-      end
-      if ((found < 0) && changed_invalid && (model.drop_cause[b] inside {DROP_PURGE, DROP_CLEAR})) begin
-        // Written in the cycle of a purge or clear and left invalid
-        writes++;
-        if (model.drop_cause[b] == DROP_CLEAR) cov[COV_CLEAR_WRITE]++;
-        continue;
-      end
-      if (found < 0) begin
-        if (model.build[b].busy) begin
-          pend_age[b]++;
-          if (pend_age[b] > WRITE_BOUND) begin
-            fail($sformatf("build of %h (ptr %0d.%0d) completed but not written in %0d cycles", p.start_va,
-                           p.ptr.wrap, p.ptr.idx, WRITE_BOUND));
-            pend_age[b] = 0;
-          end
+      if (model.build[b].busy && model.build[b].done && !model.build[b].reject) begin
+        pend_age[b]++;
+        if (pend_age[b] == WRITE_BOUND) begin
+          fail($sformatf("build of %h (ptr %0d.%0d) completed but not written in %0d cycles", model.build[b].start_va,
+                         model.build[b].ptr.wrap, model.build[b].ptr.idx, WRITE_BOUND));
         end
-        continue;
+      end else begin
+        pend_age[b] = 0;
       end
-      writes++;
-      if (model.drop_cause[b] inside {DROP_PURGE, DROP_CLEAR}) begin
-        fail($sformatf("build of %h written valid in the cycle a %s dropped it", p.start_va,
-                       (model.drop_cause[b] == DROP_CLEAR) ? "clear" : "purge"));
-        continue;
-      end
-      begin
-        int want;
-        bit valid_before[UC_WAYS];
-        for (int w = 0; w < UC_WAYS; w++) valid_before[w] = pre_valid[p.set][w];
-        want = model.write_way(p, valid_before, pre_plru[p.set]);
-        if (want != found) begin
-          fail($sformatf("build of %h written to set %0d way %0d, model way %0d", p.start_va, p.set, found, want));
-        end
-      end
-      if ((pre_u1_set == p.set) || (pre_accept_set == p.set)) begin
-        fail($sformatf("build write to set %0d while a lookup of that set was in u0 or u1", p.set));
-      end
-      model.build[b] = p;
-      model.build[b].busy = 1'b1;
-      model.write(b, found, in_prev.inject, inject_done_prev, 1'b0);
-      model.ev.wrote = 1'b1;
-      model.ev.write_set = p.set;
-      model.ev.write_way = found;
-      if (p.has_way) cov[COV_OVERWRITE]++;
-      cov[COV_BUILD_WRITE]++;
-      if (inject_done_prev && (in_prev.inject.array == ARRAY_UC_TAG)) cov[COV_INJECT_TAG]++;
-      if (inject_done_prev && (in_prev.inject.array == ARRAY_UC_DATA)) cov[COV_INJECT_DATA]++;
-      begin
-        bit full;
-        full = 1'b1;
-        for (int w = 0; w < UC_WAYS; w++) full &= pre_valid[p.set][w];
-        if (full && !p.has_way) cov[COV_VICTIM]++;
-      end
-      check_line(p.set, found);
-      check_line_memory(p.set, found);
-    end
-    if (writes > 1) fail("more than one build write in a cycle");
-    if (inject_done_prev && (writes == 0)) fail("uc_ras_inject_done without a build write");
-    if ((writes != 0) && in_prev.inject.arm && (in_prev.inject.array inside {ARRAY_UC_TAG, ARRAY_UC_DATA}) &&
-        !inject_done_prev) begin
-      fail("build write with injection armed but no uc_ras_inject_done");
     end
   endtask
 
@@ -1236,6 +1145,11 @@ module tb_lth_uop_cache;
     if (model.out_valid) text = {text, $sformatf(" out %0d.%0d x%0d", model.out_ptr.wrap, model.out_ptr.idx,
                                                  model.out_count)};
     if (take_valid) text = {text, $sformatf(" TAKE %0d.%0d", take_ptr.wrap, take_ptr.idx)};
+    begin
+      logic [BUILD_SLOTS-1:0] mask;
+      for (int b = 0; b < BUILD_SLOTS; b++) mask[b] = model.build[b].busy;
+      text = {text, $sformatf(" [dut slots %b model %b]", dut.build_busy, mask)};
+    end
     $display("%s", text);
   endtask
 
@@ -1292,11 +1206,31 @@ module tb_lth_uop_cache;
         if (i >= 0) entries[i].state = ST_LOOKUP;
       end
 
+      in_now.inject_done = inject_done;
+      in_now.write_valid = 1'b0;
+      if (data_writes.size() > 1) fail("more than one data array write in a cycle");
+      if (data_writes.size() != 0) begin
+        int row;
+        row = data_writes.pop_front();
+        in_now.write_valid = 1'b1;
+        in_now.write_set = row / UC_WAYS;
+        in_now.write_way = row % UC_WAYS;
+      end
+      data_writes.delete();
+      in_now.tag_valid = 1'b0;
+      if (tag_writes.size() > 1) fail("more than one tag array write in a cycle");
+      if (tag_writes.size() != 0) begin
+        in_now.tag_valid = 1'b1;
+        in_now.tag = tag_writes.pop_front();
+      end
+      tag_writes.delete();
+
       check_outputs();
-      detect_writes();
-      if (trace && model.ev.wrote) $display("   write set %0d way %0d", model.ev.write_set, model.ev.write_way);
+      if (model.ev.wrote) begin
+        check_line(model.ev.write_set, model.ev.write_way);
+        check_line_memory(model.ev.write_set, model.ev.write_way);
+      end
       if ((cycle % SWEEP_PERIOD) == 0) sweep();
-      capture_before_step();
 
       for (int b = 0; b < BUILD_SLOTS; b++) busy_before[b] = model.build[b].busy && model.build[b].done;
       if (trace) trace_cycle();
@@ -1322,6 +1256,8 @@ module tb_lth_uop_cache;
         end
       end
       update_entries();
+      check_write_progress();
+      if (trace && model.ev.wrote) $display("   write set %0d way %0d", model.ev.write_set, model.ev.write_way);
       if (inject_done) in_next.inject.arm = 1'b0;
 
       // Next cycle
