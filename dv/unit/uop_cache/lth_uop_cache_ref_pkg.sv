@@ -138,6 +138,7 @@ package lth_uop_cache_ref_pkg;
     bit data_error;
     bit tag_error;
     lth_ftq_ptr_t decided_ptr;
+    int decided_set;
     bit build_started;
     bit build_duplicate;
     bit build_full;
@@ -607,6 +608,7 @@ package lth_uop_cache_ref_pkg;
         if (match_count > 1) problem($sformatf("model: set %0d holds %0d copies of one tag", u1.set, match_count));
         ev.decided = 1'b1;
         ev.decided_ptr = u1.req.ptr;
+        ev.decided_set = u1.set;
         if (eligible && !tag_fail && (match >= 0) &&
             (u1.guess || (int'(u1.req.pred.end_offset) <= line[u1.set][match].covered_end))) begin
           hit = 1'b1;

@@ -1157,14 +1157,13 @@ module tb_lth_uop_cache;
     uc_event_t ev;
     ev = model.ev;
     if (ev.decided) begin
-      int set;
-      set = int'(in_now.req.start_va[11:6]);
       $display("   decided %0d.%0d hit %0b", ev.decided_ptr.wrap, ev.decided_ptr.idx, ev.hit);
-      for (int s = 0; s < UC_SETS; s++) begin
-        for (int w = 0; w < UC_WAYS; w++) begin
-          if (model.line[s][w].valid && (model.line[s][w].start_va == last_traced_start)) begin
-            $display("     line %0d/%0d %h end %0d", s, w, model.line[s][w].start_va, model.line[s][w].covered_end);
-          end
+      for (int w = 0; w < UC_WAYS; w++) begin
+        uc_line_t l;
+        l = model.line[ev.decided_set][w];
+        if (l.valid) begin
+          $display("     line %0d/%0d %h ctx %0d/%0d/%0d end %0d", ev.decided_set, w, l.start_va, l.priv, l.mode,
+                   l.asid, l.covered_end);
         end
       end
     end
@@ -1175,9 +1174,10 @@ module tb_lth_uop_cache;
     if (ev.purged_lines != 0) $display("   purged %0d lines", ev.purged_lines);
     for (int b = 0; b < BUILD_SLOTS; b++) begin
       if (model.build[b].busy) begin
-        $display("   slot %0d ptr %0d.%0d %h n%0d done %0b start %0b spill %0b bad %0b", b, model.build[b].ptr.wrap,
+        $display("   slot %0d ptr %0d.%0d %h n%0d done %0b start %0b spill %0b bad %0b way %0d", b, model.build[b].ptr.wrap,
                  model.build[b].ptr.idx, model.build[b].start_va, model.build[b].count, model.build[b].done,
-                 model.build[b].start_seen, model.build[b].spill_seen, model.build[b].bad);
+                 model.build[b].start_seen, model.build[b].spill_seen, model.build[b].bad,
+                 model.build[b].has_way ? model.build[b].way : -1);
       end
     end
   endtask
