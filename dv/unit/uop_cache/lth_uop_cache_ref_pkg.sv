@@ -96,9 +96,9 @@ package lth_uop_cache_ref_pkg;
     lth_fetch_req_t req;
     bit guess;
     bit req_ready;
-    bit purge_valid;
-    logic [IC_SET_W-1:0] purge_set;
-    logic [IC_WAY_W-1:0] purge_way;
+    logic [1:0] purge_valid;
+    logic [IC_SET_W-1:0] purge_set[2];
+    logic [IC_WAYS-1:0] purge_ways[2];
     bit line_valid;
     lth_fetch_line_t line;
     logic [DECODE_WIDTH-1:0] dec_valid;
@@ -156,6 +156,7 @@ package lth_uop_cache_ref_pkg;
     int purged_lines;
     bit purged_spill;
     int squash_dropped_slots;
+    bit build_overtaken;
     int clear_dropped_slots;
     bit inject_done;
     bit inject_maybe;
@@ -166,6 +167,7 @@ package lth_uop_cache_ref_pkg;
     DROP_NONE,
     DROP_SQUASH,
     DROP_PURGE,
+    DROP_OVERTAKEN,
     DROP_CLEAR
   } drop_cause_e;
 
@@ -504,6 +506,15 @@ package lth_uop_cache_ref_pkg;
           (b.spill_seen && (IC_SET_W'(start_set + 1'b1) == set) && (b.spill_way == way));
     endfunction
 
+    function bit purged_by(uc_in_t in, uc_build_t b);
+      for (int p = 0; p < 2; p++) begin
+        for (int w = 0; w < IC_WAYS; w++) begin
+          if (in.purge_valid[p] && in.purge_ways[p][w] && slot_uses(b, in.purge_set[p], IC_WAY_W'(w))) return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
     function void purge(logic [IC_SET_W-1:0] set, logic [IC_WAY_W-1:0] way);
       logic [IC_SET_W-1:0] below;
       int s;
@@ -690,7 +701,7 @@ package lth_uop_cache_ref_pkg;
         ev.write_way = in.write_way;
         ev.write_overwrote = b.has_way;
         ev.write_victim = !b.has_way && (valid_before == '{default: 1'b1});
-        ev.write_purged = in.purge_valid && slot_uses(b, in.purge_set, in.purge_way);
+        ev.write_purged = purged_by(in, b);
         ev.write_cleared = in.clear;
         write(write_slot, in.write_way, in.inject, in.inject_done, ev.write_purged || ev.write_cleared);
       end
@@ -709,15 +720,35 @@ package lth_uop_cache_ref_pkg;
           end
         end
       end
-      if (in.purge_valid) begin
-        purge(in.purge_set, in.purge_way);
-        for (int b = 0; b < BUILD_SLOTS; b++) begin
-          if (build[b].busy && slot_uses(build[b], in.purge_set, in.purge_way)) begin
-            build[b].busy = 1'b0;
-            drop_cause[b] = DROP_PURGE;
+      for (int p = 0; p < 2; p++) begin
+        if (!in.purge_valid[p]) continue;
+        for (int w = 0; w < IC_WAYS; w++) begin
+          if (!in.purge_ways[p][w]) continue;
+          purge(in.purge_set[p], IC_WAY_W'(w));
+          for (int b = 0; b < BUILD_SLOTS; b++) begin
+            if (build[b].busy && slot_uses(build[b], in.purge_set[p], IC_WAY_W'(w))) begin
+              build[b].busy = 1'b0;
+              drop_cause[b] = DROP_PURGE;
+            end
           end
         end
       end
+
+      // A block that a younger write to the queue has overtaken can no longer complete
+      for (int b = 0; b < BUILD_SLOTS; b++) begin
+        bit overtaken;
+        if (!build[b].busy || build[b].done || build[b].fresh) continue;
+        overtaken = ev.out_taken && ftq_younger(ev.out_ptr, build[b].ptr);
+        for (int k = 0; k < DECODE_WIDTH; k++) begin
+          if (in.dec_valid[k] && ftq_younger(in.dec_entry[k].pos.ptr, build[b].ptr)) overtaken = 1'b1;
+        end
+        if (overtaken) begin
+          build[b].busy = 1'b0;
+          drop_cause[b] = DROP_OVERTAKEN;
+          ev.build_overtaken = 1'b1;
+        end
+      end
+
       if (in.clear) begin
         for (int s = 0; s < UC_SETS; s++) begin
           for (int w = 0; w < UC_WAYS; w++) line[s][w].valid = 1'b0;

@@ -149,9 +149,9 @@ module tb_lth_uop_cache;
   logic [1:0] touch_valid;
   logic [IC_SET_W-1:0] touch_set[2];
   logic [IC_WAY_W-1:0] touch_way[2];
-  logic purge_valid;
-  logic [IC_SET_W-1:0] purge_set;
-  logic [IC_WAY_W-1:0] purge_way;
+  logic [1:0] purge_valid;
+  logic [1:0][IC_SET_W-1:0] purge_set;
+  logic [1:0][IC_WAYS-1:0] purge_ways;
   logic line_valid;
   lth_fetch_line_t line;
   logic [DECODE_WIDTH-1:0] decode_valid;
@@ -190,7 +190,7 @@ module tb_lth_uop_cache;
       .uc_icache_touch_way      (touch_way),
       .icache_uc_purge_valid    (purge_valid),
       .icache_uc_purge_set      (purge_set),
-      .icache_uc_purge_way      (purge_way),
+      .icache_uc_purge_ways     (purge_ways),
       .icache_uc_line_valid_f2  (line_valid),
       .icache_uc_line_f2        (line),
       .decode_uc_valid_d1       (decode_valid),
@@ -657,14 +657,20 @@ module tb_lth_uop_cache;
     n.squash = sq;
     n.ctx = contexts[ctx_now];
 
-    // Purge: at most one a cycle
+    // Purges: two ports, each one set with a mask of ways
     if ($urandom_range(0, 999) < knob.invalidate) dir_invalidate();
-    if (purges.size() != 0) begin
-      purge_t p;
-      p = purges.pop_front();
-      n.purge_valid = 1'b1;
-      n.purge_set = p.set;
-      n.purge_way = p.way;
+    if ($urandom_range(0, 999) < knob.invalidate / 2) dir_invalidate();
+    for (int port = 0; port < 2; port++) begin
+      purge_t left[$];
+      if ((purges.size() == 0) || ($urandom_range(0, 3) == 0)) continue;
+      n.purge_valid[port] = 1'b1;
+      n.purge_set[port] = purges[0].set;
+      n.purge_ways[port] = '0;
+      foreach (purges[k]) begin
+        if (purges[k].set == n.purge_set[port]) n.purge_ways[port][purges[k].way] = 1'b1;
+        else left.push_back(purges[k]);
+      end
+      purges = left;
     end
 
     if (!squash_now) begin
@@ -686,7 +692,7 @@ module tb_lth_uop_cache;
       end
 
       // Fetch-path line accesses, oldest block first
-      if (purges.size() == 0 && !n.purge_valid) begin
+      if ((purges.size() == 0) && (n.purge_valid == '0)) begin
         for (int i = 0; i < entries.size(); i++) begin
           entry_t e;
           logic [VA_W-LINE_OFFSET_W-1:0] l;
@@ -749,6 +755,8 @@ module tb_lth_uop_cache;
     open = oldest_open();
     n.uq_ready = ($urandom_range(0, 99) >= knob.stall);
     if (model.out_valid && !((open >= 0) && (entries[open].ptr == model.out_ptr))) n.uq_ready = 1'b0;
+    // The queue takes one path a cycle
+    if (n.dec_valid != '0) n.uq_ready = 1'b0;
 
     // Injection, held until done
     if (!n.inject.arm && ($urandom_range(0, 999) < knob.inject)) begin
@@ -995,8 +1003,10 @@ module tb_lth_uop_cache;
     req <= n.req;
     req_guess <= n.guess;
     purge_valid <= n.purge_valid;
-    purge_set <= n.purge_set;
-    purge_way <= n.purge_way;
+    purge_set[0] <= n.purge_set[0];
+    purge_set[1] <= n.purge_set[1];
+    purge_ways[0] <= n.purge_ways[0];
+    purge_ways[1] <= n.purge_ways[1];
     line_valid <= n.line_valid;
     line <= n.line;
     for (int k = 0; k < DECODE_WIDTH; k++) begin
@@ -1130,7 +1140,9 @@ module tb_lth_uop_cache;
       text = {text, $sformatf(" squash %0d.%0d+%0d%s", in_now.squash.pos.ptr.wrap, in_now.squash.pos.ptr.idx,
                               in_now.squash.pos.offset, in_now.clear ? " clear" : "")};
     end
-    if (in_now.purge_valid) text = {text, $sformatf(" purge %0d/%0d", in_now.purge_set, in_now.purge_way)};
+    for (int p = 0; p < 2; p++) begin
+      if (in_now.purge_valid[p]) text = {text, $sformatf(" purge %0d/%b", in_now.purge_set[p], in_now.purge_ways[p])};
+    end
     if (in_now.line_valid) begin
       text = {text, $sformatf(" line %0d.%0d %h way %0d", in_now.line.ptr.wrap, in_now.line.ptr.idx,
                               in_now.line.line_va, in_now.line.way)};
@@ -1248,12 +1260,8 @@ module tb_lth_uop_cache;
           end
         end
       end
-      if (in_now.purge_valid) begin
-        for (int b = 0; b < BUILD_SLOTS; b++) begin
-          if (model.build[b].busy && model.slot_uses(model.build[b], in_now.purge_set, in_now.purge_way)) begin
-            cov[COV_PURGE_SLOT]++;
-          end
-        end
+      for (int b = 0; b < BUILD_SLOTS; b++) begin
+        if (model.drop_cause[b] == DROP_PURGE) cov[COV_PURGE_SLOT]++;
       end
       update_entries();
       check_write_progress();
