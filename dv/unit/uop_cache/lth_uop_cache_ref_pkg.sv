@@ -331,6 +331,8 @@ package lth_uop_cache_ref_pkg;
       end
 
       e = block_end(u2);
+      // A point at or past the block end cuts nothing
+      if (u2.cut >= e) u2.cut = NO_CUT;
       count = 0;
       for (int k = 0; k < UC_WIDTH; k++) begin
         if (u2.snap.slot[k].valid && (int'(u2.snap.slot[k].offset) < e)) count = k + 1;

@@ -800,7 +800,8 @@ module tb_lth_uop_cache;
       bit want;
       want = model.out_valid && (k < model.out_count);
       if (uq_valid[k] !== want) begin
-        fail($sformatf("uc_uq_valid_u2[%0d] is %0b, model %0b (block ptr %0d)", k, uq_valid[k], want, model.out_ptr));
+        fail($sformatf("uc_uq_valid_u2[%0d] is %0b, model %0b (dut lane %s)", k, uq_valid[k], want,
+                       entry_string(uq_entry[k])));
       end else if (want && (uq_entry[k] !== model.out_lane[k])) begin
         fail($sformatf("lane %0d: dut %s / model %s", k, entry_string(uq_entry[k]), entry_string(model.out_lane[k])));
       end
