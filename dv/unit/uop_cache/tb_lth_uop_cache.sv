@@ -895,11 +895,21 @@ module tb_lth_uop_cache;
       end
     end
     // Inclusion: the start line and any spill line are in the I-cache where the keys say
+    if (purge_pending({m.start_high, 6'(set)}, m.start_way)) return;
     if (!dir_valid[{m.start_high, 6'(set)}][m.start_way] ||
         (dir_line[{m.start_high, 6'(set)}][m.start_way] != m.start_va[VA_W-1:LINE_OFFSET_W])) begin
       fail($sformatf("line at set %0d way %0d (start %h) outlived its I-cache start line", set, way, m.start_va));
     end
   endtask
+
+  // An eviction already taken from the directory whose purge has not reached the unit
+  function automatic bit purge_pending(logic [IC_SET_W-1:0] set, logic [IC_WAY_W-1:0] way);
+    foreach (purges[k]) if ((purges[k].set == set) && (purges[k].way == way)) return 1'b1;
+    for (int p = 0; p < 2; p++) begin
+      if (in_now.purge_valid[p] && (in_now.purge_set[p] == set) && in_now.purge_ways[p][way]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic sweep();
     for (int s = 0; s < UC_SETS; s++) begin
