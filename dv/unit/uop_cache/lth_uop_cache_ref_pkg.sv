@@ -106,6 +106,7 @@ package lth_uop_cache_ref_pkg;
     bit uq_ready;
     lth_inject_t inject;
     bit inject_done;
+    bit inject_rise;
     bit write_valid;
     int write_set;
     int write_way;
@@ -695,7 +696,8 @@ package lth_uop_cache_ref_pkg;
             (in.req_valid && in.req_ready && (int'(in.req.start_va[11:6]) == b.set))) begin
           problem($sformatf("build write to set %0d while a lookup of that set is in u0 or u1", b.set));
         end
-        if (in.inject.arm && (in.inject.array inside {ARRAY_UC_TAG, ARRAY_UC_DATA}) && !in.inject_done) begin
+        if (in.inject.arm && !in.inject_rise && (in.inject.array inside {ARRAY_UC_TAG, ARRAY_UC_DATA}) &&
+            !in.inject_done) begin
           problem("build write with injection armed and no uc_ras_inject_done");
         end
         ev.wrote = 1'b1;

@@ -135,6 +135,11 @@ module tb_lth_uop_cache;
   bit trace = 1'b0;
   int cov[COV_COUNT];
 
+  // Stimulus that a known failure makes noisy can be left out while other
+  // failures are looked for (+avoid=<mask>); the default run leaves out nothing
+  localparam int unsigned AVOID_END_SQUASH = 1;
+  int unsigned avoid = 0;
+
   // DUT ports
   lth_ctx_t recovery_ctx;
   logic squash_valid;
@@ -588,6 +593,7 @@ module tb_lth_uop_cache;
     end else if (((e.state == ST_MISS) || (e.state == ST_HIT)) && ($urandom_range(0, 1) == 0)) begin
       int k;
       k = $urandom_range(0, e.n);
+      if ((avoid & AVOID_END_SQUASH) && (e.state == ST_HIT)) k = $urandom_range(0, e.n - 1);
       sq.pos.offset = (k == e.n) ? BLOCK_OFFSET_W'(e.deliver_end) : e.uop[k].pos.offset;
       cut_kind = (sq.pos.offset > e.begin_offset);
     end
@@ -1004,6 +1010,7 @@ module tb_lth_uop_cache;
   // ---------------------------------------------------------------------------
 
   uc_in_t in_now;
+  bit arm_before;
 
   task automatic drive(uc_in_t n);
     recovery_ctx <= n.ctx;
@@ -1165,6 +1172,8 @@ module tb_lth_uop_cache;
       end
     end
     if (in_now.uq_ready) text = {text, " uq_ready"};
+    if (in_now.inject.arm) text = {text, $sformatf(" inject %0d/%0d", in_now.inject.array, in_now.inject.bit_index)};
+    if (inject_done) text = {text, " INJECT_DONE"};
     if (model.out_valid) text = {text, $sformatf(" out %0d.%0d x%0d", model.out_ptr.wrap, model.out_ptr.idx,
                                                  model.out_count)};
     if (take_valid) text = {text, $sformatf(" TAKE %0d.%0d", take_ptr.wrap, take_ptr.idx)};
@@ -1230,6 +1239,9 @@ module tb_lth_uop_cache;
       end
 
       in_now.inject_done = inject_done;
+      // A write in the cycle the arm rises may or may not take the flip
+      in_now.inject_rise = in_now.inject.arm && !arm_before;
+      arm_before = in_now.inject.arm;
       in_now.write_valid = 1'b0;
       if (data_writes.size() > 1) fail("more than one data array write in a cycle");
       if (data_writes.size() != 0) begin
@@ -1311,6 +1323,7 @@ module tb_lth_uop_cache;
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cycles=%d", run_cycles));
+    void'($value$plusargs("avoid=%d", avoid));
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     model = new();
