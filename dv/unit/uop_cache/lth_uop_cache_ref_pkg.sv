@@ -643,7 +643,9 @@ package lth_uop_cache_ref_pkg;
           u2.snap = line[u1.set][match];
         end else if (eligible && !in.clear && !(sq && (ftq_younger(u1.req.ptr, sp.pos.ptr) ||
                                                        (u1.req.ptr == sp.pos.ptr)))) begin
-          start_build(u1, tag_fail ? -1 : match);
+          // A good matching way is recorded even when another way's tag error made the
+          // miss, or the build would leave a second copy of the tag
+          start_build(u1, match);
         end
         u1.valid = 1'b0;
       end

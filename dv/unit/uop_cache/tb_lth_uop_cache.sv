@@ -765,7 +765,8 @@ module tb_lth_uop_cache;
     if (n.dec_valid != '0) n.uq_ready = 1'b0;
 
     // Injection, held until done
-    if (!n.inject.arm && ($urandom_range(0, 999) < knob.inject)) begin
+    // The arm drops for at least a cycle between injections, because the unit arms on its rise
+    if (!n.inject.arm && !in_now.inject.arm && ($urandom_range(0, 999) < knob.inject)) begin
       n.inject.arm = 1'b1;
       n.inject.array = ($urandom_range(0, 1) == 0) ? ARRAY_UC_TAG : ARRAY_UC_DATA;
       n.inject.bit_index = (n.inject.array == ARRAY_UC_TAG) ? $urandom_range(0, 63) : $urandom_range(0, 931);
