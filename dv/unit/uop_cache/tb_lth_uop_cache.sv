@@ -600,6 +600,22 @@ module tb_lth_uop_cache;
     return 1'b1;
   endfunction
 
+  // A refetch just past a block whose build is complete and not yet written
+  function automatic bit end_squash(output lth_squash_t sq);
+    sq = '0;
+    for (int b = 0; b < BUILD_SLOTS; b++) begin
+      int i;
+      if (!model.build[b].busy || !model.build[b].done || model.build[b].reject) continue;
+      i = -1;
+      for (int k = 0; k < entries.size(); k++) if (entries[k].ptr == model.build[b].ptr) i = k;
+      if ((i < 0) || (entries[i].state != ST_DONE)) continue;
+      sq.pos.ptr = model.build[b].ptr;
+      sq.pos.offset = BLOCK_OFFSET_W'(model.build[b].covered_end);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // The first position nothing has been written at yet
   function automatic lth_squash_t first_undelivered();
     lth_squash_t sq;
@@ -650,6 +666,21 @@ module tb_lth_uop_cache;
       apply_squash(sq, 1'b0);
       next_ptr = whole ? sq.pos.ptr : sq.pos.ptr + 1'b1;
       if ($urandom_range(0, 1) == 0) ctx_now = $urandom_range(0, CONTEXTS - 1);
+    end else if ((phase == PHASE_CLEAR) && model.ev.build_completed && !model.ev.build_dropped_bad &&
+                 ($urandom_range(0, 1) == 0)) begin
+      // Aim a clear at the cycle in which the block just completed can be written
+      bit whole;
+      sq = first_undelivered();
+      squash_now = 1'b1;
+      n.clear = 1'b1;
+      cov[COV_CLEAR_WAITING]++;
+      whole = (sq.pos.offset <= find_begin(sq.pos.ptr));
+      apply_squash(sq, 1'b0);
+      next_ptr = whole ? sq.pos.ptr : sq.pos.ptr + 1'b1;
+    end else if (($urandom_range(0, 999) < knob.squash) && end_squash(sq)) begin
+      squash_now = 1'b1;
+      apply_squash(sq, 1'b0);
+      next_ptr = sq.pos.ptr + 1'b1;
     end else if (($urandom_range(0, 999) < knob.squash) && pick_squash(sq, cut_kind)) begin
       bit whole;
       squash_now = 1'b1;
@@ -1134,8 +1165,19 @@ module tb_lth_uop_cache;
 
   bit dut_valid_seen[UC_SETS][UC_WAYS];
 
+  int dump_set = -1;
+
   task automatic trace_cycle();
     string text;
+    if (dump_set >= 0) begin
+      for (int w = 0; w < UC_WAYS; w++) begin
+        lth_uc_line_view_t v;
+        v = dut.backdoor_read_line(dump_set, w);
+        $display("   set %0d way %0d: valid %0b %h ctx %0d/%0d/%0d end %0d tag ok %0b / model %0b %h", dump_set, w,
+                 v.valid, v.start_va, v.priv, v.mode, v.asid, v.covered_end, v.tag_parity_ok,
+                 model.line[dump_set][w].valid, model.line[dump_set][w].start_va);
+      end
+    end
     for (int s = 0; s < UC_SETS; s++) begin
       for (int w = 0; w < UC_WAYS; w++) begin
         lth_uc_line_view_t v;
@@ -1325,6 +1367,7 @@ module tb_lth_uop_cache;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cycles=%d", run_cycles));
     void'($value$plusargs("avoid=%d", avoid));
+    void'($value$plusargs("dump_set=%d", dump_set));
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     model = new();
