@@ -338,10 +338,20 @@ package lth_uop_cache_ref_pkg;
       for (int k = 0; k < UC_WIDTH; k++) begin
         if (u2.snap.slot[k].valid && (int'(u2.snap.slot[k].offset) < e)) count = k + 1;
       end
+      // The cut-instruction rule looks at the last lane a squash leaves
       refuse = (count == 0);
       if (count != 0) begin
-        l = u2.snap.slot[count-1];
+        int kept;
+        kept = count;
+        if (u2.cut != NO_CUT) begin
+          kept = 0;
+          for (int k = 0; k < count; k++) begin
+            if (int'(u2.snap.slot[k].offset) < u2.cut) kept = k + 1;
+          end
+        end
+        l = u2.snap.slot[(kept == 0) ? 0 : kept-1];
         refuse = (int'(l.offset) + inst_size(l.rvc)) > e;
+        l = u2.snap.slot[count-1];
       end
       if (refuse) begin
         drop_later(u2.set, u2.way);

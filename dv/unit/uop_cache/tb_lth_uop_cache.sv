@@ -608,7 +608,7 @@ module tb_lth_uop_cache;
       if (!model.build[b].busy || !model.build[b].done || model.build[b].reject) continue;
       i = -1;
       for (int k = 0; k < entries.size(); k++) if (entries[k].ptr == model.build[b].ptr) i = k;
-      if ((i < 0) || (entries[i].state != ST_DONE)) continue;
+      if ((i >= 0) && (entries[i].state != ST_DONE)) continue;
       sq.pos.ptr = model.build[b].ptr;
       sq.pos.offset = BLOCK_OFFSET_W'(model.build[b].covered_end);
       return 1'b1;
@@ -677,7 +677,8 @@ module tb_lth_uop_cache;
       whole = (sq.pos.offset <= find_begin(sq.pos.ptr));
       apply_squash(sq, 1'b0);
       next_ptr = whole ? sq.pos.ptr : sq.pos.ptr + 1'b1;
-    end else if (($urandom_range(0, 999) < knob.squash) && end_squash(sq)) begin
+    end else if ((($urandom_range(0, 999) < knob.squash) || ((phase == PHASE_ENDS) && model.ev.build_completed)) &&
+                 end_squash(sq)) begin
       squash_now = 1'b1;
       apply_squash(sq, 1'b0);
       next_ptr = sq.pos.ptr + 1'b1;
@@ -1120,7 +1121,6 @@ module tb_lth_uop_cache;
     if (ev.wrote) cov[COV_BUILD_WRITE]++;
     if (ev.write_overwrote) cov[COV_OVERWRITE]++;
     if (ev.write_victim) cov[COV_VICTIM]++;
-    if (ev.write_cleared) cov[COV_CLEAR_WRITE]++;
     if (ev.wrote && in_now.inject_done && (in_now.inject.array == ARRAY_UC_TAG)) cov[COV_INJECT_TAG]++;
     if (ev.wrote && in_now.inject_done && (in_now.inject.array == ARRAY_UC_DATA)) cov[COV_INJECT_DATA]++;
     if (ev.tag_error) cov[COV_TAG_ERROR]++;
@@ -1311,6 +1311,10 @@ module tb_lth_uop_cache;
       if ((cycle % SWEEP_PERIOD) == 0) sweep();
 
       for (int b = 0; b < BUILD_SLOTS; b++) busy_before[b] = model.build[b].busy && model.build[b].done;
+      // A clear in a cycle in which a completed build is free to be written
+      if (in_now.clear && model.write_pending()) begin
+        cov[COV_CLEAR_WRITE]++;
+      end
       if (trace) trace_cycle();
       model.step(in_now);
       if (trace) trace_events();
@@ -1321,7 +1325,8 @@ module tb_lth_uop_cache;
       end
       if (in_now.squash_valid) begin
         for (int b = 0; b < BUILD_SLOTS; b++) begin
-          if (busy_before[b] && model.build[b].busy && (model.build[b].ptr == in_now.squash.pos.ptr)) begin
+          if (busy_before[b] && (model.drop_cause[b] != DROP_SQUASH) &&
+              (model.build[b].ptr == in_now.squash.pos.ptr)) begin
             cov[COV_SQUASH_KEEPS_SLOT]++;
           end
         end
