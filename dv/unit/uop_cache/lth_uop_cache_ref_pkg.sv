@@ -140,6 +140,7 @@ package lth_uop_cache_ref_pkg;
     bit tag_error;
     lth_ftq_ptr_t decided_ptr;
     int decided_set;
+    logic [BLOCK_OFFSET_W-1:0] decided_begin;
     bit build_started;
     bit build_duplicate;
     bit build_full;
@@ -633,6 +634,7 @@ package lth_uop_cache_ref_pkg;
         ev.decided = 1'b1;
         ev.decided_ptr = u1.req.ptr;
         ev.decided_set = u1.set;
+        ev.decided_begin = u1.req.begin_offset;
         if (eligible && !tag_fail && (match >= 0) &&
             (u1.guess || (int'(u1.req.pred.end_offset) <= line[u1.set][match].covered_end))) begin
           hit = 1'b1;

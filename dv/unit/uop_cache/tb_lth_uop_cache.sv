@@ -151,6 +151,9 @@ module tb_lth_uop_cache;
   logic req_ready;
   logic take_valid;
   lth_ftq_ptr_t take_ptr;
+  logic decide_valid;
+  lth_ftq_ptr_t decide_ptr;
+  logic [BLOCK_OFFSET_W-1:0] decide_begin;
   logic [1:0] touch_valid;
   logic [IC_SET_W-1:0] touch_set[2];
   logic [IC_WAY_W-1:0] touch_way[2];
@@ -188,6 +191,9 @@ module tb_lth_uop_cache;
       .ftq_uc_req_u0            (req),
       .ftq_uc_req_guess_u0      (req_guess),
       .uc_ftq_req_ready_u0      (req_ready),
+      .uc_icache_decide_valid_u1(decide_valid),
+      .uc_icache_decide_ptr_u1  (decide_ptr),
+      .uc_icache_decide_begin_u1(decide_begin),
       .uc_icache_take_valid_u1  (take_valid),
       .uc_icache_take_ptr_u1    (take_ptr),
       .uc_icache_touch_valid    (touch_valid),
@@ -1260,7 +1266,7 @@ module tb_lth_uop_cache;
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
-      if (req_ready || take_valid || (touch_valid != '0) || (uq_valid != '0) || info_valid || fix_valid ||
+      if (req_ready || take_valid || decide_valid || (touch_valid != '0) || (uq_valid != '0) || info_valid || fix_valid ||
           refetch_valid || tag_err_valid || data_err_valid || inject_done) begin
         fail("a ready or valid output is high in reset");
       end
@@ -1319,6 +1325,12 @@ module tb_lth_uop_cache;
       model.step(in_now);
       if (trace) trace_events();
       while (model.problems.size() != 0) fail(model.problems.pop_front());
+      if ((decide_valid !== model.ev.decided) ||
+          (model.ev.decided && ((decide_ptr !== model.ev.decided_ptr) || (decide_begin !== model.ev.decided_begin)))) begin
+        fail($sformatf("decide %0b ptr %0d.%0d +%0d, model %0b ptr %0d.%0d +%0d", decide_valid, decide_ptr.wrap,
+                       decide_ptr.idx, decide_begin, model.ev.decided, model.ev.decided_ptr.wrap,
+                       model.ev.decided_ptr.idx, model.ev.decided_begin));
+      end
       if ((take_valid !== model.take_valid) || (model.take_valid && (take_ptr !== model.take_ptr))) begin
         fail($sformatf("take %0b ptr %0d.%0d, model %0b ptr %0d.%0d", take_valid, take_ptr.wrap, take_ptr.idx,
                        model.take_valid, model.take_ptr.wrap, model.take_ptr.idx));
