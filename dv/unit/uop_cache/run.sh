@@ -7,6 +7,8 @@ root="$(cd "${here}/../../.." && pwd)"
 build="${BUILD_DIR:-${root}/build/unit/uop_cache}"
 seeds="${SEEDS:-${LTH_SEEDS:-1 2 3}}"
 cycles="${LTH_CYCLES:-30000}"
+# Extra plusargs, for example +avoid=1 to leave out the stimulus of a known failure
+extra="${LTH_PLUSARGS:-}"
 
 command -v verilator >/dev/null || { echo "FAIL: verilator not found"; exit 1; }
 units=()
@@ -40,7 +42,7 @@ status=0
 for seed in ${seeds}; do
   log="${build}/seed_${seed}.log"
   if "${build}/Vtb_lth_uop_cache" +verilator+rand+reset+2 "+verilator+seed+${seed}" \
-    "+seed=${seed}" "+cycles=${cycles}" >"${log}" 2>&1 && grep -q '^PASS' "${log}"; then
+    "+seed=${seed}" "+cycles=${cycles}" ${extra} >"${log}" 2>&1 && grep -q '^PASS' "${log}"; then
     echo "PASS: uop_cache seed ${seed}"
   else
     tail -n 40 "${log}"
