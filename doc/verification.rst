@@ -29,6 +29,18 @@ What is run
        fill in flight, poison, squashes), ITLB, predecode, decoder, micro-op
        queue, and the reference model's cross-check of the decoder and the
        RVC expander over every halfword and a few million 32-bit words.
+   * - ``make test-unit`` (``dv/unit/uop_cache``)
+     - The micro-op cache against a cycle-stepped model written from
+       ``doc/uop_cache.rst``. The testbench plays the FTQ, the fetch path,
+       the decoder, the I-cache's purges and the queue. It checks every
+       output each cycle, places each build write by probes bound into the
+       RAM wrappers, compares the stored lines through the backdoor and
+       checks that every valid line is the decode of the code image and
+       that its I-cache lines are still present. Its phases cover
+       streaming, covered ends and the guess flag, build filters, purges
+       of start and spill lines, clears aimed at build writes, parity
+       errors by backdoor flips and injection, and random traffic with
+       squashes, backpressure and reset.
    * - ``make test-top``
      - The tests of ``dv/tests/top_tests.txt`` on seed 1: every program
        end to end with rename backpressure and random L2 and L2 TLB latency,
@@ -54,7 +66,8 @@ Planned tests
 These cases wait for units that are not built yet.
 
 * A micro-op cache build waiting behind lookups when an SFENCE.VMA or
-  fence.i is taken: no line of the old translation becomes valid.
+  fence.i is taken, at the top level: no line of the old translation
+  becomes valid (the unit-level case runs).
 * An FTQ start-address bit flipped after the fetch read while the block's
   micro-ops wait in the queue: no wrong PC reaches rename, and no micro-op
   is delivered twice.

@@ -15,7 +15,7 @@ for script in dv/unit/*/run.sh; do
   ran=$((ran + 1))
   if BUILD_DIR="$PWD/$BUILD/unit/$unit" "$script" >"$log" 2>&1; then
     echo "unit $unit: PASS"
-  elif grep -qx "unit $unit" "$known" 2>/dev/null; then
+  elif grep -Eq "^unit $unit(:|\$)" "$known" 2>/dev/null; then
     echo "unit $unit: FAIL (known issue, listed in $known)"
     tail -5 "$log"
   else
