@@ -71,9 +71,15 @@ package lth_tb_pkg;
     return word[8*paddr[2:0]+:8];
   endfunction
 
+  // Cycle in which a line's memory last changed, and in which an invalidation
+  // of it was last acknowledged
+  longint unsigned line_written_at[bit [LINE_ADDR_W-1:0]];
+  longint unsigned line_acked_at[bit [LINE_ADDR_W-1:0]];
+
   function automatic void mem_write_byte(bit [PA_W-1:0] paddr, bit [7:0] data);
     bit [WORD_KEY_W-1:0] key;
     bit [63:0] word;
+    line_written_at[paddr[PA_W-1:LINE_OFFSET_W]] = tb_cycle;
     key = paddr[PA_W-1:3];
     word = mem_read_word(paddr);
     word[8*paddr[2:0]+:8] = data;

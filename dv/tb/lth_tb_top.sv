@@ -159,6 +159,11 @@ module lth_tb_top;
       .sfence_taken(sfence_taken)
   );
 
+  lth_tb_uc_sweep u_uc_sweep (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   lth_tb_apb u_apb (
       .clk(clk),
       .rst_n(rst_n),
