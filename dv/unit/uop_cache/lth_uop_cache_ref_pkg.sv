@@ -728,10 +728,14 @@ package lth_uop_cache_ref_pkg;
       // Squash, purge and clear on the build slots and the lines
       if (sq) begin
         for (int b = 0; b < BUILD_SLOTS; b++) begin
+          bit behind;
           if (!build[b].busy) continue;
-          if (ftq_younger(build[b].ptr, sp.pos.ptr) ||
-              ((build[b].ptr == sp.pos.ptr) &&
-               !(build[b].done && (int'(sp.pos.offset) >= build[b].covered_end)))) begin
+          behind = 1'b0;
+          for (int k = 0; k < build[b].count; k++) begin
+            if (int'(build[b].slot[k].offset) >= int'(sp.pos.offset)) behind = 1'b1;
+          end
+          // A point in the entry past every collected micro-op leaves the rest of the block coming
+          if (ftq_younger(build[b].ptr, sp.pos.ptr) || ((build[b].ptr == sp.pos.ptr) && behind)) begin
             build[b].busy = 1'b0;
             drop_cause[b] = DROP_SQUASH;
             ev.squash_dropped_slots++;

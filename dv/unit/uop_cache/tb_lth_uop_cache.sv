@@ -171,6 +171,8 @@ module tb_lth_uop_cache;
   lth_block_info_t info;
   logic fix_valid;
   lth_fetch_fix_t fix;
+  logic ftq_fix_valid;
+  lth_fetch_fix_t ftq_fix;
   logic refetch_valid;
   lth_fetch_pos_t refetch_pos;
   logic tag_err_valid;
@@ -211,6 +213,8 @@ module tb_lth_uop_cache;
       .uq_uc_ready_u2           (uq_ready),
       .uc_ftq_info_valid        (info_valid),
       .uc_ftq_info              (info),
+      .uc_ftq_fix_valid         (ftq_fix_valid),
+      .uc_ftq_fix               (ftq_fix),
       .uc_recovery_fix_valid    (fix_valid),
       .uc_recovery_fix          (fix),
       .uc_recovery_refetch_valid(refetch_valid),
@@ -887,6 +891,21 @@ module tb_lth_uop_cache;
     uc_line_t m;
     v = dut.backdoor_read_line(set, way);
     m = model.line[set][way];
+    // The stored line against the code image, whatever the model holds
+    if (v.valid && v.tag_parity_ok && v.data_parity_ok) begin
+      lth_uq_entry_t uops[BLOCK_MAX_INSTS];
+      int n;
+      n = parse_block(v.start_va, uops);
+      for (int k = 0; k < UC_WIDTH; k++) begin
+        if (!v.slot[k].valid) break;
+        if ((k >= n) || (v.slot[k].offset !== uops[k].pos.offset) || (v.slot[k].raw !== uops[k].raw)) begin
+          fail($sformatf("stored line at set %0d way %0d (start %h) slot %0d holds %h at %0d, the code has %h at %0d",
+                         set, way, v.start_va, k, v.slot[k].raw, v.slot[k].offset, uops[k].raw,
+                         uops[k].pos.offset));
+          break;
+        end
+      end
+    end
     if (v.valid !== m.valid) begin
       fail($sformatf("set %0d way %0d valid %0b, model %0b", set, way, v.valid, m.valid));
       return;
@@ -1266,7 +1285,7 @@ module tb_lth_uop_cache;
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
-      if (req_ready || take_valid || decide_valid || (touch_valid != '0) || (uq_valid != '0) || info_valid || fix_valid ||
+      if (req_ready || take_valid || decide_valid || ftq_fix_valid || (touch_valid != '0) || (uq_valid != '0) || info_valid || fix_valid ||
           refetch_valid || tag_err_valid || data_err_valid || inject_done) begin
         fail("a ready or valid output is high in reset");
       end
@@ -1325,6 +1344,11 @@ module tb_lth_uop_cache;
       model.step(in_now);
       if (trace) trace_events();
       while (model.problems.size() != 0) fail(model.problems.pop_front());
+      // The FTQ gets the block check's correction in the cycle the block is loaded
+      if ((ftq_fix_valid !== model.late.fix_valid) || (model.late.fix_valid && (ftq_fix !== model.late.fix))) begin
+        fail($sformatf("uc_ftq_fix %0b %p, model %0b %p", ftq_fix_valid, ftq_fix, model.late.fix_valid,
+                       model.late.fix));
+      end
       if ((decide_valid !== model.ev.decided) ||
           (model.ev.decided && ((decide_ptr !== model.ev.decided_ptr) || (decide_begin !== model.ev.decided_begin)))) begin
         fail($sformatf("decide %0b ptr %0d.%0d +%0d, model %0b ptr %0d.%0d +%0d", decide_valid, decide_ptr.wrap,
