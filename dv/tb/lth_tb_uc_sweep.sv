@@ -80,6 +80,7 @@ module lth_tb_uc_sweep
                          next_offset));
     end
     lines_checked++;
+    cover_hit("uc_line_swept");
   endtask
 
   // Single-bit errors in stored lines, as a soft error would leave them
@@ -119,6 +120,11 @@ module lth_tb_uc_sweep
         end
       end
     end
+  end
+
+  final begin
+    $display("STATS micro-op cache sweep: %0d lines checked, %0d left while their memory changed", lines_checked,
+             lines_skipped);
   end
 
 endmodule
