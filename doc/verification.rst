@@ -51,7 +51,10 @@ What is run
        ITLB miss, M and S/U fetches of Bare pages under PMP, poisoned fills
        on the correct and a wrong path, invalidations of lines in use and
        of aliases, reset in mid-traffic, and a redirect, an invalidation and
-       an APB access in the first cycle after reset.
+       an APB access in the first cycle after reset. In every test a
+       checker sweeps the micro-op cache and compares each valid line with
+       the decode of memory at its address, and ``uc_parity_redirect``
+       flips bits of stored lines while redirects arrive.
    * - ``make mutants``
      - The rows of ``dv/mutants/mutants.tsv`` for the units built so far,
        each a deliberate test bug applied to a copy and run against its
