@@ -339,20 +339,11 @@ package lth_uop_cache_ref_pkg;
       for (int k = 0; k < UC_WIDTH; k++) begin
         if (u2.snap.slot[k].valid && (int'(u2.snap.slot[k].offset) < e)) count = k + 1;
       end
-      // The cut-instruction rule looks at the last lane a squash leaves
+      // A block that a squash cut skips the end check
       refuse = (count == 0);
       if (count != 0) begin
-        int kept;
-        kept = count;
-        if (u2.cut != NO_CUT) begin
-          kept = 0;
-          for (int k = 0; k < count; k++) begin
-            if (int'(u2.snap.slot[k].offset) < u2.cut) kept = k + 1;
-          end
-        end
-        l = u2.snap.slot[(kept == 0) ? 0 : kept-1];
-        refuse = (int'(l.offset) + inst_size(l.rvc)) > e;
         l = u2.snap.slot[count-1];
+        refuse = (u2.cut == NO_CUT) && ((int'(l.offset) + inst_size(l.rvc)) > e);
       end
       if (refuse) begin
         drop_later(u2.set, u2.way);
@@ -724,6 +715,7 @@ package lth_uop_cache_ref_pkg;
         write(write_slot, in.write_way, in.inject, in.inject_done, ev.write_purged || ev.write_cleared);
       end
       if (in.inject_done && !ev.wrote) problem("uc_ras_inject_done without a build write");
+      if (in.inject_done && in.inject_rise) problem("injection taken by a write in the cycle its arm rose");
 
       // Squash, purge and clear on the build slots and the lines
       if (sq) begin

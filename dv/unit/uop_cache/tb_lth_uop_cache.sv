@@ -1307,7 +1307,7 @@ module tb_lth_uop_cache;
       end
 
       in_now.inject_done = inject_done;
-      // A write in the cycle the arm rises may or may not take the flip
+      // A write in the cycle the arm rises does not take the flip
       in_now.inject_rise = in_now.inject.arm && !arm_before;
       arm_before = in_now.inject.arm;
       in_now.write_valid = 1'b0;
