@@ -138,6 +138,7 @@ module tb_lth_uop_cache;
   // Stimulus that a known failure makes noisy can be left out while other
   // failures are looked for (+avoid=<mask>); the default run leaves out nothing
   localparam int unsigned AVOID_END_SQUASH = 1;
+  localparam int unsigned AVOID_EMPTY_SLOT_SQUASH = 2;
   int unsigned avoid = 0;
 
   // DUT ports
@@ -595,6 +596,11 @@ module tb_lth_uop_cache;
     if (e.state == ST_DONE) return 1'b0;
     sq.pos.ptr = e.ptr;
     sq.pos.offset = e.begin_offset;
+    if (avoid & AVOID_EMPTY_SLOT_SQUASH) begin
+      for (int b = 0; b < BUILD_SLOTS; b++) begin
+        if (model.build[b].busy && (model.build[b].ptr == e.ptr) && (model.build[b].count == 0)) return 1'b0;
+      end
+    end
     if ((e.state == ST_MISS) && (e.next_uop > 0)) begin
       int k;
       k = $urandom_range(e.next_uop, e.n);
