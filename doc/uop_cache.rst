@@ -4,8 +4,7 @@ Micro-op cache
 
 The micro-op cache (``lth_uop_cache``) keeps the decoded micro-ops of recently
 fetched blocks, so a block that hits is written into the micro-op queue eight
-micro-ops a cycle without touching the I-cache data arrays, predecode or the
-decoder. It holds 4,096 micro-ops as 64 sets by 8 ways by 8 micro-ops, and one
+micro-ops a cycle and never goes through predecode or the decoder. It holds 4,096 micro-ops as 64 sets by 8 ways by 8 micro-ops, and one
 line holds exactly one fetch block. Every FTQ entry that the fetch path takes
 is also looked up here. A miss goes down the I-cache path as before, and the
 decoder's micro-ops of that block are collected and written back as a new
@@ -453,9 +452,11 @@ A slot is dropped, whatever its state, when
 
 * ``recovery_uc_clear_valid`` is high (this includes a slot being written in
   that cycle, whose write is cancelled),
-* a squash point is older than its pointer, or lies in its entry at or
-  before the offset of a micro-op it has already collected (a fetch-side
-  correction that ends the block early leaves the rest of it coming),
+* a squash point is older than its pointer, is at offset 0 of its entry
+  (the entry is gone and its index will be given to another block), or lies
+  in its entry at or before the offset of a micro-op it has already
+  collected (a fetch-side correction that ends the block early leaves the
+  rest of it coming),
 * a purge names its recorded start line or spill line,
 * it is not complete and a micro-op of a younger entry is written to the
   queue, by the decoder (``decode_uc_valid_d1``) or by the UC itself (its

@@ -722,7 +722,8 @@ package lth_uop_cache_ref_pkg;
         for (int b = 0; b < BUILD_SLOTS; b++) begin
           bit behind;
           if (!build[b].busy) continue;
-          behind = 1'b0;
+          // A point at offset 0 removes the whole entry, and its index is used again
+          behind = (sp.pos.offset == '0);
           for (int k = 0; k < build[b].count; k++) begin
             if (int'(build[b].slot[k].offset) >= int'(sp.pos.offset)) behind = 1'b1;
           end
