@@ -157,11 +157,7 @@ package lth_uop_cache_ref_pkg;
     lth_ftq_ptr_t out_ptr;
     int purged_lines;
     bit purged_spill;
-    int squash_dropped_slots;
-    bit build_overtaken;
-    int clear_dropped_slots;
     bit inject_done;
-    bit inject_maybe;
     bit held_for_order;
   } uc_event_t;
 
@@ -731,7 +727,6 @@ package lth_uop_cache_ref_pkg;
           if (ftq_younger(build[b].ptr, sp.pos.ptr) || ((build[b].ptr == sp.pos.ptr) && behind)) begin
             build[b].busy = 1'b0;
             drop_cause[b] = DROP_SQUASH;
-            ev.squash_dropped_slots++;
           end
         end
       end
@@ -760,7 +755,6 @@ package lth_uop_cache_ref_pkg;
         if (overtaken) begin
           build[b].busy = 1'b0;
           drop_cause[b] = DROP_OVERTAKEN;
-          ev.build_overtaken = 1'b1;
         end
       end
 
@@ -769,10 +763,7 @@ package lth_uop_cache_ref_pkg;
           for (int w = 0; w < UC_WAYS; w++) line[s][w].valid = 1'b0;
         end
         for (int b = 0; b < BUILD_SLOTS; b++) begin
-          if (build[b].busy) begin
-            ev.clear_dropped_slots++;
-            drop_cause[b] = DROP_CLEAR;
-          end
+          if (build[b].busy) drop_cause[b] = DROP_CLEAR;
           build[b].busy = 1'b0;
         end
       end
@@ -853,9 +844,6 @@ package lth_uop_cache_ref_pkg;
       return (u1.valid && (u1.set == set)) || (u2.valid && (u2.set == set));
     endfunction
 
-    function bit line_in_flight(int set, int way);
-      return (u1.valid && (u1.set == set)) || (u2.valid && (u2.set == set) && (u2.way == way));
-    endfunction
   endclass
 
 endpackage

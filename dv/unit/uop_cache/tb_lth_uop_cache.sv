@@ -1191,8 +1191,6 @@ module tb_lth_uop_cache;
     end
   endtask
 
-  logic [VA_W-1:0] last_traced_start;
-  logic [VA_W-1:0] accepted_start;
 
   bit dut_valid_seen[UC_SETS][UC_WAYS];
 
@@ -1220,8 +1218,6 @@ module tb_lth_uop_cache;
       end
     end
     text = $sformatf("%0d:", cycle);
-    if (in_now.req_valid && req_ready) last_traced_start = accepted_start;
-    if (in_now.req_valid && req_ready) accepted_start = in_now.req.start_va;
     if (in_now.req_valid) begin
       text = {text, $sformatf(" req %0d.%0d %h b%0d end %0d g%0d ctx %0d/%0d/%0d rdy %0b", in_now.req.ptr.wrap,
                               in_now.req.ptr.idx, in_now.req.start_va, in_now.req.begin_offset,
