@@ -208,6 +208,10 @@ module lth_tb_backend
   bit steady_known;
   int steady_first_step;
   int steady_last_step;
+
+  // Back-end mispredicts of the committed path, in all and in the steady state
+  int unsigned mispredict_count;
+  int unsigned steady_mispredict_count;
   bit steady_first_seen;
   bit steady_last_seen;
   longint unsigned steady_first_cycle;
@@ -909,6 +913,10 @@ module lth_tb_backend
       pend.not_before = tb_cycle + random_range(0, mispredict_delay_max);
       pend_valid = 1'b1;
       cover_hit("mispredict");
+      mispredict_count++;
+      if (steady_known && int'(cursor) >= steady_first_step && int'(cursor) < steady_last_step) begin
+        steady_mispredict_count++;
+      end
       return;
     end
 

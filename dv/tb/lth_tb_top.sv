@@ -227,8 +227,14 @@ module lth_tb_top;
                  u_backend.steady_first_step, u_backend.steady_last_step, cycles,
                  u_backend.steady_taken);
         $display("MEASURE delivery_upc %s %0.2f", program_name, real'(delivered) / real'(cycles));
+        $display("MEASURE mispredicts_per_kilo_instruction %s %0.2f (steady state %0.2f)",
+                 program_name, 1000.0 * real'(u_backend.mispredict_count) /
+                 real'(trace_steps.size()),
+                 1000.0 * real'(u_backend.steady_mispredict_count) / real'(delivered));
       end
     end
+    $display("STATS back-end mispredicts: %0d over %0d steps", u_backend.mispredict_count,
+             trace_steps.size());
   endfunction
 
   function automatic void finish_test(bit passed, string reason);

@@ -1,15 +1,19 @@
 // Fetch address generation
 //
 // p0 picks the start of the next fetch block (a restart from recovery or the
-// running sequential address), writes the block into the FTQ and asks the
-// main predictors about it. p1 to p3 carry the block so that the predictors'
-// answers at p2 and p3 can be written into the FTQ as its final prediction;
-// an answer that differs from the block's current prediction goes to recovery
-// as an override. A start address that is not a legal fetch address makes a
-// one-instruction fault block, and prediction then waits for a restart.
+// running address), looks it up in the micro-BTB, writes the block into the
+// FTQ and asks the main predictors about it. A micro-BTB hit supplies the
+// block end and next address in the same cycle, so a taken branch costs no
+// bubble. p1 to p3 carry the block until the main predictors answer; an answer
+// that differs from the block's prediction goes to recovery as an override,
+// and the p2 answer trains the micro-BTB. A start address that is not a legal
+// fetch address makes a one-instruction fault block, and prediction then
+// waits for a restart.
 module lth_fag
   import lth_pkg::*;
-(
+#(
+    parameter bit UBTB_ENABLE = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -30,20 +34,24 @@ module lth_fag
     output logic [XLEN-1:0] fag_ftq_fault_pc_p0,
     output logic fag_ftq_final_valid,
     output lth_ftq_final_t fag_ftq_final,
-    // The history restore port of the main predictors is not defined yet
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic ftq_fag_restore_valid,
-    input lth_ckpt_t ftq_fag_restore_ckpt,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Main predictors
     output logic fag_pred_req_valid_p0,
     output lth_pred_req_t fag_pred_req_p0,
+    input logic pred_fag_hold_p0,
+    output logic fag_pred_live_p2,
+    output logic fag_pred_override_p3,
     input logic pred_fag_resp_valid_p2,
     input lth_pred_resp_t pred_fag_resp_p2,
     input logic pred_fag_resp_valid_p3,
     input lth_pred_resp_t pred_fag_resp_p3,
-    input logic pred_fag_init_done
+    input logic pred_fag_init_done,
+
+    // Micro-BTB parity events and error injection
+    output logic fag_ras_err_valid,
+    output lth_err_report_t fag_ras_err,
+    input lth_inject_t ras_fag_inject,
+    output logic fag_ras_inject_done
 );
 
   localparam logic [BLOCK_OFFSET_W-1:0] FALLTHROUGH_END = BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES);
@@ -52,11 +60,25 @@ module lth_fag
   // must equal it
   localparam int unsigned SV39_TOP_BIT = 38;
   localparam int unsigned SV48_TOP_BIT = 47;
+  localparam int unsigned UBTB_IDX_W = $clog2(UBTB_ENTRIES);
+  localparam int unsigned INJECT_W = $bits(lth_inject_t) - $bits(lth_array_e) - 1;
+
+  // Micro-BTB word: the block start (2-byte aligned) and its prediction
+  typedef struct packed {
+    logic [VA_W-1:1] tag;
+    lth_block_pred_t pred;
+  } ubtb_word_t;
+
+  localparam int unsigned UBTB_WORD_W = $bits(ubtb_word_t);
+  localparam int unsigned UBTB_BIT_W = $clog2(UBTB_WORD_W);
 
   // Block carried through p1 and p2
   typedef struct packed {
     lth_ftq_ptr_t ptr;
+    logic [VA_W-1:1] tag;
     lth_block_pred_t pred;
+    logic ubtb_hit;
+    logic [UBTB_IDX_W-1:0] ubtb_idx;
   } stage_block_t;
 
   // A block cut by recovery leaves its stage in the cut cycle
@@ -78,6 +100,32 @@ module lth_fag
   logic active_p0;
   logic fire_p0;
   logic legal_p0;
+  lth_block_pred_t pred_p0;
+
+  // Micro-BTB
+  logic [UBTB_ENTRIES-1:0] ubtb_valid_q;
+  ubtb_word_t ubtb_word_q[UBTB_ENTRIES];
+  logic [UBTB_ENTRIES-1:0] ubtb_parity_q;
+  logic [UBTB_IDX_W-1:0] ubtb_victim_q;
+  logic [UBTB_ENTRIES-1:0] ubtb_match_p0;
+  logic [UBTB_ENTRIES-1:0] ubtb_bad_p0;
+  logic [UBTB_ENTRIES-1:0] ubtb_good_p0;
+  logic ubtb_hit_p0;
+  logic [UBTB_IDX_W-1:0] ubtb_idx_p0;
+  lth_block_pred_t ubtb_pred_p0;
+  logic ubtb_error_p0;
+  logic [UBTB_IDX_W-1:0] ubtb_error_idx_p0;
+  logic ubtb_write;
+  logic ubtb_erase;
+  logic [UBTB_IDX_W-1:0] ubtb_write_idx;
+  ubtb_word_t ubtb_write_word;
+  logic [UBTB_WORD_W-1:0] ubtb_write_flip;
+  logic ubtb_keep_p2;
+  logic inject_armed_q;
+  logic [INJECT_W-1:0] inject_bit_q;
+  logic err_valid_q;
+  logic [UBTB_IDX_W-1:0] err_idx_q;
+  logic inject_done_q;
 
   logic valid_p1_q;
   logic valid_p2_q;
@@ -117,19 +165,61 @@ module lth_fag
     endcase
   end
 
+  // The predictor top's hold never delays a restart, which would add a cycle
+  // to every redirect
   assign active_p0 = recovery_fag_restart_valid || running_q;
-  assign fire_p0   = active_p0 && pred_fag_init_done && ftq_fag_alloc_ready;
+  assign fire_p0 = active_p0 && pred_fag_init_done && ftq_fag_alloc_ready &&
+      (recovery_fag_restart_valid || !pred_fag_hold_p0);
 
-  // p0 block: fall through the whole window, or a fault block
+  // Micro-BTB lookup. Parity is checked on every entry beside its tag
+  // compare, so a failing entry never reaches the hit mux.
+  always_comb begin
+    for (int e = 0; e < UBTB_ENTRIES; e++) begin
+      ubtb_match_p0[e] = UBTB_ENABLE && ubtb_valid_q[e] &&
+          (ubtb_word_q[e].tag == start_pc_p0[VA_W-1:1]);
+      ubtb_bad_p0[e] = ^{ubtb_word_q[e], ubtb_parity_q[e]};
+    end
+  end
+
+  assign ubtb_good_p0 = ubtb_match_p0 & ~ubtb_bad_p0;
+  assign ubtb_hit_p0  = |ubtb_good_p0;
+
+  always_comb begin
+    ubtb_pred_p0 = '0;
+    ubtb_idx_p0 = '0;
+    ubtb_error_idx_p0 = '0;
+    for (int e = 0; e < UBTB_ENTRIES; e++) begin
+      if (ubtb_good_p0[e]) begin
+        ubtb_pred_p0 |= ubtb_word_q[e].pred;
+        ubtb_idx_p0 |= UBTB_IDX_W'(e);
+      end
+      if (ubtb_match_p0[e] && ubtb_bad_p0[e]) begin
+        ubtb_error_idx_p0 = UBTB_IDX_W'(e);
+      end
+    end
+  end
+
+  assign ubtb_error_p0 = fire_p0 && legal_p0 && |(ubtb_match_p0 & ubtb_bad_p0);
+
+  // p0 block: the micro-BTB's prediction, the whole window, or a fault block
+  always_comb begin
+    pred_p0.end_offset = FALLTHROUGH_END;
+    pred_p0.taken = 1'b0;
+    pred_p0.br_type = BR_NONE;
+    pred_p0.next_va = seq_pc_p0[VA_W-1:0];
+    if (ubtb_hit_p0) begin
+      pred_p0 = ubtb_pred_p0;
+    end
+  end
+
   always_comb begin
     fag_ftq_alloc_p0.start_va = start_pc_p0[VA_W-1:0];
-    fag_ftq_alloc_p0.pred.end_offset = FALLTHROUGH_END;
-    fag_ftq_alloc_p0.pred.taken = 1'b0;
-    fag_ftq_alloc_p0.pred.br_type = BR_NONE;
-    fag_ftq_alloc_p0.pred.next_va = seq_pc_p0[VA_W-1:0];
+    fag_ftq_alloc_p0.pred = pred_p0;
     fag_ftq_alloc_p0.addr_exc = EXC_NONE;
     if (!legal_p0) begin
       fag_ftq_alloc_p0.pred.end_offset = FAULT_BLOCK_END;
+      fag_ftq_alloc_p0.pred.taken = 1'b0;
+      fag_ftq_alloc_p0.pred.br_type = BR_NONE;
       fag_ftq_alloc_p0.pred.next_va = '0;
       fag_ftq_alloc_p0.addr_exc = translated ? EXC_PAGE_FAULT : EXC_ACCESS_FAULT;
     end
@@ -155,7 +245,7 @@ module lth_fag
 
   always_ff @(posedge clk) begin
     if (fire_p0) begin
-      next_pc_q <= seq_pc_p0;
+      next_pc_q <= ubtb_hit_p0 ? va_extend(ubtb_pred_p0.next_va, mode) : seq_pc_p0;
     end else if (recovery_fag_restart_valid) begin
       next_pc_q <= recovery_fag_restart_va;
     end
@@ -177,6 +267,9 @@ module lth_fag
   assign hit_p3 = pred_fag_resp_valid_p3 && pred_fag_resp_p3.hit;
   assign override_p3 = live_p3 && hit_p3 && (pred_fag_resp_p3.pred != pred_p3_q);
 
+  assign fag_pred_live_p2 = live_p2;
+  assign fag_pred_override_p3 = override_p3;
+
   // Stage registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,8 +285,11 @@ module lth_fag
 
   always_ff @(posedge clk) begin
     if (fire_p0) begin
-      block_p1_q.ptr  <= ftq_fag_alloc_ptr;
+      block_p1_q.ptr <= ftq_fag_alloc_ptr;
+      block_p1_q.tag <= start_pc_p0[VA_W-1:1];
       block_p1_q.pred <= fag_ftq_alloc_p0.pred;
+      block_p1_q.ubtb_hit <= ubtb_hit_p0;
+      block_p1_q.ubtb_idx <= ubtb_idx_p0;
     end
     if (live_p1) begin
       block_p2_q <= block_p1_q;
@@ -203,6 +299,79 @@ module lth_fag
       pred_p3_q <= final_pred_p2;
     end
   end
+
+  // Micro-BTB training from the p2 answer. Only an override changes an
+  // entry, and an override cuts every block looked up before the write, so
+  // a block start is never written into two entries. A block that ends at
+  // start+32 without a taken branch needs no entry.
+  assign ubtb_keep_p2 = final_pred_p2.taken || (final_pred_p2.end_offset != FALLTHROUGH_END);
+  assign ubtb_write = override_p2 && ubtb_keep_p2;
+  assign ubtb_erase = override_p2 && !ubtb_keep_p2 && block_p2_q.ubtb_hit;
+  assign ubtb_write_idx = block_p2_q.ubtb_hit ? block_p2_q.ubtb_idx : ubtb_victim_q;
+  assign ubtb_write_word.tag = block_p2_q.tag;
+  assign ubtb_write_word.pred = final_pred_p2;
+
+  always_comb begin
+    ubtb_write_flip = '0;
+    if (inject_armed_q && (inject_bit_q < INJECT_W'(UBTB_WORD_W))) begin
+      ubtb_write_flip[inject_bit_q[UBTB_BIT_W-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ubtb_valid_q  <= '0;
+      ubtb_victim_q <= '0;
+    end else begin
+      if (ubtb_error_p0) begin
+        ubtb_valid_q[ubtb_error_idx_p0] <= 1'b0;
+      end
+      if (ubtb_write) begin
+        ubtb_valid_q[ubtb_write_idx] <= 1'b1;
+      end else if (ubtb_erase) begin
+        ubtb_valid_q[ubtb_write_idx] <= 1'b0;
+      end
+      if (ubtb_write && !block_p2_q.ubtb_hit) begin
+        ubtb_victim_q <= ubtb_victim_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ubtb_write) begin
+      ubtb_word_q[ubtb_write_idx]   <= ubtb_write_word ^ ubtb_write_flip;
+      ubtb_parity_q[ubtb_write_idx] <= ^ubtb_write_word;
+    end
+  end
+
+  // Parity event report and one-shot injection
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_idx_q <= '0;
+      inject_armed_q <= 1'b0;
+      inject_bit_q <= '0;
+      inject_done_q <= 1'b0;
+    end else begin
+      err_valid_q <= ubtb_error_p0;
+      if (ubtb_error_p0) begin
+        err_idx_q <= ubtb_error_idx_p0;
+      end
+      inject_done_q <= inject_armed_q && ubtb_write;
+      if (ras_fag_inject.arm && (ras_fag_inject.array == ARRAY_UBTB)) begin
+        inject_armed_q <= 1'b1;
+        inject_bit_q   <= ras_fag_inject.bit_index;
+      end else if (ubtb_write) begin
+        inject_armed_q <= 1'b0;
+      end
+    end
+  end
+
+  assign fag_ras_err_valid = err_valid_q;
+  assign fag_ras_err.array = ARRAY_UBTB;
+  assign fag_ras_err.location = ERR_LOCATION_W'(err_idx_q);
+  assign fag_ras_err.corrected = 1'b1;
+  assign fag_ras_inject_done = inject_done_q;
 
   // Final prediction into the FTQ. A p3 override wins the write port because
   // it cuts the block in p2, which is younger.

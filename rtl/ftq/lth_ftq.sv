@@ -43,6 +43,8 @@ module lth_ftq
     /* verilator lint_on UNUSEDSIGNAL */
     output logic ftq_fag_restore_valid,
     output lth_ckpt_t ftq_fag_restore_ckpt,
+    output logic ftq_fag_restore_error,
+    output logic ftq_predecode_cut_fetched,
 
     // I-cache
     output logic ftq_icache_req_valid_f0,
@@ -223,6 +225,10 @@ module lth_ftq
   assign cut_reaches_fetch = cut_live && (fetch_age >= cut_age);
   assign fetch_past_cut = cut_live &&
       ((fetch_age > cut_age) || ((fetch_q == cut_ptr) && (cut_offset <= begin_q)));
+
+  // Whether any line access of the cut entry can still be on its way
+  assign ftq_predecode_cut_fetched = !cut_live || (fetch_age > cut_age) ||
+      ((fetch_q == cut_ptr) && (begin_q != '0));
 
   always_comb begin
     tail_cut = tail_q;
@@ -490,6 +496,7 @@ module lth_ftq
 
   assign ftq_fag_restore_valid = restore_valid_q;
   assign ftq_fag_restore_ckpt  = meta_rd_data[CKPT_W-1:0];
+  assign ftq_fag_restore_error = |meta_parity_error[(CKPT_W-1)/META_SLICE_W:0];
 
   // Update read-out
   always_ff @(posedge clk or negedge rst_n) begin

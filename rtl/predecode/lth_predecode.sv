@@ -17,6 +17,9 @@ module lth_predecode
     /* verilator lint_off UNUSEDSIGNAL */
     input lth_squash_t recovery_predecode_squash,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic recovery_predecode_cut_fetched,
+    input logic recovery_predecode_cut_valid,
+    input lth_block_pred_t recovery_predecode_cut_pred,
     input logic icache_predecode_valid_f2,
     input lth_fetch_line_t icache_predecode_line_f2,
     output logic predecode_icache_ready_f2,
@@ -33,6 +36,12 @@ module lth_predecode
   lth_fetch_pos_t line_first_f3;
   lth_fetch_pos_t squash_pos;
   logic squash_valid;
+  logic cut_valid;
+  logic line_patch_f3;
+  lth_block_pred_t line_pred_f3;
+  logic [BLOCK_OFFSET_W-1:0] line_patch_offset_f3;
+  logic cut_pred_valid_f3;
+  lth_block_pred_t cut_pred_f3;
 
   // f3 block state: where the next access of the block must begin, and the
   // first half of an instruction waiting for its second half
@@ -74,13 +83,20 @@ module lth_predecode
   // Fetch buffer
   logic buffer_valid_f4;
   lth_predecode_entry_t buffer_entry_f4;
+  lth_predecode_entry_t head_f4;
+  logic buffer_next_valid_f4;
+  lth_ftq_ptr_t buffer_next_ptr_f4;
+  logic buffer_next_cond_f4;
   logic buffer_room;
 
   // f4 block state
   logic [BLOCK_COUNT_W-1:0] count_q;
   logic done_q;
   logic [BLOCK_HALFWORDS-1:0] cond_mask_q;
+  logic [1:0] cond_count_q;
   logic [BLOCK_COUNT_W-1:0] count_f4;
+  logic [1:0] cond_count_f4;
+  logic [1:0] select_cond_count_next_f4;
   logic done_f4;
   logic [BLOCK_HALFWORDS-1:0] cond_mask_f4;
 
@@ -111,10 +127,38 @@ module lth_predecode
   lth_block_info_t info_q;
   lth_block_info_t info_next;
 
-  assign line_f3 = icache_predecode_line_f2;
-  assign line_first_f3 = '{ptr: line_f3.ptr, offset: line_f3.first_offset};
+  assign line_first_f3 = '{
+          ptr: icache_predecode_line_f2.ptr,
+          offset: icache_predecode_line_f2.first_offset
+      };
   assign squash_valid = recovery_predecode_squash_valid;
   assign squash_pos = recovery_predecode_squash.pos;
+  assign cut_valid = squash_valid && recovery_predecode_cut_valid;
+
+  // An access that a cut kept part of, in this cycle or earlier, still
+  // carries the prediction from before the cut. It takes the corrected one,
+  // so the last kept instruction ends the block.
+  always_comb begin
+    line_patch_f3 = cut_pred_valid_f3;
+    line_pred_f3 = cut_pred_f3;
+    line_patch_offset_f3 = cut_keep_offset_f3[BLOCK_OFFSET_W-1:0];
+    if (cut_valid && (line_first_f3.ptr == squash_pos.ptr) &&
+        (line_first_f3.offset < squash_pos.offset)) begin
+      line_patch_f3 = 1'b1;
+      line_pred_f3 = recovery_predecode_cut_pred;
+      line_patch_offset_f3 = squash_pos.offset;
+    end
+  end
+
+  always_comb begin
+    line_f3 = icache_predecode_line_f2;
+    if (line_patch_f3) begin
+      line_f3.pred = line_pred_f3;
+      if (line_pred_f3.end_offset > line_patch_offset_f3) begin
+        line_f3.last_access = 1'b0;
+      end
+    end
+  end
 
   //--------------------------------------------------------------------------
   // f3
@@ -172,9 +216,14 @@ module lth_predecode
       .rst_n                    (rst_n),
       .recovery_cut_squash_valid(squash_valid),
       .recovery_cut_squash_pos  (squash_pos),
+      .recovery_cut_fetched     (recovery_predecode_cut_fetched),
+      .recovery_cut_pred_valid  (cut_valid),
+      .recovery_cut_pred        (recovery_predecode_cut_pred),
       .bound_cut_take_f3        (line_take_f3),
       .bound_cut_first_f3       (line_first_f3),
       .cut_bound_keep_offset_f3 (cut_keep_offset_f3),
+      .cut_bound_pred_valid_f3  (cut_pred_valid_f3),
+      .cut_bound_pred_f3        (cut_pred_f3),
       .cut_overflow             (cut_overflow)
   );
 
@@ -252,6 +301,8 @@ module lth_predecode
       .rst_n                       (rst_n),
       .recovery_buffer_squash_valid(squash_valid),
       .recovery_buffer_squash_pos  (squash_pos),
+      .recovery_buffer_cut_valid   (cut_valid),
+      .recovery_buffer_cut_pred    (recovery_predecode_cut_pred),
       .bound_buffer_push_f3        (line_take_f3),
       .bound_buffer_entry_f3       (bound_entry_f3),
       .select_buffer_pop_f4        (select_f4 && select_pop_f4),
@@ -259,37 +310,67 @@ module lth_predecode
       .select_buffer_remaining_f4  (select_remaining_f4),
       .buffer_select_valid_f4      (buffer_valid_f4),
       .buffer_select_entry_f4      (buffer_entry_f4),
+      .buffer_select_next_valid_f4 (buffer_next_valid_f4),
+      .buffer_select_next_ptr_f4   (buffer_next_ptr_f4),
+      .buffer_select_next_cond_f4  (buffer_next_cond_f4),
       .buffer_bound_room           (buffer_room)
   );
 
   //--------------------------------------------------------------------------
   // f4
 
-  // A restarted fetch begins a fresh block count
-  assign count_f4 = buffer_entry_f4.restart ? BLOCK_COUNT_W'(buffer_entry_f4.prior_count) : count_q;
-  assign done_f4 = buffer_entry_f4.restart ? 1'b0 : done_q;
-  assign cond_mask_f4 = buffer_entry_f4.restart ? '0 : cond_mask_q;
+  // The head as the squash of this cycle leaves it, so f4 need not wait for
+  // the buffer to take the squash
+  always_comb begin
+    head_f4 = buffer_entry_f4;
+    if (squash_valid && (buffer_entry_f4.ptr == squash_pos.ptr)) begin
+      if (cut_valid) begin
+        head_f4 =
+            lth_predecode_patch(buffer_entry_f4, recovery_predecode_cut_pred, squash_pos.offset);
+      end
+      for (int p = 0; p < FRAME_HALFWORDS; p++) begin
+        if ((BLOCK_OFFSET_W + 1)'(2 * p) >= {1'b0, squash_pos.offset}) begin
+          head_f4.start[p] = 1'b0;
+        end
+      end
+    end else if (squash_valid && ftq_younger(buffer_entry_f4.ptr, squash_pos.ptr)) begin
+      head_f4.start = '0;
+    end
+  end
 
-  // f4 stands still in a squash cycle and while decode holds the output
+  // A restarted fetch begins a fresh block count
+  assign count_f4 = head_f4.restart ? BLOCK_COUNT_W'(head_f4.prior_count) : count_q;
+  assign done_f4 = head_f4.restart ? 1'b0 : done_q;
+  assign cond_mask_f4 = head_f4.restart ? '0 : cond_mask_q;
+  assign cond_count_f4 = head_f4.restart ? '0 : cond_count_q;
+
+  // f4 stands still only while decode holds the output. Selecting in a
+  // squash cycle keeps an override of the first blocks after a redirect from
+  // costing the redirect a cycle.
   assign out_taken = decode_predecode_ready_f4 && (|out_valid_q);
-  assign output_load_f4 = !squash_valid && (!(|out_valid_q) || decode_predecode_ready_f4);
+  assign output_load_f4 = !(|out_valid_q) || decode_predecode_ready_f4;
   assign select_f4 = output_load_f4 && buffer_valid_f4;
 
   lth_predecode_select u_select (
-      .buffer_select_valid_f4(buffer_valid_f4),
-      .buffer_select_entry_f4(buffer_entry_f4),
-      .select_count_f4       (count_f4),
-      .select_done_f4        (done_f4),
-      .select_lane_valid_f4  (select_valid_f4),
-      .select_lane_inst_f4   (select_inst_f4),
-      .select_cond_hits_f4   (select_cond_hits_f4),
-      .select_count_next_f4  (select_count_next_f4),
-      .select_remaining_f4   (select_remaining_f4),
-      .select_pop_f4         (select_pop_f4),
-      .select_end_f4         (select_end_f4),
-      .select_last_f4        (select_last_f4),
-      .select_fix_valid_f4   (select_fix_valid_f4),
-      .select_fix_f4         (select_fix_f4)
+      .buffer_select_valid_f4     (buffer_valid_f4),
+      .buffer_select_entry_f4     (head_f4),
+      .buffer_select_next_valid_f4(buffer_next_valid_f4),
+      .buffer_select_next_ptr_f4  (buffer_next_ptr_f4),
+      .buffer_select_next_cond_f4 (buffer_next_cond_f4),
+      .select_count_f4            (count_f4),
+      .select_cond_count_f4       (cond_count_f4),
+      .select_done_f4             (done_f4),
+      .select_lane_valid_f4       (select_valid_f4),
+      .select_lane_inst_f4        (select_inst_f4),
+      .select_cond_hits_f4        (select_cond_hits_f4),
+      .select_count_next_f4       (select_count_next_f4),
+      .select_cond_count_next_f4  (select_cond_count_next_f4),
+      .select_remaining_f4        (select_remaining_f4),
+      .select_pop_f4              (select_pop_f4),
+      .select_end_f4              (select_end_f4),
+      .select_last_f4             (select_last_f4),
+      .select_fix_valid_f4        (select_fix_valid_f4),
+      .select_fix_f4              (select_fix_f4)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -297,8 +378,10 @@ module lth_predecode
       count_q <= '0;
       done_q <= 1'b1;
       cond_mask_q <= '0;
+      cond_count_q <= '0;
     end else if (select_f4) begin
       count_q <= select_count_next_f4;
+      cond_count_q <= select_cond_count_next_f4;
       done_q <= done_f4 || select_end_f4;
       cond_mask_q <= cond_mask_f4 | select_cond_hits_f4;
     end

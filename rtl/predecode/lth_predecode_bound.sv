@@ -220,7 +220,12 @@ module lth_predecode_bound
     bound_entry.wide = exc_access ? '1 : wide;
     bound_entry.complete = complete;
     bound_entry.jump = jump & ~fault_start;
-    bound_entry.cond = cond & ~fault_start;
+    // Conditional branches are kept at every instruction start of the
+    // access, squashed or not, because a block ends before its third one.
+    // One whose first half arrived counts even when its second half faults.
+    bound_entry.cond = cond & chain_start[FRAME_HALFWORDS-1:0] & available & ~first_bad;
+    bound_entry.first_cond = |(cond & ~first_bad & start & (~start + FRAME_HALFWORDS'(1)));
+    bound_entry.last_offset = bound_line.last_offset;
     for (int p = 0; p < FRAME_HALFWORDS; p++) begin
       if (exc_access) begin
         bound_entry.exc[p] = bound_line.exc;

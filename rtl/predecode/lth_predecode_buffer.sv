@@ -9,6 +9,8 @@ module lth_predecode_buffer
     input logic rst_n,
     input logic recovery_buffer_squash_valid,
     input lth_fetch_pos_t recovery_buffer_squash_pos,
+    input logic recovery_buffer_cut_valid,
+    input lth_block_pred_t recovery_buffer_cut_pred,
     input logic bound_buffer_push_f3,
     input lth_predecode_entry_t bound_buffer_entry_f3,
     input logic select_buffer_pop_f4,
@@ -16,6 +18,9 @@ module lth_predecode_buffer
     input logic [FRAME_HALFWORDS-1:0] select_buffer_remaining_f4,
     output logic buffer_select_valid_f4,
     output lth_predecode_entry_t buffer_select_entry_f4,
+    output logic buffer_select_next_valid_f4,
+    output lth_ftq_ptr_t buffer_select_next_ptr_f4,
+    output logic buffer_select_next_cond_f4,
     output logic buffer_bound_room
 );
 
@@ -59,7 +64,7 @@ module lth_predecode_buffer
   end
 
   // Squash: younger entries go, the squashed entry keeps the starts before
-  // the squash offset
+  // the squash offset and takes the corrected prediction of a cut
   always_comb begin
     slot_valid_next = pushed_valid;
     slot_entry_next = pushed_entry;
@@ -69,6 +74,10 @@ module lth_predecode_buffer
           slot_valid_next[s] = 1'b0;
         end
         if (pushed_entry[s].ptr == recovery_buffer_squash_pos.ptr) begin
+          if (recovery_buffer_cut_valid) begin
+            slot_entry_next[s] = lth_predecode_patch(pushed_entry[s], recovery_buffer_cut_pred,
+                                                     recovery_buffer_squash_pos.offset);
+          end
           for (int p = 0; p < FRAME_HALFWORDS; p++) begin
             if ((BLOCK_OFFSET_W + 1)'(2 * p) >= {1'b0, recovery_buffer_squash_pos.offset}) begin
               slot_entry_next[s].start[p] = 1'b0;
@@ -99,6 +108,9 @@ module lth_predecode_buffer
 
   assign buffer_select_valid_f4 = slot_valid_q[0];
   assign buffer_select_entry_f4 = slot_entry_q[0];
+  assign buffer_select_next_valid_f4 = slot_valid_q[1];
+  assign buffer_select_next_ptr_f4 = slot_entry_q[1].ptr;
+  assign buffer_select_next_cond_f4 = slot_entry_q[1].first_cond;
   assign buffer_bound_room = !slot_valid_next[BUFFER_DEPTH-1];
 
 endmodule

@@ -15,29 +15,43 @@ module lth_predecode_cut
     input logic rst_n,
     input logic recovery_cut_squash_valid,
     input lth_fetch_pos_t recovery_cut_squash_pos,
+    input logic recovery_cut_fetched,
+    input logic recovery_cut_pred_valid,
+    input lth_block_pred_t recovery_cut_pred,
     input logic bound_cut_take_f3,
     input lth_fetch_pos_t bound_cut_first_f3,
     output logic [BLOCK_OFFSET_W:0] cut_bound_keep_offset_f3,
+    output logic cut_bound_pred_valid_f3,
+    output lth_block_pred_t cut_bound_pred_f3,
     output logic cut_overflow
 );
 
   logic [CUT_DEPTH-1:0] cut_valid_q;
   lth_fetch_pos_t [CUT_DEPTH-1:0] cut_pos_q;
+  logic [CUT_DEPTH-1:0] cut_pred_valid_q;
+  lth_block_pred_t [CUT_DEPTH-1:0] cut_pred_q;
   logic [CUT_DEPTH-1:0] cut_valid_next;
   logic [CUT_DEPTH-1:0] cut_load;
   logic [CUT_DEPTH-1:0] cut_free;
   logic cut_record;
 
-  assign cut_record = recovery_cut_squash_valid && (recovery_cut_squash_pos.offset != '0);
+  // A block that was never handed to the I-cache leaves no access behind
+  assign cut_record = recovery_cut_squash_valid && (recovery_cut_squash_pos.offset != '0) &&
+      recovery_cut_fetched;
 
-  // Points that apply to the access
+  // Points that apply to the access. The earliest point is the latest cut,
+  // and its prediction is the one the FTQ entry holds now.
   always_comb begin
     cut_bound_keep_offset_f3 = '1;
+    cut_bound_pred_valid_f3 = 1'b0;
+    cut_bound_pred_f3 = '0;
     for (int c = 0; c < CUT_DEPTH; c++) begin
       if (cut_valid_q[c] && (cut_pos_q[c].ptr == bound_cut_first_f3.ptr) &&
           (bound_cut_first_f3.offset < cut_pos_q[c].offset) &&
           ({1'b0, cut_pos_q[c].offset} < cut_bound_keep_offset_f3)) begin
         cut_bound_keep_offset_f3 = {1'b0, cut_pos_q[c].offset};
+        cut_bound_pred_valid_f3 = cut_pred_valid_q[c];
+        cut_bound_pred_f3 = cut_pred_q[c];
       end
     end
   end
@@ -83,6 +97,8 @@ module lth_predecode_cut
     for (int c = 0; c < CUT_DEPTH; c++) begin
       if (cut_load[c]) begin
         cut_pos_q[c] <= recovery_cut_squash_pos;
+        cut_pred_valid_q[c] <= recovery_cut_pred_valid;
+        cut_pred_q[c] <= recovery_cut_pred;
       end
     end
   end

@@ -11,8 +11,13 @@ package lth_predecode_pkg;
   // Fetch buffer between f3 and f4
   localparam int unsigned BUFFER_DEPTH = 2;
 
-  // Squash points kept for line accesses still in the I-cache
-  localparam int unsigned CUT_DEPTH = 4;
+  // Squash points kept for line accesses still in the I-cache. Overrides cut
+  // blocks that may all still sit in its block and output queues, each with
+  // a p2 and a p3 point.
+  localparam int unsigned CUT_DEPTH = 8;
+
+  // A block holds at most this many conditional branches, one a BTB slot
+  localparam int unsigned BLOCK_MAX_CONDS = 2;
 
   // JAL reach (+-1 MiB) plus the offset in the block, as a signed byte distance
   localparam int unsigned JUMP_DISTANCE_W = 22;
@@ -42,6 +47,8 @@ package lth_predecode_pkg;
     logic [FRAME_HALFWORDS-1:0] installed;
     logic [FRAME_HALFWORDS-1:0] jump;
     logic [FRAME_HALFWORDS-1:0] cond;
+    logic first_cond;
+    logic [BLOCK_OFFSET_W-1:0] last_offset;
     logic [JUMP_DISTANCE_W-1:0] jump_distance;
   } lth_predecode_entry_t;
 
@@ -55,6 +62,19 @@ package lth_predecode_pkg;
     logic [BLOCK_OFFSET_W-1:0] br_offset;
     logic [INST_W-1:0] br_raw;
   } lth_predecode_last_t;
+
+  // Line access or buffer entry of a block whose prediction a cut corrected.
+  // When the block grew past the cut, the access no longer reaches the end.
+  function automatic lth_predecode_entry_t lth_predecode_patch(
+      lth_predecode_entry_t entry, lth_block_pred_t pred, logic [BLOCK_OFFSET_W-1:0] offset);
+    lth_predecode_entry_t result;
+    result = entry;
+    result.pred = pred;
+    if (pred.end_offset > offset) begin
+      result.last_access = 1'b0;
+    end
+    return result;
+  endfunction
 
   function automatic logic is_link(logic [REG_ADDR_W-1:0] register);
     return (register == 5'd1) || (register == 5'd5);

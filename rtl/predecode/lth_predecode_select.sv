@@ -4,19 +4,26 @@
 // stops the lanes and, when the block ends somewhere else than predicted or
 // a JAL is found, produces the correction for recovery. A 32-bit instruction
 // cut by the end of the head stops the lanes too: it waits for the next
-// access, or extends the block when the cut is the predicted end.
+// access, or extends the block when the cut is the predicted end. A block
+// ends just before its third conditional branch, so once two are in, an
+// instruction is only let go when the one after it can be seen.
 module lth_predecode_select
   import lth_pkg::*;
   import lth_predecode_pkg::*;
 (
     input logic buffer_select_valid_f4,
     input lth_predecode_entry_t buffer_select_entry_f4,
+    input logic buffer_select_next_valid_f4,
+    input lth_ftq_ptr_t buffer_select_next_ptr_f4,
+    input logic buffer_select_next_cond_f4,
     input logic [BLOCK_COUNT_W-1:0] select_count_f4,
+    input logic [1:0] select_cond_count_f4,
     input logic select_done_f4,
     output logic [DECODE_WIDTH-1:0] select_lane_valid_f4,
     output lth_fetch_inst_t [DECODE_WIDTH-1:0] select_lane_inst_f4,
     output logic [BLOCK_HALFWORDS-1:0] select_cond_hits_f4,
     output logic [BLOCK_COUNT_W-1:0] select_count_next_f4,
+    output logic [1:0] select_cond_count_next_f4,
     output logic [FRAME_HALFWORDS-1:0] select_remaining_f4,
     output logic select_pop_f4,
     output logic select_end_f4,
@@ -58,6 +65,15 @@ module lth_predecode_select
   logic [LANES-1:0] lane_fault;
   logic [LANES-1:0] lane_last;
   logic [LANES-1:0] lane_open;
+  logic [LANES-1:0][1:0] lane_conds;
+  logic [LANES-1:0] lane_next_known;
+  logic [LANES-1:0] lane_next_cond;
+  logic [LANES-1:0] lane_before_third;
+  logic [LANES-1:0] lane_wait;
+  logic [FRAME_HALFWORDS-1:0] beyond;
+  logic [FRAME_HALFWORDS-1:0] beyond_first;
+  logic beyond_exists;
+  logic beyond_cond;
   logic [LANES-1:0] lane_blocked;
   logic [LANES-1:0] lane_deliver;
   logic [LANES-1:0] lane_ends;
@@ -151,7 +167,56 @@ module lth_predecode_select
     );
   end
 
-  // Block rule per lane
+  // The waiting start after the fourth lane
+  always_comb begin
+    beyond = waiting;
+    for (int k = 0; k < LANES; k++) begin
+      beyond &= ~lane_hot[k];
+    end
+  end
+
+  assign beyond_first  = beyond & (~beyond + FRAME_HALFWORDS'(1));
+  assign beyond_exists = |beyond;
+  assign beyond_cond   = |(beyond_first & entry.cond);
+
+  // Conditional branches of the block up to each lane, and the kind of the
+  // instruction after it: the next lane, the start after the lanes, or the
+  // first start of the block's next access
+  always_comb begin
+    logic [1:0] conds;
+    conds = select_cond_count_f4;
+    for (int k = 0; k < LANES; k++) begin
+      if (lane_exists[k] && lane_cond[k] && (conds != 2'(BLOCK_MAX_CONDS))) begin
+        conds = conds + 2'd1;
+      end
+      lane_conds[k] = conds;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      if ((k + 1 < LANES) && lane_exists[(k+1)%LANES]) begin
+        lane_next_known[k] = 1'b1;
+        lane_next_cond[k]  = lane_cond[(k+1)%LANES];
+      end else if ((k + 1 == LANES) && beyond_exists) begin
+        lane_next_known[k] = 1'b1;
+        lane_next_cond[k]  = beyond_cond;
+      end else if (lane_end[k] < entry.last_offset) begin
+        lane_next_known[k] = 1'b1;
+        lane_next_cond[k]  = entry.cond[lane_end[k][BLOCK_OFFSET_W-1:1]];
+      end else if (entry.last_access) begin
+        lane_next_known[k] = 1'b1;
+        lane_next_cond[k]  = 1'b0;
+      end else begin
+        lane_next_known[k] = buffer_select_next_valid_f4;
+        lane_next_cond[k]  = buffer_select_next_cond_f4 && (buffer_select_next_ptr_f4 == entry.ptr);
+      end
+      lane_before_third[k] = (lane_conds[k] == 2'(BLOCK_MAX_CONDS)) && lane_next_known[k] &&
+          lane_next_cond[k];
+    end
+  end
+
+  // Lane shape
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       lane_offset[k] = BLOCK_OFFSET_W'({lane_pos[k], 1'b0});
@@ -159,10 +224,19 @@ module lth_predecode_select
       lane_fault[k] = (lane_fetch_exc[k] != EXC_NONE);
       lane_raw[k] = lane_wide[k] ? {lane_high[k], lane_low[k]} : {{HALF_W{1'b0}}, lane_low[k]};
       lane_open[k] = lane_exists[k] && !lane_complete[k];
-      lane_last[k] = lane_exists[k] && lane_complete[k] &&
-          (lane_fault[k] || lane_jump[k] ||
-           ((select_count_f4 + BLOCK_COUNT_W'(k)) == LAST_SLOT) ||
-           (lane_end[k] >= WINDOW_END) || (lane_end[k] == entry.pred.end_offset));
+    end
+  end
+
+  // Block rule per lane. A predicted end inside an instruction, which only
+  // an aliased BTB entry gives, ends the block after that instruction.
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      logic ends;
+      ends = lane_fault[k] || lane_jump[k] ||
+          ((select_count_f4 + BLOCK_COUNT_W'(k)) == LAST_SLOT) ||
+          (lane_end[k] >= WINDOW_END) || (lane_end[k] >= entry.pred.end_offset);
+      lane_last[k] = lane_exists[k] && lane_complete[k] && (ends || lane_before_third[k]);
+      lane_wait[k] = !ends && (lane_conds[k] == 2'(BLOCK_MAX_CONDS)) && !lane_next_known[k];
       lane_br_type[k] = lth_predecode_br_type(lane_raw[k]);
     end
   end
@@ -172,8 +246,8 @@ module lth_predecode_select
     stop = 1'b0;
     for (int k = 0; k < LANES; k++) begin
       lane_blocked[k] = stop;
-      lane_deliver[k] = lane_exists[k] && lane_complete[k] && !stop;
-      stop = stop || !lane_exists[k] || !lane_complete[k] || lane_last[k];
+      lane_deliver[k] = lane_exists[k] && lane_complete[k] && !stop && !lane_wait[k];
+      stop = stop || !lane_exists[k] || !lane_complete[k] || lane_last[k] || lane_wait[k];
     end
   end
 
@@ -211,10 +285,13 @@ module lth_predecode_select
     consumed = '0;
     select_cond_hits_f4 = '0;
     select_count_next_f4 = select_count_f4;
+    select_cond_count_next_f4 = select_cond_count_f4;
     for (int k = 0; k < LANES; k++) begin
       if (lane_deliver[k]) begin
         consumed |= lane_hot[k];
-        select_cond_hits_f4 |= lane_cond[k] ? lane_hot[k][BLOCK_HALFWORDS-1:0] : '0;
+        select_cond_count_next_f4 = lane_conds[k];
+        select_cond_hits_f4 |= (lane_cond[k] && !lane_fault[k]) ?
+            lane_hot[k][BLOCK_HALFWORDS-1:0] : '0;
         select_count_next_f4 = select_count_next_f4 + BLOCK_COUNT_W'(1);
       end
     end

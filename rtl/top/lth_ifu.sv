@@ -117,23 +117,48 @@ module lth_ifu
   logic uq_recovery_restart_valid;
   lth_fetch_pos_t uq_recovery_restart_pos;
 
-  // Main predictors, not built yet: their lookup and update go nowhere
-  // verilator lint_off UNUSEDSIGNAL
+  // Main predictors
   logic fag_pred_req_valid_p0;
   lth_pred_req_t fag_pred_req_p0;
-  // verilator lint_on UNUSEDSIGNAL
+  logic pred_fag_hold_p0;
+  logic fag_pred_live_p2;
+  logic fag_pred_override_p3;
   logic pred_fag_resp_valid_p2;
   lth_pred_resp_t pred_fag_resp_p2;
   logic pred_fag_resp_valid_p3;
   lth_pred_resp_t pred_fag_resp_p3;
   logic pred_fag_init_done;
-  // verilator lint_off UNUSEDSIGNAL
   logic ftq_pred_update_valid;
   lth_pred_update_t ftq_pred_update;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Error injection from the register bank
   lth_inject_t ras_all_inject;
+
+  // Predictor parity events, injection and dropped updates, for the register
+  // bank to take up
+  // verilator lint_off UNUSEDSIGNAL
+  logic fag_ras_err_valid;
+  lth_err_report_t fag_ras_err;
+  logic fag_ras_inject_done;
+  logic btb_ras_err_valid;
+  lth_err_report_t btb_ras_err;
+  logic btb_ras_inject_done;
+  logic tage_ras_err_valid;
+  lth_err_report_t tage_ras_err;
+  logic tage_ras_inject_done;
+  logic ittage_ras_err_valid;
+  lth_err_report_t ittage_ras_err;
+  logic ittage_ras_inject_done;
+  logic rstack_ras_err_valid;
+  lth_err_report_t rstack_ras_err;
+  logic rstack_ras_inject_done;
+  logic bpu_ras_update_drop;
+  // verilator lint_on UNUSEDSIGNAL
+  lth_inject_t ras_fag_inject;
+  lth_inject_t ras_btb_inject;
+  lth_inject_t ras_tage_inject;
+  lth_inject_t ras_ittage_inject;
+  lth_inject_t ras_rstack_inject;
 
   lth_reset_sync u_reset_sync (
       .clk      (clk),
@@ -173,6 +198,9 @@ module lth_ifu
   lth_ftq_final_t fag_ftq_final;
   logic ftq_fag_restore_valid;
   lth_ckpt_t ftq_fag_restore_ckpt;
+  logic ftq_fag_restore_error;
+  logic ftq_predecode_cut_fetched;
+  logic recovery_predecode_cut_valid;
 
   lth_recovery u_recovery (
       .clk                            (clk),
@@ -214,71 +242,118 @@ module lth_ifu
   );
 
   lth_fag u_fag (
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .recovery_fag_ctx           (recovery_all_ctx),
+      .recovery_fag_restart_valid (recovery_fag_restart_valid),
+      .recovery_fag_restart_va    (recovery_fag_restart_va),
+      .recovery_fag_cut_valid     (recovery_fag_cut_valid),
+      .recovery_fag_cut_pos       (recovery_fag_cut_pos),
+      .fag_recovery_override_valid(fag_recovery_override_valid),
+      .fag_recovery_override      (fag_recovery_override),
+      .ftq_fag_alloc_ready        (ftq_fag_alloc_ready),
+      .ftq_fag_alloc_ptr          (ftq_fag_alloc_ptr),
+      .fag_ftq_alloc_valid_p0     (fag_ftq_alloc_valid_p0),
+      .fag_ftq_alloc_p0           (fag_ftq_alloc_p0),
+      .fag_ftq_fault_pc_p0        (fag_ftq_fault_pc_p0),
+      .fag_ftq_final_valid        (fag_ftq_final_valid),
+      .fag_ftq_final              (fag_ftq_final),
+      .fag_pred_req_valid_p0      (fag_pred_req_valid_p0),
+      .fag_pred_req_p0            (fag_pred_req_p0),
+      .pred_fag_hold_p0           (pred_fag_hold_p0),
+      .fag_pred_live_p2           (fag_pred_live_p2),
+      .fag_pred_override_p3       (fag_pred_override_p3),
+      .pred_fag_resp_valid_p2     (pred_fag_resp_valid_p2),
+      .pred_fag_resp_p2           (pred_fag_resp_p2),
+      .pred_fag_resp_valid_p3     (pred_fag_resp_valid_p3),
+      .pred_fag_resp_p3           (pred_fag_resp_p3),
+      .pred_fag_init_done         (pred_fag_init_done),
+      .fag_ras_err_valid          (fag_ras_err_valid),
+      .fag_ras_err                (fag_ras_err),
+      .ras_fag_inject             (ras_fag_inject),
+      .fag_ras_inject_done        (fag_ras_inject_done)
+  );
+
+  lth_bpu u_bpu (
       .clk                         (clk),
       .rst_n                       (rst_sync_n),
-      .recovery_fag_ctx            (recovery_all_ctx),
-      .recovery_fag_restart_valid  (recovery_fag_restart_valid),
-      .recovery_fag_restart_va     (recovery_fag_restart_va),
-      .recovery_fag_cut_valid      (recovery_fag_cut_valid),
-      .recovery_fag_cut_pos        (recovery_fag_cut_pos),
-      .fag_recovery_override_valid (fag_recovery_override_valid),
-      .fag_recovery_override       (fag_recovery_override),
-      .ftq_fag_alloc_ready         (ftq_fag_alloc_ready),
-      .ftq_fag_alloc_ptr           (ftq_fag_alloc_ptr),
-      .fag_ftq_alloc_valid_p0      (fag_ftq_alloc_valid_p0),
-      .fag_ftq_alloc_p0            (fag_ftq_alloc_p0),
-      .fag_ftq_fault_pc_p0         (fag_ftq_fault_pc_p0),
-      .fag_ftq_final_valid         (fag_ftq_final_valid),
-      .fag_ftq_final               (fag_ftq_final),
-      .ftq_fag_restore_valid       (ftq_fag_restore_valid),
-      .ftq_fag_restore_ckpt        (ftq_fag_restore_ckpt),
       .fag_pred_req_valid_p0       (fag_pred_req_valid_p0),
       .fag_pred_req_p0             (fag_pred_req_p0),
+      .pred_fag_hold_p0            (pred_fag_hold_p0),
+      .fag_pred_live_p2            (fag_pred_live_p2),
+      .fag_pred_override_p3        (fag_pred_override_p3),
       .pred_fag_resp_valid_p2      (pred_fag_resp_valid_p2),
       .pred_fag_resp_p2            (pred_fag_resp_p2),
       .pred_fag_resp_valid_p3      (pred_fag_resp_valid_p3),
       .pred_fag_resp_p3            (pred_fag_resp_p3),
-      .pred_fag_init_done          (pred_fag_init_done)
+      .pred_fag_init_done          (pred_fag_init_done),
+      .ftq_pred_restore_valid      (ftq_fag_restore_valid),
+      .ftq_pred_restore_ckpt       (ftq_fag_restore_ckpt),
+      .ftq_pred_restore_error      (ftq_fag_restore_error),
+      .recovery_pred_cut_pos       (recovery_ftq_cut_pos),
+      .recovery_pred_cut_pred_valid(recovery_ftq_cut_pred_valid),
+      .recovery_pred_cut_pred      (recovery_ftq_cut_pred),
+      .ftq_pred_update_valid       (ftq_pred_update_valid),
+      .ftq_pred_update             (ftq_pred_update),
+      .bpu_ras_update_drop         (bpu_ras_update_drop),
+      .btb_ras_err_valid           (btb_ras_err_valid),
+      .btb_ras_err                 (btb_ras_err),
+      .ras_btb_inject              (ras_btb_inject),
+      .btb_ras_inject_done         (btb_ras_inject_done),
+      .tage_ras_err_valid          (tage_ras_err_valid),
+      .tage_ras_err                (tage_ras_err),
+      .ras_tage_inject             (ras_tage_inject),
+      .tage_ras_inject_done        (tage_ras_inject_done),
+      .ittage_ras_err_valid        (ittage_ras_err_valid),
+      .ittage_ras_err              (ittage_ras_err),
+      .ras_ittage_inject           (ras_ittage_inject),
+      .ittage_ras_inject_done      (ittage_ras_inject_done),
+      .rstack_ras_err_valid        (rstack_ras_err_valid),
+      .rstack_ras_err              (rstack_ras_err),
+      .ras_rstack_inject           (ras_rstack_inject),
+      .rstack_ras_inject_done      (rstack_ras_inject_done)
   );
 
   lth_ftq u_ftq (
-      .clk                            (clk),
-      .rst_n                          (rst_sync_n),
-      .ftq_recovery_head              (ftq_recovery_head),
-      .recovery_ftq_commit_valid      (recovery_ftq_commit_valid),
-      .recovery_ftq_restore_valid     (recovery_ftq_restore_valid),
-      .recovery_ftq_restore_idx       (recovery_ftq_restore_idx),
-      .recovery_ftq_cut_valid         (recovery_ftq_cut_valid),
-      .recovery_ftq_cut_pos           (recovery_ftq_cut_pos),
-      .recovery_ftq_cut_pred_valid    (recovery_ftq_cut_pred_valid),
-      .recovery_ftq_cut_pred          (recovery_ftq_cut_pred),
-      .recovery_ftq_mispredict_valid  (recovery_ftq_mispredict_valid),
-      .recovery_ftq_mispredict_offset (recovery_ftq_mispredict_offset),
-      .recovery_ftq_rewind_valid      (recovery_ftq_rewind_valid),
-      .recovery_ftq_rewind_pos        (recovery_ftq_rewind_pos),
-      .ftq_fag_alloc_ready            (ftq_fag_alloc_ready),
-      .ftq_fag_alloc_ptr              (ftq_fag_alloc_ptr),
-      .fag_ftq_alloc_valid_p0         (fag_ftq_alloc_valid_p0),
-      .fag_ftq_alloc_p0               (fag_ftq_alloc_p0),
-      .fag_ftq_fault_pc_p0            (fag_ftq_fault_pc_p0),
-      .fag_ftq_final_valid            (fag_ftq_final_valid),
-      .fag_ftq_final                  (fag_ftq_final),
-      .ftq_fag_restore_valid          (ftq_fag_restore_valid),
-      .ftq_fag_restore_ckpt           (ftq_fag_restore_ckpt),
-      .ftq_icache_req_valid_f0        (ftq_icache_req_valid_f0),
-      .ftq_icache_req_f0              (ftq_icache_req_f0),
-      .icache_ftq_req_ready_f0        (icache_ftq_req_ready_f0),
-      .ftq_icache_prefetch_valid      (ftq_icache_prefetch_valid),
-      .ftq_icache_prefetch_va         (ftq_icache_prefetch_va),
-      .icache_ftq_prefetch_ready      (icache_ftq_prefetch_ready),
-      .predecode_ftq_info_valid_f4    (predecode_ftq_info_valid_f4),
-      .predecode_ftq_info_f4          (predecode_ftq_info_f4),
-      .uq_ftq_addr_idx_q              (uq_ftq_addr_idx_q),
-      .ftq_uq_addr_q                  (ftq_uq_addr_q),
-      .ftq_uq_fault_pc                (ftq_uq_fault_pc),
-      .ftq_pred_update_valid          (ftq_pred_update_valid),
-      .ftq_pred_update                (ftq_pred_update),
-      .ras_ftq_inject                 (ras_all_inject)
+      .clk                           (clk),
+      .rst_n                         (rst_sync_n),
+      .ftq_recovery_head             (ftq_recovery_head),
+      .recovery_ftq_commit_valid     (recovery_ftq_commit_valid),
+      .recovery_ftq_restore_valid    (recovery_ftq_restore_valid),
+      .recovery_ftq_restore_idx      (recovery_ftq_restore_idx),
+      .recovery_ftq_cut_valid        (recovery_ftq_cut_valid),
+      .recovery_ftq_cut_pos          (recovery_ftq_cut_pos),
+      .recovery_ftq_cut_pred_valid   (recovery_ftq_cut_pred_valid),
+      .recovery_ftq_cut_pred         (recovery_ftq_cut_pred),
+      .recovery_ftq_mispredict_valid (recovery_ftq_mispredict_valid),
+      .recovery_ftq_mispredict_offset(recovery_ftq_mispredict_offset),
+      .recovery_ftq_rewind_valid     (recovery_ftq_rewind_valid),
+      .recovery_ftq_rewind_pos       (recovery_ftq_rewind_pos),
+      .ftq_fag_alloc_ready           (ftq_fag_alloc_ready),
+      .ftq_fag_alloc_ptr             (ftq_fag_alloc_ptr),
+      .fag_ftq_alloc_valid_p0        (fag_ftq_alloc_valid_p0),
+      .fag_ftq_alloc_p0              (fag_ftq_alloc_p0),
+      .fag_ftq_fault_pc_p0           (fag_ftq_fault_pc_p0),
+      .fag_ftq_final_valid           (fag_ftq_final_valid),
+      .fag_ftq_final                 (fag_ftq_final),
+      .ftq_fag_restore_valid         (ftq_fag_restore_valid),
+      .ftq_fag_restore_ckpt          (ftq_fag_restore_ckpt),
+      .ftq_fag_restore_error         (ftq_fag_restore_error),
+      .ftq_predecode_cut_fetched     (ftq_predecode_cut_fetched),
+      .ftq_icache_req_valid_f0       (ftq_icache_req_valid_f0),
+      .ftq_icache_req_f0             (ftq_icache_req_f0),
+      .icache_ftq_req_ready_f0       (icache_ftq_req_ready_f0),
+      .ftq_icache_prefetch_valid     (ftq_icache_prefetch_valid),
+      .ftq_icache_prefetch_va        (ftq_icache_prefetch_va),
+      .icache_ftq_prefetch_ready     (icache_ftq_prefetch_ready),
+      .predecode_ftq_info_valid_f4   (predecode_ftq_info_valid_f4),
+      .predecode_ftq_info_f4         (predecode_ftq_info_f4),
+      .uq_ftq_addr_idx_q             (uq_ftq_addr_idx_q),
+      .ftq_uq_addr_q                 (ftq_uq_addr_q),
+      .ftq_uq_fault_pc               (ftq_uq_fault_pc),
+      .ftq_pred_update_valid         (ftq_pred_update_valid),
+      .ftq_pred_update               (ftq_pred_update),
+      .ras_ftq_inject                (ras_all_inject)
   );
 
   lth_itlb u_itlb (
@@ -338,11 +413,17 @@ module lth_ifu
       .ras_icache_inject           (ras_all_inject)
   );
 
+  // A cut that corrects a prediction reaches the accesses still in flight
+  assign recovery_predecode_cut_valid = recovery_ftq_cut_valid && recovery_ftq_cut_pred_valid;
+
   lth_predecode u_predecode (
       .clk                            (clk),
       .rst_n                          (rst_sync_n),
       .recovery_predecode_squash_valid(recovery_all_squash_valid),
       .recovery_predecode_squash      (recovery_all_squash),
+      .recovery_predecode_cut_fetched (ftq_predecode_cut_fetched),
+      .recovery_predecode_cut_valid   (recovery_predecode_cut_valid),
+      .recovery_predecode_cut_pred    (recovery_ftq_cut_pred),
       .icache_predecode_valid_f2      (icache_predecode_valid_f2),
       .icache_predecode_line_f2       (icache_predecode_line_f2),
       .predecode_icache_ready_f2      (predecode_icache_ready_f2),
@@ -395,12 +476,12 @@ module lth_ifu
       .ras_uq_inject            (ras_all_inject)
   );
 
-  // Main predictors answer "no prediction" until they land
-  assign pred_fag_resp_valid_p2 = 1'b0;
-  assign pred_fag_resp_p2 = '0;
-  assign pred_fag_resp_valid_p3 = 1'b0;
-  assign pred_fag_resp_p3 = '0;
-  assign pred_fag_init_done = 1'b1;
+  // Injection into the predictor arrays, one net a unit
+  assign ras_fag_inject = ras_all_inject;
+  assign ras_btb_inject = ras_all_inject;
+  assign ras_tage_inject = ras_all_inject;
+  assign ras_ittage_inject = ras_all_inject;
+  assign ras_rstack_inject = ras_all_inject;
 
   lth_ras_regs u_ras_regs (
       .clk           (clk),

@@ -30,6 +30,7 @@ module lth_uop_queue_order
   logic [FTQ_IDX_W-1:0] squash_distance;
   logic [FTQ_DEPTH-1:0] cut_passed;
   logic [FTQ_DEPTH-1:0] cut_younger;
+  logic squash_lapped;
 
   // State after this cycle's squash, which the same cycle's write follows
   assign squash_distance = squash_ptr.idx - expect_ptr_q.idx;
@@ -42,11 +43,18 @@ module lth_uop_queue_order
     end
   end
 
+  // A squash a whole queue length away from the expected block is younger
+  // when the expected block was cut, so its entry may already be free and
+  // the FTQ full of younger blocks. Otherwise it names the oldest block of a
+  // full FTQ whose every block has been written.
+  assign squash_lapped = (squash_ptr.idx == expect_ptr_q.idx) &&
+      (squash_ptr.wrap != expect_ptr_q.wrap) && cut_q[expect_ptr_q.idx];
+
   always_comb begin
     expect_base = expect_ptr_q;
     cut_base = cut_q;
     if (squash_valid) begin
-      if (!ftq_younger(squash_ptr, expect_ptr_q)) begin
+      if (!ftq_younger(squash_ptr, expect_ptr_q) && !squash_lapped) begin
         expect_base = squash_ptr;
         cut_base = FTQ_DEPTH'(1) << squash_ptr.idx;
       end else begin

@@ -208,7 +208,10 @@ module tb_lth_ftq;
       .ras_ftq_inject                (ras_all_inject)
   );
 
-  lth_fag u_fag (
+  // The model predicts every block sequentially, so the micro-BTB is left out
+  lth_fag #(
+      .UBTB_ENABLE(1'b0)
+  ) u_fag (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .recovery_fag_ctx           (recovery_all_ctx),
@@ -225,15 +228,20 @@ module tb_lth_ftq;
       .fag_ftq_fault_pc_p0        (fag_ftq_fault_pc_p0),
       .fag_ftq_final_valid        (fag_ftq_final_valid),
       .fag_ftq_final              (fag_ftq_final),
-      .ftq_fag_restore_valid      (ftq_fag_restore_valid),
-      .ftq_fag_restore_ckpt       (ftq_fag_restore_ckpt),
       .fag_pred_req_valid_p0      (fag_pred_req_valid_p0),
       .fag_pred_req_p0            (fag_pred_req_p0),
+      .pred_fag_hold_p0           (1'b0),
+      .fag_pred_live_p2           (),
+      .fag_pred_override_p3       (),
       .pred_fag_resp_valid_p2     (pred_fag_resp_valid_p2),
       .pred_fag_resp_p2           (pred_fag_resp_p2),
       .pred_fag_resp_valid_p3     (pred_fag_resp_valid_p3),
       .pred_fag_resp_p3           (pred_fag_resp_p3),
-      .pred_fag_init_done         (pred_fag_init_done)
+      .pred_fag_init_done         (pred_fag_init_done),
+      .fag_ras_err_valid          (),
+      .fag_ras_err                (),
+      .ras_fag_inject             ('0),
+      .fag_ras_inject_done        ()
   );
 
   // Test state

@@ -313,6 +313,28 @@ package lth_predecode_ref_pkg;
     return -1;
   endfunction
 
+  // Whether the instruction at a block offset is a conditional branch whose
+  // first halfword can be fetched
+  function automatic bit cond_at(logic [VA_W-1:0] start_va, access_t acc[$], int offset);
+    int a;
+    bit illegal;
+    bit [15:0] low;
+    bit [31:0] word;
+    a = find_access(acc, offset);
+    if ((a < 0) || (acc[a].exc != EXC_NONE) || beat_poisoned(start_va + VA_W'(offset),
+                                                              acc[a].poison)) begin
+      return 0;
+    end
+    low = mem_read(start_va + VA_W'(offset));
+    if (low[1:0] == 2'b11) begin
+      word = {16'h0, low};
+    end else begin
+      word = ref_expand(low, illegal);
+      if (illegal) return 0;
+    end
+    return ref_br_type(word) == BR_COND;
+  endfunction
+
   // Instructions a fetch delivers from begin_offset, or from the held first
   // half of a block extended by the previous fetch
   function automatic outcome_t ref_fetch(lth_ftq_ptr_t ptr, logic [VA_W-1:0] start_va,
@@ -469,6 +491,10 @@ package lth_predecode_ref_pkg;
       if (br == BR_COND) cond_mask[offset/2] = 1;
       last = (word[6:0] == OP_JAL_CODE) || (count == BLOCK_MAX_INSTS) ||
           (end_at >= BLOCK_WINDOW_BYTES) || (end_at == int'(pred.end_offset));
+      // A block holds at most two conditional branches
+      if (!last && ($countones(cond_mask) >= 2) && cond_at(start_va, acc, end_at)) begin
+        last = 1;
+      end
       inst.end_of_block = last;
       out.inst.push_back(inst);
       if (last) begin
