@@ -64,6 +64,23 @@ Units
      - ``lth_fag``
      - PC register, next-PC select, prediction stages p0 to p3, the
        micro-BTB, and the overrides by the main predictors at p2 and p3.
+   * - Predictor top
+     - ``lth_bpu``
+     - The BTB, TAGE, the indirect predictor and the return stack, the p2
+       and p3 answers, history and return-stack repair, and the
+       commit-time update queue.
+   * - Main BTB
+     - ``lth_btb``
+     - 2,048 entries at p2 and 6,144 at p3, exclusive, with promotion.
+   * - Direction predictor
+     - ``lth_tage``
+     - Bimodal base, six tagged tables and the speculative global history.
+   * - Indirect predictor
+     - ``lth_ittage``
+     - 512 tagged full targets.
+   * - Return stack
+     - ``lth_rstack``
+     - 32 return addresses in a circular stack.
    * - Fetch target queue
      - ``lth_ftq``
      - 32 blocks with pointers for prediction, fetch, prefetch and commit,
@@ -95,12 +112,8 @@ Units
      - ``lth_ras_regs``
      - APB slave for error records, counters and injection.
 
-The main BTB (``lth_btb``), TAGE (``lth_tage``), return stack
-(``lth_rstack``), indirect predictor (``lth_ittage``) and micro-op cache
-(``lth_uop_cache``) are planned and not built yet. Their interfaces are in
-place: ``lth_fag`` sends a lookup at p0 and takes answers at p2 and p3, and
-the FTQ sends a commit-time update. The top level ties the answers to "no
-prediction" for now.
+The micro-op cache (``lth_uop_cache``) is planned and not built yet. Its
+path into the micro-op queue is in place and idle.
 
 Shared types sit in ``lth_pkg``. RAMs sit behind ``lth_sram_1p`` (one port,
 no write mask, like the platform macros) and ``lth_regfile_1r1w``. Both
@@ -119,13 +132,23 @@ block ends on an instruction boundary. Because of the 8-instruction limit one
 block is exactly one micro-op cache line, and a 12-instruction loop body is
 always two blocks of 8 and 4.
 
-Until the BTB is built, p0 guesses that every block ends at start+32 and is
-not taken. Predecode finds the true end and sends a fetch-side correction
-when the guess is wrong: the block ends earlier (eighth instruction, a JAL
-that is always taken), or a 32-bit instruction straddles the guessed end and
-the block grows to 34 bytes. The correction rewrites the entry, squashes
-everything younger and restarts prediction. Conditional branches and
-indirect jumps are left to the back end.
+A block also ends just before its third conditional branch, because a BTB
+entry has two branch slots. Predecode counts the conditional branches of
+each block and lets an instruction go, once two are in, only when it can
+see the instruction after it: the next lane, the start after the fourth
+lane, the next start in the same access, or the first start of the
+block's next access in the fetch buffer. Otherwise the instruction waits a
+cycle. A start removed by a squash still counts, so the rule does not
+depend on when a squash arrives.
+
+Predecode still checks every block against its prediction. When the block
+ends somewhere else (an eighth instruction, a JAL the prediction missed, a
+third conditional branch, or a 32-bit instruction across the predicted end)
+it sends a fetch-side correction that rewrites the entry, squashes
+everything younger and restarts prediction. A predicted end inside an
+instruction, which only an aliased BTB entry gives, ends the block after
+that instruction. Conditional branches and indirect jumps are left to the
+back end.
 
 Pipelines
 =========
@@ -224,6 +247,130 @@ The micro-op queue stores them without their PC, in 8 banks with rotated
 lanes, accepts them only in FTQ order and forms each PC and predicted next
 PC at its output from the FTQ's address table.
 
+Prediction
+==========
+
+Micro-BTB
+---------
+
+The micro-BTB sits in ``lth_fag`` and answers in the p0 cycle itself, so the
+next block can start in the following cycle. It holds 64 entries in flops,
+each with the block start (bits 47:1) as its tag, the block's prediction
+(``lth_block_pred_t``) and an even parity bit over both. Every entry is
+compared and parity-checked at once; a hit gives the end, direction, type and
+next address, and a miss guesses a not-taken block to start+32.
+
+We train it from the p2 answer. An entry changes only when the p2 answer
+overrides, and then it is written with the final prediction when that ends
+in a taken branch or anywhere but start+32, and erased otherwise (an
+ordinary block needs no entry). A hit rewrites its own entry and a miss
+takes the next entry of a round-robin pointer. Because an override cuts
+every block looked up before the write, one block start never sits in two
+entries.
+
+An entry that fails parity on a lookup is invalidated, the lookup misses,
+and ``fag_ras_err`` reports ``ARRAY_UBTB`` with the entry number as the
+location. An armed injection flips the chosen bit of the next entry written.
+
+Answers and overrides
+---------------------
+
+``lth_bpu`` forms a block's prediction from the BTB entry: the first slot
+that is taken (slot 0 by TAGE's answer, slot 1 always unless it is
+conditional) gives the end and the target, a return takes the top of the
+return stack, an indirect jump or call takes the indirect predictor's
+target when it hits, and with no slot taken the block ends at the entry's
+end offset. Only the low six bits of the block start are added to an
+offset, and the upper part comes from a copy incremented at p1.
+
+At p2 the answer of a level-1 hit is compared with the micro-BTB's guess.
+Any difference goes to recovery as an override. At p3 a level-2 hit is
+compared with what p2 left and overrides the same way. The FTQ takes the
+final prediction through the override's cut, and the checkpoint and
+metadata through its second write port.
+
+An override corrects the entry in place and squashes only what lies at or
+after the new end (or the old end, when the block grew). A line access of
+the block that the I-cache has already started still carries the old
+prediction, so predecode keeps the corrected prediction with each squash
+point it records and puts it on that access, and on the fetch buffer
+entries of the block. The last kept instruction therefore ends the block.
+When the block grew, the old access no longer reaches the end, and the
+refetch from the old end continues the block. Predecode also selects in a
+squash cycle, from the head as the squash leaves it, so an override of the
+second block after a redirect does not cost the first one a cycle.
+
+Speculative history and return stack
+------------------------------------
+
+At p2 a live block whose level-1 BTB entry hit pushes one bit for each
+conditional slot up to the taken one into the global history, and a taken
+call pushes its fall-through address onto the return stack, while a taken
+return pops. A block that a p3 override is about to cut changes nothing.
+The checkpoint written with the block is the history and the return
+stack's top pointer and top entry before the block's own effect.
+
+The return stack is 32 entries with a top pointer. A push past the last
+entry wraps and overwrites the oldest one. Each entry keeps a valid bit and
+a parity bit; an empty or failing top gives no prediction, and a pop of a
+failing top reports ``ARRAY_RSTACK``.
+
+Repair
+------
+
+A back-end redirect or a fetch-side correction reads its entry's checkpoint
+from the FTQ in the arbitration cycle, and in the next cycle, together with
+the cut, ``lth_bpu`` restores it and applies the redirecting instruction's
+own effect. Each conditional slot of the entry that ends at or before the
+cut pushes a not-taken bit, the slot that ends exactly at the cut pushes
+the resolved direction instead, and a conditional branch the entry did not
+know pushes its direction last. A taken call pushes start plus the cut
+offset, and a taken return pops. The slots and the block start come from a
+small table per FTQ entry written at p2. A checkpoint that fails parity
+clears the history and empties the return stack before the effect is
+applied.
+
+A p3 override repairs the same way from the checkpoint that p3 still holds,
+and pushes the bits and does the operation of the new answer. A redirect's
+restore in the same cycle wins, because that redirect has already cut the
+block in p3. A p2 override needs no repair, since nothing younger has
+touched the state yet.
+
+Commit-time update
+------------------
+
+The FTQ hands each committed block to ``lth_bpu``, which reads the note the
+block's prediction left (the BTB slots and TAGE's directions) in the same
+cycle and splits the block into unit writes in the next:
+
+* BTB: the committed end, the conditional branch the prediction knew before
+  the last instruction in slot 0, and the last instruction, when it is a
+  transfer, in the free slot, with the resolved target. It is skipped when
+  the entry hit and nothing differs from the note.
+* TAGE: every conditional slot the prediction answered and the block
+  reached, its outcome, and whether the p2 direction was wrong. It is
+  skipped when no slot was reached, or when every answer was right with its
+  counter already saturated toward the outcome, a useful provider and no
+  parity error in the metadata.
+* Indirect predictor: a taken indirect jump or call at the block's end, only
+  when its target was mispredicted or its row failed parity.
+
+The records wait in a 4-entry queue until p0 is not reading their bank
+(bit 5 of the block start) and each unit is ready. Prediction gives up p0
+while more than 2 records wait, except in a restart cycle, so a redirect
+never pays for it. Once 2 records wait, a record without a mispredict or a
+level-2 promotion that meets a p0 read of its bank is dropped, and
+``bpu_ras_update_drop`` pulses. A record is also dropped, and counted, when
+the queue is full. In a loop whose blocks all read one bank the queue thus
+stays at 2 and prediction never stops.
+
+Initialization
+--------------
+
+``pred_fag_init_done`` is the AND of the BTB's, TAGE's and the indirect
+predictor's walk. Fetch waits for it, and the p0 lookup and every update
+with it.
+
 Rules for the parts not built yet
 =================================
 
@@ -243,11 +390,6 @@ These rules come from the design review and bind the planned units.
   of the next undelivered instruction. On an error the entry is cut there
   and prediction restarts from that PC, so a flipped address bit never
   reaches rename and no micro-op is delivered twice.
-* Predictor updates. Updates that leave the arrays unchanged (a correct
-  prediction with a saturated counter) are not queued. Prediction stalls
-  only for updates that must not be dropped (mispredicts and level-2
-  promotions), and other updates are dropped on a bank collision once the
-  buffer is half full, so a steady loop keeps one prediction a cycle.
 
 Prediction units
 ================

@@ -49,8 +49,10 @@ Plan review
      - Medium
      - p2 writes the checkpoint and update metadata for every block through
        its own FTQ write port.
-     - FTQ unit test (p2 write port, checkpoint restore). Repair of the
-       predictors needs the predictors, not built yet.
+     - FTQ unit test (p2 write port, checkpoint restore), and every
+       top-level test with the predictors on, among them the
+       ``redirect_causes_*`` tests and ``rstack_overflow``, whose returns
+       after a mispredict are predicted again from the repaired stack.
    * - R4
      - In a streaming loop prediction reads the one-port predictor arrays
        every cycle, so commit updates never get a slot and mispredict
@@ -58,7 +60,9 @@ Plan review
      - Medium
      - Two banks by a low index bit, an update buffer, and prediction gives
        up a cycle when the buffer passes half full.
-     - Not built yet (predictors).
+     - ``predict_kernel_*`` top-level tests (no back-end mispredict after
+       the second pass, so mispredict updates are taken). No test measures
+       the drop count.
    * - R5
      - A cold one-block loop builds about eight copies of one block into one
        set before the first build is written, and two ways then hit at
@@ -83,8 +87,10 @@ Plan review
      - High
      - An override is a redirect at the changed instruction, and a block's
        micro-ops never reach rename before it has passed p3 (assertion).
-     - Assertion ``a_p3_three_cycles`` in the fetch address checker, and
-       the FTQ unit test's directed override cases.
+     - Assertion ``a_p3_three_cycles`` in the fetch address checker, the
+       FTQ unit test's directed override cases, and every top-level test
+       with the predictors on, where p2 and p3 overrides cut blocks whose
+       line accesses are in flight.
    * - R8
      - A 12-micro-op block in head and tail lines: the head is written,
        the tail fails parity, and micro-ops 0 to 7 appear twice.
@@ -125,7 +131,8 @@ Plan review
      - High
      - The micro-BTB also holds blocks whose fall-through is not start+32,
        and the overrides may cost at most 0.18 cycles per taken branch.
-     - Not built yet (micro-BTB).
+     - ``predict_kernel_*`` and ``delivery_upc`` top-level tests. The
+       override cost per taken branch is not measured on its own.
    * - R13
      - I-cache data fills eight 256x256 macros with no room for parity, a
        37-bit tag does not fit a 34-bit macro, and micro-op cache tags
@@ -211,7 +218,9 @@ Second reading
        younger than the changed instruction. On a micro-BTB miss the
        micro-op cache line's covered end sets the block end.
      - FTQ unit test, directed case of an override of the first block
-       after a redirect (passes). The micro-op cache part is not built.
+       after a redirect (passes), and the top-level ``redirect_latency``
+       test, whose refetch redirects start blocks the micro-BTB has never
+       seen (8 cycles every sample). The micro-op cache part is not built.
    * - S6
      - Updates that all need the bank prediction is reading halve the
        prediction rate on a steady loop, giving 3.0 micro-ops a cycle.
@@ -219,4 +228,5 @@ Second reading
      - Updates that leave the arrays unchanged are not queued. Prediction
        stalls only for updates that must not be dropped, and other updates
        are dropped on a collision when the buffer is half full.
-     - Not built yet (predictors).
+     - Built, but the top-level test of a 12-instruction loop with both
+       blocks in one bank needs a program that does not exist yet.

@@ -26,8 +26,10 @@ a transfer and every valid and ready output is low. Every control state is
 reset. The cache, micro-op cache and ITLB valid bits are flops and come out
 of reset cleared. Predictor and BTB arrays keep their valid state in RAMs, so
 after reset they are walked and written clean, one row a cycle, in at most
-1,100 cycles. The micro-BTB, BTB and predictors are not built yet, so in this
-release the walk takes no cycles.
+1,100 cycles. The longest walk, TAGE's bimodal base, ends 1,024 cycles
+after the synchronized release. A redirect taken before then sets the fetch
+address, and fetch starts when the walk is done. The micro-BTB and the
+return stack are flops and come out of reset empty.
 
 A redirect, a commit, an invalidation request and an APB access may be
 presented in the first cycle after ``rst_n`` rises. Each is held by its
@@ -410,14 +412,24 @@ FTQ entry. A block starts at any 2-byte aligned address and holds at most 8
 instructions, all starting in the 32 bytes from its start, in program order.
 It ends after the first instruction predicted taken, after its eighth
 instruction, after the last instruction that starts in the 32-byte window,
-or just before a branch that its BTB entry has no slot for. A 32-bit
-instruction at offset 30 ends at offset 34, so the fall-through address is
-always an instruction boundary and no instruction belongs to two blocks.
+or just before its third conditional branch, because a BTB entry has room
+for two. It may also end earlier, wherever the prediction says it ends. A
+32-bit instruction at offset 30 ends at offset 34, so the fall-through
+address is always an instruction boundary and no instruction belongs to two
+blocks.
 
 For example, a block at 0x8000_0010 holding sixteen compressed instructions
 ends after the eighth, at 0x8000_0020. A block at 0x8000_0040 holding 32-bit
 instructions, the third of which is a ``beq`` predicted taken, ends at
-0x8000_004c with ``pred_taken`` set on the ``beq``.
+0x8000_004c with ``pred_taken`` set on the ``beq``. A block at 0x8000_0080
+whose second, fourth and sixth instructions are not-taken ``bne`` ends
+after its fifth instruction, and the next block starts with the third
+``bne``.
+
+A conditional branch counts toward the two when its first halfword could be
+fetched, even if its second half faults. After a restart inside a block
+(the refetch of an extended block, for instance) the count starts again at
+zero.
 
 The back end sees the blocks through ``ftq_idx``, ``offset`` and
 ``end_of_block``. The FTQ has 32 entries and the index wraps. An index names

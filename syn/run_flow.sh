@@ -54,12 +54,22 @@ main() {
 
   # Top module and sources
   unit_dir="${unit}"
+  extra_sources=""
   case "${unit}" in
     ifu | top) design=lth_ifu ;;
     ras) design=lth_ras_regs ;;
     ittage)
       design=lth_ittage
       unit_dir=tage
+      ;;
+    bpu)
+      design=lth_bpu
+      unit_dir=pred
+      extra_sources="btb/ tage/ ftq/lth_ftq_meta_store.sv"
+      ;;
+    rstack)
+      design=lth_rstack
+      unit_dir=pred
       ;;
     *) design="lth_${unit}" ;;
   esac
@@ -96,6 +106,13 @@ main() {
       case "${file}" in
         "${root}/rtl/pkg/"* | "${root}/rtl/lib/"* | "${root}/rtl/${unit_dir}/"* | *_pkg.sv)
           sources+=("${file}")
+          ;;
+        *)
+          for extra in ${extra_sources}; do
+            case "${file}" in
+              "${root}/rtl/${extra}"*) sources+=("${file}") ;;
+            esac
+          done
           ;;
       esac
     done

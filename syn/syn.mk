@@ -10,7 +10,7 @@
 # Runs go to $(LTH_SYN_DIR)/UNIT/STAGE, by default /tmp/lth_S.
 
 SYN_TOP ?= ifu
-SYN_UNITS ?= btb decode fag ftq icache itlb predecode recovery uop_queue ras tage ittage
+SYN_UNITS ?= btb bpu decode fag ftq icache itlb predecode recovery rstack uop_queue ras tage ittage
 
 .PHONY: synth pnr synth-units ram-map-check
 

@@ -127,6 +127,9 @@ module lth_tb_backend
     commit_stall_pct = arg_int("commit_stall_pct", 15);
     ftq_commit_stall_pct = arg_int("ftq_commit_stall_pct", 10);
     mispredict_delay_max = arg_int("mispredict_delay_max", 6);
+    max_steady_mispredicts = arg_int("max_steady_mispredicts", -1);
+    overflow_known = 1'b0;
+    overflow_step = -1;
     trap_delay_max = arg_int("trap_delay_max", 3);
     interrupt_permille = arg_int("interrupt_permille", 0);
     refetch_permille = arg_int("refetch_permille", 0);
@@ -212,6 +215,12 @@ module lth_tb_backend
   // Back-end mispredicts of the committed path, in all and in the steady state
   int unsigned mispredict_count;
   int unsigned steady_mispredict_count;
+  int max_steady_mispredicts;
+
+  // First step at which the committed path is nested deeper in calls than
+  // the return stack holds, or -1
+  int overflow_step;
+  bit overflow_known;
   bit steady_first_seen;
   bit steady_last_seen;
   longint unsigned steady_first_cycle;
@@ -361,6 +370,7 @@ module lth_tb_backend
 `endif
     if (driven.initial_one) begin
       if (measure_delivery && !steady_known) find_steady_state();
+      if (!overflow_known) find_overflow();
       started = 1'b1;
       next_idx_known = 1'b0;
       if (first_cycle_redirect && tb_cycle - redirect_presented_at > 3) begin
@@ -450,6 +460,22 @@ module lth_tb_backend
 
   // The kernel's loop head is the first step whose pc comes back at least
   // four times. Its steady state runs from the third visit to the last one.
+  function automatic void find_overflow();
+    int depth;
+    lth_br_type_e kind;
+    depth = 0;
+    overflow_step = -1;
+    foreach (trace_steps[index]) begin
+      if (trace_steps[index].kind == STEP_INST) begin
+        kind = br_type_of(trace_steps[index].insn, trace_steps[index].rvc);
+        if (kind == BR_CALL || kind == BR_CALL_IND) depth++;
+        if (kind == BR_RET && depth > 0) depth--;
+        if (depth > RSTACK_DEPTH && overflow_step < 0) overflow_step = index;
+      end
+    end
+    overflow_known = 1'b1;
+  endfunction
+
   function automatic void find_steady_state();
     int unsigned visits[bit [63:0]];
     int unsigned seen;
@@ -902,6 +928,24 @@ module lth_tb_backend
       if (poison_step >= 0) lure = LURE_POISON;
     end
 
+    // Predictions of returns and indirect jumps that went somewhere else
+    // than the next instruction
+    if (true_next != uop.pc + size_of(uop.rvc)) begin
+      case (br_type_of(uop.raw, uop.rvc))
+        BR_RET: begin
+          if (uop.pred_next_pc == true_next) cover_hit("return_predicted");
+          if (overflow_step >= 0 && int'(cursor) > overflow_step) begin
+            cover_hit("return_after_overflow");
+            if (uop.pred_next_pc != true_next) cover_hit("return_mispredict_after_overflow");
+          end
+        end
+        BR_JALR, BR_CALL_IND: begin
+          if (uop.pred_next_pc == true_next) cover_hit("indirect_jump_predicted");
+        end
+        default: ;
+      endcase
+    end
+
     // Prediction check; a lure sends a mispredicted instruction the wrong
     // way first, like the spurious ones below
     if (uop.pred_next_pc != true_next && lure == LURE_NONE) begin
@@ -916,6 +960,10 @@ module lth_tb_backend
       mispredict_count++;
       if (steady_known && int'(cursor) >= steady_first_step && int'(cursor) < steady_last_step) begin
         steady_mispredict_count++;
+        if (steady_mispredict_count <= 8) begin
+          $display("STATS steady-state mispredict at step %0d pc %h (%s), predicted %h, went to %h", cursor, uop.pc,
+                   br_type_of(uop.raw, uop.rvc).name(), uop.pred_next_pc, true_next);
+        end
       end
       return;
     end

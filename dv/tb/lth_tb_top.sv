@@ -71,6 +71,19 @@ module lth_tb_top;
   // Cycle count, advanced between edges so every model sees one value per edge
   always @(negedge clk) tb_cycle++;
 
+  // Cycles in the measured steady state in which prediction gave up p0 to
+  // the predictor update queue, and updates it dropped
+  int max_steady_update_holds;
+  int unsigned steady_update_holds = 0;
+  int unsigned steady_update_drops = 0;
+
+  always @(posedge clk) begin
+    if (u_backend.steady_first_seen && !u_backend.steady_last_seen) begin
+      if (u_dut.u_bpu.pred_fag_hold_p0) steady_update_holds++;
+      if (u_dut.u_bpu.bpu_ras_update_drop) steady_update_drops++;
+    end
+  end
+
   lth_ifu u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -231,6 +244,17 @@ module lth_tb_top;
                  program_name, 1000.0 * real'(u_backend.mispredict_count) /
                  real'(trace_steps.size()),
                  1000.0 * real'(u_backend.steady_mispredict_count) / real'(delivered));
+        $display("MEASURE steady_update_holds %s %0d (updates dropped %0d)", program_name,
+                 steady_update_holds, steady_update_drops);
+        if (max_steady_update_holds >= 0 && steady_update_holds > max_steady_update_holds) begin
+          tb_error($sformatf("prediction gave up %0d cycles to updates in the steady state",
+                             steady_update_holds));
+        end
+        if (u_backend.max_steady_mispredicts >= 0 &&
+            u_backend.steady_mispredict_count > u_backend.max_steady_mispredicts) begin
+          tb_error($sformatf("%0d back-end mispredicts in the steady state, at most %0d allowed",
+                             u_backend.steady_mispredict_count, u_backend.max_steady_mispredicts));
+        end
       end
     end
     $display("STATS back-end mispredicts: %0d over %0d steps", u_backend.mispredict_count,
@@ -281,6 +305,7 @@ module lth_tb_top;
     if (!$value$plusargs("cases=%s", case_dir)) case_dir = "dv/tests/cases/gen";
     if (!$value$plusargs("cover=%s", cover_required)) cover_required = "";
     seed = arg_int("seed", 1);
+    max_steady_update_holds = arg_int("max_steady_update_holds", -1);
     void'($urandom(seed));
     error_limit = arg_int("max_errors", 5);
     watchdog_cycles = arg_int("watchdog", 20000);

@@ -104,7 +104,8 @@ module lth_fag
 
   // Micro-BTB
   logic [UBTB_ENTRIES-1:0] ubtb_valid_q;
-  ubtb_word_t ubtb_word_q[UBTB_ENTRIES];
+  // Packed, so that synthesis keeps the entries in flops for the compare
+  ubtb_word_t [UBTB_ENTRIES-1:0] ubtb_word_q;
   logic [UBTB_ENTRIES-1:0] ubtb_parity_q;
   logic [UBTB_IDX_W-1:0] ubtb_victim_q;
   logic [UBTB_ENTRIES-1:0] ubtb_match_p0;

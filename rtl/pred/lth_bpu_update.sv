@@ -238,14 +238,17 @@ module lth_bpu_update
   assign btb_needed = !(btb_hit && !update.mispredict && entry_same) &&
       (btb_hit || entry.slot[0].valid || entry.slot[1].valid || (block_end != WINDOW_END));
 
-  // TAGE: the conditional slots the prediction answered that were reached
-  assign slot_cond[0] = note.slot[0].valid;
-  assign slot_cond[1] = note.slot[1].valid && (note.slot[1].br_type == BR_COND);
+  // TAGE: the conditional slots of the entry written back, which the next
+  // lookup will see. TAGE answered both slots at p2 even when the BTB
+  // missed, so the branch that allocates the entry also trains its counter.
+  assign slot_cond[0] = entry.slot[0].valid;
+  assign slot_cond[1] = entry.slot[1].valid && (entry.slot[1].br_type == BR_COND);
 
   always_comb begin
     for (int s = 0; s < BTB_SLOTS; s++) begin
-      br_valid[s] = slot_cond[s] && (note.slot[s].offset < block_end);
-      br_taken[s] = br_valid[s] && update.pred.taken && (slot_end(note.slot[s]) == block_end);
+      br_valid[s] = slot_cond[s];
+      br_taken[s] = br_valid[s] && update.pred.taken &&
+          (slot_end(slot_of(entry.slot[s])) == block_end);
       br_mispredict[s] = br_valid[s] && (note.taken[s] != br_taken[s]);
     end
   end

@@ -17,7 +17,8 @@ PROGRAMS := \
   pmp_bare \
   kernel_norvc \
   kernel_mixed \
-  kernel_alu
+  kernel_alu \
+  bank_loop
 
 COMMON := crt.S trap.S
 HEADERS := lth_test.h link.ld

@@ -4,10 +4,10 @@ Lethem-IFU is the instruction-supply front end of an out-of-order RV64GC
 server core, written in SystemVerilog for one 400 MHz clock on ASAP7. It
 predicts fetch blocks, fetches them through a VIPT L1 instruction cache and
 ITLB, predecodes and expands compressed code, decodes four instructions a
-cycle and hands micro-ops to a 6-wide rename in program order. The branch
-predictors and the micro-op cache are planned and not built yet, so this
-release fetches sequentially and learns every taken branch from predecode
-and the back end.
+cycle and hands micro-ops to a 6-wide rename in program order. A 64-entry
+micro-BTB follows taken branches with no bubble, and a two-level BTB, TAGE,
+a return stack and an indirect predictor override it two and three cycles
+later. The micro-op cache is planned and not built yet.
 
 ```
              redirect, commit, context                     APB  ras_irq
@@ -21,8 +21,9 @@ and the back end.
  +---------+  p2/p3  +---------------------------+
  | fetch   |<--------| BTB, TAGE, return stack,  |
  | address |-------->| indirect predictor        |
- +---------+   p0    | (planned)                 |
-      | blocks       +---------------------------+
+ | uBTB    |   p0    |                           |
+ +---------+         +---------------------------+
+      | blocks
       v
  +---------+ prefetch +------+   +-----------+  L2 request/response/inv
  |  FTQ    |--------->| ITLB |-->| I-cache   |<----------------------> L2
@@ -44,9 +45,15 @@ and the back end.
 - Top level `lth_ifu` with its final ports: rename (6 lanes), back-end
   redirect and commit, L2 read and invalidation channels, L2 TLB, APB and
   interrupt.
-- Fetch address generation with the p0 to p3 stages and the predictor
-  lookup, answer and update interfaces in place; sequential prediction with
-  fetch-side corrections from predecode.
+- Fetch address generation with the p0 to p3 stages and a 64-entry
+  micro-BTB in flops with parity, trained from the p2 answer, holding taken
+  blocks and blocks that do not end at start+32.
+- Predictor top: p2 answers from the level-1 BTB, TAGE, the indirect
+  predictor and the 32-entry return stack, p3 answers from the level-2 BTB,
+  overrides that correct their block in place, speculative history and
+  return stack updated at p2 and repaired exactly on every redirect and
+  override, and a commit-time update queue in two banks that skips writes
+  that change nothing and drops only droppable ones.
 - 32-entry fetch target queue with fetch, prefetch and commit pointers,
   checkpoints and update metadata in 1R1W RAMs, rewind at (entry, offset),
   truncation by redirect cause.
@@ -60,7 +67,8 @@ and the back end.
   install on invalidation, fence.i or poison, invalidations that probe all
   four alias sets, next-line and FTQ-directed prefetch, stored parity.
 - Predecode with RVC expansion, instructions split across lines and pages,
-  the fetch-block rule and its corrections.
+  the fetch-block rule (at most two conditional branches a block) and its
+  corrections, and overrides that reach line accesses already in flight.
 - 4-wide decoder for RV64IMAFDC, Zicsr, Zifencei and the privileged
   instructions.
 - 64-entry micro-op queue in 8 banks, written in FTQ order, 6 micro-ops a
@@ -119,25 +127,25 @@ committed traces).
 
 ## Known issues
 
-- Not built yet: the micro-BTB, main BTB, TAGE, return stack, indirect
-  predictor, micro-op cache, parity checking and recovery, and the RAS
-  register bank. Every APB access completes with PSLVERR set, reads return
-  zero and `ras_irq` stays low.
-- The delivery target (5.5 micro-ops a cycle) is missed: without predictors
-  and the micro-op cache every taken branch costs a fetch-side correction or
-  a back-end mispredict. The `delivery_upc` top-level test prints the figure
-  and is listed in `dv/tests/known_failures.txt`.
+- Not built yet: the micro-op cache, parity checking and recovery of the
+  protected arrays, and the RAS register bank. Every APB access completes
+  with PSLVERR set, reads return zero and `ras_irq` stays low. The
+  predictors' error reports, injection inputs and the dropped-update pulse
+  are nets in `lth_ifu` (`X_ras_err_valid`, `X_ras_err`, `ras_X_inject`,
+  `X_ras_inject_done`, `bpu_ras_update_drop`) that nothing reads yet, and
+  the injection inputs all carry the register bank's single injection.
+- The delivery target (5.5 micro-ops a cycle) is missed: the decode path
+  alone gives at most 4 a cycle, and only the micro-op cache can reach the
+  target. The `delivery_upc` top-level test prints the figure and is listed
+  in `dv/tests/known_failures.txt`.
 - A redirect that meets an L2 invalidation probe reaches rename later than
   9 cycles (11 seen), because the probe's tag reads take priority over
   fetch.
-- A p2 or p3 override that cuts a block whose line access is already in the
-  I-cache leaves predecode with the old prediction: the last kept
-  instruction gets no end-of-block flag. Overrides cannot happen until the
-  predictors land.
 - After a micro-op queue rewind predecode does not know how many
-  instructions came before the rewind offset and may end the block early.
-  The queue's parity restart, the only source of rewinds other than an
-  extend correction, is not built.
+  instructions came before the rewind offset and may end the block early,
+  and it counts the block's conditional branches from zero. The queue's
+  parity restart, the only source of rewinds other than an extend
+  correction, is not built.
 - Of the Murphi counterexamples in `doc/protocol_model.rst`, traces 2, 5 and
   7 have directed I-cache unit tests; traces 3 and 4 (a fence.i or an
   invalidation in a fill's install cycle) are reached only by random
