@@ -84,6 +84,56 @@ module lth_tb_top;
     end
   end
 
+  // Predictor parity: one-shot injections into a random predictor array,
+  // forced onto the register bank's injection output because the bank does
+  // not arm them yet. Each is held until the array reports it written.
+  int pred_inject_permille;
+  lth_inject_t pred_inject = '0;
+  logic pred_inject_done;
+
+  always_comb begin
+    case (pred_inject.array)
+      ARRAY_UBTB: pred_inject_done = u_dut.fag_ras_inject_done;
+      ARRAY_BTB: pred_inject_done = u_dut.btb_ras_inject_done;
+      ARRAY_TAGE: pred_inject_done = u_dut.tage_ras_inject_done;
+      ARRAY_ITTAGE: pred_inject_done = u_dut.ittage_ras_inject_done;
+      default: pred_inject_done = u_dut.rstack_ras_inject_done;
+    endcase
+  end
+
+  // An array that is not written for a while (the indirect predictor in a
+  // program without indirect jumps) gives its injection up
+  localparam int unsigned PRED_INJECT_WAIT = 500;
+  int unsigned pred_inject_wait = 0;
+
+  always @(posedge clk) begin
+    if (pred_inject.arm) begin
+      pred_inject_wait <= pred_inject_wait + 1;
+      if (pred_inject_done) begin
+        pred_inject.arm <= 1'b0;
+        cover_hit($sformatf("inject_%s", pred_inject.array.name()));
+      end else if (pred_inject_wait >= PRED_INJECT_WAIT) begin
+        pred_inject.arm <= 1'b0;
+      end
+    end else if (rst_n && pred_inject_permille > 0 && ($urandom % 1000) < pred_inject_permille) begin
+      pred_inject_wait <= 0;
+      pred_inject.arm <= 1'b1;
+      pred_inject.bit_index <= 10'($urandom % 48);
+      case ($urandom % 5)
+        0: pred_inject.array <= ARRAY_UBTB;
+        1: pred_inject.array <= ARRAY_BTB;
+        2: pred_inject.array <= ARRAY_TAGE;
+        3: pred_inject.array <= ARRAY_ITTAGE;
+        default: pred_inject.array <= ARRAY_RSTACK;
+      endcase
+    end
+    if (u_dut.fag_ras_err_valid) cover_hit("parity_error_ubtb");
+    if (u_dut.btb_ras_err_valid) cover_hit("parity_error_btb");
+    if (u_dut.tage_ras_err_valid) cover_hit("parity_error_tage");
+    if (u_dut.ittage_ras_err_valid) cover_hit("parity_error_ittage");
+    if (u_dut.rstack_ras_err_valid) cover_hit("parity_error_rstack");
+  end
+
   lth_ifu u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -306,6 +356,8 @@ module lth_tb_top;
     if (!$value$plusargs("cover=%s", cover_required)) cover_required = "";
     seed = arg_int("seed", 1);
     max_steady_update_holds = arg_int("max_steady_update_holds", -1);
+    pred_inject_permille = arg_int("pred_inject_permille", 0);
+    if (pred_inject_permille > 0) force u_dut.ras_all_inject = pred_inject;
     void'($urandom(seed));
     error_limit = arg_int("max_errors", 5);
     watchdog_cycles = arg_int("watchdog", 20000);
