@@ -39,7 +39,13 @@ What is run
        ITLB miss, M and S/U fetches of Bare pages under PMP, poisoned fills
        on the correct and a wrong path, invalidations of lines in use and
        of aliases, reset in mid-traffic, and a redirect, an invalidation and
-       an APB access in the first cycle after reset.
+       an APB access in the first cycle after reset. With the predictors on,
+       the kernels must reach a steady state with no back-end mispredict,
+       deep recursion must overflow the return stack and mispredict a
+       return after it, indirect jumps must be predicted by the indirect
+       predictor, a one-bank loop must never give prediction cycles up to
+       updates, and single-bit errors injected into every predictor array
+       must leave the committed stream unchanged.
    * - ``make mutants``
      - The rows of ``dv/mutants/mutants.tsv`` for the units built so far,
        each a deliberate test bug applied to a copy and run against its
@@ -61,7 +67,9 @@ These cases wait for units that are not built yet.
 * Redirect to a block that is in the micro-op cache but not in the
   micro-BTB: at most 5 cycles to the first micro-op.
 * A 12-instruction loop whose two blocks map to the same predictor bank:
-  delivery stays at or above 5.5 micro-ops a cycle.
+  delivery stays at or above 5.5 micro-ops a cycle. The loop runs today as
+  ``bank_loop`` on the I-cache path, which checks that prediction never
+  gives a cycle up to updates.
 * A queue parity error in the same cycle as a p2 override, at the top
   level (the unit-level case passes).
 * Every single-bit error injected into each protected array, with the

@@ -116,12 +116,15 @@ committed traces).
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency` |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured (no micro-op cache) | |
-| Micro-op delivery on loop kernels | at least 5.5 a cycle | 0.89 (kernel_alu), 0.78 (kernel_mixed), 1.10 (kernel_norvc) | `make top-delivery_upc` |
+| Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.97 (kernel_alu), 1.98 (kernel_mixed), 3.30 (kernel_norvc), I-cache path only | `make top-delivery_upc` |
+| Back-end mispredicts per 1,000 instructions, whole run (after the second pass) | none after the second pass | 0.19 (0.00) kernel_alu, 6.64 (0.00) kernel_mixed, 2.50 (0.00) kernel_norvc | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
+| Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (22 updates dropped, 3.52 micro-ops a cycle) | `make top-bank_loop` |
 | Error recovery | one L2 round trip + 60 cycles | not measured (parity recovery not built) | |
 | Top-level tests | all pass | 31 of 31 pass on seed 1 (delivery_upc prints a missed figure, listed below) | `make test-top` |
 | Mutants | all killed or proved equivalent | 16 of 17 killed, 1 waived | `make mutants` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros) | `make synth` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
+| Setup slack, fetch address generation with the micro-BTB alone, slow corner, before placement | no negative slack at 2,500 ps | +80.9 ps (41,463 cells) | `make synth-fag` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | queue at 8 entries proved; FTQ at 4 entries 21 of 22 proved, the reset-ready check fails | `make formal` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
 
@@ -141,6 +144,38 @@ committed traces).
 - A redirect that meets an L2 invalidation probe reaches rename later than
   9 cycles (11 seen), because the probe's tag reads take priority over
   fetch.
+- The reference model in `dv/model` does not check yet that a block ends
+  before its third conditional branch; its block checker knows only the
+  eight-instruction and window limits. The predecode unit test's own
+  reference has the rule.
+- The BTB update knows the target only of the block's last instruction and
+  of a slot-0 branch the prediction already held, so a conditional branch
+  is entered in the BTB only once it has been taken or mispredicted.
+- A tight loop is predicted from the micro-BTB and level 2 for several
+  iterations before its first commit-time update lands: `bank_loop` sees one
+  back-end mispredict in the third iteration, which the kernels' two-pass
+  warm-up hides.
+- The skip decision for TAGE updates reads TAGE's metadata layout (rows,
+  hit and parity bits, bimodal counters) as the TAGE document gives it, so a
+  change there must be followed in `lth_bpu_update`.
+- The return-stack checkpoint holds the top pointer and the top entry only,
+  so entries below the top that a wrong path overwrote are not brought back
+  by a repair.
+- The update queue holds 4 records. A record that must not be dropped is
+  still dropped, and counted, when the queue is full, which only a unit that
+  holds its ready low for a long time can cause; no test reaches it.
+- The per-entry note that the update reads has parity but no error report;
+  a failing note skips that block's update.
+- The micro-BTB tag is the block start alone, without the fetch context, so
+  after a context change it may predict another address space's block until
+  the p2 answer overrides it.
+- Predecode keeps up to 8 squash points; the bound comes from the I-cache's
+  queues and is checked by an assertion (`a_cut_room`), not proved.
+- `lth_bpu` and `lth_rstack` have no unit testbench and no mutant rows yet;
+  they are covered by the top-level tests.
+- The micro-op queue's order check tells a squash one whole FTQ length away
+  from the expected block apart by the expected block's cut bit; it has no
+  pointer to the FTQ head.
 - After a micro-op queue rewind predecode does not know how many
   instructions came before the rewind offset and may end the block early,
   and it counts the block's conditional branches from zero. The queue's
