@@ -16,7 +16,8 @@ module lth_fag_checker
     input logic valid_p1_q,
     input logic valid_p3_q,
     input lth_ftq_ptr_t ptr_p3_q,
-    input logic running_q
+    input logic running_q,
+    input logic [UBTB_ENTRIES-1:0] ubtb_match_p0
 );
 
   // Expected p3 occupant: every requested block that no cut removed
@@ -91,6 +92,12 @@ module lth_fag_checker
     (fag_ftq_alloc_valid_p0 && (fag_ftq_alloc_exc_p0 != EXC_NONE)) |=>
       (!running_q && (!fag_ftq_alloc_valid_p0 || recovery_fag_restart_valid)));
 
+  // A block start sits in at most one micro-BTB entry
+  a_ubtb_one_match :
+  assert property (@(posedge clk) disable iff (!rst_n) !fag_pred_req_valid_p0 || $onehot0(
+      ubtb_match_p0
+  ));
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -110,5 +117,6 @@ bind lth_fag lth_fag_checker u_lth_fag_checker (
     .valid_p1_q                (valid_p1_q),
     .valid_p3_q                (valid_p3_q),
     .ptr_p3_q                  (ptr_p3_q),
-    .running_q                 (running_q)
+    .running_q                 (running_q),
+    .ubtb_match_p0             (ubtb_match_p0)
 );

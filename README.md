@@ -118,9 +118,9 @@ committed traces).
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured (no micro-op cache) | |
 | Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.97 (kernel_alu), 1.98 (kernel_mixed), 3.30 (kernel_norvc), I-cache path only | `make top-delivery_upc` |
 | Back-end mispredicts per 1,000 instructions, whole run (after the second pass) | none after the second pass | 0.19 (0.00) kernel_alu, 6.64 (0.00) kernel_mixed, 2.50 (0.00) kernel_norvc | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
-| Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (22 updates dropped, 3.52 micro-ops a cycle) | `make top-bank_loop` |
+| Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (25 updates dropped, 3.61 micro-ops a cycle) | `make top-bank_loop` |
 | Error recovery | one L2 round trip + 60 cycles | not measured (parity recovery not built) | |
-| Top-level tests | all pass | 31 of 31 pass on seed 1 (delivery_upc prints a missed figure, listed below) | `make test-top` |
+| Top-level tests | all pass | 39 of 39 pass on seed 1 (delivery_upc prints a missed figure, listed below) | `make test-top` |
 | Mutants | all killed or proved equivalent | 16 of 17 killed, 1 waived | `make mutants` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros) | `make synth` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
@@ -151,6 +151,10 @@ committed traces).
 - The BTB update knows the target only of the block's last instruction and
   of a slot-0 branch the prediction already held, so a conditional branch
   is entered in the BTB only once it has been taken or mispredicted.
+- The delivery kernels have 320 (kernel_alu), 256 and 128 blocks a pass,
+  more than the micro-BTB's 64 entries, so most of their taken branches
+  miss in it and pay a p2 override. The overrides' cost per taken branch is
+  not measured on its own.
 - A tight loop is predicted from the micro-BTB and level 2 for several
   iterations before its first commit-time update lands: `bank_loop` sees one
   back-end mispredict in the third iteration, which the kernels' two-pass
