@@ -151,10 +151,10 @@ committed traces).
 - The BTB update knows the target only of the block's last instruction and
   of a slot-0 branch the prediction already held, so a conditional branch
   is entered in the BTB only once it has been taken or mispredicted.
-- The delivery kernels have 320 (kernel_alu), 256 and 128 blocks a pass,
-  more than the micro-BTB's 64 entries, so most of their taken branches
-  miss in it and pay a p2 override. The overrides' cost per taken branch is
-  not measured on its own.
+- kernel_alu and kernel_mixed need 160 and 256 micro-BTB entries a pass
+  (kernel_norvc 64), more than its 64, so most of their taken branches miss
+  in it and pay a p2 override. The overrides' cost per taken branch is not
+  measured on its own.
 - A tight loop is predicted from the micro-BTB and level 2 for several
   iterations before its first commit-time update lands: `bank_loop` sees one
   back-end mispredict in the third iteration, which the kernels' two-pass
