@@ -26,9 +26,12 @@ What is run
        and recovery control (random traffic against a model of the FTQ,
        plus directed cases from the design review), I-cache (own L2 model,
        misses, MSHR reuse, invalidation races, alias probes, fence.i with a
-       fill in flight, poison, squashes), ITLB, predecode, decoder, micro-op
-       queue, and the reference model's cross-check of the decoder and the
-       RVC expander over every halfword and a few million 32-bit words.
+       fill in flight, poison and its RAS count, squashes), ITLB (with
+       parity errors from injection and from backdoor flips at every bit),
+       RAS register bank, predecode, decoder, micro-op queue, BTB, TAGE with
+       the indirect predictor, and the reference model's cross-check of the
+       decoder, the RVC expander and the fetch-block checker over every
+       halfword and a few million 32-bit words.
    * - ``make test-top``
      - The tests of ``dv/tests/top_tests.txt`` on seed 1: every program
        end to end with rename backpressure and random L2 and L2 TLB latency,
@@ -38,14 +41,17 @@ What is run
        faults, fence.i with fills in flight, SFENCE.VMA during a pending
        ITLB miss, M and S/U fetches of Bare pages under PMP, poisoned fills
        on the correct and a wrong path, invalidations of lines in use and
-       of aliases, reset in mid-traffic, and a redirect, an invalidation and
-       an APB access in the first cycle after reset. With the predictors on,
-       the kernels must reach a steady state with no back-end mispredict,
-       deep recursion must overflow the return stack and mispredict a
-       return after it, indirect jumps must be predicted by the indirect
-       predictor, a one-bank loop must never give prediction cycles up to
-       updates, and single-bit errors injected into every predictor array
-       must leave the committed stream unchanged.
+       of aliases, reset in mid-traffic, a redirect, an invalidation and an
+       APB access in the first cycle after reset, and ITLB parity errors
+       injected through APB and by the backdoor with the recovery time
+       measured. Every test makes random APB accesses and checks them
+       against the register map. With the predictors on, the kernels must
+       reach a steady state with no back-end mispredict, deep recursion
+       must overflow the return stack and mispredict a return after it,
+       indirect jumps must be predicted by the indirect predictor, a
+       one-bank loop must never give prediction cycles up to updates, and
+       single-bit errors injected into every predictor array must leave the
+       committed stream unchanged.
    * - ``make mutants``
      - The rows of ``dv/mutants/mutants.tsv`` for the units built so far,
        each a deliberate test bug applied to a copy and run against its
@@ -53,6 +59,75 @@ What is run
    * - ``make model``
      - The Murphi models of the I-cache fill and invalidation protocol, and
        their planted fault (not in CI).
+
+Predictor unit testbenches
+===================
+
+The BTB and TAGE testbenches compare every output in every cycle with a
+cycle-exact model of the unit, written from the unit's own document. The
+models hold the arrays as stored words with their parity bit, so a flipped
+bit, a stale row image in the metadata or a lost write shows up at the next
+lookup that reads the row. A stand-in for the predictor top drives lookups,
+takes the answers and sends the commit-time updates with the metadata they
+carried, never into the bank that p0 reads in the same cycle and held
+until ready. Both run 150,000 cycles a seed with a reset in mid-traffic
+every 20,000 to 25,000 cycles, and fail when a listed case never happened.
+
+``dv/unit/btb`` draws its blocks from working sets that change every 4,000
+cycles: one level-1 row (so the level-2 rows fill and the allocation counter
+picks the way), a few rows, hundreds of rows, or one bank looked up almost
+every cycle (so own-write beats wait and p0 is given up). Some blocks alias
+through the tag hash, and slot 0 targets fall in the block's 8 KiB region,
+the regions next to it, or out of reach. It covers level-1 and level-2 hits,
+promotion with no victim and with a victim that returns to either level-2
+row, promotions blocked by a busy own write or a write to the same row,
+duplicates and failing ways invalidated, updates at every meta level (way 6
+and 7 included), injection into walk, update and beat writes, and the walk
+bound.
+
+``dv/unit/tage`` walks a short program of blocks with looping, patterned
+and history-dependent branches. It pushes the predicted directions at p2,
+repairs each mispredict from the block's checkpoint a few cycles later (now
+and then with a cleared history), refetches after the last answered block,
+and commits each correct-path block. The folded histories are also checked
+against folds recomputed from the raw history bits. A directed pass after
+each reset allocates into each of the six tables and looks the block up
+again under the same history, which must find the new row as provider. The
+indirect predictor is looked up with every block and trained on blocks with
+cycling or history-dependent targets.
+=======
+RAS register bank and ITLB parity
+=================================
+
+The register bank's testbench (``dv/unit/ras_regs``) keeps its own model of
+the register map, written from the interface specification, and compares
+every read, ``PSLVERR``, ``ras_irq`` and the injection bus with it in every
+cycle. It reads every register after reset, writes all ones, all zeros and
+partial strobes to each, sweeps every unmapped word, drives counters into
+saturation from preset values, overflows records, raises and clears the
+interrupt, arms, completes and cancels injections, and makes a hardware
+update meet an APB write on the same register in the access cycle, for
+each register kind. Random traffic with resets in mid-traffic and an
+access in the first cycle after each reset follows.
+
+The ITLB testbench's reference ITLB stores each entry as the word the
+register map describes, so a flipped bit changes the reference's tag and
+translation exactly as it changes the design's. Bits are flipped in place
+through the backdoor and injected through the bank's handshake (held
+until done, sometimes cancelled, sometimes past the word or for another
+class). Every answer is checked against the reference and every hit
+against the live page tables, and the error report and the done pulse are
+checked cycle by cycle, also when the error meets a squash.
+
+At the top level, ``itlb_inject_apb`` arms injections into the ITLB through
+the register bank and ``itlb_inject_backdoor`` flips bits of valid entries in
+place, both at random bits with the L2 and L2 TLB models at 20 cycles. The
+first also enables the ITLB interrupt, and clears each one with a W1C write
+of its status bit, after which ``ras_irq`` must fall. The
+back-end model checks the committed stream against the trace as in every
+test. The recovery time runs from the lookup that finds the error to the
+first micro-op of that page taken by rename, and a sample is dropped when a
+back-end redirect comes first.
 
 Planned tests
 =============
@@ -72,6 +147,6 @@ These cases wait for units that are not built yet.
   gives a cycle up to updates.
 * A queue parity error in the same cycle as a p2 override, at the top
   level (the unit-level case passes).
-* Every single-bit error injected into each protected array, with the
-  committed stream unchanged and recovery within one L2 round trip plus 60
-  cycles.
+* Every single-bit error injected into each protected array other than the
+  ITLB, with the committed stream unchanged and recovery within one L2
+  round trip plus 60 cycles.

@@ -122,7 +122,10 @@ module lth_fag
   ubtb_word_t ubtb_write_word;
   logic [UBTB_WORD_W-1:0] ubtb_write_flip;
   logic ubtb_keep_p2;
+  logic inject_request;
+  logic inject_seen_q;
   logic inject_armed_q;
+  logic inject_flip;
   logic [INJECT_W-1:0] inject_bit_q;
   logic err_valid_q;
   logic [UBTB_IDX_W-1:0] err_idx_q;
@@ -312,9 +315,14 @@ module lth_fag
   assign ubtb_write_word.tag = block_p2_q.tag;
   assign ubtb_write_word.pred = final_pred_p2;
 
+  // One flip per rising edge of the injection request, on the next entry
+  // written. Dropping the request before that cancels the flip.
+  assign inject_request = ras_fag_inject.arm && (ras_fag_inject.array == ARRAY_UBTB);
+  assign inject_flip = inject_armed_q && inject_request;
+
   always_comb begin
     ubtb_write_flip = '0;
-    if (inject_armed_q && (inject_bit_q < INJECT_W'(UBTB_WORD_W))) begin
+    if (inject_flip && (inject_bit_q < INJECT_W'(UBTB_WORD_W))) begin
       ubtb_write_flip[inject_bit_q[UBTB_BIT_W-1:0]] = 1'b1;
     end
   end
@@ -350,6 +358,7 @@ module lth_fag
     if (!rst_n) begin
       err_valid_q <= 1'b0;
       err_idx_q <= '0;
+      inject_seen_q <= 1'b0;
       inject_armed_q <= 1'b0;
       inject_bit_q <= '0;
       inject_done_q <= 1'b0;
@@ -358,11 +367,12 @@ module lth_fag
       if (ubtb_error_p0) begin
         err_idx_q <= ubtb_error_idx_p0;
       end
-      inject_done_q <= inject_armed_q && ubtb_write;
-      if (ras_fag_inject.arm && (ras_fag_inject.array == ARRAY_UBTB)) begin
+      inject_seen_q <= inject_request;
+      inject_done_q <= inject_flip && ubtb_write;
+      if (inject_request && !inject_seen_q) begin
         inject_armed_q <= 1'b1;
         inject_bit_q   <= ras_fag_inject.bit_index;
-      end else if (ubtb_write) begin
+      end else if (ubtb_write || !inject_request) begin
         inject_armed_q <= 1'b0;
       end
     end

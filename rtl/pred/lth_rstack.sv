@@ -42,7 +42,10 @@ module lth_rstack
   logic [RSTACK_PTR_W-1:0] next_top;
   logic [VA_W-1:0] push_flip;
 
+  logic inject_request;
+  logic inject_seen_q;
   logic inject_armed_q;
+  logic inject_flip;
   logic [INJECT_W-1:0] inject_bit_q;
   logic inject_done_q;
   logic err_valid_q;
@@ -78,9 +81,14 @@ module lth_rstack
     end
   end
 
+  // One flip per rising edge of the injection request, on the next push.
+  // Dropping the request before that cancels the flip.
+  assign inject_request = ras_rstack_inject.arm && (ras_rstack_inject.array == ARRAY_RSTACK);
+  assign inject_flip = inject_armed_q && inject_request;
+
   always_comb begin
     push_flip = '0;
-    if (inject_armed_q && (inject_bit_q < INJECT_W'(VA_W))) begin
+    if (inject_flip && (inject_bit_q < INJECT_W'(VA_W))) begin
       push_flip[inject_bit_q[$clog2(VA_W)-1:0]] = 1'b1;
     end
   end
@@ -120,6 +128,7 @@ module lth_rstack
     if (!rst_n) begin
       err_valid_q <= 1'b0;
       err_top_q <= '0;
+      inject_seen_q <= 1'b0;
       inject_armed_q <= 1'b0;
       inject_bit_q <= '0;
       inject_done_q <= 1'b0;
@@ -127,11 +136,12 @@ module lth_rstack
       err_valid_q <= !pred_rstack_repair_valid && pred_rstack_op_valid_p2 &&
           pred_rstack_op_p2.pop && valid_q[top_q] && top_bad;
       err_top_q <= top_q;
-      inject_done_q <= inject_armed_q && op_valid && op.push;
-      if (ras_rstack_inject.arm && (ras_rstack_inject.array == ARRAY_RSTACK)) begin
+      inject_seen_q <= inject_request;
+      inject_done_q <= inject_flip && op_valid && op.push;
+      if (inject_request && !inject_seen_q) begin
         inject_armed_q <= 1'b1;
         inject_bit_q   <= ras_rstack_inject.bit_index;
-      end else if (op_valid && op.push) begin
+      end else if ((op_valid && op.push) || !inject_request) begin
         inject_armed_q <= 1'b0;
       end
     end

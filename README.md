@@ -15,8 +15,8 @@ later. The micro-op cache is planned and not built yet.
                       v                                      v     |
  +---------------------------------------+           +----------------+
  | recovery control                      |<--errors--| RAS registers  |
- +---------------------------------------+           | (planned)      |
-      | restart            | update                  +----------------+
+ +---------------------------------------+           +----------------+
+      | restart            | update
       v                    v
  +---------+  p2/p3  +---------------------------+
  | fetch   |<--------| BTB, TAGE, return stack,  |
@@ -62,7 +62,9 @@ later. The micro-op cache is planned and not built yet.
   queue restart and override paths, the fetch context, in-order commit.
 - 48-entry ITLB for Bare, Sv39 and Sv48 with 4 KiB to 512 GiB pages, Bare
   identity entries tagged M or S/U, SFENCE.VMA by the RISC-V rules, one
-  outstanding L2 TLB walk, a prefetch lookup port.
+  outstanding L2 TLB walk, a prefetch lookup port, and parity checked on
+  every lookup: a failing entry is never used, and is invalidated, reported
+  and walked again.
 - 64 KiB 4-way VIPT I-cache: 4 MSHRs with line buffers, fills marked not to
   install on invalidation, fence.i or poison, invalidations that probe all
   four alias sets, next-line and FTQ-directed prefetch, stored parity.
@@ -73,13 +75,17 @@ later. The micro-op cache is planned and not built yet.
   instructions.
 - 64-entry micro-op queue in 8 banks, written in FTQ order, 6 micro-ops a
   cycle to rename with PCs formed at the output.
+- RAS register bank on APB: an error record and a saturating
+  corrected-error counter per array class, poisoned-fill and
+  dropped-update counters, one-shot error injection, and an interrupt with
+  status and enable. The C header is `include/lth_ifu_ras.h`.
 - RAM wrappers with stored parity, write-side error injection and a
   testbench backdoor; a reset synchronizer.
 
 ## Documents
 
-- `doc/interface.rst`: everything seen at the ports, the micro-op format
-  and the targets.
+- `doc/interface.rst`: everything seen at the ports, the micro-op format,
+  the RAS register map and the targets.
 - `doc/architecture.rst`: how the inside works.
 - `doc/design_review.rst`: the review findings and what covers each.
 - `doc/protocol_model.rst`: the Murphi models of the I-cache fill and
@@ -114,29 +120,38 @@ committed traces).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Redirect to first micro-op, I-cache hit | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency` |
+| Redirect to first micro-op, I-cache hit | at most 9 cycles | 9 cycles worst, mean 8.03 (the 9 meets a fill install) | `make top-redirect_latency` |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured (no micro-op cache) | |
 | Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.97 (kernel_alu), 1.98 (kernel_mixed), 3.30 (kernel_norvc), I-cache path only | `make top-delivery_upc` |
 | Back-end mispredicts per 1,000 instructions, whole run (after the second pass) | none after the second pass | 0.19 (0.00) kernel_alu, 6.64 (0.00) kernel_mixed, 2.50 (0.00) kernel_norvc | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
 | Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (25 updates dropped, 3.61 micro-ops a cycle) | `make top-bank_loop` |
-| Error recovery | one L2 round trip + 60 cycles | not measured (parity recovery not built) | |
-| Top-level tests | all pass | 39 of 39 pass on seed 1 (delivery_upc prints a missed figure, listed below) | `make test-top` |
-| Mutants | all killed or proved equivalent | 16 of 17 killed, 1 waived | `make mutants` |
+| Error recovery, ITLB (APB injection) | one L2 round trip + 60 cycles (80) | 58 cycles worst on seed 1 (63 over seeds 1 to 8) | `make top-itlb_inject_apb` |
+| Error recovery, ITLB (backdoor flips) | one L2 round trip + 60 cycles (80) | 48 cycles worst on seed 1 (66 over seeds 1 to 6) | `make top-itlb_inject_backdoor` |
+| Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
+| Top-level tests | all pass | TOPCOUNT pass on seed 1 (delivery_upc prints a missed figure, listed below) | `make test-top` |
+| Mutants | all killed or proved equivalent | 17 of 18 killed, 1 waived | `make mutants` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros) | `make synth` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
 | Setup slack, fetch address generation with the micro-BTB alone, slow corner, before placement | no negative slack at 2,500 ps | +80.9 ps (41,463 cells) | `make synth-fag` |
+| Setup slack, predictor top with the BTB, TAGE, indirect predictor and return stack, slow corner, before placement | no negative slack at 2,500 ps | +127.1 ps (96,047 cells and 78 macros) | `make synth-bpu` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | queue at 8 entries proved; FTQ at 4 entries 21 of 22 proved, the reset-ready check fails | `make formal` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
 
 ## Known issues
 
-- Not built yet: the micro-op cache, parity checking and recovery of the
-  protected arrays, and the RAS register bank. Every APB access completes
-  with PSLVERR set, reads return zero and `ras_irq` stays low. The
-  predictors' error reports, injection inputs and the dropped-update pulse
-  are nets in `lth_ifu` (`X_ras_err_valid`, `X_ras_err`, `ras_X_inject`,
-  `X_ras_inject_done`, `bpu_ras_update_drop`) that nothing reads yet, and
-  the injection inputs all carry the register bank's single injection.
+- Not built yet: the micro-op cache, and parity checking and recovery in
+  the I-cache, FTQ and micro-op queue. Their error records stay empty.
+- The I-cache, FTQ and micro-op queue do not report injection done, so an
+  injection armed for their classes flips one word but `ARM` stays set
+  until software clears it. The FTQ takes a new flip in every cycle that
+  `arm` is high, so an injection armed for `ARRAY_FTQ` flips every
+  metadata word written until it is cancelled.
+- An ITLB error is found only by a fetch lookup that matches the failing
+  entry's stored tag. A flip that changes the tag leaves an entry that no
+  lookup uses and that is never reported, until it is replaced or removed
+  by SFENCE.VMA.
+- The ITLB parity check (an XOR tree over each 99-bit entry beside the f1
+  CAM compare) has not been through synthesis.
 - The delivery target (5.5 micro-ops a cycle) is missed: the decode path
   alone gives at most 4 a cycle, and only the micro-op cache can reach the
   target. The `delivery_upc` top-level test prints the figure and is listed
@@ -144,6 +159,11 @@ committed traces).
 - A redirect that meets an L2 invalidation probe reaches rename later than
   9 cycles (11 seen), because the probe's tag reads take priority over
   fetch.
+- A fill install takes the I-cache arrays ahead of the first lookup after a
+  redirect, which then reaches rename in 9 cycles instead of 8. The
+  predictors run the FTQ further ahead, so FTQ-directed prefetch fills and
+  this collision are more frequent: `redirect_latency` sees one on seed 1
+  and is listed in `dv/tests/known_failures.txt`.
 - The reference model in `dv/model` does not check yet that a block ends
   before its third conditional branch; its block checker knows only the
   eight-instruction and window limits. The predecode unit test's own
@@ -175,6 +195,11 @@ committed traces).
   the p2 answer overrides it.
 - Predecode keeps up to 8 squash points; the bound comes from the I-cache's
   queues and is checked by an assertion (`a_cut_room`), not proved.
+- The p2 answer leaves `lth_bpu` 127 ps before the clock edge (level-1 BTB
+  read to the answer port) and goes on through the override compare in
+  `lth_fag` into recovery's arbitration register. The two unit runs time
+  each side alone with the flow's port budgets, and the whole path has not
+  been timed since the top was last synthesized, before the predictors.
 - `lth_bpu` and `lth_rstack` have no unit testbench and no mutant rows yet;
   they are covered by the top-level tests.
 - The micro-op queue's order check tells a squash one whole FTQ length away
