@@ -295,6 +295,9 @@ the block that the I-cache has already started still carries the old
 prediction, so predecode keeps the corrected prediction with each squash
 point it records and puts it on that access, and on the fetch buffer
 entries of the block. The last kept instruction therefore ends the block.
+A point is recorded only when the FTQ says the entry has been handed to the
+I-cache (``ftq_predecode_cut_fetched``), because overrides also cut blocks
+that were never fetched, and predecode keeps up to 8 points.
 When the block grew, the old access no longer reaches the end, and the
 refetch from the old end continues the block. Predecode also selects in a
 squash cycle, from the head as the squash leaves it, so an override of the
@@ -370,6 +373,46 @@ Initialization
 ``pred_fag_init_done`` is the AND of the BTB's, TAGE's and the indirect
 predictor's walk. Fetch waits for it, and the p0 lookup and every update
 with it.
+
+Signals between the prediction stages and the predictor top
+-----------------------------------------------------------
+
+Besides the lookup and the answers, ``lth_fag`` and ``lth_bpu`` share these
+signals, and ``lth_bpu`` takes the redirect's checkpoint and cut.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Signal
+     - From
+     - Meaning
+   * - ``pred_fag_hold_p0``
+     - bpu
+     - More than 2 update records wait. p0 does not fire unless it
+       restarts.
+   * - ``fag_pred_live_p2``
+     - fag
+     - The block in p2 is not cut in this cycle, so its answer may change
+       the history and the return stack.
+   * - ``fag_pred_override_p3``
+     - fag
+     - The p3 answer overrides in this cycle. The block in p2 changes
+       nothing, and the p3 block's own checkpoint is restored.
+   * - ``ftq_fag_restore_valid``, ``ftq_fag_restore_ckpt``,
+       ``ftq_fag_restore_error``
+     - FTQ
+     - The checkpoint of the redirect's entry, read in the arbitration
+       cycle and valid together with the cut, and its parity result.
+   * - ``recovery_ftq_cut_pos``, ``recovery_ftq_cut_pred_valid``,
+       ``recovery_ftq_cut_pred``
+     - recovery
+     - The cut that goes with the restore: position, and the resolved or
+       corrected prediction that gives the redirecting instruction's
+       effect.
+   * - ``bpu_ras_update_drop``
+     - bpu
+     - Pulses once for every dropped update record.
 
 Parity errors and the RAS registers
 ===================================
