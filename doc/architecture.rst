@@ -257,8 +257,8 @@ The micro-BTB sits in ``lth_fag`` and answers in the p0 cycle itself, so the
 next block can start in the following cycle. It holds 64 entries in flops,
 each with the block start (bits 47:1) as its tag, the block's prediction
 (``lth_block_pred_t``) and an even parity bit over both. Every entry is
-compared and parity-checked at once; a hit gives the end, direction, type and
-next address, and a miss guesses a not-taken block to start+32.
+compared and parity-checked at once. A hit gives the end, direction, type
+and next address, and a miss guesses a not-taken block to start+32.
 
 We train it from the p2 answer. An entry changes only when the p2 answer
 overrides, and then it is written with the final prediction when that ends
@@ -315,7 +315,7 @@ stack's top pointer and top entry before the block's own effect.
 
 The return stack is 32 entries with a top pointer. A push past the last
 entry wraps and overwrites the oldest one. Each entry keeps a valid bit and
-a parity bit; an empty or failing top gives no prediction, and a pop of a
+a parity bit. An empty or failing top gives no prediction, and a pop of a
 failing top reports ``ARRAY_RSTACK``.
 
 Repair

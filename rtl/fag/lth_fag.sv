@@ -4,7 +4,7 @@
 // running address), looks it up in the micro-BTB, writes the block into the
 // FTQ and asks the main predictors about it. A micro-BTB hit supplies the
 // block end and next address in the same cycle, so a taken branch costs no
-// bubble. p1 to p3 carry the block until the main predictors answer; an answer
+// bubble. p1 to p3 carry the block until the main predictors answer. An answer
 // that differs from the block's prediction goes to recovery as an override,
 // and the p2 answer trains the micro-BTB. A start address that is not a legal
 // fetch address makes a one-instruction fault block, and prediction then

@@ -6,8 +6,8 @@
 // direction bits into the global history and does its return-stack
 // operation, and the block's checkpoint is the state before that. A redirect
 // restores the checkpoint of its entry and applies the redirecting
-// instruction's own effect; a p3 override does the same from the copy that
-// p3 still holds.
+// instruction's own effect, and a p3 override does the same from the copy
+// that p3 still holds.
 module lth_bpu
   import lth_pkg::*;
   import lth_bpu_pkg::*;
@@ -327,7 +327,7 @@ module lth_bpu
 
   //--------------------------------------------------------------------------
   // Repair. The redirect's entry gives the branches that ran before the
-  // redirecting instruction; each pushes a not-taken bit, and the
+  // redirecting instruction. Each pushes a not-taken bit, and the
   // instruction itself pushes its outcome when it is conditional.
 
   assign repair_note = repair_note_q[recovery_pred_cut_pos.ptr.idx];

@@ -36,7 +36,7 @@ module lth_bpu_select
   assign first = select_entry.slot[0];
   assign second = select_entry.slot[1];
 
-  // Slot 0 holds only conditional branches; other transfers are always taken
+  // Slot 0 holds only conditional branches, and other transfers are taken
   assign first_cond = first.valid;
   assign second_cond = second.valid && (second.br_type == BR_COND);
   assign first_taken = first_cond && select_tage_taken[0];
