@@ -358,14 +358,14 @@ cycle and splits the block into unit writes in the next:
 * Indirect predictor: a taken indirect jump or call at the block's end, only
   when its target was mispredicted or its row failed parity.
 
-The records wait in a 4-entry queue until p0 is not reading their bank
+The records wait in an 8-entry queue until p0 is not reading their bank
 (bit 5 of the block start) and each unit is ready. Prediction gives up p0
-while more than 2 records wait, except in a restart cycle, so a redirect
-never pays for it. Once 2 records wait, a record without a mispredict or a
-level-2 promotion that meets a p0 read of its bank is dropped, and
-``bpu_ras_update_drop`` pulses. A record is also dropped, and counted, when
-the queue is full. In a loop whose blocks all read one bank the queue thus
-stays at 2 and prediction never stops.
+while more than 4 records wait, in a restart cycle as well, so that a
+record that must not be dropped always finds room. Once 4 records wait, a
+record without a mispredict or a level-2 promotion that meets a p0 read of
+its bank is dropped, and ``bpu_ras_update_drop`` pulses. A record is also
+dropped, and counted, when the queue is full. In a loop whose blocks all
+read one bank the queue thus stays at 4 and prediction never stops.
 
 Initialization
 --------------
@@ -389,8 +389,8 @@ signals, and ``lth_bpu`` takes the redirect's checkpoint and cut.
      - Meaning
    * - ``pred_fag_hold_p0``
      - bpu
-     - More than 2 update records wait. p0 does not fire unless it
-       restarts.
+     - More than 4 update records wait. p0 does not fire, not even for a
+       restart.
    * - ``fag_pred_live_p2``
      - fag
      - The block in p2 is not cut in this cycle, so its answer may change

@@ -169,11 +169,10 @@ module lth_fag
     endcase
   end
 
-  // The predictor top's hold never delays a restart, which would add a cycle
-  // to every redirect
+  // The predictor top's hold delays a restart too, because an update that
+  // must not be dropped could otherwise find its queue full
   assign active_p0 = recovery_fag_restart_valid || running_q;
-  assign fire_p0 = active_p0 && pred_fag_init_done && ftq_fag_alloc_ready &&
-      (recovery_fag_restart_valid || !pred_fag_hold_p0);
+  assign fire_p0 = active_p0 && pred_fag_init_done && ftq_fag_alloc_ready && !pred_fag_hold_p0;
 
   // Micro-BTB lookup. Parity is checked on every entry beside its tag
   // compare, so a failing entry never reaches the hit mux.

@@ -11,7 +11,7 @@ module lth_bpu_update
   import lth_pkg::*;
   import lth_bpu_pkg::*;
 #(
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned DEPTH = 8
 ) (
     input logic clk,
     input logic rst_n,
