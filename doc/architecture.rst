@@ -126,15 +126,19 @@ Fetch blocks
 
 A block is at most 8 instructions that start in the 32 bytes from its start,
 and it ends at a predicted-taken branch, after the eighth instruction, after
-the last instruction starting in the window, or before a branch the BTB has
-no slot for. The last instruction may end 2 bytes past the window, so every
-block ends on an instruction boundary. Because of the 8-instruction limit one
-block is exactly one micro-op cache line, and a 12-instruction loop body is
-always two blocks of 8 and 4.
+the last instruction starting in the window, or just before its third
+conditional branch. Predecode applies these rules whatever was predicted,
+so a block fetched after a BTB miss obeys them too. The last instruction may
+end 2 bytes past the window, so every block ends on an instruction boundary.
+Because of the 8-instruction limit one block is exactly one micro-op cache
+line. A 12-instruction loop body is two blocks of 8 and 4 unless three
+conditional branches fall among its first eight instructions, in which case
+it takes three blocks. The delivery kernels are written with at most two
+conditional branches in each block, as compiled loops mostly are.
 
-A block also ends just before its third conditional branch, because a BTB
-entry has two branch slots. Predecode counts the conditional branches of
-each block and lets an instruction go, once two are in, only when it can
+To end a block before its third conditional branch, predecode counts the
+conditional branches of each block and lets an instruction go, once two
+are in, only when it can
 see the instruction after it: the next lane, the start after the fourth
 lane, the next start in the same access, or the first start of the
 block's next access in the fetch buffer. Otherwise the instruction waits a
@@ -503,10 +507,13 @@ the indirect predictor (``lth_ittage``) and the return stack
 at p0 is answered two cycles later at p2, and the level-2 BTB a cycle after
 that. The shared types are in ``lth_pkg``.
 
-A BTB entry describes one block with two branch slots. Slot 0 holds a
-conditional branch only, slot 1 any control transfer, and a valid slot 1 is
-the block's last instruction. So a block holds at most two conditional
-branches and ends just before a third one. TAGE answers a direction for
+A BTB entry describes one block with two branch slots. Slot 0 holds the
+block's first conditional branch, and slot 1 its second conditional branch
+or its unconditional transfer, which always ends the block. A block whose
+two conditional branches are followed by an unconditional transfer has no
+slot for the transfer. It is then corrected by predecode when it is direct
+and by the back end when it is indirect, which costs a redirect each time
+but never a wrong micro-op. TAGE answers a direction for
 each slot, and the block's final prediction is the first slot that is
 predicted taken (an unconditional transfer is always taken), with its target
 taken from the return stack for a return, from the indirect predictor for an

@@ -129,7 +129,7 @@ committed traces).
 | Error recovery, ITLB (backdoor flips) | one L2 round trip + 60 cycles (80) | 48 cycles worst on seed 1 (66 over seeds 1 to 6) | `make top-itlb_inject_backdoor` |
 | Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
 | Top-level tests | all pass | 40 of 41 pass on seed 1 (redirect_latency fails and delivery_upc prints a missed figure, both listed below) | `make test-top` |
-| Mutants | all killed or proved equivalent | 17 of 18 killed, 1 waived | `make mutants` |
+| Mutants | all killed or proved equivalent | 22 of 24 killed, 2 waived | `make mutants` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros) | `make synth` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
 | Setup slack, fetch address generation with the micro-BTB alone, slow corner, before placement | no negative slack at 2,500 ps | +80.9 ps (41,463 cells) | `make synth-fag` |
@@ -168,6 +168,10 @@ committed traces).
   before its third conditional branch; its block checker knows only the
   eight-instruction and window limits. The predecode unit test's own
   reference has the rule.
+- When a block's two conditional branches are followed by an unconditional
+  transfer, the update keeps the first branch and the transfer and leaves
+  the second branch without a slot, where the architecture leaves the
+  transfer without one.
 - The BTB update knows the target only of the block's last instruction and
   of a slot-0 branch the prediction already held, so a conditional branch
   is entered in the BTB only once it has been taken or mispredicted.
