@@ -407,6 +407,7 @@ module lth_bpu
     note_idx = idx_p2_q;
     note.end_offset = btb_pred_resp_p2.entry.end_offset;
     note.slot0_target = btb_pred_resp_p2.entry.slot[0].target;
+    note.slot1_target = btb_pred_resp_p2.entry.slot[1].target;
     note.slot[0] = slot_of(btb_pred_resp_p2.entry.slot[0]);
     note.slot[1] = slot_of(btb_pred_resp_p2.entry.slot[1]);
     note.taken = tage_pred_resp_p2.taken;
@@ -415,6 +416,7 @@ module lth_bpu
       note_idx = idx_p3_q;
       note.end_offset = btb_pred_resp_p3.entry.end_offset;
       note.slot0_target = btb_pred_resp_p3.entry.slot[0].target;
+      note.slot1_target = btb_pred_resp_p3.entry.slot[1].target;
       note.slot[0] = slot_of(btb_pred_resp_p3.entry.slot[0]);
       note.slot[1] = slot_of(btb_pred_resp_p3.entry.slot[1]);
       note.taken = tage_taken_p3_q;

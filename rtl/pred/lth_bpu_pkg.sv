@@ -14,6 +14,7 @@ package lth_bpu_pkg;
   typedef struct packed {
     logic [BLOCK_OFFSET_W-1:0] end_offset;
     logic [VA_W-1:0] slot0_target;
+    logic [VA_W-1:0] slot1_target;
     lth_bpu_slot_t [BTB_SLOTS-1:0] slot;
     logic [BTB_SLOTS-1:0] taken;
   } lth_bpu_note_t;

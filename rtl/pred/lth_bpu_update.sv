@@ -93,6 +93,7 @@ module lth_bpu_update
   logic [VA_W-1:0] last_target;
   logic [BLOCK_OFFSET_W-1:0] limit;
   logic keep_first;
+  logic keep_second;
   lth_btb_slot_t last_slot;
   lth_btb_entry_t entry;
   logic entry_same;
@@ -111,7 +112,8 @@ module lth_bpu_update
   logic collide_u1;
 
   // Queue
-  lth_bpu_record_t queue_q[DEPTH];
+  // Packed, so that synthesis keeps the records in flops
+  lth_bpu_record_t [DEPTH-1:0] queue_q;
   logic [PTR_W:0] head_q;
   logic [PTR_W:0] tail_q;
   logic [PTR_W:0] count;
@@ -203,11 +205,14 @@ module lth_bpu_update
   assign last_slot.rvc = (block_end - last_offset) == BLOCK_OFFSET_W'(2);
   assign last_slot.target = last_target;
 
-  // BTB entry: a conditional branch the prediction knew before the last
-  // instruction stays in slot 0, and the last instruction, when it is a
-  // transfer, takes the free slot
+  // BTB entry: the conditional branches the prediction knew before the last
+  // instruction keep their slots, and the last instruction, when it is a
+  // transfer, takes the free slot. With two conditional branches before it,
+  // an unconditional transfer gets none.
   assign limit = (last_type != BR_NONE) ? last_offset : block_end;
   assign keep_first = note.slot[0].valid && (note.slot[0].offset < limit);
+  assign keep_second = keep_first && note.slot[1].valid && (note.slot[1].br_type == BR_COND) &&
+      (note.slot[1].offset < limit) && (last_type != BR_COND);
 
   always_comb begin
     entry = '0;
@@ -219,7 +224,13 @@ module lth_bpu_update
       entry.slot[0].rvc = note.slot[0].rvc;
       entry.slot[0].target = note.slot0_target;
     end
-    if ((last_type == BR_COND) && !keep_first) begin
+    if (keep_second) begin
+      entry.slot[1].valid = 1'b1;
+      entry.slot[1].offset = note.slot[1].offset;
+      entry.slot[1].br_type = BR_COND;
+      entry.slot[1].rvc = note.slot[1].rvc;
+      entry.slot[1].target = note.slot1_target;
+    end else if ((last_type == BR_COND) && !keep_first) begin
       entry.slot[0] = last_slot;
     end else if (last_type != BR_NONE) begin
       entry.slot[1] = last_slot;
@@ -233,7 +244,8 @@ module lth_bpu_update
       (entry.slot[0].target == note.slot0_target))) &&
       (entry.slot[1].valid == note.slot[1].valid) && (!entry.slot[1].valid ||
       ((entry.slot[1].offset == note.slot[1].offset) && (entry.slot[1].rvc == note.slot[1].rvc) &&
-      (entry.slot[1].br_type == note.slot[1].br_type)));
+      (entry.slot[1].br_type == note.slot[1].br_type) &&
+      ((entry.slot[1].br_type != BR_COND) || (entry.slot[1].target == note.slot1_target))));
 
   assign btb_needed = !(btb_hit && !update.mispredict && entry_same) &&
       (btb_hit || entry.slot[0].valid || entry.slot[1].valid || (block_end != WINDOW_END));

@@ -168,10 +168,6 @@ committed traces).
   before its third conditional branch; its block checker knows only the
   eight-instruction and window limits. The predecode unit test's own
   reference has the rule.
-- When a block's two conditional branches are followed by an unconditional
-  transfer, the update keeps the first branch and the transfer and leaves
-  the second branch without a slot, where the architecture leaves the
-  transfer without one.
 - The BTB update knows the target only of the block's last instruction and
   of a slot-0 branch the prediction already held, so a conditional branch
   is entered in the BTB only once it has been taken or mispredicted.
