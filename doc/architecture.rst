@@ -350,10 +350,11 @@ The FTQ hands each committed block to ``lth_bpu``, which reads the note the
 block's prediction left (the BTB slots and TAGE's directions) in the same
 cycle and splits the block into unit writes in the next:
 
-* BTB: the committed end, the conditional branch the prediction knew before
-  the last instruction in slot 0, and the last instruction, when it is a
-  transfer, in the free slot, with the resolved target. It is skipped when
-  the entry hit and nothing differs from the note.
+* BTB: the committed end, the conditional branches the prediction knew
+  before the last instruction in their slots, and the last instruction,
+  when it is a transfer, in the free slot with the resolved target. After
+  two conditional branches an unconditional transfer gets no slot. The
+  write is skipped when the entry hit and nothing differs from the note.
 * TAGE: every conditional slot the prediction answered and the block
   reached, its outcome, and whether the p2 direction was wrong. It is
   skipped when no slot was reached, or when every answer was right with its
