@@ -133,7 +133,7 @@ committed traces).
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros) | `make synth` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
 | Setup slack, fetch address generation with the micro-BTB alone, slow corner, before placement | no negative slack at 2,500 ps | +80.9 ps (41,463 cells) | `make synth-fag` |
-| Setup slack, predictor top with the BTB, TAGE, indirect predictor and return stack, slow corner, before placement | no negative slack at 2,500 ps | +127.1 ps (96,047 cells and 78 macros) | `make synth-bpu` |
+| Setup slack, predictor top with the BTB, TAGE, indirect predictor and return stack, slow corner, before placement | no negative slack at 2,500 ps | +79.2 ps (111,211 cells and 78 macros) | `make synth-bpu` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | queue at 8 entries proved; FTQ at 4 entries 21 of 22 proved, the reset-ready check fails | `make formal` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
 
@@ -197,11 +197,13 @@ committed traces).
   the p2 answer overrides it.
 - Predecode keeps up to 8 squash points; the bound comes from the I-cache's
   queues and is checked by an assertion (`a_cut_room`), not proved.
-- The p2 answer leaves `lth_bpu` 127 ps before the clock edge (level-1 BTB
-  read to the answer port) and goes on through the override compare in
-  `lth_fag` into recovery's arbitration register. The two unit runs time
-  each side alone with the flow's port budgets, and the whole path has not
-  been timed since the top was last synthesized, before the predictors.
+- The p2 answer leaves `lth_bpu` for `lth_fag` (level-1 BTB read to the
+  answer port) and goes on through the override compare into recovery's
+  arbitration register. The two unit runs time each side alone with the
+  flow's port budgets, and the whole path has not been timed since the top
+  was last synthesized, before the predictors. In `lth_bpu` alone the
+  worst path is the repair, from the cut position through the per-entry
+  table and the return-address add into the return stack.
 - `lth_bpu` and `lth_rstack` have no unit testbench and no mutant rows yet;
   they are covered by the top-level tests.
 - The micro-op queue's order check tells a squash one whole FTQ length away
