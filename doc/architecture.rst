@@ -218,6 +218,12 @@ instruction, and an exception or refetch squashes at it. The entry is cut
 there, and an entry left empty is dropped. The back end commits every entry
 that had at least one instruction commit, exactly once and in order.
 
+Each commit sends the entry's predictor update (``ftq_pred_update_valid``)
+exactly three cycles after the commit is taken, one update a cycle. Every
+update is sent and none waits longer. A restore on a redirect reads the
+checkpoints in the same cycles, so the update reads its own copy of them.
+Otherwise a redirect in every cycle would hold updates back without limit.
+
 L1 I-cache, ITLB and L2
 =======================
 
@@ -236,6 +242,15 @@ waiting takes such data, once, and a later miss sends a fresh request. An
 invalidation probes the four sets a physical line can occupy. Prefetch is
 next-line on a demand miss plus FTQ-directed.
 
+The tag and data RAMs have one port. A fill write goes first, then an
+invalidation probe's tag read, then fetch, then a prefetch tag probe. The
+exception is the first two line accesses after a squash, which go ahead of
+fills and probe reads so that background traffic never delays a redirect.
+They can hold a fill or probe read back for at most two cycles after each
+squash. A completed fill keeps its line in the MSHR until the write is
+granted. A fetch that misses on the line meanwhile, in the same set, takes
+it from the MSHR, so the line never gets a second copy in that set.
+
 The ITLB is a 48-entry CAM of 4 KiB to 512 GiB pages tagged with ASID, global
 bit and mode. Bare mode uses identity entries fetched from the L2 TLB, tagged
 M or S/U, so PMP results always come from there.
@@ -248,8 +263,22 @@ the block start, joins instructions split across lines and pages, expands
 compressed instructions, applies the block rule and sends fetch-side
 corrections. The decoder turns four instructions a cycle into micro-ops.
 The micro-op queue stores them without their PC, in 8 banks with rotated
-lanes, accepts them only in FTQ order and forms each PC and predicted next
-PC at its output from the FTQ's address table.
+lanes, and accepts them only in FTQ order. Its six output lanes are flops
+that drive rename directly. Each cycle the queue picks the next micro-ops
+from the bank read registers, which hold the eight slots behind the output
+lanes, or from the lanes being written, reads the FTQ's address table for
+them and forms each PC and predicted next PC on the way into the output
+lanes. A micro-op written into an empty queue is therefore at rename in the
+next cycle.
+
+A squash is checked against the output lanes and the lanes being loaded,
+which withdraws squashed micro-ops in the squash cycle. Only the queue's
+tail waits for the full compare of every held slot. A squash inside a block
+also rewrites that block's prediction, and the FTQ's address table passes
+the new prediction on in the squash cycle. A block's end-of-block micro-op
+reaches the queue no earlier than the cycle of a squash that cuts the
+block, so it never sits in an output lane with the old prediction (the
+queue's checker asserts this).
 
 Prediction
 ==========

@@ -4,7 +4,7 @@
 #
 # Usage: run.sh [all|prove|cover|mutants|long]...   (default: all)
 # all runs prove, cover and mutants. long runs the 16-entry queue proof,
-# which takes about 20 minutes. FORMAL_BUILD is the work folder
+# which takes 20 to 40 minutes. FORMAL_BUILD is the work folder
 # (default /tmp/lth_F), FORMAL_TIMEOUT the limit per run in seconds.
 set -uo pipefail
 
@@ -14,7 +14,7 @@ build="${FORMAL_BUILD:-/tmp/lth_F}"
 mkdir -p "${build}"
 build="$(cd "${build}" && pwd)"
 limit="${FORMAL_TIMEOUT:-900}"
-long_limit="${FORMAL_LONG_TIMEOUT:-2400}"
+long_limit="${FORMAL_LONG_TIMEOUT:-3600}"
 
 for tool in sby yosys yosys-abc yosys-smtbmc bitwuzla yices-smt2 timeout; do
   if ! command -v "${tool}" >/dev/null 2>&1; then
@@ -108,16 +108,16 @@ run_cover() {
 }
 
 run_mutants() {
-  # Output lane k reads the slot k places before the head instead of after it
+  # The k-th next micro-op comes from the slot k places before fill instead of after it
   check_mutant uq_lane_order uop_queue_d8.sby bmc rtl/uop_queue/lth_uop_queue.sv \
-    "assign bank = head_q[BANK_W-1:0] + BANK_W'(k);" \
-    "assign bank = head_q[BANK_W-1:0] - BANK_W'(k);" \
-    "a_early_once a_late_once a_late_after_early a_early_drains a_late_drains"
+    "assign bank = fill_q[BANK_W-1:0] + BANK_W'(i);" \
+    "assign bank = fill_q[BANK_W-1:0] - BANK_W'(i);" \
+    "a_early_once a_late_once a_late_after_early a_early_drains a_late_drains a_out_count a_out_matches_slot"
   # The read pointer moves by the lanes kept instead of the lanes taken
   check_mutant uq_read_step uop_queue_d8.sby bmc rtl/uop_queue/lth_uop_queue.sv \
     "assign head_next = head_q + PTR_W'(take_count);" \
     "assign head_next = head_q + PTR_W'(keep_count);" \
-    "a_early_once a_late_once a_late_after_early a_early_drains a_late_drains"
+    "a_early_once a_late_once a_late_after_early a_early_drains a_late_drains a_out_count a_out_matches_slot"
   # The update reads the entry after the one being released
   check_mutant ftq_update_entry ftq_d4.sby bmc rtl/ftq/lth_ftq.sv \
     "assign release_idx = release_q[IDX_W-1:0];" \

@@ -25,6 +25,9 @@ package lth_tb_pkg;
   // Error recovery: one L2 round trip, with the L2 models at 20 cycles, plus 60
   localparam int unsigned RECOVERY_LIMIT = 20 + 60;
 
+  // Micro-ops a cycle that must reach rename on the loop kernels
+  localparam real DELIVERY_TARGET_UPC = 5.5;
+
   // Plusargs
   function automatic int unsigned arg_int(string name, int unsigned default_value);
     int unsigned value;

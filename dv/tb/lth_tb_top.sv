@@ -74,6 +74,7 @@ module lth_tb_top;
   // Cycles in the measured steady state in which prediction gave up p0 to
   // the predictor update queue, and updates it dropped
   int max_steady_update_holds;
+  bit delivery_check;
   int unsigned steady_update_holds = 0;
   int unsigned steady_update_drops = 0;
 
@@ -189,6 +190,7 @@ module lth_tb_top;
       .ifu_l2_req_valid(ifu_l2_req_valid),
       .l2_ifu_resp_valid(l2_ifu_resp_valid),
       .ifu_l2tlb_req_valid(ifu_l2tlb_req_valid),
+      .ifu_l2_inv_ready(ifu_l2_inv_ready),
       .done(backend_done),
       .last_commit_cycle(last_commit_cycle)
   );
@@ -306,6 +308,13 @@ module lth_tb_top;
                  u_backend.steady_first_step, u_backend.steady_last_step, cycles,
                  u_backend.steady_taken);
         $display("MEASURE delivery_upc %s %0.2f", program_name, real'(delivered) / real'(cycles));
+        if (delivery_check && real'(delivered) < DELIVERY_TARGET_UPC * real'(cycles)) begin
+          tb_error($sformatf(
+                   "delivery of %0.2f micro-ops a cycle is below the target of %0.1f",
+                   real'(delivered) / real'(cycles),
+                   DELIVERY_TARGET_UPC
+                   ));
+        end
         $display("MEASURE mispredicts_per_kilo_instruction %s %0.2f (steady state %0.2f)",
                  program_name, 1000.0 * real'(u_backend.mispredict_count) /
                  real'(trace_steps.size()),
@@ -372,6 +381,7 @@ module lth_tb_top;
     if (!$value$plusargs("cover=%s", cover_required)) cover_required = "";
     seed = arg_int("seed", 1);
     max_steady_update_holds = arg_int("max_steady_update_holds", -1);
+    delivery_check = arg_int("delivery_check", 1) != 0;
     pred_inject_permille = arg_int("pred_inject_permille", 0);
     if (pred_inject_permille > 0) force u_dut.ras_all_inject = pred_inject;
     void'($urandom(seed));
