@@ -62,10 +62,16 @@ What is run
        APB access in the first cycle after reset, and ITLB parity errors
        injected through APB and by the backdoor with the recovery time
        measured. Every test makes random APB accesses and checks them
-       against the register map. In every test a
-       checker sweeps the micro-op cache and compares each valid line with
-       the decode of memory at its address, and ``uc_parity_redirect``
-       flips bits of stored lines while redirects arrive.
+       against the register map. In every test a checker sweeps the
+       micro-op cache and compares each valid line with the decode of
+       memory at its address, and ``uc_parity_redirect`` flips bits of
+       stored lines while redirects arrive. With the predictors on, the
+       kernels must reach a steady state with no back-end mispredict, deep
+       recursion must overflow the return stack and mispredict a return
+       after it, indirect jumps must be predicted by the indirect
+       predictor, a one-bank loop must never give prediction cycles up to
+       updates, and single-bit errors injected into every predictor array
+       must leave the committed stream unchanged.
    * - ``make mutants``
      - The rows of ``dv/mutants/mutants.tsv`` for the units built so far,
        each a deliberate test bug applied to a copy and run against its
@@ -75,7 +81,7 @@ What is run
        their planted fault (not in CI).
 
 Predictor unit testbenches
-===================
+==========================
 
 The BTB and TAGE testbenches compare every output in every cycle with a
 cycle-exact model of the unit, written from the unit's own document. The
@@ -161,7 +167,9 @@ These cases wait for units that are not built yet.
   directed top-level tests (the programs with stores and context changes
   already run under the sweep).
 * A 12-instruction loop whose two blocks map to the same predictor bank:
-  delivery stays at or above 5.5 micro-ops a cycle.
+  delivery stays at or above 5.5 micro-ops a cycle. The loop runs today as
+  ``bank_loop`` on the I-cache path, which checks that prediction never
+  gives a cycle up to updates.
 * A queue parity error in the same cycle as a p2 override, at the top
   level (the unit-level case passes).
 * Every single-bit error injected into each protected array other than the

@@ -17,12 +17,22 @@ main() {
     *) echo "run_flow: unknown stage ${stage} (synth or route)" && exit 2 ;;
   esac
   unit_dir="${unit}"
+  extra_sources=""
   case "${unit}" in
     ifu | top) design=lth_ifu ;;
     ras) design=lth_ras_regs ;;
     ittage)
       design=lth_ittage
       unit_dir=tage
+      ;;
+    bpu)
+      design=lth_bpu
+      unit_dir=pred
+      extra_sources="btb/ tage/ ftq/lth_ftq_meta_store.sv"
+      ;;
+    rstack)
+      design=lth_rstack
+      unit_dir=pred
       ;;
     *) design="lth_${unit}" ;;
   esac
@@ -49,12 +59,19 @@ main() {
   # during a long run do not reach it.
   sources=()
   for line in $(grep -v '^//' "${root}/rtl/lth_ifu.f"); do
+    keep=0
     case "${design}:${line}" in
-      lth_ifu:* | *:rtl/pkg/* | *:rtl/lib/* | *:"rtl/${unit_dir}/"* | *_pkg.sv)
-        cp "${root}/${line}" "${run}/src/" || fail "missing source ${line}"
-        sources+=("${run}/src/$(basename "${line}")")
-        ;;
+      lth_ifu:* | *:rtl/pkg/* | *:rtl/lib/* | *:"rtl/${unit_dir}/"* | *_pkg.sv) keep=1 ;;
     esac
+    for extra in ${extra_sources}; do
+      case "${line}" in
+        "rtl/${extra}"*) keep=1 ;;
+      esac
+    done
+    if [ "${keep}" = 1 ]; then
+      cp "${root}/${line}" "${run}/src/" || fail "missing source ${line}"
+      sources+=("${run}/src/$(basename "${line}")")
+    fi
   done
   [ "${#sources[@]}" -gt 0 ] || fail "no sources for ${unit}"
 

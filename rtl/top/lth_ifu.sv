@@ -166,20 +166,19 @@ module lth_ifu
   logic uq_recovery_restart_valid;
   lth_fetch_pos_t uq_recovery_restart_pos;
 
-  // Main predictors, not built yet: their lookup and update go nowhere
-  // verilator lint_off UNUSEDSIGNAL
+  // Main predictors
   logic fag_pred_req_valid_p0;
   lth_pred_req_t fag_pred_req_p0;
-  // verilator lint_on UNUSEDSIGNAL
+  logic pred_fag_hold_p0;
+  logic fag_pred_live_p2;
+  logic fag_pred_override_p3;
   logic pred_fag_resp_valid_p2;
   lth_pred_resp_t pred_fag_resp_p2;
   logic pred_fag_resp_valid_p3;
   lth_pred_resp_t pred_fag_resp_p3;
   logic pred_fag_init_done;
-  // verilator lint_off UNUSEDSIGNAL
   logic ftq_pred_update_valid;
   lth_pred_update_t ftq_pred_update;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Error reports, injection and event counts of the register bank
   lth_inject_t ras_all_inject;
@@ -191,6 +190,28 @@ module lth_ifu
   logic itlb_ras_inject_done;
   logic icache_ras_poison_fill;
   logic bpu_ras_update_drop;
+
+  // Predictor parity events and injection
+  logic fag_ras_err_valid;
+  lth_err_report_t fag_ras_err;
+  logic fag_ras_inject_done;
+  logic btb_ras_err_valid;
+  lth_err_report_t btb_ras_err;
+  logic btb_ras_inject_done;
+  logic tage_ras_err_valid;
+  lth_err_report_t tage_ras_err;
+  logic tage_ras_inject_done;
+  logic ittage_ras_err_valid;
+  lth_err_report_t ittage_ras_err;
+  logic ittage_ras_inject_done;
+  logic rstack_ras_err_valid;
+  lth_err_report_t rstack_ras_err;
+  logic rstack_ras_inject_done;
+  lth_inject_t ras_fag_inject;
+  lth_inject_t ras_btb_inject;
+  lth_inject_t ras_tage_inject;
+  lth_inject_t ras_ittage_inject;
+  lth_inject_t ras_rstack_inject;
 
   lth_reset_sync u_reset_sync (
       .clk      (clk),
@@ -230,6 +251,9 @@ module lth_ifu
   lth_ftq_final_t fag_ftq_final;
   logic ftq_fag_restore_valid;
   lth_ckpt_t ftq_fag_restore_ckpt;
+  logic ftq_fag_restore_error;
+  logic ftq_predecode_cut_fetched;
+  logic recovery_predecode_cut_valid;
 
   lth_recovery u_recovery (
       .clk                            (clk),
@@ -271,31 +295,76 @@ module lth_ifu
   );
 
   lth_fag u_fag (
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .recovery_fag_ctx           (recovery_all_ctx),
+      .recovery_fag_restart_valid (recovery_fag_restart_valid),
+      .recovery_fag_restart_va    (recovery_fag_restart_va),
+      .recovery_fag_cut_valid     (recovery_fag_cut_valid),
+      .recovery_fag_cut_pos       (recovery_fag_cut_pos),
+      .fag_recovery_override_valid(fag_recovery_override_valid),
+      .fag_recovery_override      (fag_recovery_override),
+      .ftq_fag_alloc_ready        (ftq_fag_alloc_ready),
+      .ftq_fag_alloc_ptr          (ftq_fag_alloc_ptr),
+      .fag_ftq_alloc_valid_p0     (fag_ftq_alloc_valid_p0),
+      .fag_ftq_alloc_p0           (fag_ftq_alloc_p0),
+      .fag_ftq_fault_pc_p0        (fag_ftq_fault_pc_p0),
+      .fag_ftq_final_valid        (fag_ftq_final_valid),
+      .fag_ftq_final              (fag_ftq_final),
+      .fag_pred_req_valid_p0      (fag_pred_req_valid_p0),
+      .fag_pred_req_p0            (fag_pred_req_p0),
+      .pred_fag_hold_p0           (pred_fag_hold_p0),
+      .fag_pred_live_p2           (fag_pred_live_p2),
+      .fag_pred_override_p3       (fag_pred_override_p3),
+      .pred_fag_resp_valid_p2     (pred_fag_resp_valid_p2),
+      .pred_fag_resp_p2           (pred_fag_resp_p2),
+      .pred_fag_resp_valid_p3     (pred_fag_resp_valid_p3),
+      .pred_fag_resp_p3           (pred_fag_resp_p3),
+      .pred_fag_init_done         (pred_fag_init_done),
+      .fag_ras_err_valid          (fag_ras_err_valid),
+      .fag_ras_err                (fag_ras_err),
+      .ras_fag_inject             (ras_fag_inject),
+      .fag_ras_inject_done        (fag_ras_inject_done)
+  );
+
+  lth_bpu u_bpu (
       .clk                         (clk),
       .rst_n                       (rst_sync_n),
-      .recovery_fag_ctx            (recovery_all_ctx),
-      .recovery_fag_restart_valid  (recovery_fag_restart_valid),
-      .recovery_fag_restart_va     (recovery_fag_restart_va),
-      .recovery_fag_cut_valid      (recovery_fag_cut_valid),
-      .recovery_fag_cut_pos        (recovery_fag_cut_pos),
-      .fag_recovery_override_valid (fag_recovery_override_valid),
-      .fag_recovery_override       (fag_recovery_override),
-      .ftq_fag_alloc_ready         (ftq_fag_alloc_ready),
-      .ftq_fag_alloc_ptr           (ftq_fag_alloc_ptr),
-      .fag_ftq_alloc_valid_p0      (fag_ftq_alloc_valid_p0),
-      .fag_ftq_alloc_p0            (fag_ftq_alloc_p0),
-      .fag_ftq_fault_pc_p0         (fag_ftq_fault_pc_p0),
-      .fag_ftq_final_valid         (fag_ftq_final_valid),
-      .fag_ftq_final               (fag_ftq_final),
-      .ftq_fag_restore_valid       (ftq_fag_restore_valid),
-      .ftq_fag_restore_ckpt        (ftq_fag_restore_ckpt),
       .fag_pred_req_valid_p0       (fag_pred_req_valid_p0),
       .fag_pred_req_p0             (fag_pred_req_p0),
+      .pred_fag_hold_p0            (pred_fag_hold_p0),
+      .fag_pred_live_p2            (fag_pred_live_p2),
+      .fag_pred_override_p3        (fag_pred_override_p3),
       .pred_fag_resp_valid_p2      (pred_fag_resp_valid_p2),
       .pred_fag_resp_p2            (pred_fag_resp_p2),
       .pred_fag_resp_valid_p3      (pred_fag_resp_valid_p3),
       .pred_fag_resp_p3            (pred_fag_resp_p3),
-      .pred_fag_init_done          (pred_fag_init_done)
+      .pred_fag_init_done          (pred_fag_init_done),
+      .ftq_pred_restore_valid      (ftq_fag_restore_valid),
+      .ftq_pred_restore_ckpt       (ftq_fag_restore_ckpt),
+      .ftq_pred_restore_error      (ftq_fag_restore_error),
+      .recovery_pred_cut_pos       (recovery_ftq_cut_pos),
+      .recovery_pred_cut_pred_valid(recovery_ftq_cut_pred_valid),
+      .recovery_pred_cut_pred      (recovery_ftq_cut_pred),
+      .ftq_pred_update_valid       (ftq_pred_update_valid),
+      .ftq_pred_update             (ftq_pred_update),
+      .bpu_ras_update_drop         (bpu_ras_update_drop),
+      .btb_ras_err_valid           (btb_ras_err_valid),
+      .btb_ras_err                 (btb_ras_err),
+      .ras_btb_inject              (ras_btb_inject),
+      .btb_ras_inject_done         (btb_ras_inject_done),
+      .tage_ras_err_valid          (tage_ras_err_valid),
+      .tage_ras_err                (tage_ras_err),
+      .ras_tage_inject             (ras_tage_inject),
+      .tage_ras_inject_done        (tage_ras_inject_done),
+      .ittage_ras_err_valid        (ittage_ras_err_valid),
+      .ittage_ras_err              (ittage_ras_err),
+      .ras_ittage_inject           (ras_ittage_inject),
+      .ittage_ras_inject_done      (ittage_ras_inject_done),
+      .rstack_ras_err_valid        (rstack_ras_err_valid),
+      .rstack_ras_err              (rstack_ras_err),
+      .ras_rstack_inject           (ras_rstack_inject),
+      .rstack_ras_inject_done      (rstack_ras_inject_done)
   );
 
   lth_ftq u_ftq (
@@ -322,6 +391,8 @@ module lth_ifu
       .fag_ftq_final                  (fag_ftq_final),
       .ftq_fag_restore_valid          (ftq_fag_restore_valid),
       .ftq_fag_restore_ckpt           (ftq_fag_restore_ckpt),
+      .ftq_fag_restore_error          (ftq_fag_restore_error),
+      .ftq_predecode_cut_fetched      (ftq_predecode_cut_fetched),
       .ftq_icache_req_valid_f0        (ftq_icache_req_valid_f0),
       .ftq_icache_req_f0              (ftq_icache_req_f0),
       .icache_ftq_req_ready_f0        (fetch_req_ready_f0),
@@ -405,6 +476,9 @@ module lth_ifu
       .icache_ras_poison_fill      (icache_ras_poison_fill)
   );
 
+  // A cut that corrects a prediction reaches the accesses still in flight
+  assign recovery_predecode_cut_valid = recovery_ftq_cut_valid && recovery_ftq_cut_pred_valid;
+
   lth_predecode u_predecode (
       .clk                            (clk),
       .rst_n                          (rst_sync_n),
@@ -413,6 +487,9 @@ module lth_ifu
       .uc_predecode_cut_skip          (filter_predecode_cut_skip),
       .icache_predecode_valid_f2      (filter_predecode_valid_f2),
       .icache_predecode_line_f2       (filter_predecode_line_f2),
+      .recovery_predecode_cut_fetched (ftq_predecode_cut_fetched),
+      .recovery_predecode_cut_valid   (recovery_predecode_cut_valid),
+      .recovery_predecode_cut_pred    (recovery_ftq_cut_pred),
       .predecode_icache_ready_f2      (predecode_icache_ready_f2),
       .predecode_recovery_fix_valid_f4(predecode_recovery_fix_valid_f4),
       .predecode_recovery_fix_f4      (predecode_recovery_fix_f4),
@@ -578,17 +655,17 @@ module lth_ifu
       .ras_uq_inject            (ras_all_inject)
   );
 
-  // Main predictors answer "no prediction" until they land
-  assign pred_fag_resp_valid_p2 = 1'b0;
-  assign pred_fag_resp_p2 = '0;
-  assign pred_fag_resp_valid_p3 = 1'b0;
-  assign pred_fag_resp_p3 = '0;
-  assign pred_fag_init_done = 1'b1;
+  // Injection into the predictor arrays, one net a unit
+  assign ras_fag_inject = ras_all_inject;
+  assign ras_btb_inject = ras_all_inject;
+  assign ras_tage_inject = ras_all_inject;
+  assign ras_ittage_inject = ras_all_inject;
+  assign ras_rstack_inject = ras_all_inject;
 
   // Error reports and injection completions by array class. The I-cache,
   // FTQ and micro-op queue store parity but do not check it or report their
-  // injections yet, and the predictors are not in the design, so their slots
-  // stay quiet and software cancels an injection armed for them.
+  // injections yet, so their slots stay quiet and software cancels an
+  // injection armed for them.
   always_comb begin
     all_ras_err_valid = '0;
     all_ras_err = '0;
@@ -607,10 +684,22 @@ module lth_ifu
         (ras_all_inject.array == ARRAY_UC_TAG);
     all_ras_inject_done[ARRAY_UC_DATA] = uc_ras_inject_done &&
         (ras_all_inject.array == ARRAY_UC_DATA);
+    all_ras_err_valid[ARRAY_UBTB] = fag_ras_err_valid;
+    all_ras_err[ARRAY_UBTB] = fag_ras_err;
+    all_ras_inject_done[ARRAY_UBTB] = fag_ras_inject_done;
+    all_ras_err_valid[ARRAY_BTB] = btb_ras_err_valid;
+    all_ras_err[ARRAY_BTB] = btb_ras_err;
+    all_ras_inject_done[ARRAY_BTB] = btb_ras_inject_done;
+    all_ras_err_valid[ARRAY_TAGE] = tage_ras_err_valid;
+    all_ras_err[ARRAY_TAGE] = tage_ras_err;
+    all_ras_inject_done[ARRAY_TAGE] = tage_ras_inject_done;
+    all_ras_err_valid[ARRAY_ITTAGE] = ittage_ras_err_valid;
+    all_ras_err[ARRAY_ITTAGE] = ittage_ras_err;
+    all_ras_inject_done[ARRAY_ITTAGE] = ittage_ras_inject_done;
+    all_ras_err_valid[ARRAY_RSTACK] = rstack_ras_err_valid;
+    all_ras_err[ARRAY_RSTACK] = rstack_ras_err;
+    all_ras_inject_done[ARRAY_RSTACK] = rstack_ras_inject_done;
   end
-
-  // No predictor updates exist to be dropped until the predictors land
-  assign bpu_ras_update_drop = 1'b0;
 
   lth_ras_regs u_ras_regs (
       .clk                   (clk),

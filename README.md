@@ -4,11 +4,11 @@ Lethem-IFU is the instruction-supply front end of an out-of-order RV64GC
 server core, written in SystemVerilog for one 400 MHz clock on ASAP7. It
 predicts fetch blocks, fetches them through a VIPT L1 instruction cache and
 ITLB, predecodes and expands compressed code, decodes four instructions a
-cycle and hands micro-ops to a 6-wide rename in program order. Blocks that
-were decoded before stream from a 4,096-micro-op cache, eight micro-ops a
-cycle. The branch predictors are planned and not built yet, so this release
-fetches sequentially and learns every taken branch from predecode and the
-back end.
+cycle and hands micro-ops to a 6-wide rename in program order. A 64-entry
+micro-BTB follows taken branches with no bubble, and a two-level BTB, TAGE,
+a return stack and an indirect predictor override it two and three cycles
+later. Blocks that were decoded before stream from a 4,096-micro-op cache,
+eight micro-ops a cycle.
 
 ```
              redirect, commit, context                     APB  ras_irq
@@ -22,8 +22,9 @@ back end.
  +---------+  p2/p3  +---------------------------+
  | fetch   |<--------| BTB, TAGE, return stack,  |
  | address |-------->| indirect predictor        |
- +---------+   p0    | (planned)                 |
-      | blocks       +---------------------------+
+ | uBTB    |   p0    |                           |
+ +---------+         +---------------------------+
+      | blocks
       v
  +---------+ prefetch +------+   +-----------+  L2 request/response/inv
  |  FTQ    |--------->| ITLB |-->| I-cache   |<----------------------> L2
@@ -45,9 +46,15 @@ back end.
 - Top level `lth_ifu` with its final ports: rename (6 lanes), back-end
   redirect and commit, L2 read and invalidation channels, L2 TLB, APB and
   interrupt.
-- Fetch address generation with the p0 to p3 stages and the predictor
-  lookup, answer and update interfaces in place; sequential prediction with
-  fetch-side corrections from predecode.
+- Fetch address generation with the p0 to p3 stages and a 64-entry
+  micro-BTB in flops with parity, trained from the p2 answer, holding taken
+  blocks and blocks that do not end at start+32.
+- Predictor top: p2 answers from the level-1 BTB, TAGE, the indirect
+  predictor and the 32-entry return stack, p3 answers from the level-2 BTB,
+  overrides that correct their block in place, speculative history and
+  return stack updated at p2 and repaired exactly on every redirect and
+  override, and a commit-time update queue in two banks that skips writes
+  that change nothing and drops only droppable ones.
 - 32-entry fetch target queue with fetch, prefetch and commit pointers,
   checkpoints and update metadata in 1R1W RAMs, rewind at (entry, offset),
   truncation by redirect cause.
@@ -63,7 +70,8 @@ back end.
   install on invalidation, fence.i or poison, invalidations that probe all
   four alias sets, next-line and FTQ-directed prefetch, stored parity.
 - Predecode with RVC expansion, instructions split across lines and pages,
-  the fetch-block rule and its corrections.
+  the fetch-block rule (at most two conditional branches a block) and its
+  corrections, and overrides that reach line accesses already in flight.
 - 4-wide decoder for RV64IMAFDC, Zicsr, Zifencei and the privileged
   instructions.
 - Micro-op cache of 64 sets by 8 ways by 8 micro-ops, one fetch block a
@@ -130,13 +138,17 @@ committed traces).
 | The same while fills, prefetches and invalidations run | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency_traffic` |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (11 samples on seed 1) | `make top-redirect_latency` |
 | Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.50 (kernel_alu), 1.10 (kernel_mixed), 1.70 (kernel_norvc) | `make top-delivery_upc` |
+| Back-end mispredicts per 1,000 instructions, whole run (after the second pass) | none after the second pass | 0.19 (0.00) kernel_alu, 6.64 (0.00) kernel_mixed, 2.50 (0.00) kernel_norvc | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
+| Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (7 updates dropped, 3.60 micro-ops a cycle) | `make top-bank_loop` |
 | Error recovery, ITLB (APB injection) | one L2 round trip + 60 cycles (80) | 58 cycles worst on seed 1 (63 over seeds 1 to 8) | `make top-itlb_inject_apb` |
 | Error recovery, ITLB (backdoor flips) | one L2 round trip + 60 cycles (80) | 48 cycles worst on seed 1 (66 over seeds 1 to 6) | `make top-itlb_inject_backdoor` |
 | Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
-| Top-level tests | all pass | 15 of 33 pass on seed 1; 18 fail the fetch-block rule for a third conditional branch (listed below), and delivery_upc prints a missed figure | `make test-top` |
+| Top-level tests | all pass | 40 of 41 pass on seed 1 (redirect_latency fails and delivery_upc prints a missed figure, both listed below) | `make test-top` |
 | Mutants | all killed or proved equivalent | 22 of 24 killed, 2 waived | `make mutants` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros), measured before the micro-op queue's output lanes were registered | `make synth` |
+| Setup slack, fetch address generation with the micro-BTB alone, slow corner, before placement | no negative slack at 2,500 ps | +80.9 ps (41,463 cells) | `make synth-fag` |
+| Setup slack, predictor top with the BTB, TAGE, indirect predictor and return stack, slow corner, before placement | no negative slack at 2,500 ps | +79.2 ps (111,211 cells and 78 macros) | `make synth-bpu` |
 | Setup slack, micro-op queue synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +41.1 ps (83,959 cells) | `make synth-uop_queue` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | queue at 8 entries and FTQ at 4 entries, every property proved | `make formal` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
@@ -173,6 +185,8 @@ committed traces).
   fetch-block check flags it, and 18 top-level tests fail on it (among them
   the ITLB injection tests, whose committed stream and recovery figures are
   otherwise clean).
+- Not built yet: the micro-op cache, and parity checking and recovery in
+  the I-cache, FTQ and micro-op queue. Their error records stay empty.
 - The I-cache, FTQ and micro-op queue do not report injection done, so an
   injection armed for their classes flips one word but `ARM` stays set
   until software clears it. The FTQ takes a new flip in every cycle that
@@ -184,18 +198,56 @@ committed traces).
   by SFENCE.VMA.
 - The ITLB parity check (an XOR tree over each 99-bit entry beside the f1
   CAM compare) has not been through synthesis.
-- The delivery target (5.5 micro-ops a cycle) is missed: without predictors
-  and the micro-op cache every taken branch costs a fetch-side correction or
-  a back-end mispredict. The `delivery_upc` top-level test fails on the
-  figure and is listed in `dv/tests/known_failures.txt`.
-- A p2 or p3 override that cuts a block whose line access is already in the
-  I-cache leaves predecode with the old prediction: the last kept
-  instruction gets no end-of-block flag. Overrides cannot happen until the
-  predictors land.
+- The delivery target (5.5 micro-ops a cycle) is missed: the decode path
+  alone gives at most 4 a cycle, and only the micro-op cache can reach the
+  target. The `delivery_upc` top-level test fails on the figure and is listed
+  in `dv/tests/known_failures.txt`.
+- The BTB update knows the target only of the block's last instruction and
+  of a slot-0 branch the prediction already held, so a conditional branch
+  is entered in the BTB only once it has been taken or mispredicted.
+- kernel_alu and kernel_mixed need 160 and 256 micro-BTB entries a pass
+  (kernel_norvc 64), more than its 64, so most of their taken branches miss
+  in it and pay a p2 override. The overrides' cost per taken branch is not
+  measured on its own.
+- A tight loop is predicted from the micro-BTB and level 2 for several
+  iterations before its first commit-time update lands: `bank_loop` sees one
+  back-end mispredict in the third iteration, which the kernels' two-pass
+  warm-up hides.
+- The skip decision for TAGE updates reads TAGE's metadata layout (rows,
+  hit and parity bits, bimodal counters) as the TAGE document gives it, so a
+  change there must be followed in `lth_bpu_update`.
+- The return-stack checkpoint holds the top pointer and the top entry only,
+  so entries below the top that a wrong path overwrote are not brought back
+  by a repair.
+- The update queue holds 8 records and prediction stops at more than 4. A
+  record that must not be dropped is still dropped, and counted, when the
+  queue is full, which only a unit that holds its ready low for more than 3
+  cycles can cause (an assertion checks it, and no test reaches it). A
+  redirect that arrives while more than 4 records wait loses a cycle.
+- The per-entry note that the update reads has parity but no error report;
+  a failing note skips that block's update.
+- The micro-BTB tag is the block start alone, without the fetch context, so
+  after a context change it may predict another address space's block until
+  the p2 answer overrides it.
+- Predecode keeps up to 8 squash points; the bound comes from the I-cache's
+  queues and is checked by an assertion (`a_cut_room`), not proved.
+- The p2 answer leaves `lth_bpu` for `lth_fag` (level-1 BTB read to the
+  answer port) and goes on through the override compare into recovery's
+  arbitration register. The two unit runs time each side alone with the
+  flow's port budgets, and the whole path has not been timed since the top
+  was last synthesized, before the predictors. In `lth_bpu` alone the
+  worst path is the repair, from the cut position through the per-entry
+  table and the return-address add into the return stack.
+- `lth_bpu` and `lth_rstack` have no unit testbench and no mutant rows yet;
+  they are covered by the top-level tests.
+- The micro-op queue's order check tells a squash one whole FTQ length away
+  from the expected block apart by the expected block's cut bit; it has no
+  pointer to the FTQ head.
 - After a micro-op queue rewind predecode does not know how many
-  instructions came before the rewind offset and may end the block early.
-  The queue's parity restart, the only source of rewinds other than an
-  extend correction, is not built.
+  instructions came before the rewind offset and may end the block early,
+  and it counts the block's conditional branches from zero. The queue's
+  parity restart, the only source of rewinds other than an extend
+  correction, is not built.
 - Of the Murphi counterexamples in `doc/protocol_model.rst`, traces 2, 5 and
   7 have directed I-cache unit tests; traces 3 and 4 (a fence.i or an
   invalidation in a fill's install cycle) are reached only by random
