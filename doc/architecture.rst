@@ -112,10 +112,11 @@ Units
      - ``lth_ras_regs``
      - APB slave for error records, counters and injection.
 
-The micro-op cache (``lth_uop_cache``) is described in its own document,
-and so are the main BTB (``lth_btb``) and TAGE with the indirect predictor
-(``lth_tage``, ``lth_ittage``). The predictor top (``lth_bpu``) and the
-return stack (``lth_rstack``) are described below.
+The micro-op cache (``lth_uop_cache``) is built and described in its own
+document, and so are the main BTB (``lth_btb``) and TAGE with the indirect
+predictor (``lth_tage``, ``lth_ittage``). The micro-op cache is not yet
+connected in the top level, so its path into the micro-op queue is in place
+and idle.
 
 Shared types sit in ``lth_pkg``. RAMs sit behind ``lth_sram_1p`` (one port,
 no write mask, like the platform macros) and ``lth_regfile_1r1w``. Both
@@ -173,7 +174,7 @@ instruction whose prediction changed, then restarts p0.
 
    * - Cycle
      - I-cache path
-     - Micro-op cache path
+     - Micro-op cache path (planned)
    * - t+1
      - p0 and f0: PC, FTQ write with bypass, I-cache tag and data address
      - p0 and u0: PC, micro-op cache tag address
@@ -557,8 +558,9 @@ which lacks the bits of the two blocks still in p1 and p2, while the
 checkpoint taken at p2 holds the history from before the block itself. The
 two differ, so the predictor top carries the lookup's history in its own
 slice of the metadata (``HIST_META_LSB``, ``HIST_META_W``) and hands it back
-as ``hist`` in the TAGE and ITTAGE updates, which then index the rows that
-the prediction read. The checkpoint is used only for repair.
+as ``hist`` in the TAGE and ITTAGE updates. The two units record in their
+own metadata, at p1, the rows an update may write, so they do not read
+``hist`` today. The checkpoint is used only for repair.
 
 Every array is split into two banks by bit 5 of the block start
 (``PRED_BANK_BIT``). A commit-time update is presented to a unit only in a

@@ -452,14 +452,4 @@ Timing
 
 The longest paths are the level-1 tag compare and way select from the RAM
 outputs to ``btb_pred_resp_p2`` and the level-2 compare into the p3
-register. Results of ``make synth-btb`` are in the README's table. The unit
-has been synthesized and timed before placement only.
-
-Verification
-============
-
-The unit testbench in ``dv/unit/btb`` drives lookups, updates, injections
-and resets against a reference model written from this document, with the
-checker bound. Until the predictor top instantiates the unit, the
-repository's lint run does not reach it, so it has been linted on its own
-with the same Verilator and slang options.
+register. Results of ``make synth-btb`` are in the README's table.

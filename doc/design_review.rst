@@ -41,8 +41,8 @@ Plan review
      - High
      - Each line records the end it covers, and a lookup hits only when the
        predicted end is at or before it.
-     - Micro-op cache unit test, hits and misses against the covered end,
-       and every top-level test with the micro-op cache on.
+     - Micro-op cache unit test (hits and misses against the covered end).
+       The micro-op cache is not connected in the top level yet.
    * - R3
      - Checkpoints written at p0 miss the p2 effects of the two blocks
        ahead, so an override or mispredict in them loses a return address
@@ -72,9 +72,8 @@ Plan review
      - Builds in flight are matched by start address, tags sit in per-way
        1R1W register files, and an assertion checks that a lookup hits at
        most one way.
-     - Micro-op cache unit test (duplicate builds in flight), and the
-       assertion ``a_one_way_hits`` of the micro-op cache checker in every
-       unit and top-level run.
+     - Micro-op cache unit test (duplicate builds in flight, tag already
+       present) and the checker's one-way-hit assertion.
    * - R6
      - A loop streams from the micro-op cache, its I-cache lines age in the
        pseudo-LRU, fills evict them and inclusion purges the loop again and
@@ -82,10 +81,8 @@ Plan review
      - Medium
      - A micro-op cache hit updates the I-cache pseudo-LRU of the lines it
        was built from.
-     - The I-cache path still looks up every block that the micro-op cache
-       delivers, and that lookup touches the pseudo-LRU. The micro-op
-       cache's own touch outputs are not connected yet, and no test
-       measures evictions of a streaming loop.
+     - The micro-op cache unit gives the touch outputs. Not covered while
+       it is not connected in the top level.
    * - R7
      - The first block after a redirect is delivered with the micro-BTB's
        prediction before p3 changes it, and the back end follows a stale
@@ -103,8 +100,8 @@ Plan review
      - High
      - Removed with R1: one block is one line, checked before any of its
        micro-ops is written.
-     - Assertion ``a_no_bad_row_out`` of the micro-op cache checker, and the
-       unit test's data parity cases.
+     - Micro-op cache unit test (tag and data parity errors, the line
+       invalidated before any micro-op leaves).
    * - R9
      - A queue parity error re-predicted from the failing micro-op into a
        new entry, so no micro-op of the old entry carried end-of-block and
@@ -148,9 +145,8 @@ Plan review
      - Each way's 64-bit tag macro also holds the line's 16 data parity
        bits, and micro-op cache tags sit in one 64x64 register file per
        way.
-     - I-cache unit test. The micro-op cache tags are eight 64-row
-       ``lth_regfile_1r1w`` files, which ``make synth-uop_cache`` maps onto
-       fakeregfile_64x64.
+     - I-cache unit test, and ``make synth-uop_cache``, which maps the
+       micro-op cache tags onto eight ``fakeregfile_64x64``.
    * - R14
      - The flop arrays exceed the layout flow: the queue alone is about
        100,000 cells and the block about 200,000.
@@ -196,9 +192,8 @@ Second reading
      - High
      - Fence.i and SFENCE.VMA cancel every build being collected or
        waiting, including a write in the same cycle.
-     - Micro-op cache unit test, fence.i and SFENCE.VMA with a build waiting
-       and with a build write in the same cycle, and the assertion
-       ``a_clear_leaves_nothing`` of the micro-op cache checker.
+     - Micro-op cache unit test (clears aimed at a waiting build and at a
+       build write in the same cycle).
    * - S3
      - A bit of an FTQ start address flips after the fetch read, so the
        queue's output stage forms wrong PCs for the rest of the block and
@@ -231,9 +226,8 @@ Second reading
      - FTQ unit test, directed case of an override of the first block
        after a redirect (passes), and the top-level ``redirect_latency``
        test, whose refetch redirects start blocks the micro-BTB has never
-       seen. The micro-op cache takes the line's covered end when the entry
-       holds p0's default prediction, and ``make top-redirect_latency``
-       measures micro-op cache hits after redirects.
+       seen (8 cycles every sample). The micro-op cache part is not
+       covered while the micro-op cache is not connected.
    * - S6
      - Updates that all need the bank prediction is reading halve the
        prediction rate on a steady loop, giving 3.0 micro-ops a cycle.
@@ -241,5 +235,115 @@ Second reading
      - Updates that leave the arrays unchanged are not queued. Prediction
        stalls only for updates that must not be dropped, and other updates
        are dropped on a collision when the buffer is half full.
-     - Built, but the top-level test of a 12-instruction loop with both
-       blocks in one bank needs a program that does not exist yet.
+     - ``make top-bank_loop``: a 12-instruction loop with both blocks in
+       one bank gives up no prediction cycle to updates.
+
+Review of the predictors and the micro-op cache
+===============================================
+
+The prediction units and the micro-op cache, with the block rule of two
+conditional branches, were reviewed the same way once their documents
+existed, by a reviewer who had no part in them and read only the
+requirements and the documents. Nothing was run for this review. The micro-op
+cache was then taken out of the top level, so the rows about its wiring
+stay open until it is connected again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - A hitting line sets ``end_of_block`` on its last micro-op at u2, and
+       an override at p2 or p3 then cuts or extends the block, so the entry
+       reaches rename with no end mark or with two.
+     - High
+     - Open. Form the end mark from the FTQ entry's end, or move it when an
+       override changes the end.
+     - None yet. The micro-op cache is not connected.
+   * - N2
+     - The micro-op cache writes its correction into the FTQ a cycle before
+       recovery takes it, and an older queue restart in that cycle drops the
+       squash, so blocks from the old fall-through path commit.
+     - High
+     - Open. Keep the correction pending across a delivery-only restart.
+     - None yet. The micro-op cache is not connected.
+   * - N3
+     - A micro-op cache refetch is ranked as a queue restart above an older
+       fetch-side correction of the block before it, and eight
+       instructions are skipped.
+     - High
+     - Open. Rank the two by position. Recovery already lets an older
+       override win over a younger fetch-side correction.
+     - None yet. The micro-op cache is not connected.
+   * - N4
+     - A build records its I-cache set and way only when the access leaves
+       f2, so an invalidation of that line while the access is held at f2
+       is missed and a stale line becomes valid.
+     - High
+     - Open. Match purges against accesses between the array read and the
+       build.
+     - None yet.
+   * - N5
+     - A purge in the cycle of a build write does not cancel the write.
+     - High
+     - Open. A purge that names a slot's line cancels its write.
+     - None yet.
+   * - N6
+     - The guess flag set from p0's default prediction pins a loop into
+       three blocks when a line was built with a taken branch.
+     - Medium
+     - Open. Set the guess flag only when no predictor has an entry.
+     - None yet. The micro-op cache is not connected.
+   * - N7
+     - On a micro-BTB miss the micro-op cache's not-taken correction undoes
+       p2's correct taken prediction, and its FTQ write meets p2's in one
+       cycle.
+     - Medium
+     - Open. The correction should carry only the end.
+     - None yet. The micro-op cache is not connected.
+   * - N8
+     - The first TAGE lookup after a redirect indexes with the history
+       before repair, because the checkpoint comes from the FTQ a cycle
+       later.
+     - Medium
+     - Open. It costs accuracy only.
+     - None.
+   * - N9
+     - With both blocks of a loop in one micro-op cache set, lookups take
+       every cycle and a completed build is never written.
+     - Medium
+     - Open. Bound the wait and hold lookups for the write.
+     - None yet.
+   * - N10
+     - The I-cache still looks up every block the micro-op cache takes, so
+       a block that crosses a line holds both paths for two cycles and
+       delivery falls to 4.0 a cycle.
+     - Medium
+     - Open. Skip the I-cache lookup of a block the micro-op cache takes.
+     - None yet. The micro-op cache is not connected.
+   * - N11
+     - The block rule was stated three ways that disagreed, among them
+       that a valid slot 1 is always the block's last instruction.
+     - Medium
+     - One rule in the interface specification and the architecture: a
+       block ends just before its third conditional branch, whatever was
+       predicted, and predecode applies it.
+     - Predecode unit test and the reference model's fetch-block check in
+       every top-level test.
+   * - N12
+     - A 12-instruction body with three early conditional branches takes
+       three blocks, not two.
+     - Low
+     - The architecture now says so and states the kernels' shape.
+     - Documents only.
+   * - N13
+     - A repair pushes only the redirecting branch's own bit, so a
+       not-taken branch in slot 0 before it is lost from the history.
+     - Low
+     - Open. It costs accuracy only.
+     - None.

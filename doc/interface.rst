@@ -887,11 +887,13 @@ Where requests meet
      - The failing entry is invalidated and the error is recorded. The
        redirect decides where fetch goes.
    * - Invalidation and a micro-op cache build of the same line
-     - The build is dropped.
+     - The build is dropped. The micro-op cache is not built in this
+       release.
    * - Fence.i or SFENCE.VMA and a micro-op cache build
      - Every build that is being collected or waiting to be written is
        cancelled, including a write in the same cycle. Only blocks fetched
-       after the redirect build.
+       after the redirect build. The micro-op cache is not built in this
+       release.
    * - Micro-op queue parity restart and a p2 or p3 override in one cycle
      - Both take effect. The restart delivers again from its point and the
        override corrects its entry and squashes what is younger. The queue

@@ -45,10 +45,6 @@ and an update in the other go ahead in the same cycle.
      - 256 rows
      - 58 bits and parity
 
-With parity the arrays hold about 160 Kbit (20 Kbit bimodal, 110 Kbit
-tagged, 30 Kbit ITTAGE). In the ASAP7 flow they map onto 44
-``fakeram_512x8`` macros for TAGE and two ``fakeram_256x64`` for ITTAGE.
-
 A bimodal row holds a 2-bit counter for each slot, ``{ctr1[1:0],
 ctr0[1:0]}``. A counter predicts taken when its upper bit is set.
 
@@ -79,6 +75,8 @@ low bit first:
      - Set when the row was allocated.
 
 The history lengths of tables 1 to 6 are 8, 14, 25, 44, 78 and 138 bits.
+Indices and tags of every table come from the same lookup, so one block
+reads the same bank in every array.
 Every RAM stores one even-parity bit above the data (bit 4 of a bimodal row,
 bit 17 of a tagged row, bit 58 of an ITTAGE row).
 
@@ -99,8 +97,8 @@ up ``lth_ghist_state_t`` together with ``P``:
 * ``fold_tag[k-1]``, 9 bits, is the XOR of ``h[i] << (i mod 9)`` over
   ``0 <= i < L_k``.
 
-Both can be recomputed from the raw history at any time, and
-``tage_pred_hist`` must always match them.
+A verifier can recompute both from the raw history, and they must match
+``tage_pred_hist`` in every cycle.
 
 Push, repair and clear
 ----------------------

@@ -578,41 +578,17 @@ each valid line with the decode of memory at its start address.
 In the top level
 ================
 
-Every FTQ entry is handed to the I-cache and to the UC in the same cycle.
-The FTQ sees ready only when both are ready, and each side sees valid only
-when the other is ready, so a block is accepted by both or by neither. The
-guess flag is set when the entry's prediction is exactly p0's default
-(``end_offset`` 32, not taken, ``next_va`` the start plus 32).
-
-The I-cache path still looks up every block. ``lth_uop_cache_filter`` sits
-between the I-cache and predecode and holds each line access until the UC
-has decided its entry (``uc_icache_decide_valid_u1``). An access of an entry
-that the UC took is dropped, so predecode and the decoder never see that
-block. A squash at offset k inside a taken entry leaves the UC owning only
-the bytes before k, and the refetched accesses from k pass. Because the
-I-cache still reads its tags for a taken block, its own pseudo-LRU touch
-keeps those lines young, and the touch outputs are not used yet. The filter
-also tells predecode not to keep a cut point for a squash inside a taken
-entry, because no access of that entry from before the squash will arrive.
-
-``lth_uop_cache_join`` passes the older of a UC correction and a predecode
-correction to recovery control, and the older of a UC refetch and a queue
-restart. Recovery treats a refetch like the queue's restart: a delivery-only
-squash at the position and an FTQ rewind to it. The queue's order check
-counts any squash in an entry as ending that entry, so after a refetch of
-entry P ``lth_uop_cache_order``, between the UC output and the queue, holds
-back every UC block younger than P until the decoder has written P's
-``end_of_block`` micro-op or any micro-op of a younger entry, or until a
-squash older than P, or one in P that is not delivery-only, arrives. The
-UC's own ports behave as described above. Block facts of the UC wait
-in a 4-entry queue behind those of predecode for the FTQ's one facts port,
-and a squash removes the queued facts of its blocks.
-
-The micro-op queue writes the UC's block in a cycle in which its first
-micro-op is the next one in FTQ order and is not removed by that cycle's
-squash, and holds the decoder otherwise. The
-I-cache purge ports are its fill eviction (port 0) and its invalidation probe
-(port 1), and the probe acknowledges one cycle after its last clear.
+The unit is built and verified on its own testbench, and it is not yet
+connected in ``lth_ifu``, so every block still reaches the queue through the
+I-cache path. We wired it beside the I-cache with the FTQ handing every
+entry to both sides in the same cycle, a filter dropping the I-cache
+accesses of blocks the UC took, and an order stage in front of the queue.
+That wiring passed the top-level tests without the predictors and failed
+most of them once the micro-BTB and the p2 and p3 overrides were in. The
+faults found so far are an ``end_of_block`` set by the UC before an override
+moves the block end, a UC correction written into the FTQ a cycle before
+recovery takes it, and UC refetches ranked above older fetch-side
+corrections. The integration waits for those to be fixed.
 
 Reset
 =====

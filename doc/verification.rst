@@ -34,26 +34,12 @@ What is run
        the indirect predictor, and the reference model's cross-check of the
        decoder, the RVC expander and the fetch-block checker over every
        halfword and a few million 32-bit words.
-   * - ``make test-unit`` (``dv/unit/uop_cache``)
-     - The micro-op cache against a cycle-stepped model written from
-       ``doc/uop_cache.rst``. The testbench plays the FTQ, the fetch path,
-       the decoder, the I-cache's purges and the queue. It checks every
-       output each cycle, places each build write by probes bound into the
-       RAM wrappers, compares the stored lines through the backdoor and
-       checks that every valid line is the decode of the code image and
-       that its I-cache lines are still present. Its phases cover
-       streaming, covered ends and the guess flag, build filters, purges
-       of start and spill lines, clears aimed at build writes, parity
-       errors by backdoor flips and injection, and random traffic with
-       squashes, backpressure and reset.
    * - ``make test-top``
      - The tests of ``dv/tests/top_tests.txt`` on seed 1: every program
        end to end with rename backpressure and random L2 and L2 TLB latency,
        every redirect cause back to back and with a commit in the same
        cycle, the redirect latency measurement, alone and under fill,
-       prefetch and invalidation traffic (on I-cache hits and on micro-op
-       cache hits, told apart by the blocks that the micro-op cache writes
-       into the queue), a 32-bit instruction across
+       prefetch and invalidation traffic, a 32-bit instruction across
        a page whose second half misses in the ITLB and whose second page
        faults, fence.i with fills in flight, SFENCE.VMA during a pending
        ITLB miss, M and S/U fetches of Bare pages under PMP, poisoned fills
@@ -62,16 +48,13 @@ What is run
        APB access in the first cycle after reset, and ITLB parity errors
        injected through APB and by the backdoor with the recovery time
        measured. Every test makes random APB accesses and checks them
-       against the register map. In every test a checker sweeps the
-       micro-op cache and compares each valid line with the decode of
-       memory at its address, and ``uc_parity_redirect`` flips bits of
-       stored lines while redirects arrive. With the predictors on, the
-       kernels must reach a steady state with no back-end mispredict, deep
-       recursion must overflow the return stack and mispredict a return
-       after it, indirect jumps must be predicted by the indirect
-       predictor, a one-bank loop must never give prediction cycles up to
-       updates, and single-bit errors injected into every predictor array
-       must leave the committed stream unchanged.
+       against the register map. With the predictors on, the kernels must
+       reach a steady state with no back-end mispredict, deep recursion
+       must overflow the return stack and mispredict a return after it,
+       indirect jumps must be predicted by the indirect predictor, a
+       one-bank loop must never give prediction cycles up to updates, and
+       single-bit errors injected into every predictor array must leave the
+       committed stream unchanged.
    * - ``make mutants``
      - The rows of ``dv/mutants/mutants.tsv`` for the units built so far,
        each a deliberate test bug applied to a copy and run against its
@@ -81,7 +64,7 @@ What is run
        their planted fault (not in CI).
 
 Predictor unit testbenches
-==========================
+===================
 
 The BTB and TAGE testbenches compare every output in every cycle with a
 cycle-exact model of the unit, written from the unit's own document. The
@@ -112,9 +95,7 @@ and then with a cleared history), refetches after the last answered block,
 and commits each correct-path block. The folded histories are also checked
 against folds recomputed from the raw history bits. A directed pass after
 each reset allocates into each of the six tables and looks the block up
-again under the same history, which must find the new row as provider,
-and then builds a block whose higher tables hold only useful rows of other
-tags, so that its lookup plans to clear a usefulness bit. The
+again under the same history, which must find the new row as provider. The
 indirect predictor is looked up with every block and trained on blocks with
 cycling or history-dependent targets.
 =======
@@ -156,16 +137,13 @@ Planned tests
 
 These cases wait for units that are not built yet.
 
+* A micro-op cache build waiting behind lookups when an SFENCE.VMA or
+  fence.i is taken: no line of the old translation becomes valid.
 * An FTQ start-address bit flipped after the fetch read while the block's
   micro-ops wait in the queue: no wrong PC reaches rename, and no micro-op
   is delivered twice.
 * Redirect to a block that is in the micro-op cache but not in the
-  micro-BTB, with the micro-BTB built: at most 5 cycles to the first
-  micro-op.
-* Self- and cross-modifying code while a loop streams from the micro-op
-  cache, and an ASID or privilege change that must not hit old lines, as
-  directed top-level tests (the programs with stores and context changes
-  already run under the sweep).
+  micro-BTB: at most 5 cycles to the first micro-op.
 * A 12-instruction loop whose two blocks map to the same predictor bank:
   delivery stays at or above 5.5 micro-ops a cycle. The loop runs today as
   ``bank_loop`` on the I-cache path, which checks that prediction never

@@ -58,8 +58,20 @@ module lth_btb_checker
   // Assertions sample the asynchronous reset as a disable condition
   /* verilator lint_off SYNCASYNCNET */
 
+  // A reset that is low from time zero gives no reset edge before the first
+  // clock edge, so the quiet check starts at the second edge of reset
+  // verilator lint_off PROCASSINIT
+  logic reset_applied_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_applied_q <= 1'b1;
+    end
+  end
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) !rst_n && reset_applied_q |->
     !(btb_pred_resp_valid_p2 || btb_pred_resp_valid_p3 || btb_pred_update_ready ||
       btb_pred_init_done || btb_ras_err_valid));
 

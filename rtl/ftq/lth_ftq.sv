@@ -57,10 +57,6 @@ module lth_ftq
     // Predecode
     input logic predecode_ftq_info_valid_f4,
     input lth_block_info_t predecode_ftq_info_f4,
-    // Prediction corrected from a micro-op cache line, a cycle ahead of the cut
-    input logic uc_ftq_fix_valid,
-    input logic [FTQ_IDX_W-1:0] uc_ftq_fix_idx,
-    input lth_block_pred_t uc_ftq_fix_pred,
 
     // Micro-op queue address table
     input logic [FTQ_IDX_W-1:0] uq_ftq_addr_idx_q[RENAME_WIDTH],
@@ -411,8 +407,6 @@ module lth_ftq
         end else begin
           pred_q[e].end_offset <= cut_offset;
         end
-      end else if (uc_ftq_fix_valid && (uc_ftq_fix_idx == IDX_W'(e))) begin
-        pred_q[e] <= uc_ftq_fix_pred;
       end
       if (facts_write && (facts_idx == IDX_W'(e))) begin
         facts_q[e] <= facts_in;

@@ -102,7 +102,6 @@ module lth_recovery
   logic fix_covered;
   logic uq_alive;
   logic fix_alive;
-  logic fix_beaten;
   logic take_be;
   logic take_uq;
   logic take_fix;
@@ -170,10 +169,7 @@ module lth_recovery
   // same cycle still takes effect alongside it.
   assign take_be = be_valid;
   assign take_uq = !take_be && uq_alive;
-  // An override older than the fix squashes the fix's block as well, so the
-  // older of the two points wins
-  assign fix_beaten = fag_recovery_override_valid && !pos_squashed(override_pos, fix_pos);
-  assign take_fix = !take_be && !take_uq && fix_alive && !fix_beaten;
+  assign take_fix = !take_be && !take_uq && fix_alive;
   assign take_override = !take_be && !take_fix && fag_recovery_override_valid;
 
   assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : fag_recovery_override.pred;

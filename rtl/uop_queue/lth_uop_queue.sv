@@ -107,12 +107,11 @@ module lth_uop_queue
   logic [PTR_W-1:0] count_next;
   lth_ftq_ptr_t last_written_ptr;
   logic last_written_end;
-  // Only the bound checker reads this
+  // Only the bound checker reads this until the micro-op cache path lands,
+  // then it picks the writing path
   /* verilator lint_off UNUSEDSIGNAL */
   logic write_in_order;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic uc_in_order;
-  logic uc_first;
 
   // Banks
   logic [BANKS-1:0] bank_write;
@@ -241,12 +240,9 @@ module lth_uop_queue
   // written, and then nothing stored is squashed, so writes always start at
   // the tail.
 
-  // The micro-op cache block goes first when it is the next one in FTQ order
-  // and this cycle's squash leaves it something to write
-  assign uc_first = uc_uq_valid_u2[0] && uc_in_order &&
-      !(recovery_uq_squash_valid && pos_squashed(uc_uq_entry_u2[0].pos, recovery_uq_squash.pos));
-  assign uq_uc_ready_u2 = ready_q && uc_first;
-  assign uq_decode_ready_d1 = ready_q && !uc_first;
+  // Decode always holds the oldest block until the micro-op cache path lands
+  assign uq_decode_ready_d1 = ready_q;
+  assign uq_uc_ready_u2 = 1'b0;
 
   assign decode_accept = uq_decode_ready_d1 && decode_uq_valid_d1[0];
   assign uc_accept = uq_uc_ready_u2 && uc_uq_valid_u2[0];
@@ -285,17 +281,15 @@ module lth_uop_queue
   end
 
   lth_uop_queue_order u_order (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .squash_valid  (recovery_uq_squash_valid),
-      .squash_ptr    (recovery_uq_squash.pos.ptr),
-      .write_valid   (write_count != '0),
-      .first_ptr     (write_entry[0].pos.ptr),
-      .last_ptr      (last_written_ptr),
-      .last_end      (last_written_end),
-      .in_order      (write_in_order),
-      .probe_ptr     (uc_uq_entry_u2[0].pos.ptr),
-      .probe_in_order(uc_in_order)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .squash_valid(recovery_uq_squash_valid),
+      .squash_ptr  (recovery_uq_squash.pos.ptr),
+      .write_valid (write_count != '0),
+      .first_ptr   (write_entry[0].pos.ptr),
+      .last_ptr    (last_written_ptr),
+      .last_end    (last_written_end),
+      .in_order    (write_in_order)
   );
 
   assign stored_end = recovery_uq_squash_valid ? (head_q + survivor_count) : tail_q;

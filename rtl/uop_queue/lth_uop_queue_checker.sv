@@ -17,7 +17,6 @@ module lth_uop_queue_checker
     input lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1,
     input logic uq_decode_ready_d1,
     input logic [UC_WIDTH-1:0] uc_uq_valid_u2,
-    input lth_uq_entry_t [UC_WIDTH-1:0] uc_uq_entry_u2,
     input logic uq_uc_ready_u2,
     input logic [RENAME_WIDTH-1:0] uq_rename_valid,
     input logic rename_uq_ready,
@@ -66,8 +65,7 @@ module lth_uop_queue_checker
     end
     if (uq_uc_ready_u2) begin
       for (int lane = 0; lane < UC_WIDTH; lane++) begin
-        written = written + COUNT_W'(uc_uq_valid_u2[lane] && !(recovery_uq_squash_valid &&
-            pos_squashed(uc_uq_entry_u2[lane].pos, recovery_uq_squash_pos)));
+        written = written + COUNT_W'(uc_uq_valid_u2[lane]);
       end
     end
   end
@@ -243,7 +241,6 @@ bind lth_uop_queue lth_uop_queue_checker #(
     .decode_uq_entry_d1       (decode_uq_entry_d1),
     .uq_decode_ready_d1       (uq_decode_ready_d1),
     .uc_uq_valid_u2           (uc_uq_valid_u2),
-    .uc_uq_entry_u2           (uc_uq_entry_u2),
     .uq_uc_ready_u2           (uq_uc_ready_u2),
     .uq_rename_valid          (uq_rename_valid),
     .rename_uq_ready          (rename_uq_ready),

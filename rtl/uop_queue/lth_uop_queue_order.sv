@@ -17,9 +17,7 @@ module lth_uop_queue_order
     input lth_ftq_ptr_t first_ptr,
     input lth_ftq_ptr_t last_ptr,
     input logic last_end,
-    output logic in_order,
-    input lth_ftq_ptr_t probe_ptr,
-    output logic probe_in_order
+    output logic in_order
 );
 
   lth_ftq_ptr_t expect_ptr_q;
@@ -27,7 +25,6 @@ module lth_uop_queue_order
   lth_ftq_ptr_t expect_base;
   logic [FTQ_DEPTH-1:0] cut_base;
   lth_ftq_ptr_t first_distance;
-  lth_ftq_ptr_t probe_distance;
   lth_ftq_ptr_t expect_next;
   logic [FTQ_IDX_W-1:0] passed_distance;
   logic [FTQ_IDX_W-1:0] squash_distance;
@@ -38,10 +35,7 @@ module lth_uop_queue_order
   // State after this cycle's squash, which the same cycle's write follows
   assign squash_distance = squash_ptr.idx - expect_ptr_q.idx;
 
-  // Every entry is written once below, the default only keeps Yosys from
-  // seeing a loop through the indexed writes
   always_comb begin
-    cut_younger = '0;
     for (int step = 0; step < FTQ_DEPTH; step++) begin
       logic [FTQ_IDX_W-1:0] idx;
       idx = expect_ptr_q.idx + FTQ_IDX_W'(step);
@@ -85,23 +79,8 @@ module lth_uop_queue_order
     end
   end
 
-  // The same check for a group that could be written instead
-  assign probe_distance = probe_ptr - expect_base;
-
-  always_comb begin
-    probe_in_order = (probe_distance.wrap == 1'b0);
-    for (int step = 0; step < FTQ_DEPTH; step++) begin
-      logic [FTQ_IDX_W-1:0] idx;
-      idx = expect_base.idx + FTQ_IDX_W'(step);
-      if ((FTQ_IDX_W'(step) < probe_distance.idx) && !cut_base[idx]) begin
-        probe_in_order = 1'b0;
-      end
-    end
-  end
-
   // Entries left behind by a write
   always_comb begin
-    cut_passed = '0;
     for (int step = 0; step < FTQ_DEPTH; step++) begin
       logic [FTQ_IDX_W-1:0] idx;
       idx = expect_base.idx + FTQ_IDX_W'(step);

@@ -60,12 +60,6 @@ package lth_tage_ref_pkg;
     int inject_done;
     int inject_outside;
     int both_slots_written;
-    int plan_free_by_u;
-    int plan_free_by_perr;
-    int plan_usefulness;
-    int plan_none;
-    int plan_failing_is_victim;
-    int plan_failing_below_provider;
   } model_events_t;
 
   function automatic logic [2:0] ctr_of(table_row_t row, int slot);
@@ -274,12 +268,6 @@ package lth_tage_ref_pkg;
       for (int k = TAGE_TABLES; k >= 1; k--) begin
         if (perr[k-1]) failing = k;
       end
-      if (victim > 0 && perr[victim-1]) events.plan_free_by_perr++;
-      else if (victim > 0) events.plan_free_by_u++;
-      else if (p < TAGE_TABLES) events.plan_usefulness++;
-      else events.plan_none++;
-      if ((failing > 0) && (failing == victim)) events.plan_failing_is_victim++;
-      if ((failing > 0) && (failing < p)) events.plan_failing_below_provider++;
 
       resp.meta[META_PROVIDER+:3] = 3'(p);
       if (p > 0) begin

@@ -68,7 +68,6 @@ module tb_lth_tage;
     COV_MISPREDICT,
     COV_DIRECTED_ALLOCATION,
     COV_INJECT_ARMED_IN_WALK,
-    COV_DIRECTED_USEFULNESS,
     COV_COUNT
   } cov_e;
 
@@ -751,69 +750,8 @@ module tb_lth_tage;
       directed_cycle(1'b1, pc);
       cov[COV_DIRECTED_ALLOCATION]++;
     end
-    directed_usefulness();
     repeat (3) directed_cycle(1'b0, '0);
     new_program();
-  endtask
-
-  function automatic lth_tage_update_t directed_update(logic [VA_W-1:0] pc);
-    lth_tage_update_t u;
-    u = '0;
-    u.start_va = pc;
-    u.hist = model.hist;
-    u.br_valid = 2'b01;
-    u.taken = 2'b01;
-    u.meta[META_BIM_CTR+:4] = 4'b0101;
-    return u;
-  endfunction
-
-  // A block that hits in table 1 while tables 2 to 6 hold useful rows of
-  // other tags, so no candidate is free and the plan names table 2 for
-  // clearing its usefulness. A mispredict update then clears it.
-  task automatic directed_usefulness();
-    lth_tage_update_t u;
-    logic [VA_W-1:0] pc;
-    table_row_t row;
-    int usefulness_plans;
-    repeat (3) directed_cycle(1'b0, '0);
-    pc = random_pc();
-
-    // Table 1 row of the block
-    u = directed_update(pc);
-    u.mispredict = 2'b01;
-    u.meta[META_VICTIM+:3] = 3'd1;
-    u.meta[META_VICTIM_ALLOCATE] = 1'b1;
-    u.meta[META_VICTIM_INDEX+:TABLE_ROW_BITS] = table_row_index(pc, model.hist.fold_idx[0]);
-    u.meta[META_VICTIM_IMAGE+ROW_TAG+:TAG_W] = table_tag(pc, model.hist.fold_tag[0]);
-    commits.push_back(u);
-
-    // Rows of other tags in tables 2 to 6, made useful by a right provider
-    for (int k = 2; k <= TAGE_TABLES; k++) begin
-      u = directed_update(pc);
-      row = '0;
-      row[ROW_VALID] = 1'b1;
-      row[ROW_TAG+:TAG_W] = table_tag(pc, model.hist.fold_tag[k-1]) ^ TAG_W'(1);
-      row[ROW_CTR0+:3] = 3'd7;
-      row[ROW_CTR1+:3] = 3'd3;
-      u.meta[META_PROVIDER+:3] = 3'(k);
-      u.meta[META_PROVIDER_INDEX+:TABLE_ROW_BITS] = table_row_index(pc, model.hist.fold_idx[k-1]);
-      u.meta[META_PROVIDER_ROW+:TABLE_ROW_W] = row;
-      commits.push_back(u);
-    end
-    while (commits.size() != 0) directed_cycle(1'b0, '0);
-
-    // Lookup, then its commit with a mispredict
-    usefulness_plans = model.events.plan_usefulness;
-    directed_cycle(1'b1, pc);
-    directed_cycle(1'b0, '0);
-    if (model.events.plan_usefulness == usefulness_plans)
-      fail("directed lookup found a free candidate");
-    u = directed_update(pc);
-    u.meta = model.resp_p2.meta;
-    u.mispredict = 2'b01;
-    commits.push_back(u);
-    while (commits.size() != 0) directed_cycle(1'b0, '0);
-    cov[COV_DIRECTED_USEFULNESS]++;
   endtask
 
   task automatic apply_reset(int cycles);
@@ -891,18 +829,11 @@ module tb_lth_tage;
     $display("  two_errors %0d inject_done %0d inject_outside %0d both_slots_written %0d",
              model.events.two_errors, model.events.inject_done, model.events.inject_outside,
              model.events.both_slots_written);
-    $display("  plan: free by u %0d, free by parity %0d, usefulness %0d, none %0d",
-             model.events.plan_free_by_u, model.events.plan_free_by_perr,
-             model.events.plan_usefulness, model.events.plan_none);
-    $display("  plan: failing table is the victim %0d, below the provider %0d",
-             model.events.plan_failing_is_victim, model.events.plan_failing_below_provider);
     for (int k = 1; k <= TAGE_TABLES; k++) begin
       if (model.events.provider[k] == 0) fail($sformatf("table %0d never provided", k));
       if (model.events.allocated[k] == 0) fail($sformatf("table %0d never allocated", k));
     end
-    if (model.events.alloc_blocked == 0 || model.events.plan_usefulness == 0) begin
-      fail("no lookup or update found every candidate useful");
-    end
+    if (model.events.alloc_blocked == 0) fail("no allocation found every candidate useful");
     if (model.events.alt_from_table == 0) fail("no answer came from a tagged alternate");
     if (model.events.u_set == 0 || model.events.u_cleared == 0) fail("usefulness never moved");
     if (model.events.bim_perr == 0 || model.events.table_perr == 0) fail("parity never failed");

@@ -7,8 +7,9 @@ ITLB, predecodes and expands compressed code, decodes four instructions a
 cycle and hands micro-ops to a 6-wide rename in program order. A 64-entry
 micro-BTB follows taken branches with no bubble, and a two-level BTB, TAGE,
 a return stack and an indirect predictor override it two and three cycles
-later. Blocks that were decoded before stream from a 4,096-micro-op cache,
-eight micro-ops a cycle.
+later. The 4,096-micro-op cache is built and verified on its own testbench
+but not yet connected in the top level, so every block is delivered through
+the I-cache path and the decoder.
 
 ```
              redirect, commit, context                     APB  ras_irq
@@ -37,7 +38,8 @@ eight micro-ops a cycle.
       v                                                      v
  +-----------+                                 +------------------+
  | uop cache |-------------------------------->| micro-op queue   |--> rename
- | 4,096     |                                 | 64, 6 a cycle    |
+ | (not yet  |                                 | 64, 6 a cycle    |
+ | connected)|                                 |                  |
  +-----------+                                 +------------------+
 ```
 
@@ -74,18 +76,16 @@ eight micro-ops a cycle.
   corrections, and overrides that reach line accesses already in flight.
 - 4-wide decoder for RV64IMAFDC, Zicsr, Zifencei and the privileged
   instructions.
-- Micro-op cache of 64 sets by 8 ways by 8 micro-ops, one fetch block a
-  line, tagged by start address and fetch context: lookups beside the
-  I-cache with the hit decided one cycle after the FTQ read, 8 micro-ops a
-  cycle into the queue, a line's covered end against the predicted end,
-  the block check from stored predecode bits, builds from the decoder
-  filtered by installed, poisoned and faulting lines and matched in flight,
-  exact purges by I-cache set and way, fence.i and SFENCE.VMA clears, tag
-  and data parity with invalidation, report and refetch, error injection
-  and a testbench backdoor.
-- 64-entry micro-op queue in 8 banks, written in FTQ order from the decoder
-  and the micro-op cache, 6 micro-ops a cycle to rename from registered
-  output lanes with their PCs.
+- 64-entry micro-op queue in 8 banks, written in FTQ order, 6 micro-ops a
+  cycle to rename from registered output lanes with their PCs.
+- Micro-op cache unit `lth_uop_cache` (not yet connected in the top
+  level): 64 sets by 8 ways of 8-micro-op lines tagged with the block start
+  and the fetch context, tags in per-way 1R1W register files, a hit rule
+  against the line's covered end, build slots that collect the decoder's
+  micro-ops of eligible blocks and drop duplicates, exact purges by I-cache
+  set and way including the spill line, fence.i and SFENCE.VMA clears that
+  cancel a write in the same cycle, and parity on tags and data checked
+  before any micro-op leaves. `doc/uop_cache.rst` specifies it.
 - RAS register bank on APB: an error record and a saturating
   corrected-error counter per array class, poisoned-fill and
   dropped-update counters, one-shot error injection, and an interrupt with
@@ -98,8 +98,6 @@ eight micro-ops a cycle.
 - `doc/interface.rst`: everything seen at the ports, the micro-op format,
   the RAS register map and the targets.
 - `doc/architecture.rst`: how the inside works.
-- `doc/uop_cache.rst`: the micro-op cache, precisely enough to model and
-  test it from.
 - `doc/design_review.rst`: the review findings and what covers each.
 - `doc/protocol_model.rst`: the Murphi models of the I-cache fill and
   invalidation protocol and the rules they fixed.
@@ -136,57 +134,44 @@ committed traces).
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency` |
 | The same while fills, prefetches and invalidations run | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency_traffic` |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (11 samples on seed 1) | `make top-redirect_latency` |
-| Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.50 (kernel_alu), 1.10 (kernel_mixed), 1.70 (kernel_norvc) | `make top-delivery_upc` |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured (the micro-op cache is not connected) | |
+| Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.97 (kernel_alu), 1.98 (kernel_mixed), 3.30 (kernel_norvc), I-cache path only | `make top-delivery_upc` |
 | Back-end mispredicts per 1,000 instructions, whole run (after the second pass) | none after the second pass | 0.19 (0.00) kernel_alu, 6.64 (0.00) kernel_mixed, 2.50 (0.00) kernel_norvc | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
-| Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (7 updates dropped, 3.60 micro-ops a cycle) | `make top-bank_loop` |
+| Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (10 updates dropped, 3.58 micro-ops a cycle) | `make top-bank_loop` |
 | Error recovery, ITLB (APB injection) | one L2 round trip + 60 cycles (80) | 58 cycles worst on seed 1 (63 over seeds 1 to 8) | `make top-itlb_inject_apb` |
 | Error recovery, ITLB (backdoor flips) | one L2 round trip + 60 cycles (80) | 48 cycles worst on seed 1 (66 over seeds 1 to 6) | `make top-itlb_inject_backdoor` |
 | Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
-| Top-level tests | all pass | 40 of 41 pass on seed 1 (redirect_latency fails and delivery_upc prints a missed figure, both listed below) | `make test-top` |
-| Mutants | all killed or proved equivalent | 22 of 24 killed, 2 waived | `make mutants` |
+| Top-level tests | all pass | 41 of 42 pass on seed 1; delivery_upc fails on the missed figure (listed below) | `make test-top` |
+| Mutants | all killed or proved equivalent | 26 of 28 killed, 2 waived | `make mutants` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros), measured before the micro-op queue's output lanes were registered | `make synth` |
 | Setup slack, fetch address generation with the micro-BTB alone, slow corner, before placement | no negative slack at 2,500 ps | +80.9 ps (41,463 cells) | `make synth-fag` |
 | Setup slack, predictor top with the BTB, TAGE, indirect predictor and return stack, slow corner, before placement | no negative slack at 2,500 ps | +79.2 ps (111,211 cells and 78 macros) | `make synth-bpu` |
+| Setup slack, micro-op cache synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | -447.6 ps (130,846 cells, 8 fakeram7_256x256 and 8 fakeregfile_64x64), measured on the unit with its top-level filter, join and order stages, which are no longer in the design | `make synth-uop_cache` |
+| Setup slack, TAGE and ITTAGE synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +368.3 ps (TAGE, 11,814 cells) and +856.3 ps (ITTAGE, 1,716 cells) | `make synth-tage`, `make synth-ittage` |
 | Setup slack, micro-op queue synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +41.1 ps (83,959 cells) | `make synth-uop_queue` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | queue at 8 entries and FTQ at 4 entries, every property proved | `make formal` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
 
 ## Known issues
 
-- Not built yet: the micro-BTB, main BTB, TAGE, return stack, indirect
-  predictor, and parity checking and recovery in the I-cache, FTQ and
+- The micro-op cache is not connected in the top level. Wired beside the
+  I-cache it passed the top-level tests without the predictors and failed
+  most of them with the micro-BTB and overrides in (the queue's FTQ-order
+  and stale end-of-block assertions and a delivered path that leaves the
+  predicted one). A review of that wiring found an `end_of_block` set by the
+  micro-op cache before an override moves the block end, a correction
+  written into the FTQ a cycle before recovery takes it, refetches ranked
+  above older fetch-side corrections, a build that misses a purge while its
+  line access is held at f2, and a purge that does not cancel a build write
+  in the same cycle (rows N1 to N10 of `doc/design_review.rst`). The
+  5-cycle redirect and 5.5 delivery targets wait for it.
+- The micro-op cache misses the 2,500 ps clock by 447.6 ps at the slow
+  corner on its own (`make synth-uop_cache`), on paths from the squash input
+  to the injection-done output, the correction output and the data-array
+  address.
+- Not built yet: parity checking and recovery in the I-cache, FTQ and
   micro-op queue. Their error records stay empty.
-- The I-cache path still looks up, translates and reads the data arrays for
-  every block that the micro-op cache delivers, and a filter in front of
-  predecode drops those accesses. Streaming is therefore paced by the
-  I-cache's one access a cycle (two for a block that crosses a line), and
-  the data arrays are read in steady streaming.
-- The micro-op cache's pseudo-LRU touch outputs are not connected. The
-  I-cache's own lookup of every delivered block touches those lines instead.
-- Without a micro-BTB every block carries p0's default prediction, so the
-  micro-op cache takes every line's covered end and raises a fetch-side
-  correction for each line that ends before 32 bytes, each of which costs
-  a squash and a restart of prediction.
-- The micro-op cache's block facts share the FTQ's one facts port with
-  predecode and wait in a 4-entry queue; when it is full the oldest waiting
-  facts are dropped, and that block's predictor update goes without them.
-- The micro-op queue's order check counts a delivery-only squash in an
-  entry as ending that entry. The micro-op cache works around it for its
-  own refetches by holding younger blocks itself. The queue's parity
-  restart, not built, will need the order check fixed.
-- The micro-op cache writes the corrected prediction into its FTQ entry a
-  cycle before recovery control takes the correction. If a queue parity
-  restart for a younger position won that cycle, the entry would keep the
-  correction without its squash. The queue restart is not built.
-- Predecode does not end a block just before its third conditional
-  branch, which the BTB's two branch slots require. The reference model's
-  fetch-block check flags it, and 18 top-level tests fail on it (among them
-  the ITLB injection tests, whose committed stream and recovery figures are
-  otherwise clean).
-- Not built yet: the micro-op cache, and parity checking and recovery in
-  the I-cache, FTQ and micro-op queue. Their error records stay empty.
 - The I-cache, FTQ and micro-op queue do not report injection done, so an
   injection armed for their classes flips one word but `ARM` stays set
   until software clears it. The FTQ takes a new flip in every cycle that
@@ -213,9 +198,17 @@ committed traces).
   iterations before its first commit-time update lands: `bank_loop` sees one
   back-end mispredict in the third iteration, which the kernels' two-pass
   warm-up hides.
-- The skip decision for TAGE updates reads TAGE's metadata layout (rows,
-  hit and parity bits, bimodal counters) as the TAGE document gives it, so a
-  change there must be followed in `lth_bpu_update`.
+- TAGE rows are written back from the copy read at prediction, so an update
+  of the same row by another block in between is lost. When an allocation
+  fails only the next table's usefulness bit is cleared, one update cleans
+  only the lowest-numbered failing tagged row, and ITTAGE has no confidence
+  counter, because the metadata has room for one row image.
+- A predictor update that meets a p0 read of its own bank is ruled out by
+  the predictor top and caught only by an assertion in TAGE.
+- The predictor top carries the lookup's history to the FTQ in its own
+  metadata slice (`HIST_META_W` bits an entry) and hands it back in the
+  TAGE and ITTAGE updates, which take their rows from their own metadata
+  and do not read it, so those FTQ bits are spent for nothing.
 - The return-stack checkpoint holds the top pointer and the top entry only,
   so entries below the top that a wrong path overwrote are not brought back
   by a repair.
@@ -252,7 +245,7 @@ committed traces).
   7 have directed I-cache unit tests; traces 3 and 4 (a fence.i or an
   invalidation in a fill's install cycle) are reached only by random
   traffic, trace 1 cannot happen in this design (an assertion checks it),
-  and trace 6, which needs the micro-op cache, has no directed test yet.
+  and trace 6 needs the micro-op cache in the top level.
 - PMP regions that govern instruction fetch must cover whole 4 KiB pages,
   because the ITLB keeps one PMP answer per page.
 - The reset-quiet assertions start at the second clock edge of reset: with
@@ -262,11 +255,10 @@ committed traces).
   survives and is waived: the flop's value in the first cycle after reset
   is masked by valid bits the same reset clears. It was not proved
   equivalent with eqy.
-- `make ci JOBS=4` took 20.3 minutes on the shared 8-core host while its
-  load average stood at 13 to 15 (lint and elab 1, unit tests 8, top level
-  2, mutants 9.4), above the aim of 10 minutes. Unit testbenches now run
-  JOBS at a time and every mutant builds with one job. On an idle 8-core
-  host the run took about 8.5 minutes before that change.
+- `make ci JOBS=4` took 15 minutes on the shared 8-core host at a load
+  average near 8, above the aim of 10 minutes, and it will take longer on a
+  2-core host. Unit testbenches run JOBS at a time and every mutant builds
+  with one job.
 - The 16-entry micro-op queue proof takes 20 to 40 minutes and runs only in
   `dv/formal/run.sh long`; the formal target is not in CI yet.
 - Timing is not closed for the whole design. `make synth` last missed the
@@ -280,8 +272,9 @@ committed traces).
 - The micro-op queue forms PCs a cycle before rename sees them. A squash
   that cut a block behind an end-of-block micro-op already in the output
   lanes would leave that micro-op with the old prediction. Predecode's
-  timing rules this out and the queue's checker asserts it, but overrides
-  from the predictors have not been run against it.
+  timing rules this out and the queue's checker asserts it, and the
+  top-level tests with the predictors on pass it, but the micro-op cache's
+  shorter path fired it when it was connected.
 - A fetch that finds its line still waiting in an MSHR for the install
   takes it from there and marks it not installed, so such a block will not
   be built into the micro-op cache.
