@@ -34,6 +34,18 @@ What is run
        the indirect predictor, and the reference model's cross-check of the
        decoder, the RVC expander and the fetch-block checker over every
        halfword and a few million 32-bit words.
+   * - ``make test-unit`` (``dv/unit/uop_cache``)
+     - The micro-op cache against a cycle-stepped model written from
+       ``doc/uop_cache.rst``. The testbench plays the FTQ, the fetch path,
+       the decoder, the I-cache's purges and the queue. It checks every
+       output each cycle, places each build write by probes bound into the
+       RAM wrappers, compares the stored lines through the backdoor and
+       checks that every valid line is the decode of the code image and
+       that its I-cache lines are still present. Its phases cover
+       streaming, covered ends and the guess flag, build filters, purges
+       of start and spill lines, clears aimed at build writes, parity
+       errors by backdoor flips and injection, and random traffic with
+       squashes, backpressure and reset.
    * - ``make test-top``
      - The tests of ``dv/tests/top_tests.txt`` on seed 1: every program
        end to end with rename backpressure and random L2 and L2 TLB latency,
@@ -135,10 +147,16 @@ back-end redirect comes first.
 Planned tests
 =============
 
-These cases wait for units that are not built yet.
+These cases wait for the micro-op cache in the top level and for the
+parity paths not built yet. The micro-op cache's own unit test already
+covers a build waiting behind lookups when an SFENCE.VMA or fence.i is
+taken.
 
-* A micro-op cache build waiting behind lookups when an SFENCE.VMA or
-  fence.i is taken: no line of the old translation becomes valid.
+* The top-level sweep of every valid micro-op cache line against the
+  decode of current memory, self- and cross-modifying code while a loop
+  streams from the micro-op cache, an ASID or privilege change that must
+  not hit old lines, and a micro-op cache parity error in the same cycle as
+  a redirect.
 * An FTQ start-address bit flipped after the fetch read while the block's
   micro-ops wait in the queue: no wrong PC reaches rename, and no micro-op
   is delivered twice.
