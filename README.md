@@ -187,6 +187,18 @@ committed traces).
   alone gives at most 4 a cycle, and only the micro-op cache can reach the
   target. The `delivery_upc` top-level test fails on the figure and is listed
   in `dv/tests/known_failures.txt`.
+- A BTB update writes the place its metadata names without reading it
+  again, so if that row changed since the lookup the block can overwrite
+  another block or briefly sit in two ways (the next lookup that finds the
+  copy removes it). A level-2 hit that arrives while the BTB's one own
+  write waits is not promoted and is answered at p3 again. Only the first
+  failing way of a lookup is reported, and parity errors found by the
+  victim-row read are neither reported nor cleared. Tag bits above 21 enter
+  through an 8-bit hash, so blocks can alias, at the cost of a
+  misprediction.
+- The BTB uses 32 `fakeram_256x128` macros, one per way, bank and level,
+  where about 12 of 256x256 were planned, and leaves about 19% of each word
+  unused.
 - The BTB update knows the target only of the block's last instruction and
   of a slot-0 branch the prediction already held, so a conditional branch
   is entered in the BTB only once it has been taken or mispredicted.
