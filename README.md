@@ -147,7 +147,7 @@ committed traces).
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros), measured before the micro-op queue's output lanes were registered | `make synth` |
 | Setup slack, fetch address generation with the micro-BTB alone, slow corner, before placement | no negative slack at 2,500 ps | +80.9 ps (41,463 cells) | `make synth-fag` |
 | Setup slack, predictor top with the BTB, TAGE, indirect predictor and return stack, slow corner, before placement | no negative slack at 2,500 ps | +79.2 ps (111,211 cells and 78 macros) | `make synth-bpu` |
-| Setup slack, micro-op cache synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | -447.6 ps (130,846 cells, 8 fakeram7_256x256 and 8 fakeregfile_64x64), measured on the unit with its top-level filter, join and order stages, which are no longer in the design | `make synth-uop_cache` |
+| Setup slack, micro-op cache synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | -447.6 ps (130,846 cells, 8 fakeram7_256x256 and 8 fakeregfile_64x64), measured on a revision of the unit from before its last fixes | `make synth-uop_cache` |
 | Setup slack, TAGE and ITTAGE synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +368.3 ps (TAGE, 11,814 cells) and +856.3 ps (ITTAGE, 1,716 cells) | `make synth-tage`, `make synth-ittage` |
 | Setup slack, micro-op queue synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +41.1 ps (83,959 cells) | `make synth-uop_queue` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | queue at 8 entries and FTQ at 4 entries, every property proved | `make formal` |
