@@ -267,10 +267,10 @@ committed traces).
   survives and is waived: the flop's value in the first cycle after reset
   is masked by valid bits the same reset clears. It was not proved
   equivalent with eqy.
-- `make ci JOBS=4` took 15 minutes on the shared 8-core host at a load
-  average near 8, above the aim of 10 minutes, and it will take longer on a
-  2-core host. Unit testbenches run JOBS at a time and every mutant builds
-  with one job.
+- `.ci/run` took 10.5 minutes on an 8-core host that was also running a
+  synthesis, with 43 CPU-minutes in all, so a 2-core host needs more than
+  20 minutes, above the aim of 10. Unit testbenches run JOBS at a time and
+  every mutant builds with one job.
 - The 16-entry micro-op queue proof takes 20 to 40 minutes and runs only in
   `dv/formal/run.sh long`; the formal target is not in CI yet.
 - Timing is not closed for the whole design. `make synth` last missed the
