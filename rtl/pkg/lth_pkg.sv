@@ -684,6 +684,7 @@ package lth_pkg;
   // FTQ address table view for the queue's output stage
   typedef struct packed {
     logic [VA_W-1:0] start_va;
+    logic [BLOCK_OFFSET_W-1:0] end_offset;
     logic taken;
     logic [VA_W-1:0] next_va;
     logic addr_fault;

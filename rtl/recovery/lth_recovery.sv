@@ -38,6 +38,8 @@ module lth_recovery
     output logic recovery_icache_fencei_valid,
     output logic recovery_itlb_sfence_valid,
     output lth_sfence_t recovery_itlb_sfence,
+    output logic recovery_uq_hold_valid,
+    output lth_ftq_ptr_t recovery_uq_hold_ptr,
 
     // FTQ
     input lth_ftq_ptr_t ftq_recovery_head,
@@ -103,6 +105,7 @@ module lth_recovery
   logic uq_alive;
   logic fix_alive;
   logic fix_beaten;
+  logic fix_before_uq;
   logic take_be;
   logic take_uq;
   logic take_fix;
@@ -166,10 +169,13 @@ module lth_recovery
   assign uq_alive = uq_recovery_restart_valid && !uq_covered;
   assign fix_alive = predecode_recovery_fix_valid_f4 && !fix_covered;
 
-  // Arbitration. A queue restart never predicts again, so an override in the
-  // same cycle still takes effect alongside it.
+  // Arbitration by position between the fetch-side sources. A queue restart
+  // never predicts again, so an override in the same cycle still takes effect
+  // alongside it.
   assign take_be = be_valid;
-  assign take_uq = !take_be && uq_alive;
+  // A fix older than the restart point squashes the restart's block too
+  assign fix_before_uq = fix_alive && !pos_squashed(fix_pos, uq_recovery_restart_pos);
+  assign take_uq = !take_be && uq_alive && !fix_before_uq;
   // An override older than the fix squashes the fix's block as well, so the
   // older of the two points wins
   assign fix_beaten = fag_recovery_override_valid && !pos_squashed(override_pos, fix_pos);
@@ -178,6 +184,12 @@ module lth_recovery
 
   assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : fag_recovery_override.pred;
   assign correction_pos = take_fix ? fix_pos : override_pos;
+
+  // The queue keeps the corrected entry out of its output lanes for this
+  // cycle. Lanes loaded now are at rename with the squash, and their end
+  // mark and next PC would still be the old prediction's.
+  assign recovery_uq_hold_valid = take_fix || take_override;
+  assign recovery_uq_hold_ptr = correction_pos.ptr;
 
   // Checkpoint read for the winner that restarts prediction from an entry
   assign recovery_ftq_restore_valid = take_be || take_fix;

@@ -21,6 +21,8 @@ module lth_uop_queue
     /* verilator lint_off UNUSEDSIGNAL */
     input lth_squash_t recovery_uq_squash,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic recovery_uq_hold_valid,
+    input lth_ftq_ptr_t recovery_uq_hold_ptr,
 
     input  logic          [DECODE_WIDTH-1:0] decode_uq_valid_d1,
     input  lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1,
@@ -430,6 +432,8 @@ module lth_uop_queue
     assign stream_parity_error[i] = window_parity_error[bank];
     assign stream_valid[i] = window_valid[bank] && !(recovery_uq_squash_valid && pos_squashed(
         stream_entry[i].pos, recovery_uq_squash.pos
+    )) && !(recovery_uq_hold_valid && pos_squashed(
+        stream_entry[i].pos, '{ptr: recovery_uq_hold_ptr, offset: '0}
     ));
     assign uq_ftq_addr_idx_q[i] = stream_entry[i].pos.ptr.idx;
 

@@ -196,12 +196,15 @@ module lth_uop_queue_checker
     !(uq_decode_ready_d1 || uq_uc_ready_u2) ||
     ((PTR_W'(DEPTH) - occupancy) >= PTR_W'(ROOM)));
 
-  // In a squash cycle only lanes before the squash point are written
+  // In a squash cycle only lanes before the squash point are written. The
+  // last written lane comes from the path the queue accepted.
   a_no_squashed_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     !recovery_uq_squash_valid || (write_count == '0) ||
     !pos_squashed(
-      decode_uq_entry_d1[write_count-1'b1].pos, recovery_uq_squash_pos
+      (uq_uc_ready_u2 && uc_uq_valid_u2[0]) ? uc_uq_entry_u2[write_count-1'b1].pos :
+          decode_uq_entry_d1[write_count-1'b1].pos,
+      recovery_uq_squash_pos
   ));
 
   a_write_in_ftq_order :

@@ -80,6 +80,8 @@ module tb_lth_uop_queue;
       .recovery_uq_ctx          (ctx),
       .recovery_uq_squash_valid (squash_valid),
       .recovery_uq_squash       (squash),
+      .recovery_uq_hold_valid   (1'b0),
+      .recovery_uq_hold_ptr     ('0),
       .decode_uq_valid_d1       (decode_valid),
       .decode_uq_entry_d1       (decode_entry),
       .uq_decode_ready_d1       (decode_ready),
@@ -157,6 +159,7 @@ module tb_lth_uop_queue;
     ftq_table[gen_ptr.idx].taken = ($urandom_range(2) == 0);
     ftq_table[gen_ptr.idx].next_va = random_va();
     ftq_table[gen_ptr.idx].addr_fault = fault_block;
+    ftq_table[gen_ptr.idx].end_offset = '1;
     gen_offset = '0;
     gen_left = fault_block ? 1 : (($urandom_range(3) == 0) ? 8 : $urandom_range(8, 1));
     gen_in_block = 1;
@@ -200,6 +203,7 @@ module tb_lth_uop_queue;
       gen_offset = gen_offset + (e.rvc ? BLOCK_OFFSET_W'(2) : BLOCK_OFFSET_W'(4));
       if (gen_left == 0 || e.exc != EXC_NONE || gen_offset > BLOCK_OFFSET_W'(30)) begin
         e.end_of_block = 1'b1;
+        ftq_table[gen_ptr.idx].end_offset = gen_offset;
         gen_in_block   = 0;
         if (gen_count == BLOCK_MAX_INSTS) cov[COV_EIGHT_IN_BLOCK]++;
         gen_ptr = gen_ptr + 1'b1;
