@@ -135,14 +135,14 @@ module lth_ifu
   lth_fetch_line_t filter_predecode_line_f2;
   logic filter_icache_ready_f2;
   logic uc_ftq_fix_valid;
-  // The FTQ takes the entry index and the corrected prediction only
-  // verilator lint_off UNUSEDSIGNAL
   lth_fetch_fix_t uc_ftq_fix;
-  // verilator lint_on UNUSEDSIGNAL
   logic uc_ftq_info_valid;
   lth_block_info_t uc_ftq_info;
+  // Recovery takes the correction from the load cycle instead
+  // verilator lint_off UNUSEDSIGNAL
   logic uc_recovery_fix_valid;
   lth_fetch_fix_t uc_recovery_fix;
+  // verilator lint_on UNUSEDSIGNAL
   logic uc_recovery_refetch_valid;
   lth_fetch_pos_t uc_recovery_refetch_pos;
   logic join_recovery_fix_valid;
@@ -240,6 +240,7 @@ module lth_ifu
   lth_fetch_pos_t recovery_fag_cut_pos;
   logic fag_recovery_override_valid;
   logic recovery_uq_hold_valid;
+  logic recovery_uq_continue;
   lth_ftq_ptr_t recovery_uq_hold_ptr;
   lth_fetch_fix_t fag_recovery_override;
 
@@ -279,6 +280,7 @@ module lth_ifu
       .recovery_itlb_sfence_valid     (recovery_itlb_sfence_valid),
       .recovery_itlb_sfence           (recovery_itlb_sfence),
       .recovery_uq_hold_valid         (recovery_uq_hold_valid),
+      .recovery_uq_continue           (recovery_uq_continue),
       .recovery_uq_hold_ptr           (recovery_uq_hold_ptr),
       .ftq_recovery_head              (ftq_recovery_head),
       .recovery_ftq_commit_valid      (recovery_ftq_commit_valid),
@@ -611,6 +613,9 @@ module lth_ifu
       .order_uq_valid_u2          (order_uq_valid_u2)
   );
 
+  // The micro-op cache's correction goes to recovery in its load cycle,
+  // with the FTQ write. Its squash then lands while the block is written,
+  // before any of the block's micro-ops can sit in the rename lanes.
   lth_uop_cache_join u_uop_cache_join (
       .clk                        (clk),
       .rst_n                      (rst_sync_n),
@@ -618,8 +623,8 @@ module lth_ifu
       .recovery_join_squash       (recovery_all_squash),
       .predecode_join_fix_valid   (predecode_recovery_fix_valid_f4),
       .predecode_join_fix         (predecode_recovery_fix_f4),
-      .uc_join_fix_valid          (uc_recovery_fix_valid),
-      .uc_join_fix                (uc_recovery_fix),
+      .uc_join_fix_valid          (uc_ftq_fix_valid),
+      .uc_join_fix                (uc_ftq_fix),
       .join_recovery_fix_valid    (join_recovery_fix_valid),
       .join_recovery_fix          (join_recovery_fix),
       .uq_join_restart_valid      (uq_recovery_restart_valid),
@@ -642,6 +647,7 @@ module lth_ifu
       .recovery_uq_ctx          (recovery_all_ctx),
       .recovery_uq_squash_valid (recovery_all_squash_valid),
       .recovery_uq_hold_valid   (recovery_uq_hold_valid),
+      .recovery_uq_continue     (recovery_uq_continue),
       .recovery_uq_hold_ptr     (recovery_uq_hold_ptr),
       .recovery_uq_squash       (recovery_all_squash),
       .decode_uq_valid_d1       (decode_uq_valid_d1),

@@ -22,6 +22,7 @@ module lth_uop_queue
     input lth_squash_t recovery_uq_squash,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic recovery_uq_hold_valid,
+    input logic recovery_uq_continue,
     input lth_ftq_ptr_t recovery_uq_hold_ptr,
 
     input  logic          [DECODE_WIDTH-1:0] decode_uq_valid_d1,
@@ -73,6 +74,12 @@ module lth_uop_queue
   logic [WORD_W-1:0] bypass_word_q[BANKS];
 
   lth_fetch_pos_t restart_pos_q;
+  logic mark_valid_q;
+  logic mark_continue_q;
+  lth_fetch_pos_t mark_pos_q;
+  logic mark_valid;
+  logic mark_continue;
+  lth_fetch_pos_t mark_pos;
 
   // Output lanes
   lth_uop_t out_uop_q[RENAME_WIDTH];
@@ -109,6 +116,7 @@ module lth_uop_queue
   logic [PTR_W-1:0] count_next;
   lth_ftq_ptr_t last_written_ptr;
   logic last_written_end;
+  logic [BLOCK_OFFSET_W:0] last_written_next;
   // Only the bound checker reads this
   /* verilator lint_off UNUSEDSIGNAL */
   logic write_in_order;
@@ -269,6 +277,42 @@ module lth_uop_queue
           )) begin
         write_valid[lane] = 1'b0;
       end
+      // A path that delivered before the squash still marks the entry's
+      // old end. A lane below a continuation point drops the mark, and the
+      // lane that ends at a cut point takes it.
+      if (mark_valid && (write_entry[lane].pos.ptr == mark_pos.ptr)) begin
+        if (mark_continue) begin
+          if (write_entry[lane].pos.offset < mark_pos.offset) begin
+            write_entry[lane].end_of_block = 1'b0;
+          end
+        end else if ((write_entry[lane].pos.offset +
+                       (write_entry[lane].rvc ? BLOCK_OFFSET_W'(2) : BLOCK_OFFSET_W'(4))) ==
+                      mark_pos.offset) begin
+          write_entry[lane].end_of_block = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Point of the last squash, kept until a younger block is written
+  assign mark_valid = recovery_uq_squash_valid || mark_valid_q;
+  assign mark_continue = recovery_uq_squash_valid ? recovery_uq_continue : mark_continue_q;
+  assign mark_pos = recovery_uq_squash_valid ? recovery_uq_squash.pos : mark_pos_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_valid_q <= 1'b0;
+    end else if (recovery_uq_squash_valid) begin
+      mark_valid_q <= 1'b1;
+    end else if ((write_count != '0) && ftq_younger(last_written_ptr, mark_pos_q.ptr)) begin
+      mark_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (recovery_uq_squash_valid) begin
+      mark_pos_q <= recovery_uq_squash.pos;
+      mark_continue_q <= recovery_uq_continue;
     end
   end
 
@@ -277,11 +321,14 @@ module lth_uop_queue
     write_count = '0;
     last_written_ptr = write_entry[0].pos.ptr;
     last_written_end = write_entry[0].end_of_block;
+    last_written_next = '0;
     for (int lane = 0; lane < UQ_WRITE_WIDTH; lane++) begin
       if (write_valid[lane]) begin
         write_count = LANE_COUNT_W'(lane + 1);
         last_written_ptr = write_entry[lane].pos.ptr;
         last_written_end = write_entry[lane].end_of_block;
+        last_written_next = {1'b0, write_entry[lane].pos.offset} +
+            (write_entry[lane].rvc ? (BLOCK_OFFSET_W + 1)'(2) : (BLOCK_OFFSET_W + 1)'(4));
       end
     end
   end
@@ -291,10 +338,13 @@ module lth_uop_queue
       .rst_n         (rst_n),
       .squash_valid  (recovery_uq_squash_valid),
       .squash_ptr    (recovery_uq_squash.pos.ptr),
+      .squash_continue(recovery_uq_continue),
+      .squash_offset (recovery_uq_squash.pos.offset),
       .write_valid   (write_count != '0),
       .first_ptr     (write_entry[0].pos.ptr),
       .last_ptr      (last_written_ptr),
       .last_end      (last_written_end),
+      .last_next_offset(last_written_next),
       .in_order      (write_in_order),
       .probe_ptr     (uc_uq_entry_u2[0].pos.ptr),
       .probe_in_order(uc_in_order)

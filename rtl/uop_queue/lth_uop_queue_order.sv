@@ -4,8 +4,9 @@
 // inside a block can also end it early (the FTQ truncates the entry and goes
 // on with the next one), so we keep one "cut" bit per FTQ entry: the next
 // block may then start without an end-of-block micro-op from the cut one. A
-// refetch from the squash offset is accepted as well, because it stays in
-// the expected block.
+// squash after which the entry continues (a restart, or a correction that
+// moves the end past the point) sets no cut bit, and the refetch from the
+// squash offset must come before the next block.
 module lth_uop_queue_order
   import lth_pkg::*;
 (
@@ -13,10 +14,13 @@ module lth_uop_queue_order
     input logic rst_n,
     input logic squash_valid,
     input lth_ftq_ptr_t squash_ptr,
+    input logic squash_continue,
+    input logic [BLOCK_OFFSET_W-1:0] squash_offset,
     input logic write_valid,
     input lth_ftq_ptr_t first_ptr,
     input lth_ftq_ptr_t last_ptr,
     input logic last_end,
+    input logic [BLOCK_OFFSET_W:0] last_next_offset,
     output logic in_order,
     input lth_ftq_ptr_t probe_ptr,
     output logic probe_in_order
@@ -24,6 +28,8 @@ module lth_uop_queue_order
 
   lth_ftq_ptr_t expect_ptr_q;
   logic [FTQ_DEPTH-1:0] cut_q;
+  logic [BLOCK_OFFSET_W:0] expect_offset_q;
+  logic squash_done;
   lth_ftq_ptr_t expect_base;
   logic [FTQ_DEPTH-1:0] cut_base;
   lth_ftq_ptr_t first_distance;
@@ -62,10 +68,22 @@ module lth_uop_queue_order
     if (squash_valid) begin
       if (!ftq_younger(squash_ptr, expect_ptr_q) && !squash_lapped) begin
         expect_base = squash_ptr;
-        cut_base = FTQ_DEPTH'(1) << squash_ptr.idx;
+        cut_base = squash_done ? (FTQ_DEPTH'(1) << squash_ptr.idx) : '0;
       end else begin
-        cut_base = (cut_q & ~cut_younger) | (FTQ_DEPTH'(1) << squash_ptr.idx);
+        cut_base = (cut_q & ~cut_younger & ~(FTQ_DEPTH'(1) << squash_ptr.idx)) |
+            (squash_done ? (FTQ_DEPTH'(1) << squash_ptr.idx) : '0);
       end
+    end
+  end
+
+  // A cut entry may be skipped only once every lane below the cut point has
+  // been written. Lanes still on their way carry the new end instead.
+  always_comb begin
+    squash_done = !squash_continue;
+    if (ftq_younger(squash_ptr, expect_ptr_q) || squash_lapped) begin
+      squash_done = squash_done && (squash_offset == '0);
+    end else if (squash_ptr == expect_ptr_q) begin
+      squash_done = squash_done && (expect_offset_q >= {1'b0, squash_offset});
     end
   end
 
@@ -106,19 +124,6 @@ module lth_uop_queue_order
       logic [FTQ_IDX_W-1:0] idx;
       idx = expect_base.idx + FTQ_IDX_W'(step);
       cut_passed[idx] = (FTQ_IDX_W'(step) < passed_distance);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      expect_ptr_q <= '0;
-      cut_q <= '0;
-    end else if (write_valid) begin
-      expect_ptr_q <= expect_next;
-      cut_q <= cut_base & ~cut_passed;
-    end else if (squash_valid) begin
-      expect_ptr_q <= expect_base;
-      cut_q <= cut_base;
     end
   end
 

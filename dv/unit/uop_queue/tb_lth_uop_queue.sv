@@ -81,6 +81,7 @@ module tb_lth_uop_queue;
       .recovery_uq_squash_valid (squash_valid),
       .recovery_uq_squash       (squash),
       .recovery_uq_hold_valid   (1'b0),
+      .recovery_uq_continue     (1'b0),
       .recovery_uq_hold_ptr     ('0),
       .decode_uq_valid_d1       (decode_valid),
       .decode_uq_entry_d1       (decode_entry),
