@@ -127,4 +127,22 @@ module lth_uop_queue_order
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_ptr_q <= '0;
+      expect_offset_q <= '0;
+      cut_q <= '0;
+    end else if (write_valid) begin
+      expect_ptr_q <= expect_next;
+      expect_offset_q <= last_end ? '0 : last_next_offset;
+      cut_q <= cut_base & ~cut_passed;
+    end else if (squash_valid) begin
+      expect_ptr_q <= expect_base;
+      if (expect_base != expect_ptr_q) begin
+        expect_offset_q <= '0;
+      end
+      cut_q <= cut_base;
+    end
+  end
+
 endmodule
