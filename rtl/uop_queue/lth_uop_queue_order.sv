@@ -30,6 +30,7 @@ module lth_uop_queue_order
   logic [FTQ_DEPTH-1:0] cut_q;
   logic [BLOCK_OFFSET_W:0] expect_offset_q;
   logic squash_done;
+  logic [BLOCK_OFFSET_W:0] squash_offset_next;
   lth_ftq_ptr_t expect_base;
   logic [FTQ_DEPTH-1:0] cut_base;
   lth_ftq_ptr_t first_distance;
@@ -87,6 +88,18 @@ module lth_uop_queue_order
     end
   end
 
+  // Written part of the expected block after a squash. A squash in an
+  // older block finds it written up to the squash point.
+  always_comb begin
+    squash_offset_next = expect_offset_q;
+    if (squash_valid && (expect_base == squash_ptr) && (expect_base != expect_ptr_q)) begin
+      squash_offset_next = {1'b0, squash_offset};
+    end else if (squash_valid && (squash_ptr == expect_ptr_q) &&
+                 ({1'b0, squash_offset} < expect_offset_q)) begin
+      squash_offset_next = {1'b0, squash_offset};
+    end
+  end
+
   assign first_distance = first_ptr - expect_base;
   assign expect_next = last_end ? (last_ptr + 1'b1) : last_ptr;
   assign passed_distance = expect_next.idx - expect_base.idx;
@@ -138,9 +151,7 @@ module lth_uop_queue_order
       cut_q <= cut_base & ~cut_passed;
     end else if (squash_valid) begin
       expect_ptr_q <= expect_base;
-      if (expect_base != expect_ptr_q) begin
-        expect_offset_q <= '0;
-      end
+      expect_offset_q <= squash_offset_next;
       cut_q <= cut_base;
     end
   end
