@@ -525,6 +525,7 @@ module lth_ifu
       .decode_order_written_d1    (decode_uq_valid_d1 & {DECODE_WIDTH{uq_decode_ready_d1}}),
       .decode_order_ptr_d1        (decode_order_ptr_d1),
       .decode_order_end_d1        (decode_order_end_d1),
+      .uc_order_fix_valid         (uc_ftq_fix_valid),
       .uc_order_valid_u2          (uc_uq_valid_u2),
       .uc_order_ptr_u2            (uc_uq_entry_u2[0].pos.ptr),
       .order_uq_valid_u2          (order_uq_valid_u2)

@@ -1,5 +1,5 @@
 // Holds micro-op cache blocks behind an entry that the micro-op cache sent
-// back through the decode path
+// back through the decode path, and a corrected block for one cycle
 //
 // A refetch restarts its entry with a delivery-only squash, which the
 // queue's order check counts as ending the entry, so a younger hit could be
@@ -21,12 +21,14 @@ module lth_uop_cache_order
     input lth_ftq_ptr_t [DECODE_WIDTH-1:0] decode_order_ptr_d1,
     input logic [DECODE_WIDTH-1:0] decode_order_end_d1,
 
+    input  logic                        uc_order_fix_valid,
     input  logic         [UC_WIDTH-1:0] uc_order_valid_u2,
     input  lth_ftq_ptr_t                uc_order_ptr_u2,
     output logic         [UC_WIDTH-1:0] order_uq_valid_u2
 );
 
   logic hold_q;
+  logic fix_wait_q;
   lth_ftq_ptr_t hold_ptr_q;
   logic release_hold;
   logic behind;
@@ -61,6 +63,18 @@ module lth_uop_cache_order
   end
 
   assign behind = hold_q && ftq_younger(uc_order_ptr_u2, hold_ptr_q);
-  assign order_uq_valid_u2 = behind ? '0 : uc_order_valid_u2;
+  // A block that the micro-op cache corrected is offered one cycle late, in
+  // the cycle recovery's squash for the correction arrives, so none of its
+  // micro-ops sits in the queue's output lanes when that squash cuts its
+  // entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_wait_q <= 1'b0;
+    end else begin
+      fix_wait_q <= uc_order_fix_valid;
+    end
+  end
+
+  assign order_uq_valid_u2 = (behind || fix_wait_q) ? '0 : uc_order_valid_u2;
 
 endmodule

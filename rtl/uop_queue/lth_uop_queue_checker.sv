@@ -47,6 +47,16 @@ module lth_uop_queue_checker
   logic out_of_order;
   logic group_out_of_order;
   logic stale_end;
+  lth_fetch_pos_t last_written_pos;
+
+  // Position of the last micro-op written this cycle, by either path
+  always_comb begin
+    if (uq_uc_ready_u2) begin
+      last_written_pos = uc_uq_entry_u2[3'(write_count-1'b1)].pos;
+    end else begin
+      last_written_pos = decode_uq_entry_d1[2'(write_count-1'b1)].pos;
+    end
+  end
 
   // Strictly later position in FTQ order
   function automatic logic pos_after(lth_fetch_pos_t a, lth_fetch_pos_t b);
@@ -201,7 +211,7 @@ module lth_uop_queue_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     !recovery_uq_squash_valid || (write_count == '0) ||
     !pos_squashed(
-      decode_uq_entry_d1[write_count-1'b1].pos, recovery_uq_squash_pos
+      last_written_pos, recovery_uq_squash_pos
   ));
 
   a_write_in_ftq_order :
