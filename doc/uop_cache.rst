@@ -604,7 +604,12 @@ entry P ``lth_uop_cache_order``, between the UC output and the queue, holds
 back every UC block younger than P until the decoder has written P's
 ``end_of_block`` micro-op or any micro-op of a younger entry, or until a
 squash older than P, or one in P that is not delivery-only, arrives. The
-UC's own ports behave as described above. Block facts of the UC wait
+UC's own ports behave as described above. The same stage also offers a
+block that raised a correction one cycle late, in the cycle recovery's
+squash for the correction arrives, because the queue must never hold an
+end-of-block micro-op of an entry in its output lanes when a squash cuts
+that entry. Such a block reaches rename 6 cycles after a redirect instead
+of 5. Block facts of the UC wait
 in a 4-entry queue behind those of predecode for the FTQ's one facts port,
 and a squash removes the queued facts of its blocks.
 

@@ -128,8 +128,8 @@ committed traces).
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency` |
 | The same while fills, prefetches and invalidations run | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency_traffic` |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (11 samples on seed 1) | `make top-redirect_latency` |
-| Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.50 (kernel_alu), 1.10 (kernel_mixed), 1.70 (kernel_norvc) | `make top-delivery_upc` |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 6 cycles (10 samples on seed 1, every one a block whose end p0 guessed and the cache corrected) | `make top-redirect_latency` |
+| Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.50 (kernel_alu), 1.09 (kernel_mixed), 1.70 (kernel_norvc) | `make top-delivery_upc` |
 | Error recovery, ITLB (APB injection) | one L2 round trip + 60 cycles (80) | 58 cycles worst on seed 1 (63 over seeds 1 to 8) | `make top-itlb_inject_apb` |
 | Error recovery, ITLB (backdoor flips) | one L2 round trip + 60 cycles (80) | 48 cycles worst on seed 1 (66 over seeds 1 to 6) | `make top-itlb_inject_backdoor` |
 | Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
@@ -156,7 +156,14 @@ committed traces).
 - Without a micro-BTB every block carries p0's default prediction, so the
   micro-op cache takes every line's covered end and raises a fetch-side
   correction for each line that ends before 32 bytes, each of which costs
-  a squash and a restart of prediction.
+  a squash and a restart of prediction. A corrected block is offered to the
+  queue a cycle late, so a redirect to it reaches rename in 6 cycles, above
+  the 5-cycle target; every micro-op cache sample of
+  `make top-redirect_latency` is such a block.
+- `make synth-uop_cache` did not finish: Yosys's ABC mapping step was still
+  running after more than an hour with the tags in flops, and again after
+  35 minutes with the tags in register-file macros, so no slack figure
+  exists for the micro-op cache.
 - The micro-op cache's block facts share the FTQ's one facts port with
   predecode and wait in a 4-entry queue; when it is full the oldest waiting
   facts are dropped, and that block's predictor update goes without them.
