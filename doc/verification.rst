@@ -34,6 +34,18 @@ What is run
        the indirect predictor, and the reference model's cross-check of the
        decoder, the RVC expander and the fetch-block checker over every
        halfword and a few million 32-bit words.
+   * - ``make test-unit`` (``dv/unit/uop_cache``)
+     - The micro-op cache against a cycle-stepped model written from
+       ``doc/uop_cache.rst``. The testbench plays the FTQ, the fetch path,
+       the decoder, the I-cache's purges and the queue. It checks every
+       output each cycle, places each build write by probes bound into the
+       RAM wrappers, compares the stored lines through the backdoor and
+       checks that every valid line is the decode of the code image and
+       that its I-cache lines are still present. Its phases cover
+       streaming, covered ends and the guess flag, build filters, purges
+       of start and spill lines, clears aimed at build writes, parity
+       errors by backdoor flips and injection, and random traffic with
+       squashes, backpressure and reset.
    * - ``make test-top``
      - The tests of ``dv/tests/top_tests.txt`` on seed 1: every program
        end to end with rename backpressure and random L2 and L2 TLB latency,
@@ -50,7 +62,16 @@ What is run
        APB access in the first cycle after reset, and ITLB parity errors
        injected through APB and by the backdoor with the recovery time
        measured. Every test makes random APB accesses and checks them
-       against the register map.
+       against the register map. In every test a checker sweeps the
+       micro-op cache and compares each valid line with the decode of
+       memory at its address, and ``uc_parity_redirect`` flips bits of
+       stored lines while redirects arrive. With the predictors on, the
+       kernels must reach a steady state with no back-end mispredict, deep
+       recursion must overflow the return stack and mispredict a return
+       after it, indirect jumps must be predicted by the indirect
+       predictor, a one-bank loop must never give prediction cycles up to
+       updates, and single-bit errors injected into every predictor array
+       must leave the committed stream unchanged.
    * - ``make mutants``
      - The rows of ``dv/mutants/mutants.tsv`` for the units built so far,
        each a deliberate test bug applied to a copy and run against its
@@ -60,7 +81,7 @@ What is run
        their planted fault (not in CI).
 
 Predictor unit testbenches
-===================
+==========================
 
 The BTB and TAGE testbenches compare every output in every cycle with a
 cycle-exact model of the unit, written from the unit's own document. The
@@ -91,7 +112,9 @@ and then with a cleared history), refetches after the last answered block,
 and commits each correct-path block. The folded histories are also checked
 against folds recomputed from the raw history bits. A directed pass after
 each reset allocates into each of the six tables and looks the block up
-again under the same history, which must find the new row as provider. The
+again under the same history, which must find the new row as provider,
+and then builds a block whose higher tables hold only useful rows of other
+tags, so that its lookup plans to clear a usefulness bit. The
 indirect predictor is looked up with every block and trained on blocks with
 cycling or history-dependent targets.
 =======
@@ -139,12 +162,14 @@ These cases wait for units that are not built yet.
 * Redirect to a block that is in the micro-op cache but not in the
   micro-BTB, with the micro-BTB built: at most 5 cycles to the first
   micro-op.
-* The top-level sweep of every valid micro-op cache line against the decode
-  of memory, self- and cross-modifying code while a loop streams from the
-  micro-op cache, an ASID or privilege change that must not hit old lines,
-  and a micro-op cache parity error in the same cycle as a redirect.
+* Self- and cross-modifying code while a loop streams from the micro-op
+  cache, and an ASID or privilege change that must not hit old lines, as
+  directed top-level tests (the programs with stores and context changes
+  already run under the sweep).
 * A 12-instruction loop whose two blocks map to the same predictor bank:
-  delivery stays at or above 5.5 micro-ops a cycle.
+  delivery stays at or above 5.5 micro-ops a cycle. The loop runs today as
+  ``bank_loop`` on the I-cache path, which checks that prediction never
+  gives a cycle up to updates.
 * A queue parity error in the same cycle as a p2 override, at the top
   level (the unit-level case passes).
 * Every single-bit error injected into each protected array other than the

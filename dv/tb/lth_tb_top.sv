@@ -71,6 +71,70 @@ module lth_tb_top;
   // Cycle count, advanced between edges so every model sees one value per edge
   always @(negedge clk) tb_cycle++;
 
+  // Cycles in the measured steady state in which prediction gave up p0 to
+  // the predictor update queue, and updates it dropped
+  int max_steady_update_holds;
+  bit delivery_check;
+  int unsigned steady_update_holds = 0;
+  int unsigned steady_update_drops = 0;
+
+  always @(posedge clk) begin
+    if (u_backend.steady_first_seen && !u_backend.steady_last_seen) begin
+      if (u_dut.u_bpu.pred_fag_hold_p0) steady_update_holds++;
+      if (u_dut.u_bpu.bpu_ras_update_drop) steady_update_drops++;
+    end
+  end
+
+  // Predictor parity: one-shot injections into a random predictor array,
+  // forced onto the register bank's injection output so that no APB
+  // sequence is needed. Each is held until the array reports it written.
+  int pred_inject_permille;
+  lth_inject_t pred_inject = '0;
+  logic pred_inject_done;
+
+  always_comb begin
+    case (pred_inject.array)
+      ARRAY_UBTB: pred_inject_done = u_dut.fag_ras_inject_done;
+      ARRAY_BTB: pred_inject_done = u_dut.btb_ras_inject_done;
+      ARRAY_TAGE: pred_inject_done = u_dut.tage_ras_inject_done;
+      ARRAY_ITTAGE: pred_inject_done = u_dut.ittage_ras_inject_done;
+      default: pred_inject_done = u_dut.rstack_ras_inject_done;
+    endcase
+  end
+
+  // An array that is not written for a while (the indirect predictor in a
+  // program without indirect jumps) gives its injection up
+  localparam int unsigned PRED_INJECT_WAIT = 500;
+  int unsigned pred_inject_wait = 0;
+
+  always @(posedge clk) begin
+    if (pred_inject.arm) begin
+      pred_inject_wait <= pred_inject_wait + 1;
+      if (pred_inject_done) begin
+        pred_inject.arm <= 1'b0;
+        cover_hit($sformatf("inject_%s", pred_inject.array.name()));
+      end else if (pred_inject_wait >= PRED_INJECT_WAIT) begin
+        pred_inject.arm <= 1'b0;
+      end
+    end else if (rst_n && pred_inject_permille > 0 && ($urandom % 1000) < pred_inject_permille) begin
+      pred_inject_wait <= 0;
+      pred_inject.arm <= 1'b1;
+      pred_inject.bit_index <= 10'($urandom % 48);
+      case ($urandom % 5)
+        0: pred_inject.array <= ARRAY_UBTB;
+        1: pred_inject.array <= ARRAY_BTB;
+        2: pred_inject.array <= ARRAY_TAGE;
+        3: pred_inject.array <= ARRAY_ITTAGE;
+        default: pred_inject.array <= ARRAY_RSTACK;
+      endcase
+    end
+    if (u_dut.fag_ras_err_valid) cover_hit("parity_error_ubtb");
+    if (u_dut.btb_ras_err_valid) cover_hit("parity_error_btb");
+    if (u_dut.tage_ras_err_valid) cover_hit("parity_error_tage");
+    if (u_dut.ittage_ras_err_valid) cover_hit("parity_error_ittage");
+    if (u_dut.rstack_ras_err_valid) cover_hit("parity_error_rstack");
+  end
+
   lth_ifu u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -158,6 +222,11 @@ module lth_tb_top;
       .l2tlb_ifu_resp(l2tlb_ifu_resp),
       .ifu_l2tlb_resp_ready(ifu_l2tlb_resp_ready),
       .sfence_taken(sfence_taken)
+  );
+
+  lth_tb_uc_sweep u_uc_sweep (
+      .clk  (clk),
+      .rst_n(rst_n)
   );
 
   lth_tb_apb u_apb (
@@ -252,15 +321,32 @@ module lth_tb_top;
                  u_backend.steady_first_step, u_backend.steady_last_step, cycles,
                  u_backend.steady_taken);
         $display("MEASURE delivery_upc %s %0.2f", program_name, real'(delivered) / real'(cycles));
-        if (real'(delivered) < DELIVERY_TARGET_UPC * real'(cycles)) begin
+        if (delivery_check && real'(delivered) < DELIVERY_TARGET_UPC * real'(cycles)) begin
           tb_error($sformatf(
                    "delivery of %0.2f micro-ops a cycle is below the target of %0.1f",
                    real'(delivered) / real'(cycles),
                    DELIVERY_TARGET_UPC
                    ));
         end
+        $display("MEASURE mispredicts_per_kilo_instruction %s %0.2f (steady state %0.2f)",
+                 program_name, 1000.0 * real'(u_backend.mispredict_count) /
+                 real'(trace_steps.size()),
+                 1000.0 * real'(u_backend.steady_mispredict_count) / real'(delivered));
+        $display("MEASURE steady_update_holds %s %0d (updates dropped %0d)", program_name,
+                 steady_update_holds, steady_update_drops);
+        if (max_steady_update_holds >= 0 && steady_update_holds > max_steady_update_holds) begin
+          tb_error($sformatf("prediction gave up %0d cycles to updates in the steady state",
+                             steady_update_holds));
+        end
+        if (u_backend.max_steady_mispredicts >= 0 &&
+            u_backend.steady_mispredict_count > u_backend.max_steady_mispredicts) begin
+          tb_error($sformatf("%0d back-end mispredicts in the steady state, at most %0d allowed",
+                             u_backend.steady_mispredict_count, u_backend.max_steady_mispredicts));
+        end
       end
     end
+    $display("STATS back-end mispredicts: %0d over %0d steps", u_backend.mispredict_count,
+             trace_steps.size());
   endfunction
 
   function automatic void finish_test(bit passed, string reason);
@@ -307,6 +393,10 @@ module lth_tb_top;
     if (!$value$plusargs("cases=%s", case_dir)) case_dir = "dv/tests/cases/gen";
     if (!$value$plusargs("cover=%s", cover_required)) cover_required = "";
     seed = arg_int("seed", 1);
+    max_steady_update_holds = arg_int("max_steady_update_holds", -1);
+    delivery_check = arg_int("delivery_check", 1) != 0;
+    pred_inject_permille = arg_int("pred_inject_permille", 0);
+    if (pred_inject_permille > 0) force u_dut.ras_all_inject = pred_inject;
     void'($urandom(seed));
     error_limit = arg_int("max_errors", 5);
     watchdog_cycles = arg_int("watchdog", 20000);
