@@ -605,11 +605,14 @@ back every UC block younger than P until the decoder has written P's
 ``end_of_block`` micro-op or any micro-op of a younger entry, or until a
 squash older than P, or one in P that is not delivery-only, arrives. The
 UC's own ports behave as described above. The same stage also offers a
-block that raised a correction one cycle late, in the cycle recovery's
-squash for the correction arrives, because the queue must never hold an
+block that raised a correction two cycles late, once recovery has squashed
+and cut its entry and the FTQ holds whichever prediction won that cycle (a
+p2 or p3 override can win over the correction), because the queue forms a
+block's PCs from the FTQ as it writes them and must never hold an
 end-of-block micro-op of an entry in its output lanes when a squash cuts
-that entry. Such a block reaches rename 6 cycles after a redirect instead
-of 5. Block facts of the UC wait
+that entry. Such a block reaches rename 7 cycles after a redirect instead
+of 5. For the same reason the top level keeps the FTQ's early correction
+port (``uc_ftq_fix_valid``) idle. Block facts of the UC wait
 in a 4-entry queue behind those of predecode for the FTQ's one facts port,
 and a squash removes the queued facts of its blocks.
 

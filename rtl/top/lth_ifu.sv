@@ -135,7 +135,9 @@ module lth_ifu
   lth_fetch_line_t filter_predecode_line_f2;
   logic filter_icache_ready_f2;
   logic uc_ftq_fix_valid;
-  // The FTQ takes the entry index and the corrected prediction only
+  // The FTQ takes micro-op cache corrections only through recovery, which
+  // arbitrates them against overrides, so its early correction port stays
+  // idle and only the order stage uses the valid
   // verilator lint_off UNUSEDSIGNAL
   lth_fetch_fix_t uc_ftq_fix;
   // verilator lint_on UNUSEDSIGNAL
@@ -401,7 +403,7 @@ module lth_ifu
       .icache_ftq_prefetch_ready      (icache_ftq_prefetch_ready),
       .predecode_ftq_info_valid_f4    (join_ftq_info_valid),
       .predecode_ftq_info_f4          (join_ftq_info),
-      .uc_ftq_fix_valid               (uc_ftq_fix_valid),
+      .uc_ftq_fix_valid               (1'b0),
       .uc_ftq_fix_idx                 (uc_ftq_fix.ptr.idx),
       .uc_ftq_fix_pred                (uc_ftq_fix.pred),
       .uq_ftq_addr_idx_q              (uq_ftq_addr_idx_q),

@@ -1,5 +1,5 @@
 // Holds micro-op cache blocks behind an entry that the micro-op cache sent
-// back through the decode path, and a corrected block for one cycle
+// back through the decode path, and a corrected block for two cycles
 //
 // A refetch restarts its entry with a delivery-only squash, which the
 // queue's order check counts as ending the entry, so a younger hit could be
@@ -28,7 +28,7 @@ module lth_uop_cache_order
 );
 
   logic hold_q;
-  logic fix_wait_q;
+  logic [1:0] fix_wait_q;
   lth_ftq_ptr_t hold_ptr_q;
   logic release_hold;
   logic behind;
@@ -63,18 +63,18 @@ module lth_uop_cache_order
   end
 
   assign behind = hold_q && ftq_younger(uc_order_ptr_u2, hold_ptr_q);
-  // A block that the micro-op cache corrected is offered one cycle late, in
-  // the cycle recovery's squash for the correction arrives, so none of its
-  // micro-ops sits in the queue's output lanes when that squash cuts its
-  // entry
+  // A block that the micro-op cache corrected is offered two cycles late,
+  // once recovery has squashed and cut its entry and the FTQ holds whichever
+  // prediction won that cycle, because the queue forms the block's PCs from
+  // the FTQ as it writes them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fix_wait_q <= 1'b0;
+      fix_wait_q <= '0;
     end else begin
-      fix_wait_q <= uc_order_fix_valid;
+      fix_wait_q <= {fix_wait_q[0], uc_order_fix_valid};
     end
   end
 
-  assign order_uq_valid_u2 = (behind || fix_wait_q) ? '0 : uc_order_valid_u2;
+  assign order_uq_valid_u2 = (behind || (fix_wait_q != '0)) ? '0 : uc_order_valid_u2;
 
 endmodule

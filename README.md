@@ -136,7 +136,7 @@ committed traces).
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency` |
 | The same while fills, prefetches and invalidations run | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency_traffic` |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 6 cycles (10 samples on seed 1, every one a block whose end p0 guessed and the cache corrected) | `make top-redirect_latency` |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 7 cycles worst, mean 5.33 (6 samples on seed 1); the slow samples are blocks the cache corrected | `make top-redirect_latency` |
 | Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.50 (kernel_alu), 1.09 (kernel_mixed), 1.70 (kernel_norvc) | `make top-delivery_upc` |
 | Back-end mispredicts per 1,000 instructions, whole run (after the second pass) | none after the second pass | 0.19 (0.00) kernel_alu, 6.64 (0.00) kernel_mixed, 2.50 (0.00) kernel_norvc | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
 | Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (7 updates dropped, 3.60 micro-ops a cycle) | `make top-bank_loop` |
@@ -169,9 +169,13 @@ committed traces).
   micro-op cache takes every line's covered end and raises a fetch-side
   correction for each line that ends before 32 bytes, each of which costs
   a squash and a restart of prediction. A corrected block is offered to the
-  queue a cycle late, so a redirect to it reaches rename in 6 cycles, above
-  the 5-cycle target; every micro-op cache sample of
-  `make top-redirect_latency` is such a block.
+  queue two cycles late, so a redirect to it reaches rename in 7 cycles,
+  above the 5-cycle target.
+- With the predictors and the micro-op cache both in, most top-level tests
+  fail: the delivered path leaves a block's predicted path (for example
+  `seq_kernel_alu`, a `bne` at 0x8000_0262 delivered as not taken and then
+  its taken target) and blocks end without an end-of-block micro-op. The
+  cause is not found yet.
 - `make synth-uop_cache` did not finish: Yosys's ABC mapping step was still
   running after more than an hour with the tags in flops, and again after
   35 minutes with the tags in register-file macros, so no slack figure
