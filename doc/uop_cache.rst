@@ -581,8 +581,8 @@ In the top level
 Every FTQ entry is handed to the I-cache and to the UC in the same cycle.
 The FTQ sees ready only when both are ready, and each side sees valid only
 when the other is ready, so a block is accepted by both or by neither. The
-guess flag is set when the entry's prediction is exactly p0's default
-(``end_offset`` 32, not taken, ``next_va`` the start plus 32).
+guess flag is held low, because the micro-BTB does not report its misses to
+the FTQ yet and a final prediction can look exactly like p0's default.
 
 The I-cache path still looks up every block. ``lth_uop_cache_filter`` sits
 between the I-cache and predecode and holds each line access until the UC

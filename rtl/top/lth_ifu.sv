@@ -516,13 +516,11 @@ module lth_ifu
   );
 
   // Micro-op cache. Every FTQ entry goes to the I-cache and the micro-op
-  // cache together, and a block that was p0's guess of start+32 (no
-  // micro-BTB entry) takes the end of the line it hits.
+  // cache together.
   assign fetch_req_ready_f0 = icache_ftq_req_ready_f0 && uc_ftq_req_ready_u0;
-  assign ftq_uc_req_guess_u0 = (ftq_icache_req_f0.pred.end_offset ==
-                                BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES)) &&
-      !ftq_icache_req_f0.pred.taken &&
-      (ftq_icache_req_f0.pred.next_va == ftq_icache_req_f0.start_va + VA_W'(BLOCK_WINDOW_BYTES));
+  // The micro-BTB does not report its misses yet, and a final prediction can
+  // equal p0's default, so no block is treated as a guess
+  assign ftq_uc_req_guess_u0 = 1'b0;
 
   lth_uop_cache u_uop_cache (
       .clk                      (clk),

@@ -172,10 +172,13 @@ committed traces).
   queue two cycles late, so a redirect to it reaches rename in 7 cycles,
   above the 5-cycle target.
 - With the predictors and the micro-op cache both in, most top-level tests
-  fail: the delivered path leaves a block's predicted path (for example
-  `seq_kernel_alu`, a `bne` at 0x8000_0262 delivered as not taken and then
-  its taken target) and blocks end without an end-of-block micro-op. The
-  cause is not found yet.
+  fail. Treating a block whose prediction equals p0's default as a guess
+  made the delivered path leave the predicted one (`seq_kernel_alu`, a
+  `bne` at 0x8000_0262), so the guess flag is now held low until the
+  micro-BTB reports its misses, and a redirect to a block in the micro-op
+  cache but not in the micro-BTB (review case S5) misses unless its
+  predicted end fits. `seq_kernel_alu` then fails later on the queue's
+  FTQ-order assertion, whose cause is not found yet.
 - `make synth-uop_cache` did not finish: Yosys's ABC mapping step was still
   running after more than an hour with the tags in flops, and again after
   35 minutes with the tags in register-file macros, so no slack figure
