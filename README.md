@@ -145,6 +145,7 @@ committed traces).
 | Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
 | Top-level tests | all pass | 40 of 41 pass on seed 1 (redirect_latency fails and delivery_upc prints a missed figure, both listed below) | `make test-top` |
 | Mutants | all killed or proved equivalent | 22 of 24 killed, 2 waived | `make mutants` |
+| Setup slack, micro-op cache synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | -447.6 ps (130,846 cells, 8 fakeram7_256x256 and 8 fakeregfile_64x64) | `make synth-uop_cache` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros), measured before the micro-op queue's output lanes were registered | `make synth` |
 | Setup slack, fetch address generation with the micro-BTB alone, slow corner, before placement | no negative slack at 2,500 ps | +80.9 ps (41,463 cells) | `make synth-fag` |
@@ -179,10 +180,12 @@ committed traces).
   cache but not in the micro-BTB (review case S5) misses unless its
   predicted end fits. `seq_kernel_alu` then fails later on the queue's
   FTQ-order assertion, whose cause is not found yet.
-- `make synth-uop_cache` did not finish: Yosys's ABC mapping step was still
-  running after more than an hour with the tags in flops, and again after
-  35 minutes with the tags in register-file macros, so no slack figure
-  exists for the micro-op cache.
+- The micro-op cache misses the 2,500 ps clock by 447.6 ps at the slow
+  corner before placement. The worst paths start at the squash input: its
+  compare decides whether u1 advances, which gates the data array's address
+  (-18.8 ps), the early FTQ correction (-158.9 ps) and, through the build
+  write, the injection-done output (-447.6 ps). Synthesis takes about 45
+  minutes (130,846 cells and 16 macros).
 - The micro-op cache's block facts share the FTQ's one facts port with
   predecode and wait in a 4-entry queue; when it is full the oldest waiting
   facts are dropped, and that block's predictor update goes without them.
