@@ -102,6 +102,8 @@ module lth_ifu
   logic [DECODE_WIDTH-1:0] decode_uq_valid_d1;
   lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1;
   logic uq_decode_ready_d1;
+  logic queue_decode_ready_d1;
+  logic order_decode_hold_d1;
 
   // Micro-op cache path into the queue
   logic [UC_WIDTH-1:0] uc_uq_valid_u2;
@@ -518,6 +520,10 @@ module lth_ifu
   // Micro-op cache. Every FTQ entry goes to the I-cache and the micro-op
   // cache together.
   assign fetch_req_ready_f0 = icache_ftq_req_ready_f0 && uc_ftq_req_ready_u0;
+
+  // The decoder writes only when the queue takes it and the order stage does
+  // not hold a younger decoded block behind a held micro-op cache block
+  assign uq_decode_ready_d1 = queue_decode_ready_d1 && !order_decode_hold_d1;
   // The micro-BTB does not report its misses yet, and a final prediction can
   // equal p0's default, so no block is treated as a guess
   assign ftq_uc_req_guess_u0 = 1'b0;
@@ -604,6 +610,8 @@ module lth_ifu
       .decode_order_end_d1        (decode_order_end_d1),
       .uc_order_fix_valid         (uc_ftq_fix_valid),
       .uc_order_valid_u2          (uc_uq_valid_u2),
+      .decode_order_ptr0_d1       (decode_uq_entry_d1[0].pos.ptr),
+      .order_decode_hold_d1       (order_decode_hold_d1),
       .uc_order_ptr_u2            (uc_uq_entry_u2[0].pos.ptr),
       .order_uq_valid_u2          (order_uq_valid_u2)
   );
@@ -639,9 +647,9 @@ module lth_ifu
       .recovery_uq_ctx          (recovery_all_ctx),
       .recovery_uq_squash_valid (recovery_all_squash_valid),
       .recovery_uq_squash       (recovery_all_squash),
-      .decode_uq_valid_d1       (decode_uq_valid_d1),
+      .decode_uq_valid_d1       (decode_uq_valid_d1 & {DECODE_WIDTH{!order_decode_hold_d1}}),
       .decode_uq_entry_d1       (decode_uq_entry_d1),
-      .uq_decode_ready_d1       (uq_decode_ready_d1),
+      .uq_decode_ready_d1       (queue_decode_ready_d1),
       .uc_uq_valid_u2           (order_uq_valid_u2),
       .uc_uq_entry_u2           (uc_uq_entry_u2),
       .uq_uc_ready_u2           (uq_uc_ready_u2),

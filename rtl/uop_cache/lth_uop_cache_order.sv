@@ -24,7 +24,9 @@ module lth_uop_cache_order
     input  logic                        uc_order_fix_valid,
     input  logic         [UC_WIDTH-1:0] uc_order_valid_u2,
     input  lth_ftq_ptr_t                uc_order_ptr_u2,
-    output logic         [UC_WIDTH-1:0] order_uq_valid_u2
+    output logic         [UC_WIDTH-1:0] order_uq_valid_u2,
+    input  lth_ftq_ptr_t                decode_order_ptr0_d1,
+    output logic                        order_decode_hold_d1
 );
 
   logic hold_q;
@@ -76,5 +78,9 @@ module lth_uop_cache_order
   end
 
   assign order_uq_valid_u2 = (behind || (fix_wait_q != '0)) ? '0 : uc_order_valid_u2;
+
+  // While a block is held, a younger decoded block must not pass it
+  assign order_decode_hold_d1 = uc_order_valid_u2[0] && (behind || (fix_wait_q != '0)) &&
+      ftq_younger(decode_order_ptr0_d1, uc_order_ptr_u2);
 
 endmodule
