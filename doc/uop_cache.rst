@@ -581,8 +581,8 @@ In the top level
 Every FTQ entry is handed to the I-cache and to the UC in the same cycle.
 The FTQ sees ready only when both are ready, and each side sees valid only
 when the other is ready, so a block is accepted by both or by neither. The
-guess flag is set when the entry's prediction is exactly p0's default
-(``end_offset`` 32, not taken, ``next_va`` the start plus 32).
+guess flag is held low, because the micro-BTB does not report its misses to
+the FTQ yet and a final prediction can look exactly like p0's default.
 
 The I-cache path still looks up every block. ``lth_uop_cache_filter`` sits
 between the I-cache and predecode and holds each line access until the UC
@@ -604,7 +604,15 @@ entry P ``lth_uop_cache_order``, between the UC output and the queue, holds
 back every UC block younger than P until the decoder has written P's
 ``end_of_block`` micro-op or any micro-op of a younger entry, or until a
 squash older than P, or one in P that is not delivery-only, arrives. The
-UC's own ports behave as described above. Block facts of the UC wait
+UC's own ports behave as described above. The same stage also offers a
+block that raised a correction two cycles late, once recovery has squashed
+and cut its entry and the FTQ holds whichever prediction won that cycle (a
+p2 or p3 override can win over the correction), because the queue forms a
+block's PCs from the FTQ as it writes them and must never hold an
+end-of-block micro-op of an entry in its output lanes when a squash cuts
+that entry. Such a block reaches rename 7 cycles after a redirect instead
+of 5. For the same reason the top level keeps the FTQ's early correction
+port (``uc_ftq_fix_valid``) idle. Block facts of the UC wait
 in a 4-entry queue behind those of predecode for the FTQ's one facts port,
 and a squash removes the queued facts of its blocks.
 

@@ -102,6 +102,8 @@ module lth_ifu
   logic [DECODE_WIDTH-1:0] decode_uq_valid_d1;
   lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1;
   logic uq_decode_ready_d1;
+  logic queue_decode_ready_d1;
+  logic order_decode_hold_d1;
 
   // Micro-op cache path into the queue
   logic [UC_WIDTH-1:0] uc_uq_valid_u2;
@@ -407,7 +409,7 @@ module lth_ifu
       .icache_ftq_prefetch_ready      (icache_ftq_prefetch_ready),
       .predecode_ftq_info_valid_f4    (join_ftq_info_valid),
       .predecode_ftq_info_f4          (join_ftq_info),
-      .uc_ftq_fix_valid               (uc_ftq_fix_valid),
+      .uc_ftq_fix_valid               (1'b0),
       .uc_ftq_fix_idx                 (uc_ftq_fix.ptr.idx),
       .uc_ftq_fix_pred                (uc_ftq_fix.pred),
       .uq_ftq_addr_idx_q              (uq_ftq_addr_idx_q),
@@ -520,13 +522,15 @@ module lth_ifu
   );
 
   // Micro-op cache. Every FTQ entry goes to the I-cache and the micro-op
-  // cache together, and a block that was p0's guess of start+32 (no
-  // micro-BTB entry) takes the end of the line it hits.
+  // cache together.
   assign fetch_req_ready_f0 = icache_ftq_req_ready_f0 && uc_ftq_req_ready_u0;
-  assign ftq_uc_req_guess_u0 = (ftq_icache_req_f0.pred.end_offset ==
-                                BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES)) &&
-      !ftq_icache_req_f0.pred.taken &&
-      (ftq_icache_req_f0.pred.next_va == ftq_icache_req_f0.start_va + VA_W'(BLOCK_WINDOW_BYTES));
+
+  // The decoder writes only when the queue takes it and the order stage does
+  // not hold a younger decoded block behind a held micro-op cache block
+  assign uq_decode_ready_d1 = queue_decode_ready_d1 && !order_decode_hold_d1;
+  // The micro-BTB does not report its misses yet, and a final prediction can
+  // equal p0's default, so no block is treated as a guess
+  assign ftq_uc_req_guess_u0 = 1'b0;
 
   lth_uop_cache u_uop_cache (
       .clk                      (clk),
@@ -608,7 +612,10 @@ module lth_ifu
       .decode_order_written_d1    (decode_uq_valid_d1 & {DECODE_WIDTH{uq_decode_ready_d1}}),
       .decode_order_ptr_d1        (decode_order_ptr_d1),
       .decode_order_end_d1        (decode_order_end_d1),
+      .uc_order_fix_valid         (1'b0),
       .uc_order_valid_u2          (uc_uq_valid_u2),
+      .decode_order_ptr0_d1       (decode_uq_entry_d1[0].pos.ptr),
+      .order_decode_hold_d1       (order_decode_hold_d1),
       .uc_order_ptr_u2            (uc_uq_entry_u2[0].pos.ptr),
       .order_uq_valid_u2          (order_uq_valid_u2)
   );
@@ -650,9 +657,9 @@ module lth_ifu
       .recovery_uq_continue     (recovery_uq_continue),
       .recovery_uq_hold_ptr     (recovery_uq_hold_ptr),
       .recovery_uq_squash       (recovery_all_squash),
-      .decode_uq_valid_d1       (decode_uq_valid_d1),
+      .decode_uq_valid_d1       (decode_uq_valid_d1 & {DECODE_WIDTH{!order_decode_hold_d1}}),
       .decode_uq_entry_d1       (decode_uq_entry_d1),
-      .uq_decode_ready_d1       (uq_decode_ready_d1),
+      .uq_decode_ready_d1       (queue_decode_ready_d1),
       .uc_uq_valid_u2           (order_uq_valid_u2),
       .uc_uq_entry_u2           (uc_uq_entry_u2),
       .uq_uc_ready_u2           (uq_uc_ready_u2),

@@ -1,5 +1,5 @@
 // Holds micro-op cache blocks behind an entry that the micro-op cache sent
-// back through the decode path
+// back through the decode path, and a corrected block for two cycles
 //
 // A refetch restarts its entry with a delivery-only squash, which the
 // queue's order check counts as ending the entry, so a younger hit could be
@@ -21,12 +21,16 @@ module lth_uop_cache_order
     input lth_ftq_ptr_t [DECODE_WIDTH-1:0] decode_order_ptr_d1,
     input logic [DECODE_WIDTH-1:0] decode_order_end_d1,
 
+    input  logic                        uc_order_fix_valid,
     input  logic         [UC_WIDTH-1:0] uc_order_valid_u2,
     input  lth_ftq_ptr_t                uc_order_ptr_u2,
-    output logic         [UC_WIDTH-1:0] order_uq_valid_u2
+    output logic         [UC_WIDTH-1:0] order_uq_valid_u2,
+    input  lth_ftq_ptr_t                decode_order_ptr0_d1,
+    output logic                        order_decode_hold_d1
 );
 
   logic hold_q;
+  logic [1:0] fix_wait_q;
   lth_ftq_ptr_t hold_ptr_q;
   logic release_hold;
   logic behind;
@@ -61,6 +65,22 @@ module lth_uop_cache_order
   end
 
   assign behind = hold_q && ftq_younger(uc_order_ptr_u2, hold_ptr_q);
-  assign order_uq_valid_u2 = behind ? '0 : uc_order_valid_u2;
+  // A block that the micro-op cache corrected is offered two cycles late,
+  // once recovery has squashed and cut its entry and the FTQ holds whichever
+  // prediction won that cycle, because the queue forms the block's PCs from
+  // the FTQ as it writes them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_wait_q <= '0;
+    end else begin
+      fix_wait_q <= {fix_wait_q[0], uc_order_fix_valid};
+    end
+  end
+
+  assign order_uq_valid_u2 = (behind || (fix_wait_q != '0)) ? '0 : uc_order_valid_u2;
+
+  // While a block is held, a younger decoded block must not pass it
+  assign order_decode_hold_d1 = uc_order_valid_u2[0] && (behind || (fix_wait_q != '0)) &&
+      ftq_younger(decode_order_ptr0_d1, uc_order_ptr_u2);
 
 endmodule

@@ -136,8 +136,8 @@ committed traces).
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency` |
 | The same while fills, prefetches and invalidations run | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency_traffic` |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (11 samples on seed 1) | `make top-redirect_latency` |
-| Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.50 (kernel_alu), 1.10 (kernel_mixed), 1.70 (kernel_norvc) | `make top-delivery_upc` |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 7 cycles worst, mean 5.33 (6 samples on seed 1); the slow samples are blocks the cache corrected | `make top-redirect_latency` |
+| Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.50 (kernel_alu), 1.09 (kernel_mixed), 1.70 (kernel_norvc) | `make top-delivery_upc` |
 | Back-end mispredicts per 1,000 instructions, whole run (after the second pass) | none after the second pass | 0.19 (0.00) kernel_alu, 6.64 (0.00) kernel_mixed, 2.50 (0.00) kernel_norvc | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
 | Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (7 updates dropped, 3.60 micro-ops a cycle) | `make top-bank_loop` |
 | Error recovery, ITLB (APB injection) | one L2 round trip + 60 cycles (80) | 58 cycles worst on seed 1 (63 over seeds 1 to 8) | `make top-itlb_inject_apb` |
@@ -145,6 +145,7 @@ committed traces).
 | Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
 | Top-level tests | all pass | 40 of 41 pass on seed 1 (redirect_latency fails and delivery_upc prints a missed figure, both listed below) | `make test-top` |
 | Mutants | all killed or proved equivalent | 22 of 24 killed, 2 waived | `make mutants` |
+| Setup slack, micro-op cache synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | -447.6 ps (130,846 cells, 8 fakeram7_256x256 and 8 fakeregfile_64x64) | `make synth-uop_cache` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros), measured before the micro-op queue's output lanes were registered | `make synth` |
 | Setup slack, fetch address generation with the micro-BTB alone, slow corner, before placement | no negative slack at 2,500 ps | +80.9 ps (41,463 cells) | `make synth-fag` |
@@ -168,7 +169,23 @@ committed traces).
 - Without a micro-BTB every block carries p0's default prediction, so the
   micro-op cache takes every line's covered end and raises a fetch-side
   correction for each line that ends before 32 bytes, each of which costs
-  a squash and a restart of prediction.
+  a squash and a restart of prediction. A corrected block is offered to the
+  queue two cycles late, so a redirect to it reaches rename in 7 cycles,
+  above the 5-cycle target.
+- With the predictors and the micro-op cache both in, most top-level tests
+  fail. Treating a block whose prediction equals p0's default as a guess
+  made the delivered path leave the predicted one (`seq_kernel_alu`, a
+  `bne` at 0x8000_0262), so the guess flag is now held low until the
+  micro-BTB reports its misses, and a redirect to a block in the micro-op
+  cache but not in the micro-BTB (review case S5) misses unless its
+  predicted end fits. `seq_kernel_alu` then fails later on the queue's
+  FTQ-order assertion, whose cause is not found yet.
+- The micro-op cache misses the 2,500 ps clock by 447.6 ps at the slow
+  corner before placement. The worst paths start at the squash input: its
+  compare decides whether u1 advances, which gates the data array's address
+  (-18.8 ps), the early FTQ correction (-158.9 ps) and, through the build
+  write, the injection-done output (-447.6 ps). Synthesis takes about 45
+  minutes (130,846 cells and 16 macros).
 - The micro-op cache's block facts share the FTQ's one facts port with
   predecode and wait in a 4-entry queue; when it is full the oldest waiting
   facts are dropped, and that block's predictor update goes without them.
