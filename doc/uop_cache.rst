@@ -599,20 +599,22 @@ entry, because no access of that entry from before the squash will arrive.
 correction to recovery control, and the older of a UC refetch and a queue
 restart. Recovery treats a refetch like the queue's restart: a delivery-only
 squash at the position and an FTQ rewind to it. The queue's order check
-counts any squash in an entry as ending that entry, so after a refetch of
-entry P ``lth_uop_cache_order``, between the UC output and the queue, holds
+lets the next entry follow a cut entry only once every lane below the cut
+point is written, and a squash after which the entry continues (a restart,
+or a correction that moves the end past the point) ends nothing. After a
+refetch of entry P ``lth_uop_cache_order``, between the UC output and the queue, holds
 back every UC block younger than P until the decoder has written P's
 ``end_of_block`` micro-op or any micro-op of a younger entry, or until a
 squash older than P, or one in P that is not delivery-only, arrives. The
-UC's own ports behave as described above. The same stage also offers a
-block that raised a correction two cycles late, once recovery has squashed
-and cut its entry and the FTQ holds whichever prediction won that cycle (a
-p2 or p3 override can win over the correction), because the queue forms a
-block's PCs from the FTQ as it writes them and must never hold an
-end-of-block micro-op of an entry in its output lanes when a squash cuts
-that entry. Such a block reaches rename 7 cycles after a redirect instead
-of 5. For the same reason the top level keeps the FTQ's early correction
-port (``uc_ftq_fix_valid``) idle. Block facts of the UC wait
+UC's own ports behave as described above. At the top level the
+correction on ``uc_ftq_fix_valid`` goes to recovery in the load cycle, where
+it is arbitrated by position against predecode fixes and the p2 and p3
+overrides. The FTQ's early correction port stays idle, and the entry takes
+the winner through the recovery cut, which the queue sees in the cut's own
+cycle. The squash therefore lands while the block is written, before any of
+its micro-ops can sit in the queue's output lanes, and a corrected block
+still reaches rename 5 cycles after a redirect. The order stage's two-cycle
+delay for corrected blocks is not used. Block facts of the UC wait
 in a 4-entry queue behind those of predecode for the FTQ's one facts port,
 and a squash removes the queued facts of its blocks.
 
