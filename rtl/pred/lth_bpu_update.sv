@@ -55,16 +55,6 @@ module lth_bpu_update
   localparam int unsigned BTB_LEVEL_LSB = 0;
   localparam int unsigned BTB_PROMOTE_BIT = 5;
 
-  // Fields of the TAGE metadata slice: six tagged rows of 17 bits, their hit
-  // and parity bits, the two bimodal counters and the bimodal parity bit
-  localparam int unsigned TAGE_ROW_W = 17;
-  localparam int unsigned TAGE_HIT_LSB = 102;
-  localparam int unsigned TAGE_PERR_LSB = 108;
-  localparam int unsigned TAGE_BIM_LSB = 114;
-  localparam int unsigned TAGE_BIM_PERR_BIT = 118;
-  localparam logic [2:0] TAGE_CTR_MAX = 3'd7;
-  localparam logic [1:0] BIM_CTR_MAX = 2'd3;
-
   // Parity bit of the indirect predictor's metadata
   localparam int unsigned ITTAGE_PERR_BIT = 1;
 
@@ -102,7 +92,7 @@ module lth_bpu_update
   logic [BTB_SLOTS-1:0] br_valid;
   logic [BTB_SLOTS-1:0] br_taken;
   logic [BTB_SLOTS-1:0] br_mispredict;
-  logic tage_still;
+  lth_tage_update_t tage_candidate;
   logic tage_needed;
   logic indirect;
   logic ittage_mispredict;
@@ -265,41 +255,18 @@ module lth_bpu_update
     end
   end
 
-  // A correct answer whose counters are already saturated toward the
-  // outcome, from a provider already marked useful, writes nothing
+  // TAGE's own write rules tell whether the update changes anything
   always_comb begin
-    logic [TAGE_META_W-1:0] meta;
-    logic [TAGE_TABLES-1:0] hits;
-    logic [TAGE_ROW_W-1:0] row;
-    logic provider;
-    logic [2:0] counter;
-    logic [1:0] base;
-    meta = update.meta[TAGE_META_LSB+:TAGE_META_W];
-    hits = meta[TAGE_HIT_LSB+:TAGE_TABLES];
-    row = '0;
-    provider = 1'b0;
-    for (int k = 0; k < TAGE_TABLES; k++) begin
-      if (hits[k]) begin
-        row = meta[k*TAGE_ROW_W+:TAGE_ROW_W];
-        provider = 1'b1;
-      end
-    end
-    tage_still = !(|br_mispredict) && !(|meta[TAGE_PERR_LSB+:TAGE_TABLES]) &&
-        !meta[TAGE_BIM_PERR_BIT] && (!provider || row[0]);
-    for (int s = 0; s < BTB_SLOTS; s++) begin
-      counter = row[1+3*s+:3];
-      base = meta[TAGE_BIM_LSB+2*s+:2];
-      if (br_valid[s]) begin
-        if (provider) begin
-          tage_still = tage_still && (counter == (br_taken[s] ? TAGE_CTR_MAX : 3'd0));
-        end else begin
-          tage_still = tage_still && (base == (br_taken[s] ? BIM_CTR_MAX : 2'd0));
-        end
-      end
-    end
+    tage_candidate.start_va = update.start_va;
+    tage_candidate.hist = update.meta[HIST_META_LSB+:HIST_META_W];
+    tage_candidate.br_valid = br_valid;
+    tage_candidate.taken = br_taken;
+    tage_candidate.mispredict = br_mispredict;
+    tage_candidate.meta = update.meta[TAGE_META_LSB+:TAGE_META_W];
+    tage_candidate.keep = |br_mispredict;
   end
 
-  assign tage_needed = (|br_valid) && !tage_still;
+  assign tage_needed = (|br_valid) && lth_tage_pkg::tage_update_changes(tage_candidate);
 
   // Indirect predictor: a taken indirect jump or call at the block end
   assign indirect = update.pred.taken && ((last_type == BR_JALR) || (last_type == BR_CALL_IND));
@@ -316,13 +283,7 @@ module lth_bpu_update
     record.btb.meta = update.meta[BTB_META_LSB+:BTB_META_W];
     record.btb.keep = update.mispredict || update.meta[BTB_META_LSB+BTB_PROMOTE_BIT];
     record.tage_valid = tage_needed;
-    record.tage.start_va = update.start_va;
-    record.tage.hist = update.meta[HIST_META_LSB+:HIST_META_W];
-    record.tage.br_valid = br_valid;
-    record.tage.taken = br_taken;
-    record.tage.mispredict = br_mispredict;
-    record.tage.meta = update.meta[TAGE_META_LSB+:TAGE_META_W];
-    record.tage.keep = |br_mispredict;
+    record.tage = tage_candidate;
     record.ittage_valid = ittage_needed;
     record.ittage.start_va = update.start_va;
     record.ittage.hist = update.meta[HIST_META_LSB+:HIST_META_W];
