@@ -97,12 +97,16 @@ the I-cache path and the decoder.
 
 - `doc/interface.rst`: everything seen at the ports, the micro-op format,
   the RAS register map and the targets.
-- `doc/architecture.rst`: how the inside works.
+- `doc/architecture.rst`: how the inside works, with the interfaces of the
+  prediction units.
+- `doc/btb.rst`, `doc/tage.rst` and `doc/uop_cache.rst`: the main BTB, TAGE
+  with the indirect predictor, and the micro-op cache, each specified fully
+  enough to model.
 - `doc/design_review.rst`: the review findings and what covers each.
 - `doc/protocol_model.rst`: the Murphi models of the I-cache fill and
   invalidation protocol and the rules they fixed.
-- `doc/verification.rst`: what is run, and the tests planned for the units
-  not built yet.
+- `doc/verification.rst`: what is run, and the tests planned for the parts
+  not built or not connected yet.
 - `dv/tb/README.rst`: the top-level testbench and its options.
 - `syn/README.rst`: the synthesis and layout flow and its figures.
 - `dv/formal/README.rst`: the SymbiYosys proofs, their sizes and results.
