@@ -784,7 +784,7 @@ stores ``ARRAY`` and ``BIT`` and leaves ``ARM`` clear.
      -
    * - 2, 3
      - ``ARRAY_UC_TAG``, ``ARRAY_UC_DATA``
-     - not built in this release
+     - not reported in this release (the micro-op cache is not connected)
      -
    * - 4
      - ``ARRAY_ITLB``
@@ -799,8 +799,10 @@ stores ``ARRAY`` and ``BIT`` and leaves ``ARM`` clear.
    * - 7 to 11
      - ``ARRAY_BTB``, ``ARRAY_UBTB``, ``ARRAY_TAGE``, ``ARRAY_ITTAGE``,
        ``ARRAY_RSTACK``
-     - not built in this release
-     -
+     - The stored words and locations that the BTB document, the TAGE
+       document and the architecture (micro-BTB and return stack) give.
+     - Always corrected, because a predictor error costs at most a
+       misprediction.
 
 An error is in the registers by the second cycle after the lookup that
 found it. An ITLB error is found by a fetch lookup of the entry. The
@@ -887,13 +889,13 @@ Where requests meet
      - The failing entry is invalidated and the error is recorded. The
        redirect decides where fetch goes.
    * - Invalidation and a micro-op cache build of the same line
-     - The build is dropped. The micro-op cache is not built in this
+     - The build is dropped. The micro-op cache is not connected in this
        release.
    * - Fence.i or SFENCE.VMA and a micro-op cache build
      - Every build that is being collected or waiting to be written is
        cancelled, including a write in the same cycle. Only blocks fetched
-       after the redirect build. The micro-op cache is not built in this
-       release.
+       after the redirect build. The micro-op cache is not connected in
+       this release.
    * - Micro-op queue parity restart and a p2 or p3 override in one cycle
      - Both take effect. The restart delivers again from its point and the
        override corrects its entry and squashes what is younger. The queue
