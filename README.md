@@ -148,7 +148,7 @@ committed traces).
 | Top-level tests | all pass | 41 of 42 pass on seed 1; delivery_upc fails on the missed figure (listed below) | `make test-top` |
 | Mutants | all killed or proved equivalent | 26 of 28 killed, 2 waived | `make mutants` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
-| Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros), measured before the micro-op queue's output lanes were registered | `make synth` |
+| Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros), measured before the micro-op queue's output lanes were registered and before the predictors were added | `make synth` |
 | Setup slack, fetch address generation with the micro-BTB alone, slow corner, before placement | no negative slack at 2,500 ps | +80.9 ps (41,463 cells) | `make synth-fag` |
 | Setup slack, predictor top with the BTB, TAGE, indirect predictor and return stack, slow corner, before placement | no negative slack at 2,500 ps | +79.2 ps (111,211 cells and 78 macros) | `make synth-bpu` |
 | Setup slack, micro-op cache synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | -447.6 ps (130,846 cells, 8 fakeram7_256x256 and 8 fakeregfile_64x64), measured on a revision of the unit from before its last fixes | `make synth-uop_cache` |
@@ -280,7 +280,9 @@ committed traces).
 - Timing is not closed for the whole design. `make synth` last missed the
   2,500 ps clock by 58.8 ps at the slow corner before placement, on the
   micro-op queue's path from its head pointer to the rename payload, which
-  now leaves from flops; the top has not been synthesized since. The queue
+  now leaves from flops. A synthesis of the top with the predictors was
+  started and had not finished its technology mapping after 40 minutes, so
+  the top has no figure since. The queue
   alone meets the clock with 41.1 ps to spare on its path from the decode
   valid bits to the bank read registers. Only the decoder has been placed
   and routed; the top and the FTQ need more memory than this 23 GB machine
