@@ -681,12 +681,15 @@ package lth_pkg;
     logic [ASID_W-1:0] asid;
   } lth_sfence_t;
 
-  // FTQ address table view for the queue's output stage
+  // FTQ address table view for the queue's output stage. Error is set when
+  // the entry's start address or prediction fails its parity check on this
+  // read, and the other fields are then not to be used.
   typedef struct packed {
     logic [VA_W-1:0] start_va;
     logic taken;
     logic [VA_W-1:0] next_va;
     logic addr_fault;
+    logic error;
   } lth_ftq_addr_t;
 
   // ITLB answer to a fetch lookup

@@ -7,7 +7,11 @@ module lth_uop_queue_lane
   import lth_pkg::*;
 (
     input lth_uq_entry_t entry,
+    // The error flag is not read here. The queue's dequeue check of the FTQ
+    // fields is not built yet.
+    /* verilator lint_off UNUSEDSIGNAL */
     input lth_ftq_addr_t addr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [XLEN-1:0] fault_pc,
     input lth_satp_mode_e mode,
     output lth_uop_t uop

@@ -498,6 +498,7 @@ module tb_lth_ftq;
         exp_addr.taken = model.ent[seq].pred.taken;
         exp_addr.next_va = model.ent[seq].pred.next_va;
         exp_addr.addr_fault = model.ent[seq].exc != EXC_NONE;
+        exp_addr.error = 1'b0;
         // A cut shows its new prediction in its own cycle; the broadcast
         // itself is checked against the model separately
         if (recovery_ftq_cut_valid && recovery_ftq_cut_pred_valid &&

@@ -157,6 +157,7 @@ module tb_lth_uop_queue;
     ftq_table[gen_ptr.idx].taken = ($urandom_range(2) == 0);
     ftq_table[gen_ptr.idx].next_va = random_va();
     ftq_table[gen_ptr.idx].addr_fault = fault_block;
+    ftq_table[gen_ptr.idx].error = 1'b0;
     gen_offset = '0;
     gen_left = fault_block ? 1 : (($urandom_range(3) == 0) ? 8 : $urandom_range(8, 1));
     gen_in_block = 1;
