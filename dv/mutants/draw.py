@@ -45,13 +45,15 @@ SKIP = re.compile(
 )
 
 
-def candidates(unit):
-    unit_dir = os.path.join(ROOT, "rtl", unit)
+def candidates(unit, only_file=None):
+    if only_file:
+        files = [only_file]
+    else:
+        unit_dir = os.path.join(ROOT, "rtl", unit)
+        files = [os.path.join("rtl", unit, name) for name in sorted(os.listdir(unit_dir))
+                 if name.endswith(".sv") and not name.endswith("_checker.sv")]
     rows = []
-    for name in sorted(os.listdir(unit_dir)):
-        if not name.endswith(".sv") or name.endswith("_checker.sv"):
-            continue
-        rel = os.path.join("rtl", unit, name)
+    for rel in files:
         with open(os.path.join(ROOT, rel)) as handle:
             for number, text in enumerate(handle, 1):
                 code = text.split("//")[0]
@@ -90,6 +92,8 @@ def main():
     parser.add_argument("count", type=int)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--test", required=True)
+    # A unit that shares its folder with others draws from its own file
+    parser.add_argument("--file", help="RTL file to draw from, relative to the root")
     args = parser.parse_args()
 
     existing = []
@@ -99,7 +103,7 @@ def main():
     taken = {(row[2], row[3]) for row in existing}
     next_id = 1 + max([int(row[0][1:]) for row in existing] or [0])
 
-    pool = [c for c in candidates(args.unit) if (c[0], str(c[1])) not in taken]
+    pool = [c for c in candidates(args.unit, args.file) if (c[0], str(c[1])) not in taken]
     control = shuf([c for c in pool if c[2] == "control"], args.seed)
     data = shuf([c for c in pool if c[2] == "data"], args.seed + 1)
     wanted_control = (args.count + 1) // 2
