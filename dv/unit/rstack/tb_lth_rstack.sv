@@ -33,6 +33,7 @@ module tb_lth_rstack;
     COV_RESET_IN_TRAFFIC,
     COV_FIRST_CYCLE_OP,
     COV_FIRST_CYCLE_REPAIR,
+    COV_FIRST_CYCLE_ARM,
     COV_COUNT
   } cov_e;
 
@@ -55,7 +56,8 @@ module tb_lth_rstack;
       "inject_other_class",
       "reset_in_traffic",
       "first_cycle_op",
-      "first_cycle_repair"
+      "first_cycle_repair",
+      "first_cycle_arm"
   };
 
   // A report the error port owes for a pop
@@ -415,9 +417,9 @@ module tb_lth_rstack;
   endtask
 
   // A flipped word pushed, then popped, buried or restored over
-  task automatic parity_case();
+  task automatic parity_case(bit first_cycle);
     int wait_cycles;
-    push(random_addr());
+    if (!first_cycle) push(random_addr());
     arm(ARRAY_RSTACK);
     idle($urandom_range(2));
     push(random_addr());
@@ -503,13 +505,23 @@ module tb_lth_rstack;
     #2;
     rst_n = 1'b1;
     #1;
-    if ($urandom_range(2) == 0) begin
-      cov[COV_FIRST_CYCLE_REPAIR]++;
-      step(1'b0, make_op(1'b0, 1'b0), 1'b1, random_repair());
-    end else begin
-      cov[COV_FIRST_CYCLE_OP]++;
-      push(random_addr());
-    end
+    case ($urandom_range(
+        3
+    ))
+      0: begin
+        cov[COV_FIRST_CYCLE_REPAIR]++;
+        step(1'b0, make_op(1'b0, 1'b0), 1'b1, random_repair());
+      end
+      1: begin
+        // An injection armed in the first cycle is a rising edge like any other
+        cov[COV_FIRST_CYCLE_ARM]++;
+        parity_case(1'b1);
+      end
+      default: begin
+        cov[COV_FIRST_CYCLE_OP]++;
+        push(random_addr());
+      end
+    endcase
   endtask
 
   // Sequence
@@ -542,7 +554,7 @@ module tb_lth_rstack;
     // Directed cases first, then random traffic with them mixed in
     deep_recursion();
     restore_after_sequence();
-    parity_case();
+    parity_case(1'b0);
     inject_cancel_case();
     reset_case(1'b1);
 
@@ -552,7 +564,7 @@ module tb_lth_rstack;
       ))
         0: deep_recursion();
         1, 2: restore_after_sequence();
-        3, 4: parity_case();
+        3, 4: parity_case(1'b0);
         5: inject_cancel_case();
         6: reset_case(1'b1);
         7, 8: random_traffic($urandom_range(200, 20), 80, 2);
