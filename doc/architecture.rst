@@ -357,23 +357,87 @@ failing top reports ``ARRAY_RSTACK``.
 Repair
 ------
 
-A back-end redirect or a fetch-side correction reads its entry's checkpoint
-from the FTQ in the arbitration cycle, and in the next cycle, together with
-the cut, ``lth_bpu`` restores it and applies the redirecting instruction's
-own effect. Each conditional slot of the entry that ends at or before the
-cut pushes a not-taken bit, the slot that ends exactly at the cut pushes
-the resolved direction instead, and a conditional branch the entry did not
-know pushes its direction last. A taken call pushes start plus the cut
-offset, and a taken return pops. The slots and the block start come from a
-small table per FTQ entry written at p2. A checkpoint that fails parity
-clears the history and empties the return stack before the effect is
-applied.
+A back-end redirect or a fetch-side correction wins arbitration in cycle t,
+and its entry's checkpoint is read from the FTQ in that cycle. In t+1 the
+checkpoint arrives together with the cut, and ``lth_bpu`` restores the
+history and the return stack and applies the cut block's own effect on top.
+The first lookup after the redirect is at p0 in the same cycle, so TAGE and
+the indirect predictor index it with the repaired history, which we pass
+straight to the p0 hashes, and not with the register. The register still
+holds the bits of the squashed blocks in t+1 and takes the repaired state at
+the end of that cycle. No stage is added to the redirect path.
 
-A p3 override repairs the same way from the checkpoint that p3 still holds,
-and pushes the bits and does the operation of the new answer. A redirect's
-restore in the same cycle wins, because that redirect has already cut the
-block in p3. A p2 override needs no repair, since nothing younger has
-touched the state yet.
+The cut block pushes the bits p2 would have pushed for it, had it been
+predicted exactly as it ran, with the BTB slots it was predicted with. These
+slots and the block start sit in a small table per FTQ entry, written at p2
+and rewritten by a p3 override. The predictor top reads it in cycle t with
+the index the FTQ reads the checkpoint with (``recovery_ftq_restore_idx``),
+so only a short compare is left for t+1.
+
+We call R the end of the cut block. It is the end offset of the cut's
+prediction when the redirect carries one (a mispredict or a fetch-side
+correction), and the cut offset otherwise (an exception, a refetch,
+fence.i or SFENCE.VMA). The bits are then found as follows:
+
+#. Slot 0 and then slot 1 are taken in turn. A slot that holds a
+   conditional branch ending at or before R gives one bit.
+#. The bit of the slot that ends exactly at R is the direction of the cut's
+   prediction when that prediction is a conditional branch. Every other
+   slot bit is 0, because the block ran past the branch.
+#. When the cut's prediction is a conditional branch and no slot ends at R,
+   the BTB did not know the branch, and its direction is pushed after the
+   slot bits.
+#. At most two bits are pushed, and a third one is dropped. A block that
+   obeys the block rule never has three.
+
+The bits go in oldest first, as at p2. A checkpoint that failed parity
+clears the history first, and the bits are pushed onto the cleared history.
+An exception at an instruction before a branch, or at the branch itself,
+pushes nothing for that branch, since the branch never ran.
+
+Some examples, for a block with a beq at offset 0 in slot 0 and a bne at
+offset 8 in slot 1, both 4 bytes long:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 12 40
+
+   * - Redirect
+     - R
+     - Bits pushed, oldest first
+   * - bne resolved taken, predicted not taken
+     - 12
+     - 0, 1
+   * - bne resolved not taken, predicted taken
+     - 12
+     - 0, 0
+   * - beq resolved taken, predicted not taken
+     - 4
+     - 1
+   * - Exception at the instruction at offset 4
+     - 4
+     - 0
+   * - Exception at the beq
+     - 0
+     - None
+   * - The same redirects after a level-1 BTB miss (no slots)
+     - as above
+     - Only the redirecting branch's own bit, if it is conditional
+   * - Predecode correction: a JAL at offset 12 the prediction missed
+     - 16
+     - 0, 0
+
+On the return stack, a taken call of the cut's prediction pushes the block
+start plus R, and a taken return pops.
+
+A p3 override repairs from the checkpoint that p3 still holds and pushes
+the bits and does the operation of the new answer. The register takes the
+result at the end of the override's cycle, so the restart lookup in the
+next cycle already sees it. A restore in the same cycle wins, because that
+redirect has already cut the block in p3. A p2 override needs no repair,
+since nothing younger has touched the state yet. In every cycle with a
+repair, the p0 lookup of that cycle indexes with the repaired history. For
+an override that lookup is squashed anyway.
 
 Commit-time update
 ------------------
@@ -441,6 +505,10 @@ signals, and ``lth_bpu`` takes the redirect's checkpoint and cut.
      - FTQ
      - The checkpoint of the redirect's entry, read in the arbitration
        cycle and valid together with the cut, and its parity result.
+   * - ``recovery_ftq_restore_valid``, ``recovery_ftq_restore_idx``
+     - recovery
+     - The entry whose checkpoint the FTQ reads in this cycle. The
+       predictor top reads the entry's slots in the same cycle.
    * - ``recovery_ftq_cut_pos``, ``recovery_ftq_cut_pred_valid``,
        ``recovery_ftq_cut_pred``
      - recovery
@@ -553,8 +621,9 @@ taken from the return stack for a return, from the indirect predictor for an
 indirect jump or call when it hits, and from the BTB otherwise. With no slot
 taken the block ends at the entry's fall-through end.
 
-A lookup at p0 indexes with the global history as it stands in that cycle,
-which lacks the bits of the two blocks still in p1 and p2, while the
+A lookup at p0 indexes with the global history as it stands in that cycle
+(with a repair of the same cycle already applied), which lacks the bits of
+the two blocks still in p1 and p2, while the
 checkpoint taken at p2 holds the history from before the block itself. The
 two differ, so the predictor top carries the lookup's history in its own
 slice of the metadata (``HIST_META_LSB``, ``HIST_META_W``) and hands it back
@@ -606,8 +675,10 @@ its update ready low. The predictor top queues updates that have to wait.
 
 The BTB adds ``btb_pred_resp_valid_p3`` and ``btb_pred_resp_p3``, the
 level-2 answer, which hits only when level 1 missed. TAGE adds the history
-ports: ``tage_pred_hist`` (``lth_ghist_state_t``), the current history for
-checkpoints and for the indirect predictor's lookup; ``pred_tage_hist_push_valid_p2``
+ports: ``tage_pred_hist`` (``lth_ghist_state_t``), the history register
+for checkpoints; ``tage_pred_lookup_hist_p0`` (``lth_ghist_state_t``), the
+history the lookup of this cycle indexes with, for the indirect
+predictor's lookup and the metadata; ``pred_tage_hist_push_valid_p2``
 with ``pred_tage_hist_push_p2`` (``lth_hist_push_t``), the final
 prediction's direction bits of the block at p2; and
 ``pred_tage_repair_valid`` with ``pred_tage_repair``

@@ -128,13 +128,33 @@ holds at most 32 blocks of 2 bits, well inside that.
 
 ``tage_pred_hist`` shows ``P`` and the folds as they stand in the current
 cycle, before this cycle's push or repair. The predictor top takes it as the
-block's checkpoint at p2 and hands it to ``lth_ittage`` at p0.
+block's checkpoint at p2.
+
+Lookup history
+--------------
+
+A lookup indexes with the register, except in a cycle with
+``pred_tage_repair_valid``. There it indexes with the history the repair
+leaves, that is, ``P`` and the folds after the restore (or the clear) and
+the repair's push, which the register will only hold from the next cycle.
+A push at p2 never reaches the lookup of its own cycle.
+``tage_pred_lookup_hist_p0`` shows the history the lookup of the current
+cycle uses, and the predictor top hands it to ``lth_ittage`` at p0 and
+keeps it in the metadata.
+
+We do this for the first lookup after a redirect. The checkpoint arrives
+from the FTQ in the cycle of that lookup, and indexing with the register
+would read rows chosen by the squashed blocks' bits. For example, take a
+register with ``P = 40`` and a repair with checkpoint ``P = 30`` and a push
+of two bits (0, 1). The lookup of that cycle uses ``P = 32`` with the folds
+of the checkpoint's history followed by 0 and then 1, and the register
+shows the same state in the next cycle.
 
 Indices and tags
 ================
 
 For tagged table k, with ``FI = fold_idx[k-1]`` and ``FT = fold_tag[k-1]``
-taken from the history of the lookup's p0 cycle:
+taken from the lookup history of the p0 cycle:
 
 .. code-block:: text
 
@@ -366,7 +386,7 @@ Timing
    * - Cycle
      - Work
    * - p0
-     - Bank, rows and tags from the PC and the history register. All RAMs of
+     - Bank, rows and tags from the PC and the lookup history. All RAMs of
        the block's bank are read. The tags go to a p1 register.
    * - p1
      - Parity check and tag compare of the six rows, provider and alternate
@@ -378,14 +398,17 @@ Timing
 
 An update is written in the cycle it is taken, with its rows and data
 computed from the update fields in that cycle. The history push and repair
-are registered, and ``tage_pred_hist`` comes from flops.
+are registered, and ``tage_pred_hist`` comes from flops. The repair also
+reaches the p0 hashes in its own cycle, so that path runs from the repair
+port through one fold step into the RAM addresses.
 
 Indirect predictor
 ==================
 
 ``lth_ittage`` is one tagged table of 512 targets, indexed with the block
 address and the folded history of table 4 (44 bits), which it takes from
-``pred_ittage_req_hist_p0`` at p0. With
+``pred_ittage_req_hist_p0`` at p0. The predictor top drives that port with
+TAGE's lookup history, so both units index a lookup with the same history. With
 ``FI = fold_idx[3]`` and ``FT = fold_tag[3]``:
 
 .. code-block:: text
