@@ -5,9 +5,9 @@
 // is formed here from the first taken slot. The same cycle pushes the block's
 // direction bits into the global history and does its return-stack
 // operation, and the block's checkpoint is the state before that. A redirect
-// restores the checkpoint of its entry and applies the redirecting
-// instruction's own effect, and a p3 override does the same from the copy
-// that p3 still holds.
+// restores the checkpoint of its entry and applies the cut block's own
+// effect, and a p3 override does the same from the copy that p3 still holds.
+// The restart lookup already indexes with the repaired history.
 module lth_bpu
   import lth_pkg::*;
   import lth_bpu_pkg::*;
@@ -27,11 +27,17 @@ module lth_bpu
     output lth_pred_resp_t pred_fag_resp_p3,
     output logic pred_fag_init_done,
 
-    // Repair: the checkpoint read for a redirect, and the cut it belongs to
+    // Repair: the entry whose checkpoint is read, the checkpoint a cycle
+    // later, and the cut it belongs to
+    input logic recovery_pred_restore_valid,
+    input logic [FTQ_IDX_W-1:0] recovery_pred_restore_idx,
     input logic ftq_pred_restore_valid,
     input lth_ckpt_t ftq_pred_restore_ckpt,
     input logic ftq_pred_restore_error,
+    // The cut's entry was already given by the restore index
+    /* verilator lint_off UNUSEDSIGNAL */
     input lth_fetch_pos_t recovery_pred_cut_pos,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic recovery_pred_cut_pred_valid,
     // The redirect's target is not part of its effect on the history
     /* verilator lint_off UNUSEDSIGNAL */
@@ -75,6 +81,7 @@ module lth_bpu
   lth_tage_resp_t tage_pred_resp_p2;
   lth_ittage_resp_t ittage_pred_resp_p2;
   lth_ghist_state_t tage_pred_hist;
+  lth_ghist_state_t tage_pred_lookup_hist_p0;
   logic rstack_pred_top_valid;
   logic [VA_W-1:0] rstack_pred_top_addr;
   lth_rstack_state_t rstack_pred_state;
@@ -138,6 +145,7 @@ module lth_bpu
 
   // Repair
   lth_bpu_repair_note_t repair_note_q[FTQ_DEPTH];
+  lth_bpu_repair_note_t restore_note_q;
   lth_bpu_repair_note_t repair_note;
   logic [BLOCK_OFFSET_W-1:0] repair_end;
   logic [BTB_SLOTS-1:0] repair_counted;
@@ -190,6 +198,7 @@ module lth_bpu
       .tage_pred_update_ready      (tage_pred_update_ready),
       .tage_pred_init_done         (tage_pred_init_done),
       .tage_pred_hist              (tage_pred_hist),
+      .tage_pred_lookup_hist_p0    (tage_pred_lookup_hist_p0),
       .pred_tage_hist_push_valid_p2(pred_tage_hist_push_valid_p2),
       .pred_tage_hist_push_p2      (pred_tage_hist_push_p2),
       .pred_tage_repair_valid      (pred_tage_repair_valid),
@@ -205,7 +214,7 @@ module lth_bpu
       .rst_n                    (rst_n),
       .pred_ittage_req_valid_p0 (fag_pred_req_valid_p0),
       .pred_ittage_req_pc_p0    (fag_pred_req_p0.pc),
-      .pred_ittage_req_hist_p0  (tage_pred_hist),
+      .pred_ittage_req_hist_p0  (tage_pred_lookup_hist_p0),
       .ittage_pred_resp_valid_p2(ittage_pred_resp_valid_p2),
       .ittage_pred_resp_p2      (ittage_pred_resp_p2),
       .pred_ittage_update_valid (pred_ittage_update_valid),
@@ -243,7 +252,7 @@ module lth_bpu
   always_ff @(posedge clk) begin
     start_p1_q <= fag_pred_req_p0.pc;
     idx_p1_q <= fag_pred_req_p0.ptr.idx;
-    hist_p1_q <= tage_pred_hist;
+    hist_p1_q <= tage_pred_lookup_hist_p0;
     start_p2_q <= start_p1_q;
     start_hi_next_p2_q <= start_p1_q[VA_W-1:LINE_OFFSET_W] + 1'b1;
     idx_p2_q <= idx_p1_q;
@@ -330,7 +339,7 @@ module lth_bpu
   // redirecting instruction. Each pushes a not-taken bit, and the
   // instruction itself pushes its outcome when it is conditional.
 
-  assign repair_note = repair_note_q[recovery_pred_cut_pos.ptr.idx];
+  assign repair_note = restore_note_q;
   assign repair_end = recovery_pred_cut_pred_valid ? recovery_pred_cut_pred.end_offset :
       recovery_pred_cut_pos.offset;
   assign repair_own_cond = recovery_pred_cut_pred_valid &&
@@ -428,6 +437,17 @@ module lth_bpu
   always_ff @(posedge clk) begin
     if (note_write) begin
       repair_note_q[note_idx] <= repair_note_in;
+    end
+  end
+
+  // The redirect's note is read with its checkpoint, a cycle before the
+  // repair, to keep the table's read mux off the repair path into p0
+  always_ff @(posedge clk) begin
+    if (recovery_pred_restore_valid) begin
+      restore_note_q <= repair_note_q[recovery_pred_restore_idx];
+      if (note_write && (note_idx == recovery_pred_restore_idx)) begin
+        restore_note_q <= repair_note_in;
+      end
     end
   end
 

@@ -5,7 +5,9 @@
 // their outcome at p2. A repair reloads the pointer and folds from a
 // checkpoint (or clears everything) and then pushes the redirecting
 // instruction's own bits, which is exact while the buffer still holds the
-// checkpoint's older bits.
+// checkpoint's older bits. A lookup in the cycle of a repair already
+// indexes with the repaired state, which the register only holds a cycle
+// later.
 module lth_ghist
   import lth_pkg::*;
   import lth_tage_pkg::*;
@@ -18,7 +20,8 @@ module lth_ghist
     input logic repair_valid,
     input lth_ghist_repair_t repair,
 
-    output lth_ghist_state_t state
+    output lth_ghist_state_t state,
+    output lth_ghist_state_t lookup
 );
 
   logic [GHIST_LEN-1:0] buffer_q;
@@ -107,5 +110,9 @@ module lth_ghist
   end
 
   assign state = state_q;
+
+  // The restart lookup after a redirect runs in the cycle its checkpoint
+  // arrives, so the repair is passed straight through to the p0 hashes
+  assign lookup = repair_valid ? state_next : state_q;
 
 endmodule

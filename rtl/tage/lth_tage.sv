@@ -1,11 +1,12 @@
 // TAGE direction predictor for the two branch slots of a fetch block
 //
 // A lookup at p0 reads the bimodal base and the six tagged tables of the
-// block's bank, hashed with the history register, and p1 picks the longest
-// tag match and the alternate, so the answer leaves from flops at p2. The
-// metadata names the rows an update may write, so updates are written in the
-// cycle they are taken into the bank that p0 is not reading. After reset
-// every row is walked clean before init done rises.
+// block's bank, hashed with the history (already repaired in a repair
+// cycle), and p1 picks the longest tag match and the alternate, so the
+// answer leaves from flops at p2. The metadata names the rows an update may
+// write, so updates are written in the cycle they are taken into the bank
+// that p0 is not reading. After reset every row is walked clean before init
+// done rises.
 module lth_tage
   import lth_pkg::*;
   import lth_tage_pkg::*;
@@ -21,6 +22,7 @@ module lth_tage
 
     // Speculative history
     output lth_ghist_state_t tage_pred_hist,
+    output lth_ghist_state_t tage_pred_lookup_hist_p0,
     input logic pred_tage_hist_push_valid_p2,
     input lth_hist_push_t pred_tage_hist_push_p2,
     input logic pred_tage_repair_valid,
@@ -105,7 +107,8 @@ module lth_tage
       .push        (pred_tage_hist_push_p2),
       .repair_valid(pred_tage_repair_valid),
       .repair      (pred_tage_repair),
-      .state       (tage_pred_hist)
+      .state       (tage_pred_hist),
+      .lookup      (tage_pred_lookup_hist_p0)
   );
 
   // Reset walk, one row of every RAM a cycle
@@ -130,8 +133,8 @@ module lth_tage
   assign bim_row_p0 = bim_index(pred_tage_req_pc_p0);
 
   for (genvar k = 0; k < TAGE_TABLES; k++) begin : g_hash
-    assign row_p0[k] = tage_row(pred_tage_req_pc_p0, tage_pred_hist.fold_idx[k]);
-    assign tag_p0[k] = tage_tag(pred_tage_req_pc_p0, tage_pred_hist.fold_tag[k]);
+    assign row_p0[k] = tage_row(pred_tage_req_pc_p0, tage_pred_lookup_hist_p0.fold_idx[k]);
+    assign tag_p0[k] = tage_tag(pred_tage_req_pc_p0, tage_pred_lookup_hist_p0.fold_tag[k]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

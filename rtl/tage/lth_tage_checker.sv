@@ -11,6 +11,8 @@ module lth_tage_checker
     input logic [1:0] push_count,
     input logic pred_tage_repair_valid,
     input logic [1:0] repair_count,
+    input lth_ghist_state_t tage_pred_hist,
+    input lth_ghist_state_t tage_pred_lookup_hist_p0,
     input logic pred_tage_update_valid,
     input logic update_bank,
     input logic tage_pred_update_ready,
@@ -65,6 +67,16 @@ module lth_tage_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     pred_tage_repair_valid |-> (repair_count <= 2'd2));
 
+  // Lookup history: the register, or in a repair cycle the state the
+  // register takes at the end of it
+  a_lookup_hist_register :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !pred_tage_repair_valid |-> (tage_pred_lookup_hist_p0 == tage_pred_hist));
+
+  a_lookup_hist_repaired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pred_tage_repair_valid |=> (tage_pred_hist == $past(tage_pred_lookup_hist_p0)));
+
   a_answer_two_cycles :
   assert property (@(posedge clk) disable iff (!rst_n) tage_pred_resp_valid_p2 == lookup_p2_q);
 
@@ -97,6 +109,8 @@ bind lth_tage lth_tage_checker u_lth_tage_checker (
     .push_count                  (pred_tage_hist_push_p2.count),
     .pred_tage_repair_valid      (pred_tage_repair_valid),
     .repair_count                (pred_tage_repair.push.count),
+    .tage_pred_hist              (tage_pred_hist),
+    .tage_pred_lookup_hist_p0    (tage_pred_lookup_hist_p0),
     .pred_tage_update_valid      (pred_tage_update_valid),
     .update_bank                 (pred_tage_update.start_va[lth_pkg::PRED_BANK_BIT]),
     .tage_pred_update_ready      (tage_pred_update_ready),

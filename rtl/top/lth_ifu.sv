@@ -291,6 +291,8 @@ module lth_ifu
       .pred_fag_resp_valid_p3      (pred_fag_resp_valid_p3),
       .pred_fag_resp_p3            (pred_fag_resp_p3),
       .pred_fag_init_done          (pred_fag_init_done),
+      .recovery_pred_restore_valid (recovery_ftq_restore_valid),
+      .recovery_pred_restore_idx   (recovery_ftq_restore_idx),
       .ftq_pred_restore_valid      (ftq_fag_restore_valid),
       .ftq_pred_restore_ckpt       (ftq_fag_restore_ckpt),
       .ftq_pred_restore_error      (ftq_fag_restore_error),

@@ -471,6 +471,12 @@ package lth_tage_ref_pkg;
       resp_p1 = '0;
       err_valid_p1 = 1'b0;
       err_p1 = '0;
+
+      // A repair already reaches the lookup of its own cycle, a push does not
+      if (repair_valid) begin
+        repair(repair_bits);
+      end
+
       if (req_valid && init_done()) begin
         lookup(req_pc, hist, resp, err_valid, err);
         resp_p1 = resp;
@@ -484,9 +490,7 @@ package lth_tage_ref_pkg;
       end
 
       // History
-      if (repair_valid) begin
-        repair(repair_bits);
-      end else if (push_valid) begin
+      if (!repair_valid && push_valid) begin
         push(push_bits);
       end
 
