@@ -39,10 +39,7 @@ module lth_bpu
     input lth_fetch_pos_t recovery_pred_cut_pos,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic recovery_pred_cut_pred_valid,
-    // The redirect's target is not part of its effect on the history
-    /* verilator lint_off UNUSEDSIGNAL */
     input lth_block_pred_t recovery_pred_cut_pred,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Commit-time update
     input logic ftq_pred_update_valid,
@@ -146,14 +143,8 @@ module lth_bpu
   // Repair
   lth_bpu_repair_note_t repair_note_q[FTQ_DEPTH];
   lth_bpu_repair_note_t restore_note_q;
-  lth_bpu_repair_note_t repair_note;
-  logic [BLOCK_OFFSET_W-1:0] repair_end;
-  logic [BTB_SLOTS-1:0] repair_counted;
-  logic [BTB_SLOTS-1:0] repair_own;
-  logic repair_own_cond;
   lth_hist_push_t repair_push;
   lth_rstack_op_t repair_op;
-  logic [VA_W-1:0] repair_start;
 
   // Notes
   logic note_p2_write;
@@ -335,55 +326,16 @@ module lth_bpu
   assign pred_rstack_op_p2 = op_p2;
 
   //--------------------------------------------------------------------------
-  // Repair. The redirect's entry gives the branches that ran before the
-  // redirecting instruction. Each pushes a not-taken bit, and the
-  // instruction itself pushes its outcome when it is conditional.
+  // Repair from the redirect's slot note and cut
 
-  assign repair_note = restore_note_q;
-  assign repair_end = recovery_pred_cut_pred_valid ? recovery_pred_cut_pred.end_offset :
-      recovery_pred_cut_pos.offset;
-  assign repair_own_cond = recovery_pred_cut_pred_valid &&
-      (recovery_pred_cut_pred.br_type == BR_COND);
-
-  always_comb begin
-    for (int s = 0; s < BTB_SLOTS; s++) begin
-      repair_counted[s] = repair_note.slot[s].valid &&
-          ((s == 0) || (repair_note.slot[s].br_type == BR_COND)) &&
-          (slot_end(repair_note.slot[s]) <= repair_end);
-      repair_own[s] = repair_counted[s] && repair_own_cond &&
-          (slot_end(repair_note.slot[s]) == repair_end);
-    end
-  end
-
-  always_comb begin
-    logic [1:0] count;
-    count = '0;
-    repair_push = '0;
-    for (int s = 0; s < BTB_SLOTS; s++) begin
-      if (repair_counted[s]) begin
-        repair_push.taken[count[0]] = repair_own[s] && recovery_pred_cut_pred.taken;
-        count = count + 2'd1;
-      end
-    end
-    if (repair_own_cond && !(|repair_own) && (count < 2'd2)) begin
-      repair_push.taken[count[0]] = recovery_pred_cut_pred.taken;
-      count = count + 2'd1;
-    end
-    repair_push.count = count;
-  end
-
-  assign repair_start = {repair_note.start, 1'b0};
-
-  always_comb begin
-    repair_op.push = 1'b0;
-    repair_op.pop = 1'b0;
-    repair_op.push_addr = repair_start + VA_W'(repair_end);
-    if (recovery_pred_cut_pred_valid && recovery_pred_cut_pred.taken) begin
-      repair_op.push = (recovery_pred_cut_pred.br_type == BR_CALL) ||
-          (recovery_pred_cut_pred.br_type == BR_CALL_IND);
-      repair_op.pop = recovery_pred_cut_pred.br_type == BR_RET;
-    end
-  end
+  lth_bpu_repair u_repair (
+      .repair_note      (restore_note_q),
+      .repair_cut_offset(recovery_pred_cut_pos.offset),
+      .repair_pred_valid(recovery_pred_cut_pred_valid),
+      .repair_pred      (recovery_pred_cut_pred),
+      .repair_push      (repair_push),
+      .repair_op        (repair_op)
+  );
 
   // A checkpoint read for a redirect wins over a p3 override, which that
   // redirect has already cut

@@ -109,7 +109,7 @@ module lth_ghist
     end
   end
 
-  assign state = state_q;
+  assign state  = state_q;
 
   // The restart lookup after a redirect runs in the cycle its checkpoint
   // arrives, so the repair is passed straight through to the p0 hashes

@@ -23,6 +23,7 @@ module lth_tage_checker
 
   logic lookup_p1_q;
   logic lookup_p2_q;
+  lth_ghist_state_t lookup_hist_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -32,6 +33,10 @@ module lth_tage_checker
       lookup_p1_q <= pred_tage_req_valid_p0;
       lookup_p2_q <= lookup_p1_q;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    lookup_hist_q <= tage_pred_lookup_hist_p0;
   end
 
   // A reset that is low from time zero gives no reset edge before the first
@@ -75,7 +80,7 @@ module lth_tage_checker
 
   a_lookup_hist_repaired :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pred_tage_repair_valid |=> (tage_pred_hist == $past(tage_pred_lookup_hist_p0)));
+    pred_tage_repair_valid |=> (tage_pred_hist == lookup_hist_q));
 
   a_answer_two_cycles :
   assert property (@(posedge clk) disable iff (!rst_n) tage_pred_resp_valid_p2 == lookup_p2_q);
