@@ -311,8 +311,15 @@ stay open until it is connected again.
        before repair, because the checkpoint comes from the FTQ a cycle
        later.
      - Medium
-     - Open. It costs accuracy only.
-     - None.
+     - The repaired history (checkpoint and the cut block's bits) is passed
+       to the p0 hashes of TAGE and the indirect predictor in the restart
+       cycle, and the register takes it at the end of that cycle. The slot
+       note is read a cycle early, with the checkpoint, so the path fits
+       the cycle and no stage is added.
+     - TAGE unit test (a lookup in every repair cycle indexes with the
+       repaired history), ``a_lookup_hist_register`` and
+       ``a_lookup_hist_repaired`` in every TAGE simulation, and
+       ``make top-redirect_latency``.
    * - N9
      - With both blocks of a loop in one micro-op cache set, lookups take
        every cycle and a completed build is never written.
@@ -345,5 +352,9 @@ stay open until it is connected again.
      - A repair pushes only the redirecting branch's own bit, so a
        not-taken branch in slot 0 before it is lost from the history.
      - Low
-     - Open. It costs accuracy only.
-     - None.
+     - Each conditional slot that ends at or before the cut block's end
+       pushes a bit (0, or the resolved direction for the slot that ends
+       there), then a conditional branch the BTB did not know, as p2 would
+       have pushed them. An exception pushes nothing for a branch it
+       stopped before.
+     - ``dv/unit/bpu_repair``, which applies the architecture's examples.

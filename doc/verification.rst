@@ -109,7 +109,15 @@ against folds recomputed from the raw history bits. A directed pass after
 each reset allocates into each of the six tables and looks the block up
 again under the same history, which must find the new row as provider. The
 indirect predictor is looked up with every block and trained on blocks with
-cycling or history-dependent targets.
+cycling or history-dependent targets. A lookup often falls in the cycle of a
+repair, and the model then indexes it with the repaired history.
+
+``dv/unit/bpu_repair`` drives ``lth_bpu_repair``, the part of the predictor
+top that finds a cut block's history bits and return-stack operation, with
+the architecture's examples of the repair rule and a few more (a branch the
+BTB did not know, a transfer in slot 1, compressed branches, a third
+conditional branch, calls and returns). Its expected values are written
+from that rule.
 =======
 RAS register bank and ITLB parity
 =================================
