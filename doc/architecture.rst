@@ -349,10 +349,58 @@ return pops. A block that a p3 override is about to cut changes nothing.
 The checkpoint written with the block is the history and the return
 stack's top pointer and top entry before the block's own effect.
 
-The return stack is 32 entries with a top pointer. A push past the last
-entry wraps and overwrites the oldest one. Each entry keeps a valid bit and
-a parity bit. An empty or failing top gives no prediction, and a pop of a
-failing top reports ``ARRAY_RSTACK``.
+The return stack (``lth_rstack``) is 32 entries in flops with a 5-bit top
+pointer, which holds the index of the last entry pushed. Each entry keeps a
+48-bit return address, a valid bit and an even parity bit over the address.
+After reset the pointer is 0 and every valid bit is clear. Its outputs come
+from flops and show the state before the operation or repair of the
+current cycle:
+
+* ``rstack_pred_top_valid`` is set when the top entry is valid and passes
+  parity, and ``rstack_pred_top_addr`` is its address.
+* ``rstack_pred_state`` is the checkpoint, the pointer and the top entry's
+  address as stored, whether or not that entry is valid.
+
+The stack changes as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Event
+     - Effect
+   * - Push
+     - The pointer goes up by one (32 wraps to 0), and the address is
+       written there with its parity and a set valid bit. Past the last
+       entry this overwrites the oldest one.
+   * - Pop
+     - The pointer goes down by one, even on an empty stack. A pop clears no
+       valid bit.
+   * - Push and pop together
+     - Taken as a push. The predictor top never sends both.
+   * - Repair
+     - The checkpoint's address is written into the entry the checkpoint's
+       pointer names, with fresh parity and a set valid bit, and the pointer
+       is loaded from the checkpoint. The repair's own push or pop then
+       follows as above. A p2 operation in the same cycle is ignored.
+   * - Repair with ``clear``
+     - Every valid bit is cleared and the pointer becomes 0, then the
+       repair's push or pop follows.
+
+Valid bits are cleared only by reset and by a repair with ``clear``. A p2
+pop of a valid entry that fails parity reports ``ARRAY_RSTACK`` in the next
+cycle, with the corrected flag set and the popped entry's index as the
+location, and the pointer still moves. A repair's pop is never reported.
+An armed injection of class ``ARRAY_RSTACK`` flips one address bit (bit
+index 0 to 47) of the next push, from p2 or from a repair, and done pulses
+in the cycle after that push. A bit index of 48 or more flips nothing, so
+the parity bit itself cannot be flipped, and the restore's write takes no
+injection. The stack has no testbench backdoor.
+
+Note that the checkpoint carries no valid bit, so a repair marks the
+restored entry valid even when it was empty at the checkpoint, and the
+stack may then predict a return to a stale address. This costs a
+mispredict at most.
 
 Repair
 ------
