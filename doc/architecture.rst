@@ -325,6 +325,14 @@ compared with what p2 left and overrides the same way. The FTQ takes the
 final prediction through the override's cut, and the checkpoint and
 metadata through its second write port.
 
+An override at p2 throws away the lookups at p0 and p1 and restarts p0 in
+the next cycle, which costs 2 cycles. One at p3 costs 3 cycles (p0 to p2).
+At the top level the p3 overrides are the cycles with
+``fag_pred_override_p3``, and the p2 overrides are the cycles with
+``fag_recovery_override_valid`` without it. When both stages differ in one
+cycle, only p3 overrides. An override that loses arbitration to an older
+redirect is dropped and costs nothing of its own.
+
 An override corrects the entry in place and squashes only what lies at or
 after the new end (or the old end, when the block grew). A line access of
 the block that the I-cache has already started still carries the old
