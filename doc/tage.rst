@@ -459,7 +459,8 @@ Checks
 
 ``lth_tage_checker`` and ``lth_ittage_checker`` are bound to the units. They
 assert that an update never meets a p0 read of its bank, that a push and a
-repair carry at most two bits, that the answer valid follows the lookup
-valid by two cycles, that nothing is answered, reported or ready during
-reset, that init done never falls, and that an update is only taken after
-init done.
+repair carry at most two bits, that the lookup history is the register
+outside a repair cycle and the register's next value in one, that the
+answer valid follows the lookup valid by two cycles, that nothing is
+answered, reported or ready during reset, that init done never falls, and
+that an update is only taken after init done.
