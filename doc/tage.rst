@@ -365,6 +365,36 @@ as laid out above, with the parity bit last. A bit index at or above the
 stored width flips nothing, and ``tage_ras_inject_done`` still pulses in the
 cycle of the write. The reset walk takes no injection.
 
+Testbench backdoor
+------------------
+
+Every row sits in an ``lth_sram_1p`` whose simulation build has
+``backdoor_flip(row, bit_index)`` to flip one stored bit and
+``backdoor_read(row)`` to read the stored word, parity bit included. The
+bit index counts as for injection, so the parity bit is the last one (bit
+4, 17 or 58). Below the ``lth_ifu`` instance, with ``b`` the bank
+(``pc[5]``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Array
+     - RAM instance
+     - RAM row
+   * - Bimodal base
+     - ``u_bpu.u_tage.u_bimodal.g_bank[b].g_part[index[0]].u_ram``
+     - ``index[10:1]``
+   * - Tagged table k
+     - ``u_bpu.u_tage.g_table[k-1].u_table.g_bank[b].g_part[0].u_ram``
+     - ``row_k``
+   * - ITTAGE
+     - ``u_bpu.u_ittage.u_table.g_bank[b].g_part[0].u_ram``
+     - ``row``
+
+A tagged or ITTAGE row is in use when its ``valid`` bit is set. A bimodal
+row is always in use.
+
 Initialization
 ==============
 
