@@ -5,26 +5,18 @@ package lth_rstack_ref_pkg;
 
   localparam int unsigned DEPTH = RSTACK_DEPTH;
 
-  // What a pop expects on the error port
-  typedef struct {
-    bit expected;
-    bit optional;
-    logic [RSTACK_PTR_W-1:0] location;
-  } pop_report_t;
-
   class rstack_model;
     bit valid[DEPTH];
     bit bad[DEPTH];
-    // An entry whose state the specification leaves open is not checked
-    // until it is written again
-    bit unknown[DEPTH];
+    // Addresses are not reset, so an entry's stored address is known only
+    // once it has been written
+    bit known[DEPTH];
     logic [VA_W-1:0] addr[DEPTH];
     logic [RSTACK_PTR_W-1:0] top;
-    logic [RSTACK_PTR_W-1:0] reset_top;
-    bit top_known;
 
-    // One-shot flip armed for the next word written
+    // One-shot flip armed for the next push
     bit flip_armed;
+    int flip_bit;
     bit flip_written;
 
     function new();
@@ -34,30 +26,27 @@ package lth_rstack_ref_pkg;
     function void reset();
       for (int i = 0; i < DEPTH; i++) begin
         valid[i] = 1'b0;
-        bad[i] = 1'b0;
-        unknown[i] = 1'b0;
-        addr[i] = '0;
+        bad[i]   = 1'b0;
+        known[i] = 1'b0;
+        addr[i]  = '0;
       end
       top = '0;
-      reset_top = '0;
-      top_known = 1'b0;
       flip_armed = 1'b0;
+      flip_bit = 0;
       flip_written = 1'b0;
     endfunction
 
-    // The reset value of the pointer is not specified, so it is read once
-    function void learn_top(logic [RSTACK_PTR_W-1:0] value);
-      top = value;
-      reset_top = value;
-      top_known = 1'b1;
-    endfunction
-
-    function void write_entry(logic [RSTACK_PTR_W-1:0] index, logic [VA_W-1:0] value);
+    function void write_entry(logic [RSTACK_PTR_W-1:0] index, logic [VA_W-1:0] value,
+                              bit take_flip);
       valid[index] = 1'b1;
-      addr[index] = value;
-      bad[index] = flip_armed;
-      unknown[index] = 1'b0;
-      if (flip_armed) begin
+      addr[index]  = value;
+      bad[index]   = 1'b0;
+      known[index] = 1'b1;
+      if (take_flip && flip_armed) begin
+        if (flip_bit < int'(VA_W)) begin
+          addr[index][flip_bit] = !value[flip_bit];
+          bad[index] = 1'b1;
+        end
         flip_armed   = 1'b0;
         flip_written = 1'b1;
       end
@@ -65,60 +54,42 @@ package lth_rstack_ref_pkg;
 
     function void push(logic [VA_W-1:0] value);
       top = top + 1'b1;
-      write_entry(top, value);
+      write_entry(top, value, 1'b1);
     endfunction
 
-    // A failing entry that was popped is left open, because whether the
-    // pop clears it is not specified
-    function pop_report_t pop();
-      pop_report_t report;
-      report.expected = valid[top] && bad[top] && !unknown[top];
-      report.optional = unknown[top];
-      report.location = top;
-      if (report.expected) unknown[top] = 1'b1;
+    // Returns whether the pop is owed a report
+    function bit pop();
+      bit failing;
+      failing = valid[top] && bad[top];
       top = top - 1'b1;
-      return report;
+      return failing;
     endfunction
 
-    function pop_report_t apply_op(lth_rstack_op_t op);
-      pop_report_t report;
-      report = '{default: 0};
-      if (op.pop) report = pop();
-      if (op.push) push(op.push_addr);
-      return report;
+    // Both bits set is a push
+    function bit apply_op(lth_rstack_op_t op);
+      if (op.push) begin
+        push(op.push_addr);
+        return 1'b0;
+      end
+      if (op.pop) return pop();
+      return 1'b0;
     endfunction
 
-    // Restore, or clear, then the redirecting instruction's own operation.
-    // A clear takes nothing from the failing checkpoint and leaves the stack
-    // as reset left it, as the history's clear does.
-    function pop_report_t repair(lth_rstack_repair_t r);
+    // Restore, or clear, then the redirecting instruction's own operation,
+    // whose pop is never reported
+    function void repair(lth_rstack_repair_t r);
       if (r.clear) begin
-        for (int i = 0; i < DEPTH; i++) begin
-          valid[i] = 1'b0;
-          bad[i] = 1'b0;
-          unknown[i] = 1'b0;
-        end
-        top = reset_top;
+        for (int i = 0; i < DEPTH; i++) valid[i] = 1'b0;
+        top = '0;
       end else begin
         top = r.state.top;
-        write_entry(top, r.state.top_entry);
+        write_entry(top, r.state.top_entry, 1'b0);
       end
-      return apply_op(r.op);
-    endfunction
-
-    function bit top_checkable();
-      return top_known && !unknown[top];
+      void'(apply_op(r.op));
     endfunction
 
     function bit top_valid();
       return valid[top] && !bad[top];
-    endfunction
-
-    function int depth_valid();
-      int n;
-      n = 0;
-      for (int i = 0; i < DEPTH; i++) n += valid[i];
-      return n;
     endfunction
   endclass
 

@@ -8,10 +8,7 @@ module tb_lth_rstack;
 
   localparam int unsigned MAX_ERRORS = 10;
   localparam int unsigned CHECKPOINTS = 64;
-  localparam int unsigned DONE_WINDOW = 2;
-  localparam int unsigned REPORT_WINDOW = 1;
-  localparam int unsigned FLIP_LOW_BIT = 2;
-  localparam int unsigned FLIP_HIGH_BIT = 47;
+  localparam int unsigned INJECT_BIT_LIMIT = 1024;
 
   typedef enum int {
     COV_PUSH,
@@ -34,6 +31,9 @@ module tb_lth_rstack;
     COV_FIRST_CYCLE_OP,
     COV_FIRST_CYCLE_REPAIR,
     COV_FIRST_CYCLE_ARM,
+    COV_FLIP_BY_REPAIR,
+    COV_FLIP_PAST_WORD,
+    COV_PUSH_AND_POP,
     COV_COUNT
   } cov_e;
 
@@ -57,13 +57,15 @@ module tb_lth_rstack;
       "reset_in_traffic",
       "first_cycle_op",
       "first_cycle_repair",
-      "first_cycle_arm"
+      "first_cycle_arm",
+      "flip_by_repair",
+      "flip_past_word",
+      "push_and_pop"
   };
 
   // A report the error port owes for a pop
   typedef struct {
     int cycle;
-    bit optional;
     logic [RSTACK_PTR_W-1:0] location;
   } owed_report_t;
 
@@ -110,8 +112,6 @@ module tb_lth_rstack;
   lth_rstack_state_t checkpoints[$];
   int flip_write_cycle;
   bit drop_arm;
-  bit reset_top_seen;
-  logic [RSTACK_PTR_W-1:0] reset_top;
   bit armed_before;
   bit trace;
 
@@ -136,7 +136,9 @@ module tb_lth_rstack;
     return op;
   endfunction
 
+  // Both bits set is a push, which the predictor top never sends
   function automatic lth_rstack_op_t random_op();
+    if ($urandom_range(49) == 0) return make_op(1'b1, 1'b1);
     case ($urandom_range(
         2
     ))
@@ -156,21 +158,10 @@ module tb_lth_rstack;
       if (inject_done) fail("injection done during reset");
       return;
     end
-    if (!model.top_known) begin
-      model.learn_top(state.top);
-      if (reset_top_seen && (state.top != reset_top)) begin
-        fail($sformatf("pointer after reset %0d, earlier reset gave %0d", state.top, reset_top));
-      end
-      reset_top_seen = 1'b1;
-      reset_top = state.top;
-    end
 
     if (state.top != model.top) begin
       fail($sformatf("top pointer %0d, model %0d", state.top, model.top));
-      model.top = state.top;
-      return;
     end
-    if (!model.top_checkable()) return;
     if (top_valid != model.top_valid()) begin
       fail($sformatf(
            "top valid %0b, model %0b (entry %0d valid %0b failing %0b)",
@@ -184,67 +175,55 @@ module tb_lth_rstack;
     if (model.top_valid() && (top_addr != model.addr[model.top])) begin
       fail($sformatf("top address %h, model %h", top_addr, model.addr[model.top]));
     end
-    if (model.top_valid() && (state.top_entry != model.addr[model.top])) begin
+    if (model.known[model.top] && (state.top_entry != model.addr[model.top])) begin
       fail($sformatf("checkpoint top entry %h, model %h", state.top_entry, model.addr[model.top]));
     end
   endtask
 
+  // A failing pop is reported in the next cycle, and the injection done
+  // pulses in the cycle after the flipped push
   task automatic check_reports();
     if (!rst_n) return;
 
     if (err_valid) begin
-      int match;
-      match = -1;
-      foreach (owed[k]) begin
-        if ((match < 0) && (err.location == ERR_LOCATION_W'(owed[k].location))) match = k;
-      end
-      if (err.array != ARRAY_RSTACK) fail($sformatf("report of class %0d", err.array));
-      if (!err.corrected) fail("report not marked corrected");
-      if (match < 0) begin
-        fail($sformatf("report of entry %0d that no pop owed", err.location));
+      if ((owed.size() == 0) || (owed[0].cycle != cycle - 1)) begin
+        fail($sformatf("report of entry %0d that no pop of the last cycle owed", err.location));
       end else begin
-        if (!owed[match].optional) cov[COV_PARITY_REPORT]++;
-        owed.delete(match);
+        if (err.array != ARRAY_RSTACK) fail($sformatf("report of class %0d", err.array));
+        if (!err.corrected) fail("report not marked corrected");
+        if (err.location != ERR_LOCATION_W'(owed[0].location)) begin
+          fail($sformatf("report of entry %0d, popped entry %0d", err.location, owed[0].location));
+        end
+        cov[COV_PARITY_REPORT]++;
+        void'(owed.pop_front());
       end
     end
-
-    for (int k = owed.size() - 1; k >= 0; k--) begin
-      if (cycle - owed[k].cycle >= int'(REPORT_WINDOW)) begin
-        if (!owed[k].optional) begin
-          fail($sformatf(
-               "no report for the failing entry %0d popped at %0d", owed[k].location, owed[k].cycle
-               ));
-        end
-        owed.delete(k);
-      end
+    while ((owed.size() != 0) && (owed[0].cycle < cycle)) begin
+      fail($sformatf(
+           "no report for the failing entry %0d popped at %0d", owed[0].location, owed[0].cycle));
+      void'(owed.pop_front());
     end
 
     if (inject_done) begin
-      if (!model.flip_written) fail("injection done with no injected word written");
+      if (!model.flip_written || (flip_write_cycle != cycle - 1)) begin
+        fail("injection done in a cycle that does not follow the injected push");
+      end
       model.flip_written = 1'b0;
       drop_arm = 1'b1;
-    end else if (model.flip_written && (cycle - flip_write_cycle >= int'(DONE_WINDOW))) begin
-      fail("no injection done after the injected word was written");
+    end else if (model.flip_written && (flip_write_cycle < cycle)) begin
+      fail("no injection done in the cycle after the injected push");
       model.flip_written = 1'b0;
       drop_arm = 1'b1;
     end
   endtask
 
-  function automatic void owe(pop_report_t report);
-    owed_report_t entry;
-    if (!report.expected && !report.optional) return;
-    entry.cycle = cycle;
-    entry.optional = report.optional;
-    entry.location = report.location;
-    owed.push_back(entry);
-  endfunction
-
   // The cycle's inputs as the model takes them at the edge
   function automatic void apply_inputs();
-    pop_report_t report;
     bit was_armed;
+    bit failing_top;
     if (!rst_n) return;
-    was_armed = model.flip_armed;
+    was_armed   = model.flip_armed;
+    failing_top = model.valid[model.top] && model.bad[model.top];
     if (trace) begin
       $display(
           "@%0d top %0d valid %0b | op %0b push %0b pop %0b | repair %0b clear %0b top %0d op %0b%0b",
@@ -258,30 +237,34 @@ module tb_lth_rstack;
       if (repair.op.push) cov[COV_RESTORE_PUSH]++;
       if (repair.op.pop) cov[COV_RESTORE_POP]++;
       if (op_valid_p2 && (op_p2.push || op_p2.pop)) cov[COV_RESTORE_OVER_OP]++;
-      if (!model.top_valid() && model.valid[model.top] && !model.unknown[model.top]) begin
-        cov[COV_FAILING_TOP_RESTORED]++;
-      end
-      report = model.repair(repair);
-      owe(report);
+      if (failing_top) cov[COV_FAILING_TOP_RESTORED]++;
+      if (was_armed && repair.op.push) cov[COV_FLIP_BY_REPAIR]++;
+      model.repair(repair);
     end else if (op_valid_p2) begin
-      if (op_p2.pop) begin
+      if (op_p2.push && op_p2.pop) cov[COV_PUSH_AND_POP]++;
+      if (op_p2.push) begin
+        cov[COV_PUSH]++;
+        if (failing_top) cov[COV_FAILING_TOP_BURIED]++;
+      end else if (op_p2.pop) begin
         cov[COV_POP]++;
         if (!model.valid[model.top]) cov[COV_POP_EMPTY]++;
       end
-      if (op_p2.push) begin
-        cov[COV_PUSH]++;
-        if (!model.top_valid() && model.valid[model.top] && !model.unknown[model.top]) begin
-          cov[COV_FAILING_TOP_BURIED]++;
-        end
+      if (model.apply_op(op_p2)) begin
+        owed_report_t entry;
+        entry.cycle = cycle;
+        entry.location = model.top + 1'b1;
+        owed.push_back(entry);
       end
-      report = model.apply_op(op_p2);
-      owe(report);
     end
-    if (was_armed && !model.flip_armed) flip_write_cycle = cycle;
+    if (was_armed && !model.flip_armed) begin
+      flip_write_cycle = cycle;
+      if (model.flip_bit >= int'(VA_W)) cov[COV_FLIP_PAST_WORD]++;
+    end
 
-    // Injection edges take effect for the words written after this cycle
+    // Injection edges take effect for the pushes after this cycle
     if (inject.arm && (inject.array == ARRAY_RSTACK) && !armed_before) begin
       model.flip_armed = 1'b1;
+      model.flip_bit   = int'(inject.bit_index);
     end
     if (!inject.arm) model.flip_armed = 1'b0;
   endfunction
@@ -303,7 +286,7 @@ module tb_lth_rstack;
     if (rst_n) begin
       lth_rstack_state_t seen;
       seen = state;
-      if (model.top_checkable() && model.top_valid()) checkpoints.push_back(seen);
+      if (model.top_valid()) checkpoints.push_back(seen);
       if (checkpoints.size() > CHECKPOINTS) void'(checkpoints.pop_front());
     end
     apply_inputs();
@@ -409,31 +392,49 @@ module tb_lth_rstack;
     repeat (3) pop();
   endtask
 
+  // Mostly address bits, now and then an index past the word
   task automatic arm(lth_array_e array);
-    inject.arm = 1'b1;
+    inject.arm   = 1'b1;
     inject.array = array;
-    inject.bit_index = 10'($urandom_range(FLIP_HIGH_BIT, FLIP_LOW_BIT));
+    if ($urandom_range(7) == 0) begin
+      inject.bit_index = 10'($urandom_range(INJECT_BIT_LIMIT - 1, VA_W));
+    end else begin
+      inject.bit_index = 10'($urandom_range(VA_W - 1));
+    end
     idle(1);
   endtask
 
-  // A flipped word pushed, then popped, buried or restored over
+  // A flipped push from p2 or from a repair, then the failing entry popped,
+  // buried, restored over, or met again after a trip round the stack
   task automatic parity_case(bit first_cycle);
     int wait_cycles;
     if (!first_cycle) push(random_addr());
     arm(ARRAY_RSTACK);
     idle($urandom_range(2));
-    push(random_addr());
+    if ((checkpoints.size() != 0) && ($urandom_range(2) == 0)) begin
+      lth_rstack_repair_t r;
+      r.clear = 1'b0;
+      r.state = checkpoints[$];
+      r.op = make_op(1'b0, 1'b0);
+      // The restore's own write takes no flip
+      step(1'b0, make_op(1'b0, 1'b0), 1'b1, r);
+      r.op = make_op(1'b1, 1'b0);
+      step(1'b1, make_op(1'b1, 1'b0), 1'b1, r);
+    end else begin
+      push(random_addr());
+    end
     wait_cycles = 0;
     while (inject.arm && (wait_cycles < 8)) begin
       idle(1);
       wait_cycles++;
     end
     if (inject.arm) begin
-      fail("injection still armed after the write");
+      fail("injection still armed after the push");
       inject.arm = 1'b0;
     end
+
     case ($urandom_range(
-        3
+        4
     ))
       0: begin
         pop();
@@ -452,6 +453,10 @@ module tb_lth_rstack;
         r.op = make_op(1'b0, 1'b0);
         step(1'b0, make_op(1'b0, 1'b0), 1'b1, r);
         pop();
+      end
+      3: begin
+        repeat (RSTACK_DEPTH + 1) pop();
+        idle(1);
       end
       default: begin
         idle(3);
@@ -539,7 +544,6 @@ module tb_lth_rstack;
     cycle = 0;
     drop_arm = 1'b0;
     armed_before = 1'b0;
-    reset_top_seen = 1'b0;
     inject = '0;
     op_valid_p2 = 1'b0;
     op_p2 = '0;
