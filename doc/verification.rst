@@ -31,7 +31,7 @@ What is run
        fill in flight, poison and its RAS count, squashes), ITLB (with
        parity errors from injection and from backdoor flips at every bit),
        RAS register bank, predecode, decoder, micro-op queue, BTB, TAGE with
-       the indirect predictor, and the reference model's cross-check of the
+       the indirect predictor, the return stack, and the reference model's cross-check of the
        decoder, the RVC expander and the fetch-block checker over every
        halfword and a few million 32-bit words.
    * - ``make test-unit`` (``dv/unit/uop_cache``)
@@ -64,7 +64,8 @@ What is run
        reach a steady state with no back-end mispredict, deep recursion
        must overflow the return stack and mispredict a return after it,
        indirect jumps must be predicted by the indirect predictor, a
-       one-bank loop must never give prediction cycles up to updates, and
+       one-bank loop must never give prediction cycles up to updates, the
+       overrides must stay within their budget on the kernels, and
        single-bit errors injected into every predictor array must leave the
        committed stream unchanged.
    * - ``make mutants``
@@ -76,7 +77,7 @@ What is run
        their planted fault (not in CI).
 
 Predictor unit testbenches
-===================
+==========================
 
 The BTB and TAGE testbenches compare every output in every cycle with a
 cycle-exact model of the unit, written from the unit's own document. The
@@ -110,7 +111,32 @@ each reset allocates into each of the six tables and looks the block up
 again under the same history, which must find the new row as provider. The
 indirect predictor is looked up with every block and trained on blocks with
 cycling or history-dependent targets. A lookup often falls in the cycle of a
-repair, and the model then indexes it with the repaired history.
+repair, and the model then indexes it with the repaired history. The
+testbench checks ``tage_pred_lookup_hist_p0`` in every cycle and hands it to
+the indirect predictor, as the predictor top does. A directed pass after
+each reset builds the history from known bits: 30 on the correct path, 10 on
+a wrong one, and then a repair to the 30-bit checkpoint that pushes 0 for a
+not-taken slot 0 and 1 for the redirecting slot 1. The lookup in the repair
+cycle must use the 32-bit history, computed from the bits and not by the
+model, and a row allocated in table 6 under that history must answer it.
+A cleared repair with two bits follows.
+
+``dv/unit/rstack`` plays the predictor top of the return stack and checks
+the top entry, its valid bit and the checkpoint in every cycle against a
+model written from the architecture document. A failing pop must be
+reported in the next cycle with the popped entry as location, and the
+injection done must pulse in the cycle after the flipped push. The cases
+are calls far past the 32 entries followed by their returns and by a
+mispredicted return repaired from a checkpoint taken halfway, restores
+from checkpoints the unit showed (and from made-up ones) after arbitrary
+pushes and pops, a restore with its own push or pop and with a p2
+operation in the same cycle, clears, and an operation with both bits set.
+The stack has no backdoor, so parity errors come from injections through
+the port, at address bits and past the word, into pushes from p2 and from
+a repair. The failing entry is then popped, buried under a push, restored
+over, or met again after 32 pops. Resets arrive in mid-cycle under
+traffic, and the first cycle after each carries a push, a repair or an
+injection arm. Each seed runs 200,000 cycles.
 
 ``dv/unit/bpu_repair`` drives ``lth_bpu_repair``, the part of the predictor
 top that finds a cut block's history bits and return-stack operation, with
@@ -118,7 +144,23 @@ the architecture's examples of the repair rule and a few more (a branch the
 BTB did not know, a transfer in slot 1, compressed branches, a third
 conditional branch, calls and returns). Its expected values are written
 from that rule.
-=======
+
+Override budget
+===============
+
+On the delivery kernels the p2 and p3 overrides may cost at most 0.18
+cycles per taken branch. ``override_budget`` runs ``kernel_alu``,
+``kernel_mixed`` and ``kernel_norvc`` as ``delivery_upc`` does and counts
+overrides in the same steady-state window, from the third pass of the loop
+head to its last pass. A cycle with ``fag_recovery_override_valid`` in
+``lth_ifu`` counts 3 cycles when ``fag_pred_override_p3`` is also asserted
+and 2 otherwise. An override that meets a taken back-end redirect or a
+fetch-side correction (``predecode_recovery_fix_valid_f4``) in its cycle
+loses arbitration and is not counted. The sum is divided by the taken
+transfers of the committed path in the window, which are trace steps whose
+next step does not start right after them. The test prints the figure as
+``override_bubbles_per_taken`` and fails above 0.18 or when the window has
+no taken transfer.
 RAS register bank and ITLB parity
 =================================
 

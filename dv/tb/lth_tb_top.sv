@@ -85,6 +85,39 @@ module lth_tb_top;
     end
   end
 
+  // Overrides in the same window, p3 ones apart. One that meets a back-end
+  // redirect or a fetch-side correction loses and costs nothing of its own.
+  localparam real OVERRIDE_BUDGET = 0.18;
+  localparam int unsigned P2_OVERRIDE_BUBBLES = 2;
+  localparam int unsigned P3_OVERRIDE_BUBBLES = 3;
+  bit override_check;
+  int unsigned steady_p2_overrides = 0;
+  int unsigned steady_p3_overrides = 0;
+  int unsigned steady_lost_overrides = 0;
+
+  always @(posedge clk) begin
+    if (u_backend.steady_first_seen && !u_backend.steady_last_seen &&
+        u_dut.fag_recovery_override_valid) begin
+      if ((u_dut.be_ifu_redirect_valid && u_dut.ifu_be_redirect_ready) ||
+          u_dut.predecode_recovery_fix_valid_f4)
+        steady_lost_overrides++;
+      else if (u_dut.fag_pred_override_p3) steady_p3_overrides++;
+      else steady_p2_overrides++;
+    end
+  end
+
+  // Taken transfers of the committed path between two trace steps
+  function automatic int unsigned taken_between(int first, int last);
+    int unsigned taken;
+    taken = 0;
+    for (int index = first; index < last; index++) begin
+      if (trace_steps[index].kind == STEP_INST && index + 1 < trace_steps.size() &&
+          trace_steps[index+1].pc != trace_steps[index].pc + (trace_steps[index].rvc ? 64'd2 : 64'd4))
+        taken++;
+    end
+    return taken;
+  endfunction
+
   // Predictor parity: one-shot injections into a random predictor array,
   // forced onto the register bank's injection output so that no APB
   // sequence is needed. Each is held until the array reports it written.
@@ -321,6 +354,22 @@ module lth_tb_top;
                  1000.0 * real'(u_backend.steady_mispredict_count) / real'(delivered));
         $display("MEASURE steady_update_holds %s %0d (updates dropped %0d)", program_name,
                  steady_update_holds, steady_update_drops);
+        begin
+          int unsigned taken;
+          real bubbles;
+          taken = taken_between(u_backend.steady_first_step, u_backend.steady_last_step);
+          bubbles = real'(P2_OVERRIDE_BUBBLES * steady_p2_overrides +
+                          P3_OVERRIDE_BUBBLES * steady_p3_overrides);
+          $display(
+              "MEASURE override_bubbles_per_taken %s %0.3f (%0d p2 and %0d p3 overrides, %0d lost, %0d taken)",
+              program_name, taken != 0 ? bubbles / real'(taken) : 0.0, steady_p2_overrides,
+              steady_p3_overrides, steady_lost_overrides, taken);
+          if (override_check && taken == 0) tb_error("no taken branch in the steady state");
+          if (override_check && taken != 0 && bubbles > OVERRIDE_BUDGET * real'(taken)) begin
+            tb_error($sformatf("overrides cost %0.3f cycles per taken branch, budget %0.2f",
+                               bubbles / real'(taken), OVERRIDE_BUDGET));
+          end
+        end
         if (max_steady_update_holds >= 0 && steady_update_holds > max_steady_update_holds) begin
           tb_error($sformatf("prediction gave up %0d cycles to updates in the steady state",
                              steady_update_holds));
@@ -382,6 +431,7 @@ module lth_tb_top;
     seed = arg_int("seed", 1);
     max_steady_update_holds = arg_int("max_steady_update_holds", -1);
     delivery_check = arg_int("delivery_check", 1) != 0;
+    override_check = arg_int("override_check", 0) != 0;
     pred_inject_permille = arg_int("pred_inject_permille", 0);
     if (pred_inject_permille > 0) force u_dut.ras_all_inject = pred_inject;
     void'($urandom(seed));

@@ -202,6 +202,22 @@ package lth_tage_ref_pkg;
       push(r.push);
     endfunction
 
+    // History the lookup of a cycle indexes with: the register, or in a
+    // repair cycle the state the repair leaves
+    function lth_ghist_state_t lookup_hist(logic repair_valid, lth_ghist_repair_t r);
+      logic [GHIST_LEN-1:0] saved_buffer;
+      lth_ghist_state_t saved_hist;
+      lth_ghist_state_t result;
+      if (!repair_valid) return hist;
+      saved_buffer = buffer;
+      saved_hist   = hist;
+      repair(r);
+      result = hist;
+      buffer = saved_buffer;
+      hist   = saved_hist;
+      return result;
+    endfunction
+
     // Lookup against the arrays as they stand, with the update plan
     function void lookup(logic [VA_W-1:0] pc, lth_ghist_state_t h, output lth_tage_resp_t resp,
                          output logic err_valid, output lth_err_report_t err);

@@ -68,6 +68,9 @@ module tb_lth_tage;
     COV_MISPREDICT,
     COV_DIRECTED_ALLOCATION,
     COV_INJECT_ARMED_IN_WALK,
+    COV_LOOKUP_REPAIRED,
+    COV_DIRECTED_RESTART_LOOKUP,
+    COV_DIRECTED_REPAIR_TWO_BITS,
     COV_COUNT
   } cov_e;
 
@@ -79,6 +82,7 @@ module tb_lth_tage;
   logic resp_valid_p2;
   lth_tage_resp_t resp_p2;
   lth_ghist_state_t hist;
+  lth_ghist_state_t lookup_hist_p0;
   logic push_valid_p2;
   lth_hist_push_t push_p2;
   logic repair_valid;
@@ -112,6 +116,7 @@ module tb_lth_tage;
       .tage_pred_resp_valid_p2     (resp_valid_p2),
       .tage_pred_resp_p2           (resp_p2),
       .tage_pred_hist              (hist),
+      .tage_pred_lookup_hist_p0    (lookup_hist_p0),
       .pred_tage_hist_push_valid_p2(push_valid_p2),
       .pred_tage_hist_push_p2      (push_p2),
       .pred_tage_repair_valid      (repair_valid),
@@ -445,7 +450,7 @@ module tb_lth_tage;
     // p0 lookup of the next block
     lookup_now = ($urandom_range(9) < 8) || force_lookup;
     req_valid_p0 = lookup_now;
-    it_req_hist = model.hist;
+    it_req_hist = model.lookup_hist(repair_valid, repair);
     req_pc_p0 = lookup_now ? blocks[position].pc : VA_W'({$urandom, $urandom});
     if (lookup_now) begin
       lookup_t look;
@@ -453,7 +458,7 @@ module tb_lth_tage;
       look.block = position;
       look.iteration = iteration;
       look.pc = blocks[position].pc;
-      look.hist = model.hist;
+      look.hist = it_req_hist;
       inflight.push_back(look);
       if (!init_done) cov[COV_LOOKUP_BEFORE_INIT]++;
       position++;
@@ -595,6 +600,17 @@ module tb_lth_tage;
   // Outputs that may follow this cycle's inputs
   task automatic check_handshakes();
     bit expected_done;
+    lth_ghist_state_t expected_lookup;
+    expected_lookup = model.lookup_hist(repair_valid, repair);
+    if (lookup_hist_p0 !== expected_lookup) begin
+      fail($sformatf(
+           "lookup history %p, expected %p (repair %b)",
+           lookup_hist_p0,
+           expected_lookup,
+           repair_valid
+           ));
+    end
+    if (repair_valid && (expected_lookup != model.hist)) cov[COV_LOOKUP_REPAIRED]++;
     if (update_ready !== model.init_done()) begin
       fail($sformatf("update ready %b, expected %b", update_ready, model.init_done()));
     end
@@ -754,6 +770,155 @@ module tb_lth_tage;
     new_program();
   endtask
 
+  // History made of known bits pushed since a clear, oldest first
+  function automatic lth_ghist_state_t history_of(bit bits[$]);
+    lth_ghist_state_t h;
+    h = '0;
+    h.ptr = GHIST_PTR_W'(bits.size());
+    for (int k = 0; k < TAGE_TABLES; k++) begin
+      for (int i = 0; (i < HIST_LENGTH[k]) && (i < bits.size()); i++) begin
+        h.fold_idx[k][i%TAGE_FOLD_IDX_W] ^= bits[bits.size()-1-i];
+        h.fold_tag[k][i%TAGE_FOLD_TAG_W] ^= bits[bits.size()-1-i];
+      end
+    end
+    return h;
+  endfunction
+
+  // One directed cycle with any of a lookup, a p2 push and a repair, and
+  // the lookup history it must use when one is given
+  task automatic directed_step(
+      bit lookup, logic [VA_W-1:0] pc, bit push_now, lth_hist_push_t push_bits, bit repair_now,
+      lth_ghist_repair_t repair_bits, bit check_lookup, lth_ghist_state_t expected_lookup);
+    check_registered();
+    drive_idle();
+    push_valid_p2 = push_now;
+    push_p2 = push_bits;
+    repair_valid = repair_now;
+    repair = repair_bits;
+    it_req_hist = model.lookup_hist(repair_now, repair_bits);
+    if (lookup) begin
+      lookup_t look;
+      look.epoch = -1;
+      look.block = 0;
+      look.iteration = 0;
+      look.pc = pc;
+      look.hist = it_req_hist;
+      inflight.push_back(look);
+      req_valid_p0 = 1'b1;
+      req_pc_p0 = pc;
+    end
+    #1;
+    if (check_lookup && (lookup_hist_p0 !== expected_lookup)) begin
+      fail($sformatf(
+           "lookup history %p in the repair cycle, expected %p", lookup_hist_p0, expected_lookup));
+    end
+    check_handshakes();
+    @(posedge clk);
+    clock_edge();
+    cycle++;
+    @(negedge clk);
+  endtask
+
+  function automatic lth_hist_push_t random_two_bits();
+    lth_hist_push_t bits;
+    bits.count = 2'd2;
+    bits.taken = BTB_SLOTS'($urandom);
+    return bits;
+  endfunction
+
+  // The restart lookup after a redirect indexes with the repaired history,
+  // and the repair pushes both conditional slots of the cut block. The
+  // register holds 40 bits, the checkpoint 30, and the redirect is at slot
+  // 1 of a block whose slot 0 was not taken, so the repair pushes 0 then 1.
+  // A row allocated in table 6 under the repaired history must provide the
+  // restart lookup's answer.
+  task automatic directed_repair();
+    bit bits[$];
+    lth_ghist_state_t checkpoint;
+    lth_ghist_state_t repaired;
+    lth_ghist_repair_t r;
+    lth_hist_push_t two;
+    lth_tage_update_t u;
+    logic [VA_W-1:0] pc;
+    commits.delete();
+    it_commits.delete();
+    update_wait = 0;
+    it_update_wait = 0;
+    repeat (3) directed_cycle(1'b0, '0);
+
+    // Cleared history, then 30 correct-path bits and 10 wrong-path bits
+    r = '0;
+    r.clear = 1'b1;
+    directed_step(1'b0, '0, 1'b0, '0, 1'b1, r, 1'b1, '0);
+    bits.delete();
+    repeat (15) begin
+      two = random_two_bits();
+      bits.push_back(two.taken[0]);
+      bits.push_back(two.taken[1]);
+      directed_step(1'b0, '0, 1'b1, two, 1'b0, '0, 1'b0, '0);
+    end
+    checkpoint = history_of(bits);
+    if (hist !== checkpoint)
+      fail($sformatf("history %p after 30 bits, expected %p", hist, checkpoint));
+    repeat (5) directed_step(1'b0, '0, 1'b1, random_two_bits(), 1'b0, '0, 1'b0, '0);
+
+    // Slot 0 not taken, slot 1 taken
+    two.count = 2'd2;
+    two.taken = 2'b10;
+    r.clear = 1'b0;
+    r.state = checkpoint;
+    r.push = two;
+    bits.push_back(1'b0);
+    bits.push_back(1'b1);
+    repaired = history_of(bits);
+
+    pc = random_pc();
+    u = '0;
+    u.start_va = pc;
+    u.hist = repaired;
+    u.br_valid = 2'b01;
+    u.taken = 2'b01;
+    u.mispredict = 2'b01;
+    u.keep = 1'b1;
+    u.meta[META_BIM_CTR+:4] = 4'b0101;
+    u.meta[META_VICTIM+:3] = 3'(TAGE_TABLES);
+    u.meta[META_VICTIM_ALLOCATE] = 1'b1;
+    u.meta[META_VICTIM_INDEX+:TABLE_ROW_BITS] =
+        table_row_index(pc, repaired.fold_idx[TAGE_TABLES-1]);
+    u.meta[META_VICTIM_IMAGE+ROW_TAG+:TAG_W] = table_tag(pc, repaired.fold_tag[TAGE_TABLES-1]);
+    commits.push_back(u);
+    while (commits.size() != 0) directed_cycle(1'b0, '0);
+
+    // Restart lookup in the repair cycle, next to a p2 push the repair overrides
+    directed_step(1'b1, pc, 1'b1, random_two_bits(), 1'b1, r, 1'b1, repaired);
+    cov[COV_DIRECTED_REPAIR_TWO_BITS]++;
+    if (hist !== repaired)
+      fail($sformatf("history %p after the repair, expected %p", hist, repaired));
+    directed_cycle(1'b0, '0);
+    if (!resp_valid_p2 || (resp_p2.meta[META_PROVIDER+:3] != 3'(TAGE_TABLES))) begin
+      fail($sformatf(
+           "restart lookup answered by table %0d, the row was allocated in table %0d",
+           resp_p2.meta[META_PROVIDER+:3],
+           TAGE_TABLES
+           ));
+    end
+    cov[COV_DIRECTED_RESTART_LOOKUP]++;
+
+    // A cleared checkpoint with both bits pushed on top
+    two = random_two_bits();
+    r = '0;
+    r.clear = 1'b1;
+    r.state = checkpoint;
+    r.push = two;
+    bits.delete();
+    bits.push_back(two.taken[0]);
+    bits.push_back(two.taken[1]);
+    directed_step(1'b1, pc, 1'b0, '0, 1'b1, r, 1'b1, history_of(bits));
+    if (hist !== history_of(bits)) fail("history after a cleared repair of two bits");
+    repeat (3) directed_cycle(1'b0, '0);
+    new_program();
+  endtask
+
   task automatic apply_reset(int cycles);
     rst_n = 1'b0;
     drive_idle();
@@ -797,6 +962,7 @@ module tb_lth_tage;
     while (cycle < int'(cycles)) begin
       if ((cycle % 6000) == 5999) new_program();
       if ((cycle % RESET_PERIOD) == 3000) directed_allocation();
+      if ((cycle % RESET_PERIOD) == 9000) directed_repair();
 
       // Reset in mid-traffic, then a lookup in the first cycle after it
       if ((cycle % RESET_PERIOD) == RESET_PERIOD - 1) begin

@@ -141,6 +141,7 @@ committed traces).
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured (the micro-op cache is not connected) | |
 | Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.97 (kernel_alu), 1.98 (kernel_mixed), 3.30 (kernel_norvc), I-cache path only | `make top-delivery_upc` |
 | Back-end mispredicts per 1,000 instructions, whole run (after the second pass) | none after the second pass | 0.19 (0.00) kernel_alu, 6.64 (0.00) kernel_mixed, 2.50 (0.00) kernel_norvc | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
+| Override cost per taken branch on loop kernels, steady state | at most 0.18 cycles | 4.08 (kernel_alu), 4.06 (kernel_mixed), 0.08 (kernel_norvc) | `make top-override_budget` |
 | Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (10 updates dropped, 3.58 micro-ops a cycle) | `make top-bank_loop` |
 | Error recovery, ITLB (APB injection) | one L2 round trip + 60 cycles (80) | 58 cycles worst on seed 1 (63 over seeds 1 to 8) | `make top-itlb_inject_apb` |
 | Error recovery, ITLB (backdoor flips) | one L2 round trip + 60 cycles (80) | 48 cycles worst on seed 1 (66 over seeds 1 to 6) | `make top-itlb_inject_backdoor` |
@@ -207,9 +208,10 @@ committed traces).
   of a slot-0 branch the prediction already held, so a conditional branch
   is entered in the BTB only once it has been taken or mispredicted.
 - kernel_alu and kernel_mixed need 160 and 256 micro-BTB entries a pass
-  (kernel_norvc 64), more than its 64, so most of their taken branches miss
-  in it and pay a p2 override. The overrides' cost per taken branch is not
-  measured on its own.
+  (kernel_norvc 64), more than its 64, so most of their blocks miss in it
+  and pay a p2 override. The overrides cost 4.08 (kernel_alu) and 4.06
+  (kernel_mixed) cycles per taken branch against a budget of 0.18, and
+  `override_budget` fails on both (listed in `dv/tests/known_failures.txt`).
 - A tight loop is predicted from the micro-BTB and level 2 for several
   iterations before its first commit-time update lands: `bank_loop` sees one
   back-end mispredict in the third iteration, which the kernels' two-pass
@@ -247,8 +249,8 @@ committed traces).
   was last synthesized, before the predictors. In `lth_bpu` alone the
   worst path is the repair, from the cut position through the per-entry
   table and the return-address add into the return stack.
-- `lth_bpu` and `lth_rstack` have no unit testbench and no mutant rows yet;
-  they are covered by the top-level tests.
+- `lth_bpu` has no mutant rows, and of its parts only `lth_bpu_repair` has
+  a unit testbench. The rest is covered by the top-level tests.
 - The micro-op queue's order check tells a squash one whole FTQ length away
   from the expected block apart by the expected block's cut bit; it has no
   pointer to the FTQ head.
