@@ -135,8 +135,9 @@ Plan review
      - High
      - The micro-BTB also holds blocks whose fall-through is not start+32,
        and the overrides may cost at most 0.18 cycles per taken branch.
-     - ``predict_kernel_*`` and ``delivery_upc`` top-level tests. The
-       override cost per taken branch is not measured on its own.
+     - ``predict_kernel_*``, ``delivery_upc`` and ``override_budget``
+       top-level tests. ``override_budget`` fails on kernel_alu and
+       kernel_mixed, whose blocks outnumber the micro-BTB's 64 entries.
    * - R13
      - I-cache data fills eight 256x256 macros with no room for parity, a
        37-bit tag does not fit a 34-bit macro, and micro-op cache tags

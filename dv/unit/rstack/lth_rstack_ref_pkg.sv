@@ -1,5 +1,8 @@
 // Reference model of lth_rstack
 
+// The testbench reads the class members directly
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off DECLFILENAME */
 package lth_rstack_ref_pkg;
   import lth_pkg::*;
 
