@@ -3,11 +3,10 @@
 // The direction bits sit in a circular buffer behind a pointer, and each
 // tagged table keeps two folds that are updated bit by bit as blocks push
 // their outcome at p2. A repair reloads the pointer and folds from a
-// checkpoint (or clears everything) and then pushes the redirecting
-// instruction's own bits, which is exact while the buffer still holds the
-// checkpoint's older bits. A lookup in the cycle of a repair already
-// indexes with the repaired state, which the register only holds a cycle
-// later.
+// checkpoint (or clears everything) and then pushes the cut block's bits,
+// which is exact while the buffer still holds the checkpoint's older bits.
+// A lookup in the cycle of a repair already indexes with the repaired state,
+// which the register only holds a cycle later.
 module lth_ghist
   import lth_pkg::*;
   import lth_tage_pkg::*;
