@@ -245,8 +245,9 @@ committed traces).
   arbitration register. The two unit runs time each side alone with the
   flow's port budgets, and the whole path has not been timed since the top
   was last synthesized, before the predictors. In `lth_bpu` alone the
-  worst path is the repair, from the cut position through the per-entry
-  table and the return-address add into the return stack.
+  worst path runs from the level-1 BTB read to the p2 answer port (122.0 ps
+  at the slow corner), and the repair keeps 186.1 ps into the return stack
+  and 540.8 ps into the TAGE and ITTAGE RAM addresses.
 - `lth_bpu` and `lth_rstack` have no unit testbench and no mutant rows yet;
   they are covered by the top-level tests.
 - The micro-op queue's order check tells a squash one whole FTQ length away
