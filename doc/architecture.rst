@@ -403,7 +403,10 @@ An armed injection of class ``ARRAY_RSTACK`` flips one address bit (bit
 index 0 to 47) of the next push, from p2 or from a repair, and done pulses
 in the cycle after that push. A bit index of 48 or more flips nothing, so
 the parity bit itself cannot be flipped, and the restore's write takes no
-injection. The stack has no testbench backdoor.
+injection. The stack has no backdoor function. A testbench can flip a
+stored bit by writing the flops below the ``lth_ifu`` instance directly,
+``u_bpu.u_rstack.addr_q[i]`` (address) and ``u_bpu.u_rstack.parity_q[i]``,
+and ``u_bpu.u_rstack.valid_q[i]`` tells whether entry i is in use.
 
 Note that the checkpoint carries no valid bit, so a repair marks the
 restored entry valid even when it was empty at the checkpoint, and the
