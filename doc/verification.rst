@@ -131,10 +131,11 @@ mispredicted return repaired from a checkpoint taken halfway, restores
 from checkpoints the unit showed (and from made-up ones) after arbitrary
 pushes and pops, a restore with its own push or pop and with a p2
 operation in the same cycle, clears, and an operation with both bits set.
-The stack has no backdoor, so parity errors come from injections through
-the port, at address bits and past the word, into pushes from p2 and from
-a repair. The failing entry is then popped, buried under a push, restored
-over, or met again after 32 pops. Resets arrive in mid-cycle under
+Parity errors come from injections through the port, at address bits and
+past the word, into pushes from p2 and from a repair, and from address and
+parity flops flipped in place a few entries below the top. The failing
+entry is then popped, buried under a push, restored over, or met again
+after 32 pops. Resets arrive in mid-cycle under
 traffic, and the first cycle after each carries a push, a repair or an
 injection arm. Each seed runs 200,000 cycles.
 

@@ -91,6 +91,13 @@ package lth_rstack_ref_pkg;
       void'(apply_op(r.op));
     endfunction
 
+    // A stored bit flipped in place: every single flip toggles the parity
+    // check, and an address bit also changes the address
+    function void flip_stored(logic [RSTACK_PTR_W-1:0] index, bit parity_bit, int bit_index);
+      if (!parity_bit) addr[index][bit_index] = !addr[index][bit_index];
+      bad[index] = !bad[index];
+    endfunction
+
     function bit top_valid();
       return valid[top] && !bad[top];
     endfunction

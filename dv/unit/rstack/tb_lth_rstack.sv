@@ -34,6 +34,8 @@ module tb_lth_rstack;
     COV_FLIP_BY_REPAIR,
     COV_FLIP_PAST_WORD,
     COV_PUSH_AND_POP,
+    COV_BACKDOOR_ADDRESS,
+    COV_BACKDOOR_PARITY,
     COV_COUNT
   } cov_e;
 
@@ -60,7 +62,9 @@ module tb_lth_rstack;
       "first_cycle_arm",
       "flip_by_repair",
       "flip_past_word",
-      "push_and_pop"
+      "push_and_pop",
+      "backdoor_address",
+      "backdoor_parity"
   };
 
   // A report the error port owes for a pop
@@ -465,6 +469,37 @@ module tb_lth_rstack;
     endcase
   endtask
 
+  // Bits flipped in place below the top, then met by pops, and now and then
+  // restored over first
+  task automatic backdoor_case();
+    int depth;
+    logic [RSTACK_PTR_W-1:0] index;
+    bit parity_bit;
+    int bit_index;
+    repeat (6) push(random_addr());
+    depth = $urandom_range(4, 1);
+    index = model.top - RSTACK_PTR_W'(depth);
+    parity_bit = ($urandom_range(5) == 0);
+    bit_index = $urandom_range(VA_W - 1);
+    if (parity_bit) begin
+      u_dut.parity_q[index] = !u_dut.parity_q[index];
+      cov[COV_BACKDOOR_PARITY]++;
+    end else begin
+      u_dut.addr_q[index][bit_index] = !u_dut.addr_q[index][bit_index];
+      cov[COV_BACKDOOR_ADDRESS]++;
+    end
+    model.flip_stored(index, parity_bit, bit_index);
+    if ($urandom_range(3) == 0) begin
+      lth_rstack_repair_t r;
+      r.clear = 1'b0;
+      r.state.top = index;
+      r.state.top_entry = random_addr();
+      r.op = make_op(1'b0, 1'b0);
+      step(1'b0, make_op(1'b0, 1'b0), 1'b1, r);
+    end
+    repeat (depth + 2) pop();
+  endtask
+
   // Armed and cancelled before any write, then armed for another class
   task automatic inject_cancel_case();
     arm(ARRAY_RSTACK);
@@ -560,6 +595,7 @@ module tb_lth_rstack;
     restore_after_sequence();
     parity_case(1'b0);
     inject_cancel_case();
+    backdoor_case();
     reset_case(1'b1);
 
     while (cycle < cycle_limit) begin
@@ -571,6 +607,7 @@ module tb_lth_rstack;
         3, 4: parity_case(1'b0);
         5: inject_cancel_case();
         6: reset_case(1'b1);
+        11, 12: backdoor_case();
         7, 8: random_traffic($urandom_range(200, 20), 80, 2);
         9, 10: random_traffic($urandom_range(200, 20), 20, 2);
         default: random_traffic($urandom_range(100, 10), 50, 8);
