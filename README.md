@@ -147,7 +147,7 @@ committed traces).
 | Error recovery, ITLB (backdoor flips) | one L2 round trip + 60 cycles (80) | 48 cycles worst on seed 1 (66 over seeds 1 to 6) | `make top-itlb_inject_backdoor` |
 | Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
 | Top-level tests | all pass | 41 of 43 pass on seed 1; delivery_upc and override_budget fail on missed figures (listed below) | `make test-top` |
-| Mutants | all killed or proved equivalent | 28 of 30 killed, 2 waived (the return stack's M29 and M30 run alone) | `make mutants` |
+| Mutants | all killed or proved equivalent | 28 of 30 killed, 2 waived | `make mutants` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros), measured before the micro-op queue's output lanes were registered and before the predictors were added | `make synth` |
 | Setup slack, fetch address generation with the micro-BTB alone, slow corner, before placement | no negative slack at 2,500 ps | +80.9 ps (41,463 cells) | `make synth-fag` |
