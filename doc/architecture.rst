@@ -479,7 +479,8 @@ offset 8 in slot 1, both 4 bytes long:
    * - Exception at the beq
      - 0
      - None
-   * - The same redirects after a level-1 BTB miss (no slots)
+   * - The same redirects after a level-1 BTB miss that p3 did not
+       override (no slots)
      - as above
      - Only the redirecting branch's own bit, if it is conditional
    * - Predecode correction: a JAL at offset 12 the prediction missed
