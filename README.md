@@ -237,6 +237,20 @@ committed traces).
   redirect that arrives while more than 4 records wait loses a cycle.
 - The per-entry note that the update reads has parity but no error report;
   a failing note skips that block's update.
+- The 64-entry micro-BTB cannot hold the kernels' blocks, so nearly every
+  block of kernel_alu and kernel_mixed misses and pays a p2 override. Each
+  12-instruction body needs two entries there: its first block ends after 8
+  instructions but before start+32 because of compressed code, and its second
+  ends at the taken jump. That is 320 entries a pass for kernel_alu and 256
+  for kernel_mixed, which round-robin replacement over 64 entries turns into
+  no hits at all. kernel_norvc needs one entry a body (64) and passes. In a
+  build with 512 entries (not committed) the override cost falls to 0.69
+  (kernel_alu) and 0.56 (kernel_mixed) cycles per taken branch, and
+  delivery on kernel_alu rises from 1.97 to 3.11 micro-ops a cycle. The rest
+  is 120 p3 overrides from level-2 BTB hits on each kernel, which alone
+  cost 0.25 cycles per taken branch on kernel_alu. Meeting the 0.18 budget
+  needs a larger or differently organized micro-BTB, or kernels within its
+  reach.
 - The micro-BTB tag is the block start alone, without the fetch context, so
   after a context change it may predict another address space's block until
   the p2 answer overrides it.
