@@ -207,11 +207,10 @@ committed traces).
 - The BTB update knows the target only of the block's last instruction and
   of a slot-0 branch the prediction already held, so a conditional branch
   is entered in the BTB only once it has been taken or mispredicted.
-- kernel_alu and kernel_mixed need 160 and 256 micro-BTB entries a pass
-  (kernel_norvc 64), more than its 64, so most of their blocks miss in it
-  and pay a p2 override. The overrides cost 4.08 (kernel_alu) and 4.06
-  (kernel_mixed) cycles per taken branch against a budget of 0.18, and
+- The overrides cost 4.08 (kernel_alu) and 4.06 (kernel_mixed) cycles per
+  taken branch against a budget of 0.18 (kernel_norvc 0.08), so
   `override_budget` fails on both (listed in `dv/tests/known_failures.txt`).
+  The micro-BTB's size is the cause, as the item on its 64 entries explains.
 - A tight loop is predicted from the micro-BTB and level 2 for several
   iterations before its first commit-time update lands: `bank_loop` sees one
   back-end mispredict in the third iteration, which the kernels' two-pass
