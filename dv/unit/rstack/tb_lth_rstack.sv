@@ -273,19 +273,10 @@ module tb_lth_rstack;
     if (!inject.arm) model.flip_armed = 1'b0;
   endfunction
 
-  // One clock cycle: drive, check in mid-cycle, advance the model
-  task automatic step(bit op_valid_in, lth_rstack_op_t op_in, bit repair_valid_in,
-                      lth_rstack_repair_t repair_in);
-    op_valid_p2 = op_valid_in;
-    op_p2 = op_in;
-    repair_valid = repair_valid_in;
-    repair = repair_in;
-    if (drop_arm) begin
-      inject.arm = 1'b0;
-      drop_arm   = 1'b0;
-    end
-
-    @(negedge clk);
+  // Checks and the model, once a cycle in mid-cycle. They sit in one
+  // process rather than in the stepping task, because every call of a task
+  // is expanded in place and the build grew with each scenario.
+  always @(negedge clk) begin
     check_outputs();
     if (rst_n) begin
       lth_rstack_state_t seen;
@@ -296,10 +287,22 @@ module tb_lth_rstack;
     apply_inputs();
     check_reports();
     armed_before = inject.arm && (inject.array == ARRAY_RSTACK);
-
-    @(posedge clk);
     cycle++;
     if (cycle > cycle_limit + 100000) $fatal(1, "FAIL: watchdog at cycle %0d", cycle);
+  end
+
+  // One clock cycle of inputs
+  task automatic step(bit op_valid_in, lth_rstack_op_t op_in, bit repair_valid_in,
+                      lth_rstack_repair_t repair_in);
+    op_valid_p2 = op_valid_in;
+    op_p2 = op_in;
+    repair_valid = repair_valid_in;
+    repair = repair_in;
+    if (drop_arm) begin
+      inject.arm = 1'b0;
+      drop_arm   = 1'b0;
+    end
+    @(posedge clk);
     #1;
   endtask
 
@@ -521,7 +524,7 @@ module tb_lth_rstack;
 
   // Reset raised in mid-cycle under traffic, random inputs while it is low,
   // and an operation or a repair in the first cycle after it
-  task automatic reset_case(bit in_traffic);
+  task automatic reset_case(bit in_traffic, output bit arm_next);
     #1;
     rst_n = 1'b0;
     model.reset();
@@ -545,6 +548,7 @@ module tb_lth_rstack;
     #2;
     rst_n = 1'b1;
     #1;
+    arm_next = 1'b0;
     case ($urandom_range(
         3
     ))
@@ -555,7 +559,7 @@ module tb_lth_rstack;
       1: begin
         // An injection armed in the first cycle is a rising edge like any other
         cov[COV_FIRST_CYCLE_ARM]++;
-        parity_case(1'b1);
+        arm_next = 1'b1;
       end
       default: begin
         cov[COV_FIRST_CYCLE_OP]++;
@@ -566,6 +570,58 @@ module tb_lth_rstack;
 
   // Sequence
   // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    SC_RESET,
+    SC_DEEP,
+    SC_RESTORE,
+    SC_PARITY,
+    SC_CANCEL,
+    SC_BACKDOOR,
+    SC_TRAFFIC
+  } scenario_e;
+
+  scenario_e plan[$];
+  bit first_cycle_arm;
+  int traffic_cycles;
+  int traffic_push_pct;
+  int traffic_repair_pct;
+
+  // Random traffic is mostly calls, mostly returns, or mixed with repairs
+  function automatic scenario_e pick_scenario();
+    case ($urandom_range(
+        19
+    ))
+      0: return SC_DEEP;
+      1, 2: return SC_RESTORE;
+      3, 4: return SC_PARITY;
+      5: return SC_CANCEL;
+      6: return SC_RESET;
+      7, 8: return SC_BACKDOOR;
+      default: begin
+        case ($urandom_range(
+            4
+        ))
+          0, 1: begin
+            traffic_cycles = $urandom_range(200, 20);
+            traffic_push_pct = 80;
+            traffic_repair_pct = 2;
+          end
+          2, 3: begin
+            traffic_cycles = $urandom_range(200, 20);
+            traffic_push_pct = 20;
+            traffic_repair_pct = 2;
+          end
+          default: begin
+            traffic_cycles = $urandom_range(100, 10);
+            traffic_push_pct = 50;
+            traffic_repair_pct = 8;
+          end
+        endcase
+        return SC_TRAFFIC;
+      end
+    endcase
+  endfunction
 
   initial begin
     int seed;
@@ -588,29 +644,27 @@ module tb_lth_rstack;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1;
-    reset_case(1'b0);
 
-    // Directed cases first, then random traffic with them mixed in
-    deep_recursion();
-    restore_after_sequence();
-    parity_case(1'b0);
-    inject_cancel_case();
-    backdoor_case();
-    reset_case(1'b1);
-
-    while (cycle < cycle_limit) begin
-      case ($urandom_range(
-          19
-      ))
-        0: deep_recursion();
-        1, 2: restore_after_sequence();
-        3, 4: parity_case(1'b0);
-        5: inject_cancel_case();
-        6: reset_case(1'b1);
-        11, 12: backdoor_case();
-        7, 8: random_traffic($urandom_range(200, 20), 80, 2);
-        9, 10: random_traffic($urandom_range(200, 20), 20, 2);
-        default: random_traffic($urandom_range(100, 10), 50, 8);
+    // Directed cases first, then random traffic with them mixed in. Each
+    // scenario is called from one place only, to keep the build small.
+    plan = '{SC_RESET, SC_DEEP, SC_RESTORE, SC_PARITY, SC_CANCEL, SC_BACKDOOR, SC_RESET};
+    first_cycle_arm = 1'b0;
+    while ((plan.size() != 0) || first_cycle_arm || (cycle < cycle_limit)) begin
+      scenario_e next;
+      if (first_cycle_arm) next = SC_PARITY;
+      else if (plan.size() != 0) next = plan.pop_front();
+      else next = pick_scenario();
+      case (next)
+        SC_RESET: reset_case(cycle > 10, first_cycle_arm);
+        SC_DEEP: deep_recursion();
+        SC_RESTORE: restore_after_sequence();
+        SC_PARITY: begin
+          parity_case(first_cycle_arm);
+          first_cycle_arm = 1'b0;
+        end
+        SC_CANCEL: inject_cancel_case();
+        SC_BACKDOOR: backdoor_case();
+        default: random_traffic(traffic_cycles, traffic_push_pct, traffic_repair_pct);
       endcase
     end
 
