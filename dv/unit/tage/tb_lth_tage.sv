@@ -604,7 +604,7 @@ module tb_lth_tage;
     expected_lookup = model.lookup_hist(repair_valid, repair);
     if (lookup_hist_p0 !== expected_lookup) begin
       fail($sformatf(
-           "lookup history %p, expected %p (repair %b)",
+           "lookup history %h, expected %h (repair %b)",
            lookup_hist_p0,
            expected_lookup,
            repair_valid
@@ -810,7 +810,7 @@ module tb_lth_tage;
     #1;
     if (check_lookup && (lookup_hist_p0 !== expected_lookup)) begin
       fail($sformatf(
-           "lookup history %p in the repair cycle, expected %p", lookup_hist_p0, expected_lookup));
+           "lookup history %h in the repair cycle, expected %h", lookup_hist_p0, expected_lookup));
     end
     check_handshakes();
     @(posedge clk);
@@ -826,53 +826,114 @@ module tb_lth_tage;
     return bits;
   endfunction
 
+  // One step of a directed history sequence and what to check after it
+  typedef struct {
+    bit lookup;
+    logic [VA_W-1:0] pc;
+    bit push_now;
+    lth_hist_push_t push_bits;
+    bit repair_now;
+    lth_ghist_repair_t repair_bits;
+    bit check_lookup;
+    lth_ghist_state_t expected_lookup;
+    bit check_hist;
+    lth_ghist_state_t expected_hist;
+    bit check_provider;
+  } history_step_t;
+
+  history_step_t history_steps[$];
+
+  function automatic history_step_t quiet_step();
+    history_step_t step;
+    step = '{default: 0};
+    return step;
+  endfunction
+
   // The restart lookup after a redirect indexes with the repaired history,
   // and the repair pushes both conditional slots of the cut block. The
   // register holds 40 bits, the checkpoint 30, and the redirect is at slot
   // 1 of a block whose slot 0 was not taken, so the repair pushes 0 then 1.
   // A row allocated in table 6 under the repaired history must provide the
-  // restart lookup's answer.
+  // restart lookup's answer. The sequence is built first and run through
+  // one call of directed_step, which keeps the build small.
   task automatic directed_repair();
     bit bits[$];
-    lth_ghist_state_t checkpoint;
     lth_ghist_state_t repaired;
-    lth_ghist_repair_t r;
     lth_hist_push_t two;
     lth_tage_update_t u;
     logic [VA_W-1:0] pc;
+    history_step_t step;
     commits.delete();
     it_commits.delete();
     update_wait = 0;
     it_update_wait = 0;
-    repeat (3) directed_cycle(1'b0, '0);
+    history_steps.delete();
 
     // Cleared history, then 30 correct-path bits and 10 wrong-path bits
-    r = '0;
-    r.clear = 1'b1;
-    directed_step(1'b0, '0, 1'b0, '0, 1'b1, r, 1'b1, '0);
+    step = quiet_step();
+    step.repair_now = 1'b1;
+    step.repair_bits.clear = 1'b1;
+    step.check_lookup = 1'b1;
+    history_steps.push_back(step);
     bits.delete();
-    repeat (15) begin
-      two = random_two_bits();
-      bits.push_back(two.taken[0]);
-      bits.push_back(two.taken[1]);
-      directed_step(1'b0, '0, 1'b1, two, 1'b0, '0, 1'b0, '0);
+    for (int i = 0; i < 20; i++) begin
+      step = quiet_step();
+      step.push_now = 1'b1;
+      step.push_bits = random_two_bits();
+      if (i < 15) begin
+        bits.push_back(step.push_bits.taken[0]);
+        bits.push_back(step.push_bits.taken[1]);
+      end
+      if (i == 15) begin
+        history_steps[$].check_hist = 1'b1;
+        history_steps[$].expected_hist = history_of(bits);
+      end
+      history_steps.push_back(step);
     end
-    checkpoint = history_of(bits);
-    if (hist !== checkpoint)
-      fail($sformatf("history %p after 30 bits, expected %p", hist, checkpoint));
-    repeat (5) directed_step(1'b0, '0, 1'b1, random_two_bits(), 1'b0, '0, 1'b0, '0);
 
-    // Slot 0 not taken, slot 1 taken
+    // Slot 0 not taken, slot 1 taken, next to a p2 push the repair overrides
+    pc = random_pc();
     two.count = 2'd2;
     two.taken = 2'b10;
-    r.clear = 1'b0;
-    r.state = checkpoint;
-    r.push = two;
+    step = quiet_step();
+    step.lookup = 1'b1;
+    step.pc = pc;
+    step.push_now = 1'b1;
+    step.push_bits = random_two_bits();
+    step.repair_now = 1'b1;
+    step.repair_bits.state = history_of(bits);
+    step.repair_bits.push = two;
     bits.push_back(1'b0);
     bits.push_back(1'b1);
     repaired = history_of(bits);
+    step.check_lookup = 1'b1;
+    step.expected_lookup = repaired;
+    step.check_hist = 1'b1;
+    step.expected_hist = repaired;
+    history_steps.push_back(step);
+    step = quiet_step();
+    step.check_provider = 1'b1;
+    history_steps.push_back(step);
 
-    pc = random_pc();
+    // A cleared checkpoint with both bits pushed on top
+    step = quiet_step();
+    step.lookup = 1'b1;
+    step.pc = pc;
+    step.repair_now = 1'b1;
+    step.repair_bits.clear = 1'b1;
+    step.repair_bits.state = history_of(bits);
+    step.repair_bits.push = random_two_bits();
+    bits.delete();
+    bits.push_back(step.repair_bits.push.taken[0]);
+    bits.push_back(step.repair_bits.push.taken[1]);
+    step.check_lookup = 1'b1;
+    step.expected_lookup = history_of(bits);
+    step.check_hist = 1'b1;
+    step.expected_hist = history_of(bits);
+    history_steps.push_back(step);
+    repeat (3) history_steps.push_back(quiet_step());
+
+    // The row the restart lookup must find, written before the sequence
     u = '0;
     u.start_va = pc;
     u.hist = repaired;
@@ -886,36 +947,30 @@ module tb_lth_tage;
     u.meta[META_VICTIM_INDEX+:TABLE_ROW_BITS] =
         table_row_index(pc, repaired.fold_idx[TAGE_TABLES-1]);
     u.meta[META_VICTIM_IMAGE+ROW_TAG+:TAG_W] = table_tag(pc, repaired.fold_tag[TAGE_TABLES-1]);
+    repeat (3) history_steps.push_front(quiet_step());
     commits.push_back(u);
     while (commits.size() != 0) directed_cycle(1'b0, '0);
 
-    // Restart lookup in the repair cycle, next to a p2 push the repair overrides
-    directed_step(1'b1, pc, 1'b1, random_two_bits(), 1'b1, r, 1'b1, repaired);
-    cov[COV_DIRECTED_REPAIR_TWO_BITS]++;
-    if (hist !== repaired)
-      fail($sformatf("history %p after the repair, expected %p", hist, repaired));
-    directed_cycle(1'b0, '0);
-    if (!resp_valid_p2 || (resp_p2.meta[META_PROVIDER+:3] != 3'(TAGE_TABLES))) begin
-      fail($sformatf(
-           "restart lookup answered by table %0d, the row was allocated in table %0d",
-           resp_p2.meta[META_PROVIDER+:3],
-           TAGE_TABLES
-           ));
+    foreach (history_steps[i]) begin
+      step = history_steps[i];
+      directed_step(step.lookup, step.pc, step.push_now, step.push_bits, step.repair_now,
+                    step.repair_bits, step.check_lookup, step.expected_lookup);
+      if (step.check_hist && (hist !== step.expected_hist)) begin
+        fail($sformatf(
+             "history %h after directed step %0d, expected %h", hist, i, step.expected_hist));
+      end
+      if (step.check_provider) begin
+        if (!resp_valid_p2 || (resp_p2.meta[META_PROVIDER+:3] != 3'(TAGE_TABLES))) begin
+          fail($sformatf(
+               "restart lookup answered by table %0d, the row was allocated in table %0d",
+               resp_p2.meta[META_PROVIDER+:3],
+               TAGE_TABLES
+               ));
+        end
+        cov[COV_DIRECTED_RESTART_LOOKUP]++;
+      end
+      if (step.repair_now && step.push_now) cov[COV_DIRECTED_REPAIR_TWO_BITS]++;
     end
-    cov[COV_DIRECTED_RESTART_LOOKUP]++;
-
-    // A cleared checkpoint with both bits pushed on top
-    two = random_two_bits();
-    r = '0;
-    r.clear = 1'b1;
-    r.state = checkpoint;
-    r.push = two;
-    bits.delete();
-    bits.push_back(two.taken[0]);
-    bits.push_back(two.taken[1]);
-    directed_step(1'b1, pc, 1'b0, '0, 1'b1, r, 1'b1, history_of(bits));
-    if (hist !== history_of(bits)) fail("history after a cleared repair of two bits");
-    repeat (3) directed_cycle(1'b0, '0);
     new_program();
   endtask
 
