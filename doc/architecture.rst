@@ -210,11 +210,20 @@ Every instruction has a position: its FTQ pointer (index plus a wrap bit,
 so age compares need no head pointer) and its byte offset in the block.
 Recovery control broadcasts one squash point a cycle. Every stage drops, in
 that cycle, each item at or after the point. The sources, oldest first, are
-the back-end redirect, the micro-op queue's parity restart, a fetch-side
+the back-end redirect, the micro-op queue's restart, a fetch-side
 correction, an FTQ parity restart, and the p3 and p2 overrides. An older
 source wins the cycle. The one exception is a queue restart meeting an
 override: the restart only delivers again and never predicts, so if it won
 the override would be lost, and both take effect.
+
+The queue raises one of two requests, never both in a cycle, and both name
+the same point, the first micro-op rename has not taken. The parity restart
+is delivery-only. The FTQ-field request is handled like a back-end refetch
+at that point: the entry is cut before it, its checkpoint is restored, and
+prediction restarts at the PC the queue sends. It predicts again, so an
+override in the same cycle is dropped (the override's block is younger and
+is squashed anyway). Both requests are dropped when the squash in effect
+already covers their point.
 
 A back-end mispredict, fence.i or SFENCE.VMA squashes just after its
 instruction, and an exception or refetch squashes at it. The entry is cut
@@ -273,6 +282,73 @@ lanes, or from the lanes being written, reads the FTQ's address table for
 them and forms each PC and predicted next PC on the way into the output
 lanes. A micro-op written into an empty queue is therefore at rename in the
 next cycle.
+
+Before rename can take a micro-op, the queue checks it in its output lane.
+The lane holds two flags loaded with it: the parity check of its stored
+word, and the FTQ's error flag for the start address and prediction that
+formed its PC. A lane whose flag is set is never offered, and neither is
+any lane behind it. In that cycle (the discard cycle) rename may still take
+the lanes in front of it, and everything else the queue holds is dropped,
+together with the micro-ops written in that cycle and the next. We take a
+failing lane as live whatever its position field says, because that field
+may be the bit that flipped.
+
+The restart point is kept in a register at the output: the FTQ position of
+the first micro-op rename has not taken, the number of instructions of its
+block that rename took before it with the halfword mask of their
+conditional branches, and its PC (the ``pred_next_pc`` of the last micro-op
+taken). In the cycle after the discard the register already counts the
+discard cycle's takes, and the queue raises its request from it. A squash
+that comes from the back end lands at or before the point. When the squash
+ends its entry there, the point moves to the start of the next entry and
+the PC to the redirect target. When it continues the entry (an extension),
+the point is the squash position itself.
+
+.. list-table:: Queue signals to and from recovery
+   :header-rows: 1
+   :widths: 36 12 52
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``uq_recovery_restart_valid``
+     - out
+     - Parity restart, delivery only
+   * - ``uq_recovery_ftq_error_valid``
+     - out
+     - FTQ-field error, cut the entry and predict again
+   * - ``uq_recovery_restart_pos``
+     - out
+     - The point, for both requests
+   * - ``uq_recovery_restart_prior``
+     - out
+     - Instructions of the point's block before it, and the halfwords where their conditional branches start
+   * - ``uq_recovery_ftq_error_pc``
+     - out
+     - PC to predict from
+   * - ``recovery_uq_restart_valid``, ``recovery_uq_restart_va``
+     - in
+     - Target of a squash that predicts again
+   * - ``recovery_uq_cut_end``
+     - in
+     - The squash ends its entry at its point
+   * - ``uq_ras_err_valid``, ``uq_ras_err``
+     - out
+     - Parity error report (``ARRAY_UQ``, the slot as location)
+   * - ``uq_ras_inject_done``
+     - out
+     - Injected flip written
+   * - ``recovery_predecode_rewind_prior``
+     - out of recovery
+     - The prior count and mask, with ``recovery_ftq_rewind_valid`` and ``recovery_ftq_rewind_pos``
+
+Recovery passes the point's prior count and mask to predecode with the
+delivery-only squash. Predecode keeps this rewind record until the fetch
+that starts at the point arrives, and starts that block's count and
+conditional-branch mask from it instead of from zero, so the block ends
+where it would have ended without the rewind. Any other fetch that starts
+inside a block still assumes the most instructions that fit before its
+offset.
 
 A squash is checked against the output lanes and the lanes being loaded,
 which withdraws squashed micro-ops in the squash cycle. Only the queue's
@@ -459,9 +535,11 @@ presents at most one ``lth_err_report_t`` a cycle. The top level collects
 the reports into one vector indexed by class and hands it to
 ``lth_ras_regs``, together with each unit's injection done pulse and the
 poisoned-fill and dropped-update pulses. The bank applies a report in the
-cycle it arrives. Units that do not check parity yet (the I-cache, the FTQ
-and the micro-op queue) and the units that are not built keep their slots
-at zero.
+cycle it arrives. Units that do not check parity yet (the I-cache and the
+FTQ) and the units that are not built keep their slots at zero. The
+micro-op queue reports a stored-word error once per discard, with the slot
+of the oldest failing lane, and leaves errors in the FTQ fields it reads to
+the FTQ.
 
 The register bank is small and flat. Each class has a record (valid,
 overflow, corrected, location) and a 16-bit corrected-error counter, and
@@ -523,10 +601,9 @@ These rules come from the design review and bind the planned units.
   the line's covered end sets the block end, so the first block after a
   redirect can still hit.
 * FTQ address parity. The start and next addresses are checked again when
-  the micro-op queue's output stage reads them, and the output keeps the PC
-  of the next undelivered instruction. On an error the entry is cut there
-  and prediction restarts from that PC, so a flipped address bit never
-  reaches rename and no micro-op is delivered twice.
+  the micro-op queue's output stage reads them. The queue side is built
+  (see Predecode, decode and the queue) and acts on ``lth_ftq_addr_t.error``,
+  which the FTQ drives low until its own check is built.
 
 Prediction units
 ================

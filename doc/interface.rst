@@ -426,9 +426,15 @@ after its fifth instruction, and the next block starts with the third
 ``bne``.
 
 A conditional branch counts toward the two when its first halfword could be
-fetched, even if its second half faults. After a restart inside a block
-(the refetch of an extended block, for instance) the count starts again at
-zero.
+fetched, even if its second half faults. When the micro-op queue delivers a
+block again from the middle after an error, the instructions before the
+restart point still count toward the 8 and the two, so the block ends
+exactly where it would have ended without the error. For example, if the
+third of five 32-bit instructions fails its queue check and the first
+instruction was a not-taken ``beq``, the refetch from offset 8 can add only
+one more conditional branch and five more instructions. After any other
+restart inside a block (the refetch of an extended block, for instance) the
+conditional branches are counted again from zero.
 
 The back end sees the blocks through ``ftq_idx``, ``offset`` and
 ``end_of_block``. The FTQ has 32 entries and the index wraps. An index names
@@ -567,6 +573,18 @@ Rename port timing
 stands after every override. A block's micro-ops reach rename only after
 the block has left the last prediction stage (p3), so no later override can
 change them.
+
+No micro-op that failed a parity check reaches rename. The micro-op queue
+checks each micro-op in its output lanes, before rename can take it: its
+stored word must pass parity, and the FTQ start address and prediction it
+was given its PC from must have passed the FTQ's own check. When one fails,
+the micro-ops before it are offered as usual in that cycle, and it and
+every younger micro-op are withdrawn. Delivery goes on from the first
+micro-op rename did not take, which is fetched again. Rename therefore sees
+the same stream as without the error, with a gap of some cycles. A
+stored-word error keeps the FTQ entries and the predictions. An FTQ-field
+error cuts the entry before the withdrawn micro-op and predicts again from
+its PC, which the queue keeps from the micro-op before it.
 
 L2 protocol
 ===========
@@ -792,10 +810,19 @@ stores ``ARRAY`` and ``BIT`` and leaves ``ARM`` clear.
        ``ppn`` (38:3), ``machine`` (39), ``global_map`` (40), ``asid``
        (56:41), ``mode`` (60:57), ``page_size`` (62:61) and ``vpn`` (98:63)
      - Entry number, 0 to 47. Always corrected.
-   * - 5, 6
-     - ``ARRAY_FTQ``, ``ARRAY_UQ``
+   * - 5
+     - ``ARRAY_FTQ``
      - not reported in this release
      -
+   * - 6
+     - ``ARRAY_UQ``
+     - 120 bits: the micro-op as ``lth_uq_entry_t`` packs it in 118:0
+       (``pos`` 118:107, ``rvc`` 106, ``raw`` 105:74, ``end_of_block`` 73,
+       ``dec`` 72:3, ``exc`` 2:1, ``exc_second_half`` 0) and even parity
+       over them in bit 119
+     - Queue slot of the oldest failing micro-op in the output lanes, 0 to
+       63. Always corrected. An error in the FTQ fields that the queue
+       reads is reported by the FTQ under ``ARRAY_FTQ``.
    * - 7 to 11
      - ``ARRAY_BTB``, ``ARRAY_UBTB``, ``ARRAY_TAGE``, ``ARRAY_ITTAGE``,
        ``ARRAY_RSTACK``
@@ -898,8 +925,18 @@ Where requests meet
        this release.
    * - Micro-op queue parity restart and a p2 or p3 override in one cycle
      - Both take effect. The restart delivers again from its point and the
-       override corrects its entry and squashes what is younger. The queue
-       parity check is not built in this release.
+       override corrects its entry and squashes what is younger.
+   * - Micro-op queue check failure and a redirect or override in the same
+       cycle
+     - The micro-op is withdrawn and the error is recorded whatever the
+       redirect squashes. The older of the two points wins. A back-end
+       redirect names a delivered instruction, so it is older and fetch goes
+       to its target. A fetch-side correction or an override is younger, so
+       delivery restarts at the queue's point first.
+   * - Micro-op queue FTQ-field error and a p2 or p3 override in one cycle
+     - The queue's request wins and the override is dropped, because the
+       request predicts again from the withdrawn micro-op and so squashes
+       the overridden block.
 
 Targets and how they are measured
 =================================

@@ -692,6 +692,13 @@ package lth_pkg;
     logic error;
   } lth_ftq_addr_t;
 
+  // Instructions of a block that come before a restart offset: how many, and
+  // which halfwords start a conditional branch
+  typedef struct packed {
+    logic [BLOCK_SLOT_W-1:0] count;
+    logic [BLOCK_HALFWORDS-1:0] cond_mask;
+  } lth_block_prior_t;
+
   // ITLB answer to a fetch lookup
   typedef struct packed {
     logic hit;

@@ -20,6 +20,9 @@ module lth_predecode
     input logic recovery_predecode_cut_fetched,
     input logic recovery_predecode_cut_valid,
     input lth_block_pred_t recovery_predecode_cut_pred,
+    input logic recovery_predecode_rewind_valid,
+    input lth_fetch_pos_t recovery_predecode_rewind_pos,
+    input lth_block_prior_t recovery_predecode_rewind_prior,
     input logic icache_predecode_valid_f2,
     input lth_fetch_line_t icache_predecode_line_f2,
     output logic predecode_icache_ready_f2,
@@ -67,6 +70,12 @@ module lth_predecode
   logic [BLOCK_OFFSET_W:0] keep_offset_f3;
   logic [BLOCK_SLOT_W-1:0] prior_count_f3;
   lth_predecode_entry_t bound_entry_f3;
+  logic [BLOCK_HALFWORDS-1:0] prior_cond_mask_f3;
+  logic rewind_valid_q;
+  lth_fetch_pos_t rewind_pos_q;
+  lth_block_prior_t rewind_prior_q;
+  logic rewind_match_f3;
+  logic [1:0] prior_cond_count_f3;
   logic bound_hold_valid_f3;
   logic [HALF_W-1:0] bound_hold_half_f3;
   logic bound_hold_installed_f3;
@@ -185,30 +194,71 @@ module lth_predecode
     end
   end
 
-  // A fetch that starts inside a block after a rewind does not know how many
-  // instructions came before it, so it assumes the most that fit, which never
+  // A fetch that starts inside a block after a queue rewind takes the
+  // instructions before the rewind point from the rewind record. Any other
+  // fetch that starts inside a block assumes the most that fit, which never
   // lets a block pass eight instructions.
+  assign rewind_match_f3 = rewind_valid_q && !line_continue_f3 &&
+      (line_f3.ptr == rewind_pos_q.ptr) && (line_f3.first_offset == rewind_pos_q.offset);
+
   always_comb begin
-    if (line_f3.first_offset[BLOCK_OFFSET_W-1:1] >= (BLOCK_OFFSET_W - 1)'(BLOCK_MAX_INSTS - 1)) begin
+    if (rewind_match_f3) begin
+      prior_count_f3 = rewind_prior_q.count;
+    end else if (line_f3.first_offset[BLOCK_OFFSET_W-1:1] >= (BLOCK_OFFSET_W - 1)'(BLOCK_MAX_INSTS - 1)) begin
       prior_count_f3 = BLOCK_SLOT_W'(BLOCK_MAX_INSTS - 1);
     end else begin
       prior_count_f3 = BLOCK_SLOT_W'(line_f3.first_offset[BLOCK_OFFSET_W-1:1]);
     end
   end
 
+  // Conditional branches before the rewind point, at most two
+  assign prior_cond_mask_f3 = rewind_match_f3 ? rewind_prior_q.cond_mask : '0;
+
+  always_comb begin
+    prior_cond_count_f3 = '0;
+    for (int h = 0; h < BLOCK_HALFWORDS; h++) begin
+      if (prior_cond_mask_f3[h] && (prior_cond_count_f3 != 2'(BLOCK_MAX_CONDS))) begin
+        prior_cond_count_f3 = prior_cond_count_f3 + 2'd1;
+      end
+    end
+  end
+
+
+  // Rewind record, kept until its fetch arrives or a squash passes over it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewind_valid_q <= 1'b0;
+    end else if (recovery_predecode_rewind_valid) begin
+      rewind_valid_q <= 1'b1;
+    end else if ((line_take_f3 && rewind_match_f3) || (squash_valid && pos_squashed(
+            rewind_pos_q, squash_pos
+        ))) begin
+      rewind_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (recovery_predecode_rewind_valid) begin
+      rewind_pos_q   <= recovery_predecode_rewind_pos;
+      rewind_prior_q <= recovery_predecode_rewind_prior;
+    end
+  end
+
   lth_predecode_bound u_bound (
-      .bound_line          (line_f3),
-      .bound_continue      (line_continue_f3),
-      .bound_held_valid    (held_valid_q),
-      .bound_held_half     (held_half_q),
-      .bound_held_installed(held_installed_q),
-      .bound_keep_offset   (keep_offset_f3),
-      .bound_restart       (!line_continue_f3),
-      .bound_prior_count   (prior_count_f3),
-      .bound_entry         (bound_entry_f3),
-      .bound_hold_valid    (bound_hold_valid_f3),
-      .bound_hold_half     (bound_hold_half_f3),
-      .bound_hold_installed(bound_hold_installed_f3)
+      .bound_line            (line_f3),
+      .bound_continue        (line_continue_f3),
+      .bound_held_valid      (held_valid_q),
+      .bound_held_half       (held_half_q),
+      .bound_held_installed  (held_installed_q),
+      .bound_keep_offset     (keep_offset_f3),
+      .bound_restart         (!line_continue_f3),
+      .bound_prior_count     (prior_count_f3),
+      .bound_prior_cond_mask (prior_cond_mask_f3),
+      .bound_prior_cond_count(prior_cond_count_f3),
+      .bound_entry           (bound_entry_f3),
+      .bound_hold_valid      (bound_hold_valid_f3),
+      .bound_hold_half       (bound_hold_half_f3),
+      .bound_hold_installed  (bound_hold_installed_f3)
   );
 
   lth_predecode_cut u_cut (
@@ -341,8 +391,8 @@ module lth_predecode
   // A restarted fetch begins a fresh block count
   assign count_f4 = head_f4.restart ? BLOCK_COUNT_W'(head_f4.prior_count) : count_q;
   assign done_f4 = head_f4.restart ? 1'b0 : done_q;
-  assign cond_mask_f4 = head_f4.restart ? '0 : cond_mask_q;
-  assign cond_count_f4 = head_f4.restart ? '0 : cond_count_q;
+  assign cond_mask_f4 = head_f4.restart ? head_f4.prior_cond_mask : cond_mask_q;
+  assign cond_count_f4 = head_f4.restart ? head_f4.prior_cond_count : cond_count_q;
 
   // f4 stands still only while decode holds the output. Selecting in a
   // squash cycle keeps an override of the first blocks after a redirect from

@@ -20,6 +20,8 @@ module lth_predecode_bound
     input logic [BLOCK_OFFSET_W:0] bound_keep_offset,
     input logic bound_restart,
     input logic [BLOCK_SLOT_W-1:0] bound_prior_count,
+    input logic [BLOCK_HALFWORDS-1:0] bound_prior_cond_mask,
+    input logic [1:0] bound_prior_cond_count,
     output lth_predecode_entry_t bound_entry,
     output logic bound_hold_valid,
     output logic [HALF_W-1:0] bound_hold_half,
@@ -215,6 +217,8 @@ module lth_predecode_bound
     bound_entry.last_access = bound_line.last_access;
     bound_entry.restart = bound_restart;
     bound_entry.prior_count = bound_prior_count;
+    bound_entry.prior_cond_mask = bound_prior_cond_mask;
+    bound_entry.prior_cond_count = bound_prior_cond_count;
     bound_entry.half = frame_half;
     bound_entry.start = start;
     bound_entry.wide = exc_access ? '1 : wide;

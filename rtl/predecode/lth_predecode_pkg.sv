@@ -38,6 +38,8 @@ package lth_predecode_pkg;
     logic last_access;
     logic restart;
     logic [BLOCK_SLOT_W-1:0] prior_count;
+    logic [BLOCK_HALFWORDS-1:0] prior_cond_mask;
+    logic [1:0] prior_cond_count;
     logic [FRAME_HALFWORDS-1:0][HALF_W-1:0] half;
     logic [FRAME_HALFWORDS-1:0] start;
     logic [FRAME_HALFWORDS-1:0] wide;

@@ -4,8 +4,10 @@
 // winner is registered. In the next cycle its squash point goes to every
 // stage, the FTQ cuts or rewinds, and prediction restarts. The sources, oldest
 // first, are the back-end redirect, the micro-op queue restart, the predecode
-// fix and the predictor override. A source whose own position is already
-// squashed, by the squash in effect or by an older source, is dropped.
+// fix and the predictor override. The queue's FTQ error request ranks with
+// the queue restart and is handled like a refetch from the back end. A source
+// whose own position is already squashed, by the squash in effect or by an
+// older source, is dropped.
 module lth_recovery
   import lth_pkg::*;
 (
@@ -26,6 +28,9 @@ module lth_recovery
     // Other sources
     input logic uq_recovery_restart_valid,
     input lth_fetch_pos_t uq_recovery_restart_pos,
+    input lth_block_prior_t uq_recovery_restart_prior,
+    input logic uq_recovery_ftq_error_valid,
+    input logic [XLEN-1:0] uq_recovery_ftq_error_pc,
     input logic predecode_recovery_fix_valid_f4,
     input lth_fetch_fix_t predecode_recovery_fix_f4,
     input logic fag_recovery_override_valid,
@@ -52,6 +57,7 @@ module lth_recovery
     output logic [BLOCK_OFFSET_W-1:0] recovery_ftq_mispredict_offset,
     output logic recovery_ftq_rewind_valid,
     output lth_fetch_pos_t recovery_ftq_rewind_pos,
+    output lth_block_prior_t recovery_predecode_rewind_prior,
 
     // Fetch address generation
     output logic recovery_fag_restart_valid,
@@ -84,6 +90,7 @@ module lth_recovery
   logic [BLOCK_OFFSET_W-1:0] mispredict_offset_q;
   logic rewind_valid_q;
   lth_fetch_pos_t rewind_pos_q;
+  lth_block_prior_t rewind_prior_q;
   logic restart_valid_q;
   logic [XLEN-1:0] restart_va_q;
   logic fencei_valid_q;
@@ -106,6 +113,8 @@ module lth_recovery
   logic take_uq;
   logic take_fix;
   logic take_override;
+  logic uqf_alive;
+  logic take_uqf;
   lth_block_pred_t correction_pred;
   lth_fetch_pos_t correction_pos;
 
@@ -164,20 +173,23 @@ module lth_recovery
 
   assign uq_alive = uq_recovery_restart_valid && !uq_covered;
   assign fix_alive = predecode_recovery_fix_valid_f4 && !fix_covered;
+  assign uqf_alive = uq_recovery_ftq_error_valid && !uq_covered;
 
   // Arbitration. A queue restart never predicts again, so an override in the
   // same cycle still takes effect alongside it.
   assign take_be = be_valid;
   assign take_uq = !take_be && uq_alive;
-  assign take_fix = !take_be && !take_uq && fix_alive;
-  assign take_override = !take_be && !take_fix && fag_recovery_override_valid;
+  assign take_uqf = !take_be && uqf_alive;
+  assign take_fix = !take_be && !take_uq && !take_uqf && fix_alive;
+  assign take_override = !take_be && !take_fix && !take_uqf && fag_recovery_override_valid;
 
   assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : fag_recovery_override.pred;
   assign correction_pos = take_fix ? fix_pos : override_pos;
 
   // Checkpoint read for the winner that restarts prediction from an entry
-  assign recovery_ftq_restore_valid = take_be || take_fix;
-  assign recovery_ftq_restore_idx = take_be ? be_ptr.idx : predecode_recovery_fix_f4.ptr.idx;
+  assign recovery_ftq_restore_valid = take_be || take_fix || take_uqf;
+  assign recovery_ftq_restore_idx = take_be ? be_ptr.idx :
+      take_uqf ? uq_recovery_restart_pos.ptr.idx : predecode_recovery_fix_f4.ptr.idx;
 
   // Control state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -197,12 +209,19 @@ module lth_recovery
       if (take_be) begin
         ctx_q <= be_ifu_redirect.ctx;
       end
-      squash_valid_q <= take_be || take_uq || take_fix || take_override;
+      squash_valid_q <= take_be || take_uq || take_fix || take_override || take_uqf;
       cut_valid_q <= take_be || take_fix || take_override;
       cut_pred_valid_q <= take_be ? (be_ifu_redirect.cause == CAUSE_MISPREDICT) : 1'b1;
       mispredict_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_MISPREDICT);
       rewind_valid_q <= take_uq;
-      restart_valid_q <= take_be || take_fix || take_override;
+      restart_valid_q <= take_be || take_fix || take_override || take_uqf;
+
+      // The FTQ error request cuts its entry before the position, as a
+      // refetch does
+      if (take_uqf) begin
+        cut_valid_q <= 1'b1;
+        cut_pred_valid_q <= 1'b0;
+      end
       fencei_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_FENCE_I);
       sfence_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_SFENCE_VMA);
     end
@@ -221,6 +240,11 @@ module lth_recovery
       sfence_q.rs2_valid <= be_ifu_redirect.sfence_rs2_valid;
       sfence_q.vaddr <= be_ifu_redirect.sfence_vaddr[VA_W-1:0];
       sfence_q.asid <= be_ifu_redirect.sfence_asid;
+    end else if (take_uqf) begin
+      squash_q.pos <= uq_recovery_restart_pos;
+      squash_q.delivery_only <= 1'b0;
+      cut_pos_q <= uq_recovery_restart_pos;
+      restart_va_q <= uq_recovery_ftq_error_pc;
     end else begin
       if (take_uq) begin
         squash_q.pos <= uq_recovery_restart_pos;
@@ -236,7 +260,8 @@ module lth_recovery
       end
     end
     if (take_uq) begin
-      rewind_pos_q <= uq_recovery_restart_pos;
+      rewind_pos_q   <= uq_recovery_restart_pos;
+      rewind_prior_q <= uq_recovery_restart_prior;
     end
   end
 
@@ -255,6 +280,7 @@ module lth_recovery
   assign recovery_ftq_mispredict_offset = mispredict_offset_q;
   assign recovery_ftq_rewind_valid = rewind_valid_q;
   assign recovery_ftq_rewind_pos = rewind_pos_q;
+  assign recovery_predecode_rewind_prior = rewind_prior_q;
 
   assign recovery_fag_restart_valid = restart_valid_q;
   assign recovery_fag_restart_va = restart_va_q;

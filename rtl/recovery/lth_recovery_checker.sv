@@ -18,6 +18,8 @@ module lth_recovery_checker
     input logic take_fix,
     input logic uq_alive,
     input logic fix_alive,
+    input logic take_uqf,
+    input logic uqf_alive,
     input lth_fetch_pos_t be_point,
     input lth_fetch_pos_t fix_pos,
     input lth_fetch_pos_t override_pos,
@@ -88,6 +90,25 @@ module lth_recovery_checker
       fix_pos, uq_recovery_restart_pos
   ));
 
+  a_uqf_loses_to_be :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_be && uqf_alive) || pos_squashed(
+      uq_recovery_restart_pos, be_point
+  ));
+
+  a_fix_loses_to_uqf :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_uqf && fix_alive) || pos_squashed(
+      fix_pos, uq_recovery_restart_pos
+  ));
+
+  a_override_loses_to_uqf :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(take_uqf && fag_recovery_override_valid) || pos_squashed(
+      override_pos, uq_recovery_restart_pos
+  ));
+
+  a_queue_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !(uq_alive && uqf_alive));
+
   a_override_loses_to_be :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(take_be && fag_recovery_override_valid) || pos_squashed(
@@ -153,6 +174,8 @@ bind lth_recovery lth_recovery_checker u_lth_recovery_checker (
     .take_fix                    (take_fix),
     .uq_alive                    (uq_alive),
     .fix_alive                   (fix_alive),
+    .take_uqf                    (take_uqf),
+    .uqf_alive                   (uqf_alive),
     .be_point                    (be_point),
     .fix_pos                     (fix_pos),
     .override_pos                (override_pos),

@@ -116,6 +116,14 @@ module lth_ifu
   logic [XLEN-1:0] ftq_uq_fault_pc;
   logic uq_recovery_restart_valid;
   lth_fetch_pos_t uq_recovery_restart_pos;
+  lth_block_prior_t uq_recovery_restart_prior;
+  logic uq_recovery_ftq_error_valid;
+  logic [XLEN-1:0] uq_recovery_ftq_error_pc;
+  lth_block_prior_t recovery_predecode_rewind_prior;
+  logic uq_ras_err_valid;
+  lth_err_report_t uq_ras_err;
+  logic uq_ras_inject_done;
+  logic recovery_uq_cut_end;
 
   // Main predictors
   logic fag_pred_req_valid_p0;
@@ -217,6 +225,9 @@ module lth_ifu
       .ifu_be_commit_ready            (ifu_be_commit_ready),
       .uq_recovery_restart_valid      (uq_recovery_restart_valid),
       .uq_recovery_restart_pos        (uq_recovery_restart_pos),
+      .uq_recovery_restart_prior      (uq_recovery_restart_prior),
+      .uq_recovery_ftq_error_valid    (uq_recovery_ftq_error_valid),
+      .uq_recovery_ftq_error_pc       (uq_recovery_ftq_error_pc),
       .predecode_recovery_fix_valid_f4(predecode_recovery_fix_valid_f4),
       .predecode_recovery_fix_f4      (predecode_recovery_fix_f4),
       .fag_recovery_override_valid    (fag_recovery_override_valid),
@@ -239,6 +250,7 @@ module lth_ifu
       .recovery_ftq_mispredict_offset (recovery_ftq_mispredict_offset),
       .recovery_ftq_rewind_valid      (recovery_ftq_rewind_valid),
       .recovery_ftq_rewind_pos        (recovery_ftq_rewind_pos),
+      .recovery_predecode_rewind_prior(recovery_predecode_rewind_prior),
       .recovery_fag_restart_valid     (recovery_fag_restart_valid),
       .recovery_fag_restart_va        (recovery_fag_restart_va),
       .recovery_fag_cut_valid         (recovery_fag_cut_valid),
@@ -432,6 +444,9 @@ module lth_ifu
       .recovery_predecode_cut_fetched (ftq_predecode_cut_fetched),
       .recovery_predecode_cut_valid   (recovery_predecode_cut_valid),
       .recovery_predecode_cut_pred    (recovery_ftq_cut_pred),
+      .recovery_predecode_rewind_valid(recovery_ftq_rewind_valid),
+      .recovery_predecode_rewind_pos  (recovery_ftq_rewind_pos),
+      .recovery_predecode_rewind_prior(recovery_predecode_rewind_prior),
       .icache_predecode_valid_f2      (icache_predecode_valid_f2),
       .icache_predecode_line_f2       (icache_predecode_line_f2),
       .predecode_icache_ready_f2      (predecode_icache_ready_f2),
@@ -457,31 +472,45 @@ module lth_ifu
       .uq_decode_ready_d1          (uq_decode_ready_d1)
   );
 
+  // A cut that ends its entry at the squash point, so the queue restarts at
+  // the next entry
+  assign recovery_uq_cut_end = recovery_ftq_cut_valid &&
+      !(recovery_ftq_cut_pred_valid && (recovery_ftq_cut_pred.end_offset > recovery_ftq_cut_pos.offset));
+
   // Micro-op cache path, idle until the micro-op cache lands
   assign uc_uq_valid_u2 = '0;
   assign uc_uq_entry_u2 = '0;
 
   lth_uop_queue u_uop_queue (
-      .clk                      (clk),
-      .rst_n                    (rst_sync_n),
-      .recovery_uq_ctx          (recovery_all_ctx),
-      .recovery_uq_squash_valid (recovery_all_squash_valid),
-      .recovery_uq_squash       (recovery_all_squash),
-      .decode_uq_valid_d1       (decode_uq_valid_d1),
-      .decode_uq_entry_d1       (decode_uq_entry_d1),
-      .uq_decode_ready_d1       (uq_decode_ready_d1),
-      .uc_uq_valid_u2           (uc_uq_valid_u2),
-      .uc_uq_entry_u2           (uc_uq_entry_u2),
-      .uq_uc_ready_u2           (uq_uc_ready_u2),
-      .uq_ftq_addr_idx_q        (uq_ftq_addr_idx_q),
-      .ftq_uq_addr_q            (ftq_uq_addr_q),
-      .ftq_uq_fault_pc          (ftq_uq_fault_pc),
-      .uq_recovery_restart_valid(uq_recovery_restart_valid),
-      .uq_recovery_restart_pos  (uq_recovery_restart_pos),
-      .uq_rename_valid          (ifu_rename_valid),
-      .uq_rename_uop            (ifu_rename_uop),
-      .rename_uq_ready          (rename_ifu_ready),
-      .ras_uq_inject            (ras_all_inject)
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .recovery_uq_ctx            (recovery_all_ctx),
+      .recovery_uq_squash_valid   (recovery_all_squash_valid),
+      .recovery_uq_squash         (recovery_all_squash),
+      .decode_uq_valid_d1         (decode_uq_valid_d1),
+      .decode_uq_entry_d1         (decode_uq_entry_d1),
+      .uq_decode_ready_d1         (uq_decode_ready_d1),
+      .uc_uq_valid_u2             (uc_uq_valid_u2),
+      .uc_uq_entry_u2             (uc_uq_entry_u2),
+      .uq_uc_ready_u2             (uq_uc_ready_u2),
+      .uq_ftq_addr_idx_q          (uq_ftq_addr_idx_q),
+      .ftq_uq_addr_q              (ftq_uq_addr_q),
+      .ftq_uq_fault_pc            (ftq_uq_fault_pc),
+      .recovery_uq_restart_valid  (recovery_fag_restart_valid),
+      .recovery_uq_restart_va     (recovery_fag_restart_va),
+      .recovery_uq_cut_end        (recovery_uq_cut_end),
+      .uq_recovery_restart_valid  (uq_recovery_restart_valid),
+      .uq_recovery_restart_pos    (uq_recovery_restart_pos),
+      .uq_recovery_restart_prior  (uq_recovery_restart_prior),
+      .uq_recovery_ftq_error_valid(uq_recovery_ftq_error_valid),
+      .uq_recovery_ftq_error_pc   (uq_recovery_ftq_error_pc),
+      .uq_rename_valid            (ifu_rename_valid),
+      .uq_rename_uop              (ifu_rename_uop),
+      .rename_uq_ready            (rename_ifu_ready),
+      .ras_uq_inject              (ras_all_inject),
+      .uq_ras_err_valid           (uq_ras_err_valid),
+      .uq_ras_err                 (uq_ras_err),
+      .uq_ras_inject_done         (uq_ras_inject_done)
   );
 
   // Injection into the predictor arrays, one net a unit
@@ -491,10 +520,10 @@ module lth_ifu
   assign ras_ittage_inject = ras_all_inject;
   assign ras_rstack_inject = ras_all_inject;
 
-  // Error reports and injection completions by array class. The I-cache,
-  // FTQ and micro-op queue store parity but do not check it or report their
-  // injections yet, and the micro-op cache is not in the design, so their
-  // slots stay quiet and software cancels an injection armed for them.
+  // Error reports and injection completions by array class. The I-cache and
+  // FTQ store parity but do not check it or report their injections yet, and
+  // the micro-op cache is not in the design, so their slots stay quiet and
+  // software cancels an injection armed for them.
   always_comb begin
     all_ras_err_valid = '0;
     all_ras_err = '0;
@@ -520,6 +549,9 @@ module lth_ifu
     all_ras_err_valid[ARRAY_RSTACK] = rstack_ras_err_valid;
     all_ras_err[ARRAY_RSTACK] = rstack_ras_err;
     all_ras_inject_done[ARRAY_RSTACK] = rstack_ras_inject_done;
+    all_ras_err_valid[ARRAY_UQ] = uq_ras_err_valid;
+    all_ras_err[ARRAY_UQ] = uq_ras_err;
+    all_ras_inject_done[ARRAY_UQ] = uq_ras_inject_done;
   end
 
   lth_ras_regs u_ras_regs (

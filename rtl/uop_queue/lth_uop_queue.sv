@@ -6,7 +6,10 @@
 // read registers hold the next eight slots, and every cycle we pick the next
 // six micro-ops from those registers or from the write lanes, read the FTQ
 // address table and form the PCs, so a micro-op written into an empty queue
-// is at rename one cycle later.
+// is at rename one cycle later. A micro-op in the output lanes that fails
+// its parity check, or whose FTQ fields were read with an error, is held back
+// with everything younger, the queue drops what it holds, and the next cycle
+// asks recovery to deliver again from the first micro-op not yet taken.
 module lth_uop_queue
   import lth_pkg::*;
 #(
@@ -33,14 +36,24 @@ module lth_uop_queue
     input  lth_ftq_addr_t                 ftq_uq_addr_q    [RENAME_WIDTH],
     input  logic          [     XLEN-1:0] ftq_uq_fault_pc,
 
-    output logic           uq_recovery_restart_valid,
-    output lth_fetch_pos_t uq_recovery_restart_pos,
+    input logic recovery_uq_restart_valid,
+    input logic [XLEN-1:0] recovery_uq_restart_va,
+    input logic recovery_uq_cut_end,
+
+    output logic                        uq_recovery_restart_valid,
+    output lth_fetch_pos_t              uq_recovery_restart_pos,
+    output lth_block_prior_t            uq_recovery_restart_prior,
+    output logic                        uq_recovery_ftq_error_valid,
+    output logic             [XLEN-1:0] uq_recovery_ftq_error_pc,
 
     output logic     [RENAME_WIDTH-1:0] uq_rename_valid,
     output lth_uop_t [RENAME_WIDTH-1:0] uq_rename_uop,
     input  logic                        rename_uq_ready,
 
-    input lth_inject_t ras_uq_inject
+    input lth_inject_t ras_uq_inject,
+    output logic uq_ras_err_valid,
+    output lth_err_report_t uq_ras_err,
+    output logic uq_ras_inject_done
 );
 
 
@@ -55,6 +68,7 @@ module lth_uop_queue
   localparam int unsigned INJECT_BIT_W = $clog2(WORD_W + 1);
   localparam int unsigned LANE_COUNT_W = $clog2(UQ_WRITE_WIDTH + 1);
   localparam int unsigned OUT_COUNT_W = $clog2(RENAME_WIDTH + 1);
+  localparam int unsigned HALF_IDX_W = $clog2(BLOCK_HALFWORDS);
 
   // A block can hold up to eight micro-ops, so eight free slots are kept
   localparam int unsigned ROOM = BLOCK_MAX_INSTS;
@@ -71,17 +85,31 @@ module lth_uop_queue
   logic [WORD_W-1:0] bypass_word_q[BANKS];
 
   lth_fetch_pos_t restart_pos_q;
+  lth_block_prior_t restart_prior_q;
+  logic [XLEN-1:0] next_pc_q;
+  logic restart_raise_q;
+  logic ftq_error_raise_q;
 
   // Output lanes
   lth_uop_t out_uop_q[RENAME_WIDTH];
   logic [RENAME_WIDTH-1:0] out_wrap_q;
-  // Parity is stored now and acted on when the queue parity restart lands
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [RENAME_WIDTH-1:0] uq_parity_error_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RENAME_WIDTH-1:0] out_addr_error_q;
   lth_uq_entry_t out_entry_q[RENAME_WIDTH];
   logic [RENAME_WIDTH-1:0] out_visible;
   logic [OUT_COUNT_W-1:0] visible_count;
+
+  // Dequeue checks
+  logic [RENAME_WIDTH-1:0] out_occupied;
+  logic [RENAME_WIDTH-1:0] out_bad;
+  logic [RENAME_WIDTH-1:0] out_clean;
+  logic discard;
+  logic discard_ftq;
+  logic write_drop;
+  logic [RENAME_WIDTH-1:0] out_cond;
+  logic err_valid_q;
+  logic [ERR_LOCATION_W-1:0] err_location_q;
+  logic inject_done_q;
 
   // Squash
   logic [PTR_W-1:0] count;
@@ -138,16 +166,20 @@ module lth_uop_queue
   lth_uop_t stream_uop[RENAME_WIDTH];
   logic [RENAME_WIDTH-1:0] stream_valid;
   logic [RENAME_WIDTH-1:0] stream_parity_error;
+  logic [RENAME_WIDTH-1:0] stream_addr_error;
 
   // Output lanes of the next cycle
   logic [RENAME_WIDTH-1:0] out_load;
   lth_uop_t out_uop_next[RENAME_WIDTH];
   logic [RENAME_WIDTH-1:0] out_wrap_next;
   logic [RENAME_WIDTH-1:0] out_parity_error_next;
+  logic [RENAME_WIDTH-1:0] out_addr_error_next;
   logic [RENAME_WIDTH-1:0] out_valid_next;
   logic [OUT_COUNT_W-1:0] out_count_next;
   logic [PTR_W-1:0] fill_next;
   lth_fetch_pos_t restart_candidate;
+  lth_block_prior_t prior_candidate;
+  logic [XLEN-1:0] next_pc_candidate;
 
   // Error injection
   logic inject_request;
@@ -181,12 +213,32 @@ module lth_uop_queue
     end
   end
 
+  // Dequeue checks. A failing lane is taken as live whatever its position
+  // says, because the position may be the bit that flipped.
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    discard_ftq = 1'b0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      out_occupied[k] = OUT_COUNT_W'(k) < out_count_q;
+      out_bad[k] = out_occupied[k] && (uq_parity_error_q[k] || out_addr_error_q[k]);
+      if (out_bad[k] && !seen) begin
+        discard_ftq = out_addr_error_q[k];
+      end
+      seen = seen || out_bad[k];
+      out_clean[k] = !seen;
+    end
+  end
+
+  assign discard = |out_bad;
+  assign write_drop = discard || restart_raise_q || ftq_error_raise_q;
+
   // A squash withdraws its lanes in the squash cycle, so rename never sees
   // a micro-op after the squash point once the redirect has been taken
   always_comb begin
     visible_count = '0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      out_visible[k] = (OUT_COUNT_W'(k) < out_count_q) &&
+      out_visible[k] = out_occupied[k] && out_clean[k] &&
           !(recovery_uq_squash_valid && pos_squashed(out_entry_q[k].pos, recovery_uq_squash.pos));
       if (out_visible[k]) begin
         visible_count = OUT_COUNT_W'(k + 1);
@@ -202,7 +254,7 @@ module lth_uop_queue
 
   // Dequeue
   assign take_count = rename_uq_ready ? visible_count : '0;
-  assign keep_count = rename_uq_ready ? '0 : visible_count;
+  assign keep_count = (rename_uq_ready || discard) ? '0 : visible_count;
   assign head_next = head_q + PTR_W'(take_count);
 
   // Squash trims the young end of the queue. Only the tail pointer waits for
@@ -264,6 +316,13 @@ module lth_uop_queue
         write_valid[lane] = 1'b0;
       end
     end
+
+    // What arrives from a discard until its restart squash is younger than
+    // the restart point, so it is dropped. The write order check only learns
+    // the new order from that squash.
+    if (write_drop) begin
+      write_valid = '0;
+    end
   end
 
   // Lanes are packed from lane 0
@@ -292,8 +351,9 @@ module lth_uop_queue
       .in_order    (write_in_order)
   );
 
-  assign stored_end = recovery_uq_squash_valid ? (head_q + survivor_count) : tail_q;
-  assign tail_next  = stored_end + PTR_W'(write_count);
+  assign stored_end = discard ? head_next :
+      recovery_uq_squash_valid ? (head_q + survivor_count) : tail_q;
+  assign tail_next = stored_end + PTR_W'(write_count);
   assign count_next = tail_next - head_next;
 
   // Write lane j goes to bank (tail + j) mod 8
@@ -318,7 +378,8 @@ module lth_uop_queue
       inject_mask[inject_bit_q] = 1'b1;
     end
     for (int b = 0; b < BANKS; b++) begin
-      bank_inject[b] = inject_pending_q && inject_in_range_q && (BANK_W'(b) == tail_q[BANK_W-1:0]);
+      bank_inject[b] = inject_pending_q && inject_request && inject_in_range_q &&
+          (BANK_W'(b) == tail_q[BANK_W-1:0]);
       bank_write_word[b] = {^bank_write_entry[b], bank_write_entry[b]} ^
           (bank_inject[b] ? inject_mask : '0);
     end
@@ -332,11 +393,22 @@ module lth_uop_queue
       inject_seen_q <= inject_request;
       if (inject_request && !inject_seen_q) begin
         inject_pending_q <= 1'b1;
-      end else if (write_count != '0) begin
+      end else if ((write_count != '0) || !inject_request) begin
         inject_pending_q <= 1'b0;
       end
     end
   end
+
+  // Done once, with the write that took the flip, or a cancel drops it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_done_q <= 1'b0;
+    end else begin
+      inject_done_q <= inject_pending_q && inject_request && (write_count != '0);
+    end
+  end
+
+  assign uq_ras_inject_done = inject_done_q;
 
   always_ff @(posedge clk) begin
     if (inject_request && !inject_seen_q) begin
@@ -432,7 +504,8 @@ module lth_uop_queue
         .addr    (ftq_uq_addr_q[i]),
         .fault_pc(ftq_uq_fault_pc),
         .mode    (fetch_mode),
-        .uop     (stream_uop[i])
+        .uop     (stream_uop[i]),
+        .error   (stream_addr_error[i])
     );
   end
 
@@ -448,17 +521,22 @@ module lth_uop_queue
       out_uop_next[k] = stream_uop[0];
       out_wrap_next[k] = stream_entry[0].pos.ptr.wrap;
       out_parity_error_next[k] = stream_parity_error[0];
+      out_addr_error_next[k] = stream_addr_error[0];
       out_valid_next[k] = 1'b0;
       for (int i = 0; i < RENAME_WIDTH; i++) begin
         if (source == i) begin
           out_uop_next[k] = stream_uop[i];
           out_wrap_next[k] = stream_entry[i].pos.ptr.wrap;
           out_parity_error_next[k] = stream_parity_error[i];
+          out_addr_error_next[k] = stream_addr_error[i];
           out_valid_next[k] = stream_valid[i];
         end
       end
       if (!out_load[k]) begin
         out_valid_next[k] = 1'b1;
+      end
+      if (discard) begin
+        out_valid_next[k] = 1'b0;
       end
     end
   end
@@ -480,6 +558,7 @@ module lth_uop_queue
         out_uop_q[k] <= out_uop_next[k];
         out_wrap_q[k] <= out_wrap_next[k];
         uq_parity_error_q[k] <= out_parity_error_next[k];
+        out_addr_error_q[k] <= out_addr_error_next[k];
       end
     end
   end
@@ -509,47 +588,132 @@ module lth_uop_queue
     end
   end
 
-  // Restart point: the first micro-op rename has not taken
+  // Conditional branches, judged on the raw bits as predecode does
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (out_entry_q[k].rvc) begin
+        out_cond[k] = (out_entry_q[k].raw[1:0] == 2'b01) && (out_entry_q[k].raw[15:14] == 2'b11);
+      end else begin
+        out_cond[k] = (out_entry_q[k].raw[6:0] == 7'b1100011) &&
+            (out_entry_q[k].raw[14:13] != 2'b01);
+      end
+    end
+  end
+
+  // Restart point: the first micro-op rename has not taken, the instructions
+  // of its block delivered before it, and its PC
   always_comb begin
     lth_fetch_pos_t last_pos;
     logic last_end;
     logic last_rvc;
+    logic [XLEN-1:0] last_next_pc;
     last_pos = out_entry_q[0].pos;
     last_end = out_entry_q[0].end_of_block;
     last_rvc = out_entry_q[0].rvc;
+    last_next_pc = out_uop_q[0].pred_next_pc;
     for (int k = 1; k < RENAME_WIDTH; k++) begin
       if (OUT_COUNT_W'(k) < take_count) begin
         last_pos = out_entry_q[k].pos;
         last_end = out_entry_q[k].end_of_block;
         last_rvc = out_entry_q[k].rvc;
+        last_next_pc = out_uop_q[k].pred_next_pc;
       end
     end
     restart_candidate = restart_pos_q;
+    prior_candidate   = restart_prior_q;
+    next_pc_candidate = next_pc_q;
     if (take_count != '0) begin
+      next_pc_candidate = last_next_pc;
       if (last_end) begin
         restart_candidate.ptr = last_pos.ptr + 1'b1;
         restart_candidate.offset = '0;
+        prior_candidate = '0;
       end else begin
         restart_candidate.ptr = last_pos.ptr;
         restart_candidate.offset = last_pos.offset +
             (last_rvc ? BLOCK_OFFSET_W'(2) : BLOCK_OFFSET_W'(4));
+        if (last_pos.ptr != restart_pos_q.ptr) begin
+          prior_candidate = '0;
+        end
+        for (int k = 0; k < RENAME_WIDTH; k++) begin
+          if ((OUT_COUNT_W'(k) < take_count) && (out_entry_q[k].pos.ptr == last_pos.ptr)) begin
+            prior_candidate.count = prior_candidate.count + 1'b1;
+            if (out_cond[k]) begin
+              prior_candidate.cond_mask[out_entry_q[k].pos.offset[HALF_IDX_W:1]] = 1'b1;
+            end
+          end
+        end
       end
     end
+
+    // A squash at or before the restart point. A back-end redirect (or the
+    // queue's own FTQ error request) that ends its entry there goes on at the
+    // next entry, predicted from the target. An extension continues the entry
+    // at the squash point with the instructions already counted.
     if (recovery_uq_squash_valid && pos_squashed(restart_candidate, recovery_uq_squash.pos)) begin
       restart_candidate = recovery_uq_squash.pos;
+      if (!recovery_uq_squash.delivery_only) begin
+        if (recovery_uq_cut_end && (recovery_uq_squash.pos.offset != '0)) begin
+          restart_candidate.ptr = recovery_uq_squash.pos.ptr + 1'b1;
+          restart_candidate.offset = '0;
+          prior_candidate = '0;
+        end else if (recovery_uq_squash.pos.offset == '0) begin
+          prior_candidate = '0;
+        end
+        if (recovery_uq_restart_valid && (recovery_uq_cut_end ||
+                                          (recovery_uq_squash.pos.offset == '0))) begin
+          next_pc_candidate = recovery_uq_restart_va;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_pos_q <= '0;
+      restart_prior_q <= '0;
+      next_pc_q <= '0;
+      restart_raise_q <= 1'b0;
+      ftq_error_raise_q <= 1'b0;
     end else begin
       restart_pos_q <= restart_candidate;
+      restart_prior_q <= prior_candidate;
+      next_pc_q <= next_pc_candidate;
+      restart_raise_q <= discard && !discard_ftq;
+      ftq_error_raise_q <= discard && discard_ftq;
     end
   end
 
-  // Held low until queue parity errors raise a restart
-  assign uq_recovery_restart_valid = 1'b0;
-  assign uq_recovery_restart_pos   = restart_pos_q;
+  // The request leaves a cycle after the discard, when the restart point
+  // already counts what rename took in the discard cycle
+  assign uq_recovery_restart_valid = restart_raise_q;
+  assign uq_recovery_restart_pos = restart_pos_q;
+  assign uq_recovery_restart_prior = restart_prior_q;
+  assign uq_recovery_ftq_error_valid = ftq_error_raise_q;
+  assign uq_recovery_ftq_error_pc = next_pc_q;
+
+  // Error report: the slot of the oldest lane that failed its parity check
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= |(out_occupied & uq_parity_error_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|(out_occupied & uq_parity_error_q)) begin
+      for (int k = RENAME_WIDTH - 1; k >= 0; k--) begin
+        if (out_occupied[k] && uq_parity_error_q[k]) begin
+          err_location_q <= ERR_LOCATION_W'(IDX_W'(head_q[IDX_W-1:0] + IDX_W'(k)));
+        end
+      end
+    end
+  end
+
+  assign uq_ras_err_valid = err_valid_q;
+  assign uq_ras_err.array = ARRAY_UQ;
+  assign uq_ras_err.location = err_location_q;
+  assign uq_ras_err.corrected = 1'b1;
 
 endmodule

@@ -21,6 +21,12 @@ module lth_uop_queue_checker
     input logic [RENAME_WIDTH-1:0] uq_rename_valid,
     input logic rename_uq_ready,
     input logic uq_recovery_restart_valid,
+    input logic uq_recovery_ftq_error_valid,
+    input logic uq_ras_err_valid,
+    input logic [RENAME_WIDTH-1:0] out_parity_error,
+    input logic [RENAME_WIDTH-1:0] out_addr_error,
+    input logic discard,
+    input logic write_drop,
     input logic [PTR_W-1:0] head_q,
     input logic [PTR_W-1:0] tail_q,
     input lth_fetch_pos_t slot_pos_q[DEPTH],
@@ -46,6 +52,9 @@ module lth_uop_queue_checker
   logic out_of_order;
   logic group_out_of_order;
   logic stale_end;
+  logic [COUNT_W-1:0] dropped;
+  logic bad_to_rename;
+  logic discard_q;
 
   // Strictly later position in FTQ order
   function automatic logic pos_after(lth_fetch_pos_t a, lth_fetch_pos_t b);
@@ -88,6 +97,20 @@ module lth_uop_queue_checker
               slot_pos_q[i], recovery_uq_squash_pos
           )) begin
         squashed = squashed + 1'b1;
+      end
+    end
+  end
+
+  // A discard drops every micro-op held that rename did not take, and the
+  // write of its cycle
+  assign dropped = discard ? (COUNT_W'(occupancy) - delivered) : squashed;
+
+  // No micro-op that failed a check is offered to rename
+  always_comb begin
+    bad_to_rename = 1'b0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (uq_rename_valid[k] && (out_parity_error[k] || out_addr_error[k])) begin
+        bad_to_rename = 1'b1;
       end
     end
   end
@@ -142,10 +165,12 @@ module lth_uop_queue_checker
       squashed_total_q <= '0;
       last_valid_q <= 1'b0;
       last_pos_q <= '0;
+      discard_q <= 1'b0;
     end else begin
-      in_total_q <= in_total_q + written;
+      discard_q <= discard;
+      in_total_q <= in_total_q + (write_drop ? '0 : written);
       out_total_q <= out_total_q + delivered;
-      squashed_total_q <= squashed_total_q + squashed;
+      squashed_total_q <= squashed_total_q + dropped;
       last_pos_q <= newest_pos;
       if (delivered != '0) begin
         last_valid_q <= 1'b1;
@@ -219,8 +244,22 @@ module lth_uop_queue_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (uq_rename_valid & (uq_rename_valid + 1'b1)) == '0);
 
-  a_restart_held_low :
-  assert property (@(posedge clk) disable iff (!rst_n) !uq_recovery_restart_valid);
+  a_no_bad_uop_to_rename :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_to_rename);
+
+  a_restart_follows_discard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (uq_recovery_restart_valid || uq_recovery_ftq_error_valid) == discard_q);
+
+  a_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(uq_recovery_restart_valid && uq_recovery_ftq_error_valid));
+
+  a_quiet_after_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) !discard_q || (uq_rename_valid == '0));
+
+  a_report_follows_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) !uq_ras_err_valid || discard_q);
 
   a_quiet_in_reset :
   assert property (@(posedge clk)
@@ -233,22 +272,28 @@ endmodule
 bind lth_uop_queue lth_uop_queue_checker #(
     .DEPTH(DEPTH)
 ) u_lth_uop_queue_checker (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .recovery_uq_squash_valid (recovery_uq_squash_valid),
-    .recovery_uq_squash_pos   (recovery_uq_squash.pos),
-    .decode_uq_valid_d1       (decode_uq_valid_d1),
-    .decode_uq_entry_d1       (decode_uq_entry_d1),
-    .uq_decode_ready_d1       (uq_decode_ready_d1),
-    .uc_uq_valid_u2           (uc_uq_valid_u2),
-    .uq_uc_ready_u2           (uq_uc_ready_u2),
-    .uq_rename_valid          (uq_rename_valid),
-    .rename_uq_ready          (rename_uq_ready),
-    .uq_recovery_restart_valid(uq_recovery_restart_valid),
-    .head_q                   (head_q),
-    .tail_q                   (tail_q),
-    .slot_pos_q               (slot_pos_q),
-    .out_entry                (out_entry_q),
-    .write_count              (write_count),
-    .write_in_order           (write_in_order)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .recovery_uq_squash_valid   (recovery_uq_squash_valid),
+    .recovery_uq_squash_pos     (recovery_uq_squash.pos),
+    .decode_uq_valid_d1         (decode_uq_valid_d1),
+    .decode_uq_entry_d1         (decode_uq_entry_d1),
+    .uq_decode_ready_d1         (uq_decode_ready_d1),
+    .uc_uq_valid_u2             (uc_uq_valid_u2),
+    .uq_uc_ready_u2             (uq_uc_ready_u2),
+    .uq_rename_valid            (uq_rename_valid),
+    .rename_uq_ready            (rename_uq_ready),
+    .uq_recovery_restart_valid  (uq_recovery_restart_valid),
+    .uq_recovery_ftq_error_valid(uq_recovery_ftq_error_valid),
+    .uq_ras_err_valid           (uq_ras_err_valid),
+    .out_parity_error           (uq_parity_error_q),
+    .out_addr_error             (out_addr_error_q),
+    .discard                    (discard),
+    .write_drop                 (write_drop),
+    .head_q                     (head_q),
+    .tail_q                     (tail_q),
+    .slot_pos_q                 (slot_pos_q),
+    .out_entry                  (out_entry_q),
+    .write_count                (write_count),
+    .write_in_order             (write_in_order)
 );

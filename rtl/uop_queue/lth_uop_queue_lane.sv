@@ -7,14 +7,11 @@ module lth_uop_queue_lane
   import lth_pkg::*;
 (
     input lth_uq_entry_t entry,
-    // The error flag is not read here. The queue's dequeue check of the FTQ
-    // fields is not built yet.
-    /* verilator lint_off UNUSEDSIGNAL */
     input lth_ftq_addr_t addr,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic [XLEN-1:0] fault_pc,
     input lth_satp_mode_e mode,
-    output lth_uop_t uop
+    output lth_uop_t uop,
+    output logic error
 );
 
   localparam int unsigned UPPER_W = XLEN - VA_W;
@@ -41,6 +38,9 @@ module lth_uop_queue_lane
   assign next_block = {next_upper, next_sum[VA_W-1:0]};
 
   assign taken = entry.end_of_block && addr.taken;
+
+  // FTQ fields failed their check
+  assign error = addr.error;
 
   always_comb begin
     uop.pc = addr.addr_fault ? fault_pc : pc_block;

@@ -335,11 +335,38 @@ package lth_predecode_ref_pkg;
     return ref_br_type(word) == BR_COND;
   endfunction
 
+  // Instructions of a block before an offset, as a queue rewind reports
+  // them: how many, and where the conditional branches start
+  function automatic held_t ref_prior(logic [VA_W-1:0] start_va, int upto);
+    held_t prior;
+    int offset;
+    bit illegal;
+    bit [15:0] low;
+    bit [31:0] word;
+    prior = '{count: 0, cond_mask: '0, offset: upto, installed: 1'b0};
+    offset = 0;
+    while (offset < upto) begin
+      low = mem_read(start_va + VA_W'(offset));
+      if (low[1:0] == 2'b11) begin
+        word = {mem_read(start_va + VA_W'(offset + 2)), low};
+      end else begin
+        word = ref_expand(low, illegal);
+        if (illegal) word = 32'h0000_0013;
+      end
+      if (ref_br_type(word) == BR_COND) prior.cond_mask[offset/2] = 1'b1;
+      prior.count++;
+      offset += (low[1:0] == 2'b11) ? 4 : 2;
+    end
+    return prior;
+  endfunction
+
   // Instructions a fetch delivers from begin_offset, or from the held first
-  // half of a block extended by the previous fetch
+  // half of a block extended by the previous fetch. A fetch after a queue
+  // rewind counts the instructions the rewind reports before it.
   function automatic outcome_t ref_fetch(lth_ftq_ptr_t ptr, logic [VA_W-1:0] start_va,
                                          lth_block_pred_t pred, access_t acc[$], int begin_offset,
-                                         bit continued, held_t held);
+                                         bit continued, held_t held, bit rewound = 0,
+                                         held_t prior = '{0, '0, 0, 1'b0});
     outcome_t out;
     int offset, count, size, end_at, a0, a1;
     bit [BLOCK_HALFWORDS-1:0] cond_mask;
@@ -359,6 +386,10 @@ package lth_predecode_ref_pkg;
       offset = held.offset;
       count = held.count;
       cond_mask = held.cond_mask;
+    end else if (rewound) begin
+      offset = begin_offset;
+      count = prior.count;
+      cond_mask = prior.cond_mask;
     end else begin
       offset = begin_offset;
       count = (begin_offset == 0) ? 0 : ((begin_offset / 2 > 7) ? 7 : begin_offset / 2);

@@ -62,6 +62,8 @@ module tb_lth_predecode;
   logic rst_n;
   logic squash_valid;
   lth_squash_t squash;
+  logic rewind_valid;
+  lth_block_prior_t rewind_prior;
   logic line_valid;
   lth_fetch_line_t line;
   logic line_ready;
@@ -81,6 +83,9 @@ module tb_lth_predecode;
       .recovery_predecode_cut_fetched (1'b1),
       .recovery_predecode_cut_valid   (1'b0),
       .recovery_predecode_cut_pred    ('0),
+      .recovery_predecode_rewind_valid(rewind_valid),
+      .recovery_predecode_rewind_pos  (squash.pos),
+      .recovery_predecode_rewind_prior(rewind_prior),
       .icache_predecode_valid_f2      (line_valid),
       .icache_predecode_line_f2       (line),
       .predecode_icache_ready_f2      (line_ready),
@@ -101,6 +106,9 @@ module tb_lth_predecode;
   int fetch_index;
   int fetch_begin;
   bit fetch_continued;
+  bit fetch_rewound;
+  held_t fetch_prior;
+  bit no_rewind_record;
   lth_ftq_ptr_t tail_ptr;
   logic [VA_W-1:0] predict_va;
   bit predict_stopped;
@@ -148,6 +156,7 @@ module tb_lth_predecode;
   int n_ahead;
   int n_trained;
   int n_full_cycles;
+  int n_rewind_counted;
 
   function automatic void fail(string message);
     errors++;
@@ -400,7 +409,8 @@ module tb_lth_predecode;
     end
 
     // Expected instructions, correction and summary
-    out = ref_fetch(b.ptr, b.start_va, b.pred, acc, begin_offset, fetch_continued, b.held);
+    out = ref_fetch(b.ptr, b.start_va, b.pred, acc, begin_offset, fetch_continued, b.held,
+                    fetch_rewound, fetch_prior);
     foreach (out.inst[i]) expected_q.push_back(out.inst[i]);
     if (out.fix_valid) begin
       expected_fix_q.push_back('{fix: out.fix,
@@ -450,6 +460,7 @@ module tb_lth_predecode;
     fetch_index++;
     fetch_begin = 0;
     fetch_continued = 0;
+    fetch_rewound = 0;
   endfunction
 
   // Line data: the block's bytes from memory, garbage elsewhere
@@ -536,11 +547,18 @@ module tb_lth_predecode;
         fetch_index = e.fix.extend ? i : i + 1;
         fetch_begin = e.fix.extend ? int'(e.fix.old_end_offset) : 0;
         fetch_continued = e.fix.extend;
+        fetch_rewound = 0;
       end
       EV_REWIND: begin
         fetch_index = i;
         fetch_begin = int'(s.offset);
         fetch_continued = 0;
+        fetch_rewound = 1;
+        fetch_prior = ref_prior(ftq[i].start_va, int'(s.offset));
+        if ((fetch_prior.cond_mask != 0) ||
+            (s.offset != 0 && fetch_prior.count != ((s.offset / 2 > 7) ? 7 : s.offset / 2))) begin
+          n_rewind_counted++;
+        end
       end
       default: begin
         while (ftq.size() > i + 1) void'(ftq.pop_back());
@@ -554,6 +572,7 @@ module tb_lth_predecode;
         fetch_index = ftq.size();
         fetch_begin = 0;
         fetch_continued = 0;
+        fetch_rewound = 0;
         predict_va = random_target();
         predict_stopped = 0;
       end
@@ -713,6 +732,7 @@ module tb_lth_predecode;
     fetch_index = 0;
     fetch_begin = 0;
     fetch_continued = 0;
+    fetch_rewound = 0;
     tail_ptr = '0;
     predict_va = CODE_BASE + VA_W'(LINE_BYTES * $urandom_range(MEM_HALFWORDS / 32 - 1));
     predict_stopped = 0;
@@ -823,20 +843,25 @@ module tb_lth_predecode;
       event_kind_e kind;
       lth_fetch_pos_t p;
       bit found;
+      bit ahead;
       found = 0;
+      ahead = 0;
       if ((expected_q.size() > 0) && chance(30)) begin
         lth_fetch_inst_t x;
         x = expected_q[$urandom_range(expected_q.size()-1)];
         d = '{pos: x.pos, size: x.rvc ? 2 : 4};
         found = (ftq_find(x.pos.ptr) >= 0);
+        ahead = found;
         if (found) n_ahead++;
       end else if (recent_q.size() > 0) begin
         d = recent_q[$urandom_range(recent_q.size()-1)];
         found = 1;
       end
+      // A queue rewind restarts at a micro-op that left predecode, with
+      // every older instruction gone before it
       if (found) begin
         case ($urandom_range(
-            2
+            ahead ? 1 : 2
         ))
           0: begin
             kind = EV_MISPREDICT;
@@ -863,6 +888,20 @@ module tb_lth_predecode;
     squash_valid <= squash_next;
     squash.pos <= squash_event.pos;
     squash.delivery_only <= squash_next && (squash_event.kind == EV_REWIND);
+
+    // The rewind record that recovery passes on from the queue
+    rewind_valid <= squash_next && (squash_event.kind == EV_REWIND) && !no_rewind_record;
+    rewind_prior <= '0;
+    if (squash_next && (squash_event.kind == EV_REWIND)) begin
+      int i;
+      held_t prior;
+      i = ftq_find(squash_event.pos.ptr);
+      if (i >= 0) begin
+        prior = ref_prior(ftq[i].start_va, int'(squash_event.pos.offset));
+        rewind_prior.count <= BLOCK_SLOT_W'(prior.count);
+        rewind_prior.cond_mask <= prior.cond_mask;
+      end
+    end
 
     // Prediction and fetch
     while (!predict_stopped && !draining && (ftq.size() < FTQ_LIMIT + 4)) predict_block();
@@ -907,6 +946,7 @@ module tb_lth_predecode;
     in_reset = 1;
     rst_n <= 1'b0;
     squash_valid <= 1'b0;
+    rewind_valid <= 1'b0;
     line_valid <= 1'b0;
     out_ready <= 1'b0;
     repeat (length) @(posedge clk);
@@ -930,6 +970,9 @@ module tb_lth_predecode;
     rst_n = 1'b1;
     squash_valid = 1'b0;
     squash = '0;
+    rewind_valid = 1'b0;
+    rewind_prior = '0;
+    no_rewind_record = $test$plusargs("no_rewind_record");
     line_valid = 1'b0;
     line = '0;
     out_ready = 1'b0;
@@ -985,11 +1028,12 @@ module tb_lth_predecode;
     $display(
         "squashes ahead of delivery %0d; cycles with four instructions taken %0d; trained predictions %0d",
         n_ahead, n_full_cycles, n_trained);
+    $display("rewinds with instructions counted before the rewind point %0d", n_rewind_counted);
 
     // Every feature must have been exercised
     if ((n_fix_extend == 0) || (n_fix_shrink == 0) || (n_fix_jump == 0) || (n_fix_fall_through == 0) ||
         (n_continued == 0) || (n_fault_first == 0) || (n_fault_second == 0) || (n_illegal == 0) ||
-        (n_squash[EV_REWIND] == 0) || (n_squash[EV_TRAP] == 0) || (n_squash[EV_MISPREDICT] == 0) ||
+        (n_squash[EV_REWIND] == 0) || (n_rewind_counted == 0) || (n_squash[EV_TRAP] == 0) || (n_squash[EV_MISPREDICT] == 0) ||
         (n_squash[EV_EXCEPTION] == 0) || (n_resets == 0) || (n_stall_cycles == 0) ||
         (n_latency_probes == 0) || (n_ahead == 0) || (n_full_cycles == 0)) begin
       fail("a feature was not exercised");

@@ -10,11 +10,24 @@ module tb_lth_uop_queue;
   localparam int unsigned WATCHDOG_CYCLES = 3000;
   localparam int unsigned MAX_BLOCKS_IN_FLIGHT = 24;
   localparam int unsigned ENTRY_W = $bits(lth_uq_entry_t);
+  localparam int unsigned POS_W = $bits(lth_fetch_pos_t);
+  // Entries this far from the head are past the bank read registers
+  localparam int unsigned BACKDOOR_MIN_INDEX = RENAME_WIDTH + UQ_WRITE_WIDTH;
 
+  // A micro-op in the reference queue. The FTQ error flag is the one the
+  // address table gave when the micro-op entered the output lanes.
   typedef struct {
     lth_uq_entry_t entry;
     bit parity_bad;
+    bit loaded;
+    bit addr_bad;
   } ref_item_t;
+
+  typedef enum int {
+    REQ_NONE,
+    REQ_RESTART,
+    REQ_FTQ_ERROR
+  } request_e;
 
   typedef enum int {
     COV_FULL,
@@ -37,6 +50,22 @@ module tb_lth_uop_queue;
     COV_RESET_MID_TRAFFIC,
     COV_FIRST_CYCLE_WRITE,
     COV_INJECT,
+    COV_INJECT_DONE,
+    COV_INJECT_OUT_OF_RANGE,
+    COV_INJECT_CANCEL,
+    COV_BACKDOOR,
+    COV_PARITY_DISCARD,
+    COV_FTQ_ERROR_DISCARD,
+    COV_DISCARD_PART_TAKEN,
+    COV_DISCARD_STALLED,
+    COV_DISCARD_WITH_SQUASH,
+    COV_RESTART_TAKEN,
+    COV_RESTART_LOSES,
+    COV_RESTART_COVERED,
+    COV_FTQ_ERROR_TAKEN,
+    COV_RESTART_MID_BLOCK,
+    COV_RESTART_PRIOR_COND,
+    COV_BACK_END_DELIVERED,
     COV_COUNT
   } cov_e;
 
@@ -55,8 +84,17 @@ module tb_lth_uop_queue;
   logic [FTQ_IDX_W-1:0] addr_idx[RENAME_WIDTH];
   lth_ftq_addr_t addr[RENAME_WIDTH];
   logic [XLEN-1:0] fault_pc;
+  logic restart_va_valid;
+  logic [XLEN-1:0] restart_va;
+  logic cut_end;
   logic restart_valid;
   lth_fetch_pos_t restart_pos;
+  lth_block_prior_t restart_prior;
+  logic ftq_error_valid;
+  logic [XLEN-1:0] ftq_error_pc;
+  logic err_valid;
+  lth_err_report_t err;
+  logic inject_done;
   logic [RENAME_WIDTH-1:0] rename_valid;
   lth_uop_t [RENAME_WIDTH-1:0] rename_uop;
   logic rename_ready;
@@ -67,9 +105,29 @@ module tb_lth_uop_queue;
   int cov[COV_COUNT];
   bit trace;
   lth_fetch_pos_t ref_restart;
+  lth_block_prior_t ref_prior;
+  logic [XLEN-1:0] ref_next_pc;
+  request_e ref_request;
+  bit ref_err_valid;
+  int ref_err_location;
+  int ref_head;
   bit ref_ready;
   bit ref_inject_seen;
   bit ref_inject_pending;
+  bit ref_inject_done;
+  bit ref_inject_in_range;
+  // Register bank model: the arm stays up until the queue reports done
+  bit inject_armed;
+  lth_array_e inject_array;
+  int inject_bit;
+  int inject_cancel_cycle;
+  // Recovery model: a queue request seen in this cycle is applied next cycle
+  request_e pending_request;
+  lth_fetch_pos_t pending_pos;
+  logic [XLEN-1:0] pending_pc;
+  // Last micro-op rename took, for back-end redirects at delivered ones
+  bit delivered_valid;
+  lth_uq_entry_t delivered_last;
   int errors;
   int cycle;
   int idle_cycles;
@@ -89,12 +147,21 @@ module tb_lth_uop_queue;
       .uq_ftq_addr_idx_q        (addr_idx),
       .ftq_uq_addr_q            (addr),
       .ftq_uq_fault_pc          (fault_pc),
+      .recovery_uq_restart_valid(restart_va_valid),
+      .recovery_uq_restart_va   (restart_va),
+      .recovery_uq_cut_end      (cut_end),
       .uq_recovery_restart_valid(restart_valid),
       .uq_recovery_restart_pos  (restart_pos),
+      .uq_recovery_restart_prior(restart_prior),
+      .uq_recovery_ftq_error_valid(ftq_error_valid),
+      .uq_recovery_ftq_error_pc (ftq_error_pc),
       .uq_rename_valid          (rename_valid),
       .uq_rename_uop            (rename_uop),
       .rename_uq_ready          (rename_ready),
-      .ras_uq_inject            (inject)
+      .ras_uq_inject            (inject),
+      .uq_ras_err_valid         (err_valid),
+      .uq_ras_err               (err),
+      .uq_ras_inject_done       (inject_done)
   );
 
   initial clk = 1'b0;
@@ -157,7 +224,7 @@ module tb_lth_uop_queue;
     ftq_table[gen_ptr.idx].taken = ($urandom_range(2) == 0);
     ftq_table[gen_ptr.idx].next_va = random_va();
     ftq_table[gen_ptr.idx].addr_fault = fault_block;
-    ftq_table[gen_ptr.idx].error = 1'b0;
+    ftq_table[gen_ptr.idx].error = ($urandom_range(149) == 0);
     gen_offset = '0;
     gen_left = fault_block ? 1 : (($urandom_range(3) == 0) ? 8 : $urandom_range(8, 1));
     gen_in_block = 1;
@@ -259,11 +326,17 @@ module tb_lth_uop_queue;
 
   int lanes_offered;
   bit squash_refetch;
+  bit squash_from_request;
   bit reset_done_this_cycle;
 
   task automatic drive_idle();
     squash_valid = 0;
     squash = '0;
+    squash_refetch = 0;
+    squash_from_request = 0;
+    restart_va_valid = 0;
+    restart_va = '0;
+    cut_end = 0;
     decode_valid = '0;
     decode_entry = '0;
     uc_valid = '0;
@@ -273,7 +346,33 @@ module tb_lth_uop_queue;
     inject.array = ARRAY_IC_TAG;
   endtask
 
-  // Picks a squash point among the micro-ops in flight
+  // A redirect that is not delivery-only restarts prediction at a new target
+  // and, unless the entry goes on at the squash point, ends the entry there
+  task automatic set_redirect(bit continues);
+    restart_va_valid = 1;
+    restart_va = {$urandom, $urandom};
+    cut_end = !continues;
+  endtask
+
+  // The context changes only at a redirect older than every micro-op
+  task automatic maybe_change_context(lth_fetch_pos_t point);
+    int total;
+    total = ref_queue.size() + source.size();
+    if (total == 0 || pos_squashed(oldest_pos(), point)) begin
+      if ($urandom_range(1) == 1) begin
+        int pick_priv;
+        int pick_mode;
+        pick_priv = $urandom_range(2);
+        pick_mode = $urandom_range(2);
+        ctx.priv  = (pick_priv == 0) ? PRIV_U : ((pick_priv == 1) ? PRIV_S : PRIV_M);
+        ctx.mode  = (pick_mode == 0) ? SATP_BARE : ((pick_mode == 1) ? SATP_SV39 : SATP_SV48);
+        cov[COV_CONTEXT_CHANGE]++;
+      end
+    end
+  endtask
+
+  // Picks a squash point among the micro-ops in flight, or now and then a
+  // back-end redirect at the last micro-op rename took
   task automatic choose_squash();
     int total;
     int pick;
@@ -282,6 +381,21 @@ module tb_lth_uop_queue;
     bit everything;
     total = ref_queue.size() + source.size();
     everything = ($urandom_range(4) == 0);
+    if (delivered_valid && ($urandom_range(5) == 0)) begin
+      // Exception at the micro-op, or a mispredict that ends the entry after it
+      point = delivered_last.pos;
+      if ($urandom_range(1) == 1) begin
+        point.offset = point.offset + (delivered_last.rvc ? BLOCK_OFFSET_W'(2) : BLOCK_OFFSET_W'(4));
+      end
+      squash_valid = 1;
+      squash.pos = point;
+      squash.delivery_only = 0;
+      squash_refetch = 0;
+      set_redirect(0);
+      maybe_change_context(point);
+      cov[COV_BACK_END_DELIVERED]++;
+      return;
+    end
     if (total == 0) begin
       point.ptr = gen_ptr;
       point.offset = gen_in_block ? gen_offset : '0;
@@ -305,33 +419,65 @@ module tb_lth_uop_queue;
     squash.delivery_only = ($urandom_range(3) == 0);
     squash_refetch = (total != 0) && ($urandom_range(1) == 1) &&
         (point.offset <= BLOCK_OFFSET_W'(30));
+    if (!squash.delivery_only) set_redirect(squash_refetch);
+    maybe_change_context(point);
+  endtask
 
-    // The context changes only at a redirect older than every micro-op
-    if (total == 0 || pos_squashed(oldest_pos(), point)) begin
-      if ($urandom_range(1) == 1) begin
-        int pick_priv;
-        int pick_mode;
-        pick_priv = $urandom_range(2);
-        pick_mode = $urandom_range(2);
-        ctx.priv  = (pick_priv == 0) ? PRIV_U : ((pick_priv == 1) ? PRIV_S : PRIV_M);
-        ctx.mode  = (pick_mode == 0) ? SATP_BARE : ((pick_mode == 1) ? SATP_SV39 : SATP_SV48);
-        cov[COV_CONTEXT_CHANGE]++;
-      end
+  // Recovery: the queue request of the last cycle against this cycle's other
+  // redirect, the older point winning. A request already covered by the
+  // squash in effect when it was raised is dropped.
+  task automatic apply_request();
+    if (pending_request == REQ_NONE) return;
+    if (squash_valid && pos_squashed(pending_pos, squash.pos)) begin
+      cov[COV_RESTART_LOSES]++;
+      return;
+    end
+    squash_valid = 1;
+    squash.pos = pending_pos;
+    squash_from_request = 1;
+    restart_va_valid = 0;
+    restart_va = '0;
+    cut_end = 0;
+    if (pending_request == REQ_RESTART) begin
+      squash.delivery_only = 1;
+      squash_refetch = 1;
+      cov[COV_RESTART_TAKEN]++;
+    end else begin
+      squash.delivery_only = 0;
+      squash_refetch = 0;
+      restart_va_valid = 1;
+      restart_va = pending_pc;
+      cut_end = 1;
+      cov[COV_FTQ_ERROR_TAKEN]++;
     end
   endtask
 
+  function automatic int lanes_held();
+    return (ref_queue.size() < RENAME_WIDTH) ? ref_queue.size() : RENAME_WIDTH;
+  endfunction
+
+  function automatic bit bad_at_output();
+    for (int k = 0; k < lanes_held(); k++) begin
+      if (ref_queue[k].parity_bad || ref_queue[k].addr_bad) return 1;
+    end
+    return 0;
+  endfunction
+
   task automatic drive_cycle();
-    bit no_fault_in_flight;
     drive_idle();
 
-    // Recovery
+    // Recovery. A micro-op that fails at the output often meets a redirect
+    // in the same cycle.
     if ($urandom_range(
             59
         ) == 0 || (gen_stopped && ref_queue.size() == 0 && source.size() == 0 && $urandom_range(
             7
-        ) == 0)) begin
+        ) == 0) || (bad_at_output() && $urandom_range(2) == 0) ||
+        ((ref_request != REQ_NONE) && $urandom_range(2) == 0) ||
+        ((pending_request != REQ_NONE) && $urandom_range(3) == 0)) begin
       choose_squash();
     end
+    apply_request();
 
     // Rename: stalls come in bursts
     if ($urandom_range(99) < 3) rename_rate = $urandom_range(10);
@@ -351,27 +497,93 @@ module tb_lth_uop_queue;
       if (reset_done_this_cycle && lanes_offered != 0) cov[COV_FIRST_CYCLE_WRITE]++;
     end
 
-    // Injection on the parity bit, so the micro-op itself is intact
-    if ($urandom_range(299) == 0) begin
-      inject.arm = 1;
-      inject.array = ($urandom_range(3) == 0) ? ARRAY_ITLB : ARRAY_UQ;
-      inject.bit_index = 10'(ENTRY_W);
+    // FTQ fields of a block in flight fail their check from now on. The
+    // micro-ops already in the output lanes keep the flag they were read with.
+    if ($urandom_range(399) == 0 && ref_queue.size() != 0) begin
+      ftq_table[ref_queue[$urandom_range(ref_queue.size() - 1)].entry.pos.ptr.idx].error = 1'b1;
     end
+
+    // Backdoor flip of a stored micro-op that has not reached the bank read
+    // registers, away from its position field
+    if ($urandom_range(199) == 0 && ref_queue.size() > BACKDOOR_MIN_INDEX) begin
+      int index;
+      int slot;
+      int flip;
+      index = $urandom_range(ref_queue.size() - 1, BACKDOOR_MIN_INDEX);
+      if (!ref_queue[index].parity_bad) begin
+        slot = (ref_head + index) % 64;
+        flip = ($urandom_range(3) == 0) ? ENTRY_W : $urandom_range(ENTRY_W - POS_W - 1);
+        backdoor_flip(slot % UQ_WRITE_WIDTH, slot / UQ_WRITE_WIDTH, flip);
+        ref_queue[index].parity_bad = 1;
+        cov[COV_BACKDOOR]++;
+      end
+    end
+
+    // Register bank: arm now and then, with the parity bit, a data bit away
+    // from the position, or a bit past the word; cancel now and then
+    if (!inject_armed && $urandom_range(299) == 0) begin
+      int pick;
+      inject_armed = 1;
+      inject_array = ($urandom_range(3) == 0) ? ARRAY_ITLB : ARRAY_UQ;
+      pick = $urandom_range(5);
+      inject_bit = (pick == 0) ? 1000 : ((pick == 1) ? $urandom_range(ENTRY_W - POS_W - 1) : ENTRY_W);
+      inject_cancel_cycle = ($urandom_range(7) == 0) ? cycle + $urandom_range(2) : -1;
+    end else if (inject_armed && (cycle == inject_cancel_cycle || inject_array != ARRAY_UQ)) begin
+      inject_armed = 0;
+      if (inject_array == ARRAY_UQ) cov[COV_INJECT_CANCEL]++;
+    end
+    inject.arm = inject_armed;
+    inject.array = inject_armed ? inject_array : ARRAY_IC_TAG;
+    inject.bit_index = 10'(inject_bit);
   endtask
+
+  function automatic void backdoor_flip(int bank, int row, int bit_index);
+    case (bank)
+      0: u_dut.g_bank[0].u_bank.backdoor_flip(row, bit_index);
+      1: u_dut.g_bank[1].u_bank.backdoor_flip(row, bit_index);
+      2: u_dut.g_bank[2].u_bank.backdoor_flip(row, bit_index);
+      3: u_dut.g_bank[3].u_bank.backdoor_flip(row, bit_index);
+      4: u_dut.g_bank[4].u_bank.backdoor_flip(row, bit_index);
+      5: u_dut.g_bank[5].u_bank.backdoor_flip(row, bit_index);
+      6: u_dut.g_bank[6].u_bank.backdoor_flip(row, bit_index);
+      default: u_dut.g_bank[7].u_bank.backdoor_flip(row, bit_index);
+    endcase
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Checks before the rising edge
   // ---------------------------------------------------------------------------
 
+  // First output lane that failed a check, or the number of lanes held
+  function automatic int first_bad_lane();
+    for (int k = 0; k < lanes_held(); k++) begin
+      if (ref_queue[k].parity_bad || ref_queue[k].addr_bad) return k;
+    end
+    return lanes_held();
+  endfunction
+
   task automatic check_cycle();
     int expected_count;
+    int first_bad;
     bit expected_ready;
 
-    expected_count = (ref_queue.size() < RENAME_WIDTH) ? ref_queue.size() : RENAME_WIDTH;
+    expected_count = lanes_held();
+    first_bad = first_bad_lane();
+    if (trace) begin
+      $display("%0d lanes %0d parity %b addr %b, model first bad %0d", cycle, u_dut.out_count_q,
+               u_dut.uq_parity_error_q, u_dut.out_addr_error_q, first_bad);
+      for (int k = 0; k < expected_count; k++) begin
+        $display("%0d   item %0d:%0d.%0d parity %0b addr %0b table %0b", cycle,
+                 ref_queue[k].entry.pos.ptr.wrap, ref_queue[k].entry.pos.ptr.idx,
+                 ref_queue[k].entry.pos.offset, ref_queue[k].parity_bad, ref_queue[k].addr_bad,
+                 ftq_table[ref_queue[k].entry.pos.ptr.idx].error);
+      end
+    end
     for (int k = 0; k < RENAME_WIDTH; k++) begin
       bit want;
-      // Lanes at or after a squash point are withdrawn in the squash cycle
-      want = (k < expected_count) &&
+      // Lanes at or after a squash point are withdrawn in the squash cycle,
+      // and lanes from the first failing one on are never offered
+      want = (k < first_bad) &&
           !(squash_valid && pos_squashed(ref_queue[k].entry.pos, squash.pos));
       if (rename_valid[k] !== want) begin
         fail($sformatf(
@@ -387,10 +599,9 @@ module tb_lth_uop_queue;
         if (rename_uop[k] !== u) begin
           fail($sformatf("lane %0d micro-op\n  got      %p\n  expected %p", k, rename_uop[k], u));
         end
-        if (u_dut.uq_parity_error_q[k] !== ref_queue[k].parity_bad) begin
-          fail($sformatf("lane %0d parity error flag %b", k, u_dut.uq_parity_error_q[k]));
+        if (u_dut.uq_parity_error_q[k] !== 1'b0 || u_dut.out_addr_error_q[k] !== 1'b0) begin
+          fail($sformatf("lane %0d offered with an error flag", k));
         end
-        if (ref_queue[k].parity_bad) cov[COV_INJECT]++;
         if (u.pred_taken) cov[COV_TAKEN_END]++;
         if (ctx_mode(ctx) == SATP_BARE) cov[COV_BARE_PC]++;
         if ((49'(ftq_table[ref_queue[k].entry.pos.ptr.idx].start_va) +
@@ -406,9 +617,33 @@ module tb_lth_uop_queue;
       fail($sformatf("decode ready %b, expected %b", decode_ready, expected_ready));
     end
     if (uc_ready !== 1'b0) fail("micro-op cache path ready");
-    if (restart_valid !== 1'b0) fail("restart valid");
+    if (restart_valid !== (ref_request == REQ_RESTART)) begin
+      fail($sformatf("restart valid %b, expected %s", restart_valid, ref_request.name()));
+    end
+    if (ftq_error_valid !== (ref_request == REQ_FTQ_ERROR)) begin
+      fail($sformatf("FTQ error valid %b, expected %s", ftq_error_valid, ref_request.name()));
+    end
     if (restart_pos !== ref_restart) begin
       fail($sformatf("restart position %p, expected %p", restart_pos, ref_restart));
+    end
+    if (restart_prior !== ref_prior) begin
+      fail($sformatf("restart prior %p, expected %p", restart_prior, ref_prior));
+    end
+    if (ref_request == REQ_FTQ_ERROR && ftq_error_pc !== ref_next_pc) begin
+      fail($sformatf("FTQ error PC %h, expected %h", ftq_error_pc, ref_next_pc));
+    end
+    if (ref_request != REQ_NONE && ref_restart.offset != '0) begin
+      cov[COV_RESTART_MID_BLOCK]++;
+      if (ref_prior.cond_mask != '0) cov[COV_RESTART_PRIOR_COND]++;
+    end
+    if (err_valid !== ref_err_valid) begin
+      fail($sformatf("error report valid %b, expected %b", err_valid, ref_err_valid));
+    end else if (ref_err_valid && (err.array != ARRAY_UQ || err.corrected != 1'b1 ||
+                                   int'(err.location) != ref_err_location)) begin
+      fail($sformatf("error report %p, expected slot %0d", err, ref_err_location));
+    end
+    if (inject_done !== ref_inject_done) begin
+      fail($sformatf("injection done %b, expected %b", inject_done, ref_inject_done));
     end
 
     // Statistics
@@ -426,7 +661,16 @@ module tb_lth_uop_queue;
       if (squash_refetch) cov[COV_REFETCH]++;
       else cov[COV_TRUNCATE]++;
     end
-    if (rename_ready && expected_count == RENAME_WIDTH) cov[COV_SIX_TAKEN]++;
+    if (first_bad < expected_count) begin
+      if (ref_queue[first_bad].addr_bad) cov[COV_FTQ_ERROR_DISCARD]++;
+      else cov[COV_PARITY_DISCARD]++;
+      if (rename_ready && first_bad != 0) cov[COV_DISCARD_PART_TAKEN]++;
+      if (!rename_ready) cov[COV_DISCARD_STALLED]++;
+      if (squash_valid && !squash_from_request) cov[COV_DISCARD_WITH_SQUASH]++;
+    end
+    if (rename_ready && expected_count == RENAME_WIDTH && first_bad == RENAME_WIDTH) begin
+      cov[COV_SIX_TAKEN]++;
+    end
     if (decode_ready && lanes_offered > 1 &&
         decode_entry[0].pos.ptr != decode_entry[lanes_offered-1].pos.ptr) begin
       cov[COV_GROUP_SPANS_BLOCKS]++;
@@ -438,36 +682,88 @@ module tb_lth_uop_queue;
   // Reference update at the rising edge
   // ---------------------------------------------------------------------------
 
+  function automatic bit is_cond(lth_uq_entry_t e);
+    if (e.rvc) return (e.raw[1:0] == 2'b01) && (e.raw[15:13] inside {3'b110, 3'b111});
+    return (e.raw[6:0] == 7'b1100011) && !(e.raw[14:12] inside {3'd2, 3'd3});
+  endfunction
+
   task automatic ref_step();
     int taken;
+    int first_bad;
+    int first_parity;
+    bit discard;
     lth_fetch_pos_t candidate;
+    lth_block_prior_t prior;
+    logic [XLEN-1:0] next_pc;
     bit inject_request;
+    bit wrote;
+    bit drop_writes;
 
-    // Rename takes the lanes that survive the squash
+    // Writes are dropped from a discard until its request has been raised
+    drop_writes = (ref_request != REQ_NONE);
+
+    // The queue request of this cycle reaches recovery at this edge, unless
+    // the squash in effect already covers it
+    pending_request = REQ_NONE;
+    if (ref_request != REQ_NONE) begin
+      if (squash_valid && pos_squashed(ref_restart, squash.pos)) begin
+        cov[COV_RESTART_COVERED]++;
+      end else begin
+        pending_request = ref_request;
+        pending_pos = ref_restart;
+        pending_pc = ref_next_pc;
+      end
+    end
+
+    // Dequeue checks
+    first_bad = first_bad_lane();
+    discard = first_bad < lanes_held();
+    first_parity = -1;
+    for (int k = lanes_held() - 1; k >= 0; k--) begin
+      if (ref_queue[k].parity_bad) first_parity = k;
+    end
+    ref_err_valid = (first_parity >= 0);
+    if (first_parity >= 0) ref_err_location = (ref_head + first_parity) % 64;
+    ref_request = !discard ? REQ_NONE : (ref_queue[first_bad].addr_bad ? REQ_FTQ_ERROR : REQ_RESTART);
+
+    // Rename takes the lanes before the first failing one that survive the
+    // squash. The restart point follows them, with the instructions of its
+    // block taken so far and the PC after the last one.
     taken = 0;
     candidate = ref_restart;
+    prior = ref_prior;
+    next_pc = ref_next_pc;
     if (rename_ready) begin
-      int presented;
-      presented = (ref_queue.size() < RENAME_WIDTH) ? ref_queue.size() : RENAME_WIDTH;
-      for (int k = 0; k < presented; k++) begin
-        if (squash_valid && pos_squashed(ref_queue[0].entry.pos, squash.pos)) break;
-        if (ref_queue[0].entry.end_of_block) begin
-          candidate.ptr = ref_queue[0].entry.pos.ptr + 1'b1;
+      for (int k = 0; k < first_bad; k++) begin
+        lth_uq_entry_t e;
+        e = ref_queue[0].entry;
+        if (squash_valid && pos_squashed(e.pos, squash.pos)) break;
+        next_pc = expected_uop(e).pred_next_pc;
+        if (e.pos.ptr != candidate.ptr) prior = '0;
+        if (e.end_of_block) begin
+          candidate.ptr = e.pos.ptr + 1'b1;
           candidate.offset = '0;
+          prior = '0;
         end else begin
-          candidate.ptr = ref_queue[0].entry.pos.ptr;
-          candidate.offset = ref_queue[0].entry.pos.offset + (ref_queue[0].entry.rvc ? 2 : 4);
+          candidate.ptr = e.pos.ptr;
+          candidate.offset = e.pos.offset + (e.rvc ? 2 : 4);
+          prior.count = prior.count + 1'b1;
+          if (is_cond(e)) prior.cond_mask[e.pos.offset/2] = 1'b1;
         end
+        delivered_valid = 1;
+        delivered_last = e;
         void'(ref_queue.pop_front());
         taken++;
       end
     end
+    ref_head = ref_head + taken;
 
     if (trace) begin
       if (squash_valid) begin
         $display("%0d squash %0d:%0d.%0d refetch %0b", cycle, squash.pos.ptr.wrap,
                  squash.pos.ptr.idx, squash.pos.offset, squash_refetch);
       end
+      if (discard) $display("%0d discard at lane %0d, %0d taken", cycle, first_bad, taken);
       for (int lane = 0; lane < lanes_offered; lane++) begin
         if (decode_ready) begin
           $display("%0d write %0d:%0d.%0d end %0b", cycle, decode_entry[lane].pos.ptr.wrap,
@@ -477,37 +773,80 @@ module tb_lth_uop_queue;
       end
     end
 
-    // Writes, then the squash
-    if (decode_ready) begin
-      bit first_written;
-      first_written = (lanes_offered != 0) &&
-          !(squash_valid && pos_squashed(source[0].pos, squash.pos));
+    // A discard drops everything held and the lanes written in its cycle
+    inject_request = inject.arm && (inject.array == ARRAY_UQ);
+    wrote = 0;
+    if (discard) ref_queue.delete();
+    if (discard || drop_writes) begin
+      for (int lane = 0; lane < lanes_offered; lane++) begin
+        if (decode_ready) void'(source.pop_front());
+      end
+    end else if (decode_ready) begin
+      wrote = (lanes_offered != 0) && !(squash_valid && pos_squashed(source[0].pos, squash.pos));
       for (int lane = 0; lane < lanes_offered; lane++) begin
         ref_item_t item;
         item.entry = source.pop_front();
-        item.parity_bad = (lane == 0) && ref_inject_pending;
+        item.parity_bad = (lane == 0) && ref_inject_pending && inject_request && ref_inject_in_range;
+        item.loaded = 0;
+        item.addr_bad = 0;
         ref_queue.push_back(item);
       end
-      // A squashed lane is never written, so an armed flip waits for a write
-      if (first_written) ref_inject_pending = 0;
     end
-    if (squash_valid) begin
+    if (squash_valid && !discard) begin
       while (ref_queue.size() != 0 && pos_squashed(
           ref_queue[ref_queue.size()-1].entry.pos, squash.pos
       )) begin
         void'(ref_queue.pop_back());
       end
-      if (pos_squashed(candidate, squash.pos)) candidate = squash.pos;
+    end
+
+    // Restart point after a squash at or before it
+    if (squash_valid && pos_squashed(candidate, squash.pos)) begin
+      candidate = squash.pos;
+      if (!squash.delivery_only) begin
+        if (cut_end && squash.pos.offset != 0) begin
+          candidate.ptr = squash.pos.ptr + 1'b1;
+          candidate.offset = '0;
+          prior = '0;
+        end else if (squash.pos.offset == 0) begin
+          prior = '0;
+        end
+        if (restart_va_valid && (cut_end || squash.pos.offset == 0)) next_pc = restart_va;
+      end
     end
     ref_restart = candidate;
+    ref_prior = prior;
+    ref_next_pc = next_pc;
     ref_ready = (64 - ref_queue.size()) >= BLOCK_MAX_INSTS;
 
-    inject_request = inject.arm && (inject.array == ARRAY_UQ);
-    if (inject_request && !ref_inject_seen) ref_inject_pending = 1;
+    // Injection: one flip for each arm, done with the write that took it.
+    // The register bank drops the arm once it sees done.
+    if (ref_inject_done) inject_armed = 0;
+    ref_inject_done = ref_inject_pending && inject_request && wrote;
+    if (ref_inject_done) begin
+      cov[COV_INJECT_DONE]++;
+      if (!ref_inject_in_range) cov[COV_INJECT_OUT_OF_RANGE]++;
+      else cov[COV_INJECT]++;
+    end
+    if (inject_request && !ref_inject_seen) begin
+      ref_inject_pending = 1;
+      ref_inject_in_range = (inject.bit_index <= ENTRY_W);
+    end else if (wrote || !inject_request) begin
+      ref_inject_pending = 0;
+    end
     ref_inject_seen = inject_request;
 
+    // Micro-ops that enter the output lanes take the address table's flag
+    for (int k = 0; k < lanes_held(); k++) begin
+      if (!ref_queue[k].loaded) begin
+        ref_queue[k].loaded = 1;
+        ref_queue[k].addr_bad = ftq_table[ref_queue[k].entry.pos.ptr.idx].error;
+      end
+    end
+
     // Source after a squash: drop what is squashed, then refetch the block
-    // from the squash offset or start the next block
+    // from the squash offset or start a block after it. An entry cut at its
+    // first byte is used again.
     if (squash_valid) begin
       while (source.size() != 0 && pos_squashed(
           source[source.size()-1].pos, squash.pos
@@ -522,10 +861,12 @@ module tb_lth_uop_queue;
         gen_count = 0;
         gen_in_block = 1;
       end else begin
-        gen_ptr = squash.pos.ptr + 1'b1;
+        gen_ptr = (squash.pos.offset == 0) ? squash.pos.ptr : squash.pos.ptr + 1'b1;
         gen_in_block = 0;
-        ftq_table[squash.pos.ptr.idx].taken = ($urandom_range(1) == 1);
-        ftq_table[squash.pos.ptr.idx].next_va = random_va();
+        if (squash.pos.offset != 0) begin
+          ftq_table[squash.pos.ptr.idx].taken = ($urandom_range(1) == 1);
+          ftq_table[squash.pos.ptr.idx].next_va = random_va();
+        end
         if (no_fault_in_flight() && $urandom_range(9) == 0) begin
           gen_fault_next = 1;
           fault_pc = {$urandom, $urandom};
@@ -548,9 +889,20 @@ module tb_lth_uop_queue;
     ref_queue.delete();
     source.delete();
     ref_restart = '0;
+    ref_prior = '0;
+    ref_next_pc = '0;
+    ref_request = REQ_NONE;
+    ref_err_valid = 0;
+    ref_err_location = 0;
+    ref_head = 0;
     ref_ready = 0;
     ref_inject_seen = 0;
     ref_inject_pending = 0;
+    ref_inject_done = 0;
+    ref_inject_in_range = 0;
+    inject_armed = 0;
+    pending_request = REQ_NONE;
+    delivered_valid = 0;
     gen_ptr = '0;
     gen_in_block = 0;
     gen_stopped = 0;
@@ -579,6 +931,8 @@ module tb_lth_uop_queue;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    inject_bit = 0;
+    inject_array = ARRAY_IC_TAG;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 100000;
     trace = $test$plusargs("trace");
     void'($urandom(seed));
