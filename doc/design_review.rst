@@ -109,8 +109,11 @@ Plan review
      - High
      - The restart point is the FTQ index and offset after the last
        micro-op delivered, and nothing is predicted again.
-     - Queue unit test keeps the restart point. The parity check is not
-       built yet.
+     - Queue unit test: parity errors by injection and by backdoor flips
+       reach the output lanes, are never offered to rename and restart
+       delivery at the point after the last micro-op taken, with rename
+       stalled or taking part of the lanes. Predecode unit test: the
+       rewound fetch counts the instructions before the point.
    * - R10
      - A prefetch of line X is outstanding, an invalidation of X marks the
        MSHR, a fence.i redirects into X, and the new miss attaches to the
@@ -183,8 +186,10 @@ Second reading
      - The queue restart is not arbitrated against the p2 and p3
        overrides. Both take effect in the same cycle.
      - FTQ unit test, directed case with a queue restart and a p2
-       override in one cycle (passes). The queue parity check and the
-       predictors that raise overrides are not built.
+       override in one cycle (passes). Queue unit test: a failing
+       micro-op meets a squash in its own cycle and in the cycle of its
+       request, the older point wins, and the error is reported either
+       way.
    * - S2
      - A completed micro-op cache build waits behind lookups across an
        SFENCE.VMA and is then written, so a later hit runs code of the old
@@ -202,7 +207,10 @@ Second reading
      - Check the start and next addresses at dequeue, keep the PC of the
        next undelivered instruction at the output, and on an error cut the
        entry there and restart prediction from that PC.
-     - Not built yet (FTQ parity).
+     - Queue half: queue unit test, FTQ error flags on the address table
+       read at the output, the micro-op withheld, the request with the
+       PC after the last micro-op taken, and back-end redirects that move
+       that PC to their target. The FTQ's flag is not built yet.
    * - S4
      - An exception in the middle of a block cuts the entry after
        instructions that already committed, so the back end has no event

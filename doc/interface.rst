@@ -432,9 +432,8 @@ restart point still count toward the 8 and the two, so the block ends
 exactly where it would have ended without the error. For example, if the
 third of five 32-bit instructions fails its queue check and the first
 instruction was a not-taken ``beq``, the refetch from offset 8 can add only
-one more conditional branch and five more instructions. After any other
-restart inside a block (the refetch of an extended block, for instance) the
-conditional branches are counted again from zero.
+one more conditional branch and five more instructions. The refetch of an
+extended block continues its count in the same way.
 
 The back end sees the blocks through ``ftq_idx``, ``offset`` and
 ``end_of_block``. The FTQ has 32 entries and the index wraps. An index names

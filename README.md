@@ -77,7 +77,10 @@ the I-cache path and the decoder.
 - 4-wide decoder for RV64IMAFDC, Zicsr, Zifencei and the privileged
   instructions.
 - 64-entry micro-op queue in 8 banks, written in FTQ order, 6 micro-ops a
-  cycle to rename from registered output lanes with their PCs.
+  cycle to rename from registered output lanes with their PCs, and parity
+  and FTQ-field checks at dequeue: a failing micro-op never reaches rename,
+  delivery restarts after the last micro-op taken, and predecode counts the
+  instructions before that point.
 - Micro-op cache unit `lth_uop_cache` (not yet connected in the top
   level): 64 sets by 8 ways of 8-micro-op lines tagged with the block start
   and the fetch context, tags in per-way 1R1W register files, a hit rule
@@ -174,11 +177,11 @@ committed traces).
   corner on its own (`make synth-uop_cache`), on paths from the squash input
   to the injection-done output, the correction output and the data-array
   address.
-- Not built yet: parity checking and recovery in the I-cache, FTQ and
-  micro-op queue. Their error records stay empty.
-- The I-cache, FTQ and micro-op queue do not report injection done, so an
-  injection armed for their classes flips one word but `ARM` stays set
-  until software clears it. The FTQ takes a new flip in every cycle that
+- Not built yet: parity checking and recovery in the I-cache and FTQ.
+  Their error records stay empty.
+- The I-cache and FTQ do not report injection done, so an injection armed
+  for their classes flips one word but `ARM` stays set until software
+  clears it. The FTQ takes a new flip in every cycle that
   `arm` is high, so an injection armed for `ARRAY_FTQ` flips every
   metadata word written until it is cancelled.
 - An ITLB error is found only by a fetch lookup that matches the failing
@@ -252,11 +255,6 @@ committed traces).
 - The micro-op queue's order check tells a squash one whole FTQ length away
   from the expected block apart by the expected block's cut bit; it has no
   pointer to the FTQ head.
-- After a micro-op queue rewind predecode does not know how many
-  instructions came before the rewind offset and may end the block early,
-  and it counts the block's conditional branches from zero. The queue's
-  parity restart, the only source of rewinds other than an extend
-  correction, is not built.
 - Of the Murphi counterexamples in `doc/protocol_model.rst`, traces 2, 5 and
   7 have directed I-cache unit tests; traces 3 and 4 (a fence.i or an
   invalidation in a fill's install cycle) are reached only by random
