@@ -39,7 +39,13 @@ module lth_uop_queue_proof
     input logic [WORD_W-1:0] bank_mem_4[ROWS],
     input logic [WORD_W-1:0] bank_mem_5[ROWS],
     input logic [WORD_W-1:0] bank_mem_6[ROWS],
-    input logic [WORD_W-1:0] bank_mem_7[ROWS]
+    input logic [WORD_W-1:0] bank_mem_7[ROWS],
+    input lth_ftq_addr_t ftq_uq_addr_q[RENAME_WIDTH],
+    input logic [RENAME_WIDTH-1:0] uq_parity_error_q,
+    input logic [RENAME_WIDTH-1:0] out_addr_error_q,
+    input logic [UQ_WRITE_WIDTH-1:0] bank_out_parity_error,
+    input logic restart_raise_q,
+    input logic ftq_error_raise_q
 );
 
   localparam int unsigned LANES = UQ_WRITE_WIDTH;
@@ -108,6 +114,9 @@ module lth_uop_queue_proof
   // Queue contents seen by the inductive invariants
   logic [PTR_W-1:0] occupancy;
   lth_uq_entry_t stored[DEPTH];
+  logic [DEPTH-1:0] stored_odd;
+  logic [LANES-1:0] window_parity_clear;
+  logic [RENAME_WIDTH-1:0] out_flags_clear;
   logic [DEPTH-1:0] occupied;
   logic [IDX_W-1:0] distance[DEPTH];
   logic [IDX_W-1:0] newest_slot;
@@ -267,6 +276,19 @@ module lth_uop_queue_proof
 
   always_comb begin
     for (int row = 0; row < ROWS; row++) begin
+      stored_odd[row*LANES+0] = ^bank_mem_0[row];
+      stored_odd[row*LANES+1] = ^bank_mem_1[row];
+      stored_odd[row*LANES+2] = ^bank_mem_2[row];
+      stored_odd[row*LANES+3] = ^bank_mem_3[row];
+      stored_odd[row*LANES+4] = ^bank_mem_4[row];
+      stored_odd[row*LANES+5] = ^bank_mem_5[row];
+      stored_odd[row*LANES+6] = ^bank_mem_6[row];
+      stored_odd[row*LANES+7] = ^bank_mem_7[row];
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < ROWS; row++) begin
       stored[row*LANES+0] = bank_mem_0[row][WORD_W-2:0];
       stored[row*LANES+1] = bank_mem_1[row][WORD_W-2:0];
       stored[row*LANES+2] = bank_mem_2[row][WORD_W-2:0];
@@ -303,6 +325,20 @@ module lth_uop_queue_proof
       out_matches[k] = (out_entry[k].pos == expected.pos) &&
           (out_entry[k].raw[EARLY_TAG] == expected.raw[EARLY_TAG]) &&
           (out_entry[k].raw[LATE_TAG] == expected.raw[LATE_TAG]);
+    end
+  end
+
+  // Without injection every stored word, read word and output lane passes
+  // its check
+  always_comb begin
+    for (int b = 0; b < LANES; b++) begin
+      logic [PTR_W-1:0] lane;
+      lane = PTR_W'(IDX_W'(b) - IDX_W'(fill_q[IDX_W-1:0])) & PTR_W'(LANES - 1);
+      window_parity_clear[b] = (lane >= tail_q - fill_q) || !bank_out_parity_error[b];
+    end
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      out_flags_clear[k] = (OUT_COUNT_W'(k) >= out_count_q) ||
+          (!uq_parity_error_q[k] && !out_addr_error_q[k]);
     end
   end
 
@@ -343,6 +379,12 @@ module lth_uop_queue_proof
 
   m_no_inject :
   assume property (@(posedge clk) !ras_uq_inject.arm);
+
+  // Errors are left to simulation: the FTQ fields always pass their check
+  for (genvar k = 0; k < RENAME_WIDTH; k++) begin : g_no_ftq_error
+    m_no_ftq_error :
+    assume property (@(posedge clk) !ftq_uq_addr_q[k].error);
+  end
 
   m_group_in_order :
   assume property (@(posedge clk) !write || group_in_order);
@@ -418,6 +460,15 @@ module lth_uop_queue_proof
   a_window_matches :
   assert property (@(posedge clk) disable iff (!rst_n) window_matches == '1);
 
+  a_window_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) window_parity_clear == '1);
+
+  a_out_flags_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) out_flags_clear == '1);
+
+  a_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !restart_raise_q && !ftq_error_raise_q);
+
   a_no_inject_pending :
   assert property (@(posedge clk) disable iff (!rst_n) !inject_pending_q);
 
@@ -449,6 +500,9 @@ module lth_uop_queue_proof
     a_slot_pos :
     assert property (@(posedge clk) disable iff (!rst_n)
       !occupied[i] || (stored[i].pos == slot_pos_q[i]));
+
+    a_slot_parity :
+    assert property (@(posedge clk) disable iff (!rst_n) !occupied[i] || !stored_odd[i]);
 
     a_slot_in_window :
     assert property (@(posedge clk) disable iff (!rst_n) !occupied[i] || slot_in_window[i]);
@@ -534,5 +588,11 @@ bind lth_uop_queue lth_uop_queue_proof #(
     .bank_mem_4              (g_bank[4].u_bank.mem),
     .bank_mem_5              (g_bank[5].u_bank.mem),
     .bank_mem_6              (g_bank[6].u_bank.mem),
-    .bank_mem_7              (g_bank[7].u_bank.mem)
+    .bank_mem_7              (g_bank[7].u_bank.mem),
+    .ftq_uq_addr_q           (ftq_uq_addr_q),
+    .uq_parity_error_q       (uq_parity_error_q),
+    .out_addr_error_q        (out_addr_error_q),
+    .bank_out_parity_error   (bank_out_parity_error),
+    .restart_raise_q         (restart_raise_q),
+    .ftq_error_raise_q       (ftq_error_raise_q)
 );

@@ -7,9 +7,9 @@
 // six micro-ops from those registers or from the write lanes, read the FTQ
 // address table and form the PCs, so a micro-op written into an empty queue
 // is at rename one cycle later. A micro-op in the output lanes that fails
-// its parity check, or whose FTQ fields were read with an error, is held back
-// with everything younger, the queue drops what it holds, and the next cycle
-// asks recovery to deliver again from the first micro-op not yet taken.
+// its parity check, or whose FTQ fields were read with an error, is never
+// offered. The queue drops it and everything younger, keeps the lanes in
+// front of it, and the next cycle asks recovery to deliver again from there.
 module lth_uop_queue
   import lth_pkg::*;
 #(
@@ -107,6 +107,8 @@ module lth_uop_queue
   logic discard_ftq;
   logic write_drop;
   logic [RENAME_WIDTH-1:0] out_cond;
+  logic [RENAME_WIDTH-1:0] out_advance;
+  logic [RENAME_WIDTH-1:0] out_counted_q;
   logic err_valid_q;
   logic [ERR_LOCATION_W-1:0] err_location_q;
   logic inject_done_q;
@@ -254,7 +256,7 @@ module lth_uop_queue
 
   // Dequeue
   assign take_count = rename_uq_ready ? visible_count : '0;
-  assign keep_count = (rename_uq_ready || discard) ? '0 : visible_count;
+  assign keep_count = rename_uq_ready ? '0 : visible_count;
   assign head_next = head_q + PTR_W'(take_count);
 
   // Squash trims the young end of the queue. Only the tail pointer waits for
@@ -351,7 +353,7 @@ module lth_uop_queue
       .in_order    (write_in_order)
   );
 
-  assign stored_end = discard ? head_next :
+  assign stored_end = discard ? (head_next + PTR_W'(keep_count)) :
       recovery_uq_squash_valid ? (head_q + survivor_count) : tail_q;
   assign tail_next = stored_end + PTR_W'(write_count);
   assign count_next = tail_next - head_next;
@@ -535,7 +537,7 @@ module lth_uop_queue
       if (!out_load[k]) begin
         out_valid_next[k] = 1'b1;
       end
-      if (discard) begin
+      if (discard && out_load[k]) begin
         out_valid_next[k] = 1'b0;
       end
     end
@@ -551,6 +553,17 @@ module lth_uop_queue
   end
 
   assign fill_next = head_next + PTR_W'(out_count_next);
+
+  // A lane kept through a discard has already moved the restart point
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_counted_q <= '0;
+    end else begin
+      for (int k = 0; k < RENAME_WIDTH; k++) begin
+        out_counted_q[k] <= !out_load[k] && (out_counted_q[k] || discard);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < RENAME_WIDTH; k++) begin
@@ -600,8 +613,18 @@ module lth_uop_queue
     end
   end
 
-  // Restart point: the first micro-op rename has not taken, the instructions
-  // of its block delivered before it, and its PC
+  // Lanes that move the restart point: those rename takes, and in a discard
+  // cycle also those kept in front of the failing lane, which stay offered
+  // until rename takes them. A kept lane is counted once.
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      out_advance[k] = !out_counted_q[k] &&
+          ((OUT_COUNT_W'(k) < take_count) || (discard && (OUT_COUNT_W'(k) < visible_count)));
+    end
+  end
+
+  // Restart point: the first micro-op not yet taken or kept, the
+  // instructions of its block before it, and its PC
   always_comb begin
     lth_fetch_pos_t last_pos;
     logic last_end;
@@ -612,7 +635,7 @@ module lth_uop_queue
     last_rvc = out_entry_q[0].rvc;
     last_next_pc = out_uop_q[0].pred_next_pc;
     for (int k = 1; k < RENAME_WIDTH; k++) begin
-      if (OUT_COUNT_W'(k) < take_count) begin
+      if (out_advance[k]) begin
         last_pos = out_entry_q[k].pos;
         last_end = out_entry_q[k].end_of_block;
         last_rvc = out_entry_q[k].rvc;
@@ -622,7 +645,7 @@ module lth_uop_queue
     restart_candidate = restart_pos_q;
     prior_candidate   = restart_prior_q;
     next_pc_candidate = next_pc_q;
-    if (take_count != '0) begin
+    if (|out_advance) begin
       next_pc_candidate = last_next_pc;
       if (last_end) begin
         restart_candidate.ptr = last_pos.ptr + 1'b1;
@@ -636,7 +659,7 @@ module lth_uop_queue
           prior_candidate = '0;
         end
         for (int k = 0; k < RENAME_WIDTH; k++) begin
-          if ((OUT_COUNT_W'(k) < take_count) && (out_entry_q[k].pos.ptr == last_pos.ptr)) begin
+          if (out_advance[k] && (out_entry_q[k].pos.ptr == last_pos.ptr)) begin
             prior_candidate.count = prior_candidate.count + 1'b1;
             if (out_cond[k]) begin
               prior_candidate.cond_mask[out_entry_q[k].pos.offset[HALF_IDX_W:1]] = 1'b1;

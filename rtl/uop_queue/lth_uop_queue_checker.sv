@@ -55,6 +55,8 @@ module lth_uop_queue_checker
   logic [COUNT_W-1:0] dropped;
   logic bad_to_rename;
   logic discard_q;
+  logic [COUNT_W-1:0] offered;
+  logic [RENAME_WIDTH-1:0] rename_valid_q;
 
   // Strictly later position in FTQ order
   function automatic logic pos_after(lth_fetch_pos_t a, lth_fetch_pos_t b);
@@ -101,9 +103,16 @@ module lth_uop_queue_checker
     end
   end
 
-  // A discard drops every micro-op held that rename did not take, and the
-  // write of its cycle
-  assign dropped = discard ? (COUNT_W'(occupancy) - delivered) : squashed;
+  // A discard drops every micro-op held except the lanes offered in front
+  // of the failing one, which rename takes or which stay offered
+  always_comb begin
+    offered = '0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      offered = offered + COUNT_W'(uq_rename_valid[k]);
+    end
+  end
+
+  assign dropped = discard ? (COUNT_W'(occupancy) - offered) : squashed;
 
   // No micro-op that failed a check is offered to rename
   always_comb begin
@@ -166,8 +175,10 @@ module lth_uop_queue_checker
       last_valid_q <= 1'b0;
       last_pos_q <= '0;
       discard_q <= 1'b0;
+      rename_valid_q <= '0;
     end else begin
       discard_q <= discard;
+      rename_valid_q <= uq_rename_valid;
       in_total_q <= in_total_q + (write_drop ? '0 : written);
       out_total_q <= out_total_q + delivered;
       squashed_total_q <= squashed_total_q + dropped;
@@ -255,8 +266,9 @@ module lth_uop_queue_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     !(uq_recovery_restart_valid && uq_recovery_ftq_error_valid));
 
-  a_quiet_after_discard :
-  assert property (@(posedge clk) disable iff (!rst_n) !discard_q || (uq_rename_valid == '0));
+  a_nothing_new_after_discard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !discard_q || ((uq_rename_valid & ~rename_valid_q) == '0));
 
   a_report_follows_parity :
   assert property (@(posedge clk) disable iff (!rst_n) !uq_ras_err_valid || discard_q);

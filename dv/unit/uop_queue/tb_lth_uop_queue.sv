@@ -21,6 +21,7 @@ module tb_lth_uop_queue;
     bit parity_bad;
     bit loaded;
     bit addr_bad;
+    bit counted;
   } ref_item_t;
 
   typedef enum int {
@@ -59,6 +60,7 @@ module tb_lth_uop_queue;
     COV_DISCARD_PART_TAKEN,
     COV_DISCARD_STALLED,
     COV_DISCARD_WITH_SQUASH,
+    COV_DISCARD_KEPT,
     COV_RESTART_TAKEN,
     COV_RESTART_LOSES,
     COV_RESTART_COVERED,
@@ -689,6 +691,7 @@ module tb_lth_uop_queue;
 
   task automatic ref_step();
     int taken;
+    int kept;
     int first_bad;
     int first_parity;
     bit discard;
@@ -727,33 +730,42 @@ module tb_lth_uop_queue;
     ref_request = !discard ? REQ_NONE : (ref_queue[first_bad].addr_bad ? REQ_FTQ_ERROR : REQ_RESTART);
 
     // Rename takes the lanes before the first failing one that survive the
-    // squash. The restart point follows them, with the instructions of its
-    // block taken so far and the PC after the last one.
+    // squash. In a discard cycle without ready they stay offered instead. The
+    // restart point follows them (a kept lane only once), with the
+    // instructions of its block so far and the PC after the last one.
     taken = 0;
+    kept = 0;
     candidate = ref_restart;
     prior = ref_prior;
     next_pc = ref_next_pc;
-    if (rename_ready) begin
+    if (rename_ready || discard) begin
       for (int k = 0; k < first_bad; k++) begin
         lth_uq_entry_t e;
-        e = ref_queue[0].entry;
+        e = ref_queue[kept].entry;
         if (squash_valid && pos_squashed(e.pos, squash.pos)) break;
-        next_pc = expected_uop(e).pred_next_pc;
-        if (e.pos.ptr != candidate.ptr) prior = '0;
-        if (e.end_of_block) begin
-          candidate.ptr = e.pos.ptr + 1'b1;
-          candidate.offset = '0;
-          prior = '0;
-        end else begin
-          candidate.ptr = e.pos.ptr;
-          candidate.offset = e.pos.offset + (e.rvc ? 2 : 4);
-          prior.count = prior.count + 1'b1;
-          if (is_cond(e)) prior.cond_mask[e.pos.offset/2] = 1'b1;
+        if (!ref_queue[kept].counted) begin
+          next_pc = expected_uop(e).pred_next_pc;
+          if (e.pos.ptr != candidate.ptr) prior = '0;
+          if (e.end_of_block) begin
+            candidate.ptr = e.pos.ptr + 1'b1;
+            candidate.offset = '0;
+            prior = '0;
+          end else begin
+            candidate.ptr = e.pos.ptr;
+            candidate.offset = e.pos.offset + (e.rvc ? 2 : 4);
+            prior.count = prior.count + 1'b1;
+            if (is_cond(e)) prior.cond_mask[e.pos.offset/2] = 1'b1;
+          end
         end
-        delivered_valid = 1;
-        delivered_last = e;
-        void'(ref_queue.pop_front());
-        taken++;
+        if (rename_ready) begin
+          delivered_valid = 1;
+          delivered_last = e;
+          void'(ref_queue.pop_front());
+          taken++;
+        end else begin
+          ref_queue[kept].counted = 1;
+          kept++;
+        end
       end
     end
     ref_head = ref_head + taken;
@@ -776,7 +788,10 @@ module tb_lth_uop_queue;
     // A discard drops everything held and the lanes written in its cycle
     inject_request = inject.arm && (inject.array == ARRAY_UQ);
     wrote = 0;
-    if (discard) ref_queue.delete();
+    if (discard) begin
+      while (ref_queue.size() > kept) void'(ref_queue.pop_back());
+      if (kept != 0) cov[COV_DISCARD_KEPT]++;
+    end
     if (discard || drop_writes) begin
       for (int lane = 0; lane < lanes_offered; lane++) begin
         if (decode_ready) void'(source.pop_front());
@@ -789,6 +804,7 @@ module tb_lth_uop_queue;
         item.parity_bad = (lane == 0) && ref_inject_pending && inject_request && ref_inject_in_range;
         item.loaded = 0;
         item.addr_bad = 0;
+        item.counted = 0;
         ref_queue.push_back(item);
       end
     end
