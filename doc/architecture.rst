@@ -287,18 +287,21 @@ Before rename can take a micro-op, the queue checks it in its output lane.
 The lane holds two flags loaded with it: the parity check of its stored
 word, and the FTQ's error flag for the start address and prediction that
 formed its PC. A lane whose flag is set is never offered, and neither is
-any lane behind it. In that cycle (the discard cycle) rename may still take
-the lanes in front of it, and everything else the queue holds is dropped,
-together with the micro-ops written in that cycle and the next. We take a
-failing lane as live whatever its position field says, because that field
-may be the bit that flipped.
+any lane behind it. In that cycle (the discard cycle) the lanes in front of
+it stay in place until rename takes them, because an offered micro-op may
+only be withdrawn by a back-end redirect. Everything else the queue holds is
+dropped, together with the micro-ops written in that cycle and the next. We
+take a failing lane as live whatever its position field says, because that
+field may be the bit that flipped.
 
 The restart point is kept in a register at the output: the FTQ position of
-the first micro-op rename has not taken, the number of instructions of its
-block that rename took before it with the halfword mask of their
-conditional branches, and its PC (the ``pred_next_pc`` of the last micro-op
-taken). In the cycle after the discard the register already counts the
-discard cycle's takes, and the queue raises its request from it. A squash
+the first micro-op behind those rename took, the number of instructions of
+its block before it with the halfword mask of their conditional branches,
+and its PC (the ``pred_next_pc`` of the micro-op before it). In a discard
+cycle the lanes kept in front of the failing one move the point as if
+rename had taken them, and each lane remembers that it has been counted.
+In the cycle after the discard the queue raises its request from the
+register. A squash
 that comes from the back end lands at or before the point. When the squash
 ends its entry there, the point moves to the start of the next entry and
 the PC to the redirect target. When it continues the entry (an extension),

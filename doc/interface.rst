@@ -576,11 +576,12 @@ change them.
 No micro-op that failed a parity check reaches rename. The micro-op queue
 checks each micro-op in its output lanes, before rename can take it: its
 stored word must pass parity, and the FTQ start address and prediction it
-was given its PC from must have passed the FTQ's own check. When one fails,
-the micro-ops before it are offered as usual in that cycle, and it and
-every younger micro-op are withdrawn. Delivery goes on from the first
-micro-op rename did not take, which is fetched again. Rename therefore sees
-the same stream as without the error, with a gap of some cycles. A
+was given its PC from must have passed the FTQ's own check. A failing
+micro-op and every younger one are never offered. The micro-ops in front of
+it are offered as usual and stay valid until rename takes them, so the
+rename handshake is the same as without the error. Delivery then goes on
+with the failing micro-op, which is fetched again, and rename sees the same
+stream as without the error, with a gap of some cycles. A
 stored-word error keeps the FTQ entries and the predictions. An FTQ-field
 error cuts the entry before the withdrawn micro-op and predicts again from
 its PC, which the queue keeps from the micro-op before it.

@@ -30,7 +30,11 @@ What is run
        misses, MSHR reuse, invalidation races, alias probes, fence.i with a
        fill in flight, poison and its RAS count, squashes), ITLB (with
        parity errors from injection and from backdoor flips at every bit),
-       RAS register bank, predecode, decoder, micro-op queue, BTB, TAGE with
+       RAS register bank, predecode (with queue rewinds that report the
+       instructions before their point), decoder, micro-op queue (parity
+       errors by injection and backdoor flips and FTQ error flags reaching
+       the output lanes, with rename stalled, a squash in the same cycle and
+       a back-end redirect older than the restart), BTB, TAGE with
        the indirect predictor, and the reference model's cross-check of the
        decoder, the RVC expander and the fetch-block checker over every
        halfword and a few million 32-bit words.
