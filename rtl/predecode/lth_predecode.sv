@@ -223,7 +223,6 @@ module lth_predecode
     end
   end
 
-
   // Rewind record, kept until its fetch arrives or a squash passes over it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,7 +387,7 @@ module lth_predecode
     end
   end
 
-  // A restarted fetch begins a fresh block count
+  // A restarted fetch begins the block count with the instructions before it
   assign count_f4 = head_f4.restart ? BLOCK_COUNT_W'(head_f4.prior_count) : count_q;
   assign done_f4 = head_f4.restart ? 1'b0 : done_q;
   assign cond_mask_f4 = head_f4.restart ? head_f4.prior_cond_mask : cond_mask_q;

@@ -113,8 +113,8 @@ module lth_recovery
   logic take_uq;
   logic take_fix;
   logic take_override;
-  logic uqf_alive;
-  logic take_uqf;
+  logic uq_ftq_error_alive;
+  logic take_uq_ftq_error;
   lth_block_pred_t correction_pred;
   lth_fetch_pos_t correction_pos;
 
@@ -173,23 +173,23 @@ module lth_recovery
 
   assign uq_alive = uq_recovery_restart_valid && !uq_covered;
   assign fix_alive = predecode_recovery_fix_valid_f4 && !fix_covered;
-  assign uqf_alive = uq_recovery_ftq_error_valid && !uq_covered;
+  assign uq_ftq_error_alive = uq_recovery_ftq_error_valid && !uq_covered;
 
   // Arbitration. A queue restart never predicts again, so an override in the
   // same cycle still takes effect alongside it.
   assign take_be = be_valid;
   assign take_uq = !take_be && uq_alive;
-  assign take_uqf = !take_be && uqf_alive;
-  assign take_fix = !take_be && !take_uq && !take_uqf && fix_alive;
-  assign take_override = !take_be && !take_fix && !take_uqf && fag_recovery_override_valid;
+  assign take_uq_ftq_error = !take_be && uq_ftq_error_alive;
+  assign take_fix = !take_be && !take_uq && !take_uq_ftq_error && fix_alive;
+  assign take_override = !take_be && !take_fix && !take_uq_ftq_error && fag_recovery_override_valid;
 
   assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : fag_recovery_override.pred;
   assign correction_pos = take_fix ? fix_pos : override_pos;
 
   // Checkpoint read for the winner that restarts prediction from an entry
-  assign recovery_ftq_restore_valid = take_be || take_fix || take_uqf;
+  assign recovery_ftq_restore_valid = take_be || take_fix || take_uq_ftq_error;
   assign recovery_ftq_restore_idx = take_be ? be_ptr.idx :
-      take_uqf ? uq_recovery_restart_pos.ptr.idx : predecode_recovery_fix_f4.ptr.idx;
+      take_uq_ftq_error ? uq_recovery_restart_pos.ptr.idx : predecode_recovery_fix_f4.ptr.idx;
 
   // Control state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,16 +209,16 @@ module lth_recovery
       if (take_be) begin
         ctx_q <= be_ifu_redirect.ctx;
       end
-      squash_valid_q <= take_be || take_uq || take_fix || take_override || take_uqf;
+      squash_valid_q <= take_be || take_uq || take_fix || take_override || take_uq_ftq_error;
       cut_valid_q <= take_be || take_fix || take_override;
       cut_pred_valid_q <= take_be ? (be_ifu_redirect.cause == CAUSE_MISPREDICT) : 1'b1;
       mispredict_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_MISPREDICT);
       rewind_valid_q <= take_uq;
-      restart_valid_q <= take_be || take_fix || take_override || take_uqf;
+      restart_valid_q <= take_be || take_fix || take_override || take_uq_ftq_error;
 
       // The FTQ error request cuts its entry before the position, as a
       // refetch does
-      if (take_uqf) begin
+      if (take_uq_ftq_error) begin
         cut_valid_q <= 1'b1;
         cut_pred_valid_q <= 1'b0;
       end
@@ -240,7 +240,7 @@ module lth_recovery
       sfence_q.rs2_valid <= be_ifu_redirect.sfence_rs2_valid;
       sfence_q.vaddr <= be_ifu_redirect.sfence_vaddr[VA_W-1:0];
       sfence_q.asid <= be_ifu_redirect.sfence_asid;
-    end else if (take_uqf) begin
+    end else if (take_uq_ftq_error) begin
       squash_q.pos <= uq_recovery_restart_pos;
       squash_q.delivery_only <= 1'b0;
       cut_pos_q <= uq_recovery_restart_pos;

@@ -18,8 +18,8 @@ module lth_recovery_checker
     input logic take_fix,
     input logic uq_alive,
     input logic fix_alive,
-    input logic take_uqf,
-    input logic uqf_alive,
+    input logic take_uq_ftq_error,
+    input logic uq_ftq_error_alive,
     input lth_fetch_pos_t be_point,
     input lth_fetch_pos_t fix_pos,
     input lth_fetch_pos_t override_pos,
@@ -90,24 +90,24 @@ module lth_recovery_checker
       fix_pos, uq_recovery_restart_pos
   ));
 
-  a_uqf_loses_to_be :
-  assert property (@(posedge clk) disable iff (!rst_n) !(take_be && uqf_alive) || pos_squashed(
+  a_uq_ftq_error_loses_to_be :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_be && uq_ftq_error_alive) || pos_squashed(
       uq_recovery_restart_pos, be_point
   ));
 
-  a_fix_loses_to_uqf :
-  assert property (@(posedge clk) disable iff (!rst_n) !(take_uqf && fix_alive) || pos_squashed(
+  a_fix_loses_to_uq_ftq_error :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_uq_ftq_error && fix_alive) || pos_squashed(
       fix_pos, uq_recovery_restart_pos
   ));
 
-  a_override_loses_to_uqf :
+  a_override_loses_to_uq_ftq_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(take_uqf && fag_recovery_override_valid) || pos_squashed(
+    !(take_uq_ftq_error && fag_recovery_override_valid) || pos_squashed(
       override_pos, uq_recovery_restart_pos
   ));
 
   a_queue_one_request :
-  assert property (@(posedge clk) disable iff (!rst_n) !(uq_alive && uqf_alive));
+  assert property (@(posedge clk) disable iff (!rst_n) !(uq_alive && uq_ftq_error_alive));
 
   a_override_loses_to_be :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -174,8 +174,8 @@ bind lth_recovery lth_recovery_checker u_lth_recovery_checker (
     .take_fix                    (take_fix),
     .uq_alive                    (uq_alive),
     .fix_alive                   (fix_alive),
-    .take_uqf                    (take_uqf),
-    .uqf_alive                   (uqf_alive),
+    .take_uq_ftq_error           (take_uq_ftq_error),
+    .uq_ftq_error_alive          (uq_ftq_error_alive),
     .be_point                    (be_point),
     .fix_pos                     (fix_pos),
     .override_pos                (override_pos),
