@@ -301,11 +301,17 @@ and its PC (the ``pred_next_pc`` of the micro-op before it). In a discard
 cycle the lanes kept in front of the failing one move the point as if
 rename had taken them, and each lane remembers that it has been counted.
 In the cycle after the discard the queue raises its request from the
-register. A squash
-that comes from the back end lands at or before the point. When the squash
-ends its entry there, the point moves to the start of the next entry and
-the PC to the redirect target. When it continues the entry (an extension),
-the point is the squash position itself.
+register. A squash that comes from the back end lands at or before the
+point. When the squash ends its entry there, the point moves to the start
+of the next entry and the PC to the redirect target. When it continues the
+entry (an extension), the point is the squash position itself.
+
+For example, rename holds its ready low while lanes 0 to 2 hold the first
+three instructions of block 7 and lane 3, the fourth, fails its parity
+check. Lanes 0 to 2 stay valid, the point becomes block 7 at the fourth
+instruction's offset with a count of 3, and the restart goes to recovery in
+the next cycle. When block 7 is fetched again from that offset, predecode
+lets it take at most five more instructions.
 
 .. list-table:: Queue signals to and from recovery
    :header-rows: 1
@@ -325,7 +331,8 @@ the point is the squash position itself.
      - The point, for both requests
    * - ``uq_recovery_restart_prior``
      - out
-     - Instructions of the point's block before it, and the halfwords where their conditional branches start
+     - Instructions of the point's block before it, and the halfwords
+       where their conditional branches start
    * - ``uq_recovery_ftq_error_pc``
      - out
      - PC to predict from
@@ -343,15 +350,18 @@ the point is the squash position itself.
      - Injected flip written
    * - ``recovery_predecode_rewind_prior``
      - out of recovery
-     - The prior count and mask, with ``recovery_ftq_rewind_valid`` and ``recovery_ftq_rewind_pos``
+     - The prior count and mask, with ``recovery_ftq_rewind_valid`` and
+       ``recovery_ftq_rewind_pos``
 
 Recovery passes the point's prior count and mask to predecode with the
 delivery-only squash. Predecode keeps this rewind record until the fetch
 that starts at the point arrives, and starts that block's count and
 conditional-branch mask from it instead of from zero, so the block ends
-where it would have ended without the rewind. Any other fetch that starts
-inside a block still assumes the most instructions that fit before its
-offset.
+where it would have ended without the rewind. The point always lies behind
+micro-ops that have left predecode, so no older access of the block is
+still there when the record arrives, and one record is enough. Any other
+fetch that starts inside a block still assumes the most instructions that
+fit before its offset.
 
 A squash is checked against the output lanes and the lanes being loaded,
 which withdraws squashed micro-ops in the squash cycle. Only the queue's
