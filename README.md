@@ -184,6 +184,14 @@ committed traces).
   clears it. The FTQ takes a new flip in every cycle that
   `arm` is high, so an injection armed for `ARRAY_FTQ` flips every
   metadata word written until it is cancelled.
+- An FTQ-field error that the micro-op queue finds after earlier micro-ops
+  of the same entry were offered to rename cuts the entry there and
+  predicts again from the next PC. The entry's delivered micro-ops then end
+  without an end-of-block micro-op, which the back end (and the top-level
+  testbench's back-end model) does not accept. The FTQ does not drive its
+  error flag yet, so only the queue's unit test reaches this path.
+- Micro-op queue errors have no top-level test in the list and their
+  recovery time is not measured.
 - An ITLB error is found only by a fetch lookup that matches the failing
   entry's stored tag. A flip that changes the tag leaves an entry that no
   lookup uses and that is never reported, until it is replaced or removed
