@@ -34,7 +34,8 @@ What is run
        instructions before their point), decoder, micro-op queue (parity
        errors by injection and backdoor flips and FTQ error flags reaching
        the output lanes, with rename stalled, a squash in the same cycle and
-       a back-end redirect older than the restart), BTB, TAGE with
+       a back-end redirect older than the restart), recovery control's
+       handling of the queue's two requests (directed cases), BTB, TAGE with
        the indirect predictor, and the reference model's cross-check of the
        decoder, the RVC expander and the fetch-block checker over every
        halfword and a few million 32-bit words.
