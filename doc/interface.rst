@@ -431,8 +431,8 @@ block again from the middle after an error, the instructions before the
 restart point still count toward the 8 and the two, so the block ends
 exactly where it would have ended without the error. For example, if the
 third of five 32-bit instructions fails its queue check and the first
-instruction was a not-taken ``beq``, the refetch from offset 8 can add only
-one more conditional branch and five more instructions. The refetch of an
+instruction was a not-taken ``beq``, the refetch from offset 8 can add at
+most one more conditional branch and six more instructions. The refetch of an
 extended block continues its count in the same way.
 
 The back end sees the blocks through ``ftq_idx``, ``offset`` and
@@ -581,10 +581,10 @@ micro-op and every younger one are never offered. The micro-ops in front of
 it are offered as usual and stay valid until rename takes them, so the
 rename handshake is the same as without the error. Delivery then goes on
 with the failing micro-op, which is fetched again, and rename sees the same
-stream as without the error, with a gap of some cycles. A
-stored-word error keeps the FTQ entries and the predictions. An FTQ-field
-error cuts the entry before the withdrawn micro-op and predicts again from
-its PC, which the queue keeps from the micro-op before it.
+stream as without the error, with a gap of some cycles. A stored-word
+error keeps the FTQ entries and the predictions. An FTQ-field error cuts the
+entry before the failing micro-op and predicts again from its PC, which the
+queue keeps from the micro-op before it.
 
 L2 protocol
 ===========
@@ -928,14 +928,14 @@ Where requests meet
        override corrects its entry and squashes what is younger.
    * - Micro-op queue check failure and a redirect or override in the same
        cycle
-     - The micro-op is withdrawn and the error is recorded whatever the
-       redirect squashes. The older of the two points wins. A back-end
+     - The failing micro-op is not offered and the error is recorded
+       whatever the redirect squashes. The older of the two points wins. A back-end
        redirect names a delivered instruction, so it is older and fetch goes
        to its target. A fetch-side correction or an override is younger, so
        delivery restarts at the queue's point first.
    * - Micro-op queue FTQ-field error and a p2 or p3 override in one cycle
      - The queue's request wins and the override is dropped, because the
-       request predicts again from the withdrawn micro-op and so squashes
+       request predicts again from the failing micro-op and so squashes
        the overridden block.
 
 Targets and how they are measured
