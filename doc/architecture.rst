@@ -372,6 +372,22 @@ reaches the queue no earlier than the cycle of a squash that cuts the
 block, so it never sits in an output lane with the old prediction (the
 queue's checker asserts this).
 
+Testbench access
+----------------
+
+A testbench can flip a stored bit of the queue without going through the
+injection register. Queue slot ``s`` (0 to 63) lives in row ``s / 8`` of bank
+``s % 8``, and
+``lth_ifu.u_uop_queue.g_bank[b].u_bank.backdoor_flip(row, bit)`` inverts one
+bit of the 120-bit stored word, bit 119 being the parity bit
+(``backdoor_read(row)`` returns the word). A slot is held when
+``(s - head_q) mod 64`` is below ``tail_q - head_q``, with ``head_q`` and
+``tail_q`` the queue's 7-bit pointers in ``u_uop_queue``. A flip is only
+seen if the slot is read from its bank again. Slots 14 or more places from
+``head_q`` always are. The output lanes hold copies, and slots 6 to 13
+places from the head may already sit in the bank read registers, so a flip
+there may go unseen. A flip of a free slot is overwritten by the next write.
+
 Prediction
 ==========
 
