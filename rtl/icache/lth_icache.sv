@@ -56,7 +56,14 @@ module lth_icache
     output logic icache_l2_inv_ack,
 
     input lth_inject_t ras_icache_inject,
-    output logic icache_ras_poison_fill
+    output logic icache_ras_poison_fill,
+
+    output logic icache_ras_tag_err_valid,
+    output lth_err_report_t icache_ras_tag_err,
+    output logic icache_ras_tag_inject_done,
+    output logic icache_ras_data_err_valid,
+    output lth_err_report_t icache_ras_data_err,
+    output logic icache_ras_data_inject_done
 );
 
   // Fetch queue to lookup
@@ -129,9 +136,23 @@ module lth_icache
   // Invalidations
   logic probe_mshr_mark_valid;
   lth_icache_line_pa_t probe_mshr_mark_line;
-  logic probe_all_clear_valid;
-  logic [IC_SET_W-1:0] probe_all_clear_set;
-  logic [IC_WAYS-1:0] probe_all_clear_ways;
+  logic probe_parity_clear_valid;
+  logic [IC_SET_W-1:0] probe_parity_clear_set;
+  logic [IC_WAYS-1:0] probe_parity_clear_ways;
+
+  // Parity check: valid clears of probes and failing ways together
+  logic [IC_WAYS-1:0] arrays_parity_tag_error;
+  logic [IC_SET_W-1:0] parity_arrays_set;
+  logic [IC_WAYS-1:0] arrays_parity_valid;
+  logic parity_all_clear_valid;
+  logic [IC_SET_W-1:0] parity_all_clear_set;
+  logic [IC_WAYS-1:0] parity_all_clear_ways;
+  logic [IC_WAYS-1:0] parity_all_fail_ways;
+  logic parity_arrays_read_hold;
+  logic [IC_WAYS-1:0] prefetch_checked_valid;
+  logic lookup_read_request_f0;
+  logic probe_read_request;
+  logic prefetch_read_request;
 
   // Prefetch
   logic lookup_prefetch_next_valid;
@@ -144,8 +165,8 @@ module lth_icache
   logic [IC_SET_W-1:0] prefetch_mshr_set;
 
   // Micro-op cache purge hook: every way that loses its line, by a fill's
-  // eviction or an invalidation probe. The micro-op cache will purge the
-  // lines built from it once that cache exists.
+  // eviction, an invalidation probe or a parity error. The micro-op cache
+  // will purge the lines built from it once that cache exists.
   /* verilator lint_off UNUSEDSIGNAL */
   logic icache_uc_purge_evict_valid;
   logic [IC_SET_W-1:0] icache_uc_purge_evict_set;
@@ -174,21 +195,26 @@ module lth_icache
       .lookup_queue_done_second    (lookup_queue_done_second)
   );
 
+  // Reads wait while parity reports back up
+  assign lookup_read_request_f0 = lookup_arrays_request_f0 && !parity_arrays_read_hold;
+  assign probe_read_request = probe_arrays_read_request && !parity_arrays_read_hold;
+  assign prefetch_read_request = prefetch_arrays_read_request && !parity_arrays_read_hold;
+
   // RAM port: fill, then invalidation probe, then fetch, then prefetch. A
   // first access goes ahead of a waiting fill or probe read for at most two
   // cycles after each squash, which bounds how long those can wait.
   assign first_access_f0 = recovery_icache_squash_valid || (first_left_q != '0);
   assign held_base = recovery_icache_squash_valid ? '0 : held_q;
-  assign background_request = mshr_arrays_install_request || probe_arrays_read_request;
-  assign first_priority_f0 = lookup_arrays_request_f0 && first_access_f0 && (held_base != 2'd2);
+  assign background_request = mshr_arrays_install_request || probe_read_request;
+  assign first_priority_f0 = lookup_read_request_f0 && first_access_f0 && (held_base != 2'd2);
 
   assign arrays_mshr_install_grant = !first_priority_f0;
-  assign arrays_probe_read_grant = probe_arrays_read_request && !mshr_arrays_install_request &&
+  assign arrays_probe_read_grant = probe_read_request && !mshr_arrays_install_request &&
       !first_priority_f0;
-  assign arrays_lookup_grant_f0 = lookup_arrays_request_f0 &&
+  assign arrays_lookup_grant_f0 = lookup_read_request_f0 &&
       (first_priority_f0 || !background_request);
-  assign arrays_prefetch_read_grant = prefetch_arrays_read_request && !background_request &&
-      !lookup_arrays_request_f0;
+  assign arrays_prefetch_read_grant = prefetch_read_request && !background_request &&
+      !lookup_read_request_f0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,11 +251,14 @@ module lth_icache
       .rst_n                       (rst_n),
       .recovery_icache_fencei_valid(recovery_icache_fencei_valid),
       .ras_icache_inject           (ras_icache_inject),
+      .icache_ras_tag_inject_done  (icache_ras_tag_inject_done),
+      .icache_ras_data_inject_done (icache_ras_data_inject_done),
       .all_arrays_read_valid       (all_arrays_read_valid),
       .all_arrays_read_set         (all_arrays_read_set),
       .all_arrays_read_halves      (all_arrays_read_halves),
       .arrays_all_tag              (arrays_all_tag),
       .arrays_all_data             (arrays_all_data),
+      .arrays_parity_tag_error     (arrays_parity_tag_error),
       .mshr_all_install_valid      (mshr_all_install_valid),
       .mshr_all_install_set        (mshr_all_install_set),
       .mshr_arrays_install_tag     (mshr_arrays_install_tag),
@@ -242,9 +271,11 @@ module lth_icache
       .arrays_probe_valid          (arrays_probe_valid),
       .prefetch_arrays_set         (prefetch_arrays_set),
       .arrays_prefetch_valid       (arrays_prefetch_valid),
-      .probe_all_clear_valid       (probe_all_clear_valid),
-      .probe_all_clear_set         (probe_all_clear_set),
-      .probe_all_clear_ways        (probe_all_clear_ways),
+      .parity_arrays_set           (parity_arrays_set),
+      .arrays_parity_valid         (arrays_parity_valid),
+      .probe_all_clear_valid       (parity_all_clear_valid),
+      .probe_all_clear_set         (parity_all_clear_set),
+      .probe_all_clear_ways        (parity_all_clear_ways),
       .lookup_arrays_touch_f2      (lookup_arrays_touch_f2),
       .lookup_arrays_touch_way_f2  (lookup_arrays_touch_way_f2)
   );
@@ -278,9 +309,9 @@ module lth_icache
       .mshr_all_install_valid      (mshr_all_install_valid),
       .mshr_all_install_set        (mshr_all_install_set),
       .arrays_mshr_install_way     (arrays_mshr_install_way),
-      .probe_all_clear_valid       (probe_all_clear_valid),
-      .probe_all_clear_set         (probe_all_clear_set),
-      .probe_all_clear_ways        (probe_all_clear_ways),
+      .probe_all_clear_valid       (parity_all_clear_valid),
+      .probe_all_clear_set         (parity_all_clear_set),
+      .probe_all_clear_ways        (parity_all_clear_ways),
       .lookup_mshr_line_f2         (lookup_mshr_line_f2),
       .mshr_lookup_match_f2        (mshr_lookup_match_f2),
       .mshr_lookup_pending_f2      (mshr_lookup_pending_f2),
@@ -354,10 +385,38 @@ module lth_icache
       .arrays_probe_tag         (arrays_all_tag),
       .probe_arrays_set         (probe_arrays_set),
       .arrays_probe_valid       (arrays_probe_valid),
-      .probe_all_clear_valid    (probe_all_clear_valid),
-      .probe_all_clear_set      (probe_all_clear_set),
-      .probe_all_clear_ways     (probe_all_clear_ways)
+      .probe_all_clear_valid    (probe_parity_clear_valid),
+      .probe_all_clear_set      (probe_parity_clear_set),
+      .probe_all_clear_ways     (probe_parity_clear_ways)
   );
+
+  lth_icache_parity u_parity (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .all_arrays_read_valid    (all_arrays_read_valid),
+      .all_arrays_read_set      (all_arrays_read_set),
+      .all_arrays_read_halves   (all_arrays_read_halves),
+      .arrays_parity_tag        (arrays_all_tag),
+      .arrays_parity_data       (arrays_all_data),
+      .arrays_parity_tag_error  (arrays_parity_tag_error),
+      .parity_arrays_set        (parity_arrays_set),
+      .arrays_parity_valid      (arrays_parity_valid),
+      .probe_parity_clear_valid (probe_parity_clear_valid),
+      .probe_parity_clear_ways  (probe_parity_clear_ways),
+      .parity_all_clear_valid   (parity_all_clear_valid),
+      .parity_all_clear_set     (parity_all_clear_set),
+      .parity_all_clear_ways    (parity_all_clear_ways),
+      .parity_all_fail_ways     (parity_all_fail_ways),
+      .parity_arrays_read_hold  (parity_arrays_read_hold),
+      .icache_ras_tag_err_valid (icache_ras_tag_err_valid),
+      .icache_ras_tag_err       (icache_ras_tag_err),
+      .icache_ras_data_err_valid(icache_ras_data_err_valid),
+      .icache_ras_data_err      (icache_ras_data_err)
+  );
+
+  // A prefetch compares the tags of the read being checked, and a failing
+  // way must not make its line look present
+  assign prefetch_checked_valid = arrays_prefetch_valid & ~parity_all_fail_ways;
 
   // Next line after a demand miss, when it lies in the same page
   assign lookup_prefetch_next_valid = lookup_mshr_allocate_f2 &&
@@ -383,7 +442,7 @@ module lth_icache
       .arrays_prefetch_read_grant  (arrays_prefetch_read_grant),
       .arrays_prefetch_tag         (arrays_all_tag),
       .prefetch_arrays_set         (prefetch_arrays_set),
-      .arrays_prefetch_valid       (arrays_prefetch_valid),
+      .arrays_prefetch_valid       (prefetch_checked_valid),
       .prefetch_mshr_line          (prefetch_mshr_line),
       .mshr_prefetch_inflight      (mshr_prefetch_inflight),
       .mshr_prefetch_free          (mshr_prefetch_free),
@@ -398,9 +457,9 @@ module lth_icache
   assign icache_uc_purge_evict_valid = arrays_all_evict_valid;
   assign icache_uc_purge_evict_set = mshr_all_install_set;
   assign icache_uc_purge_evict_way = arrays_mshr_install_way;
-  assign icache_uc_purge_inv_valid = probe_all_clear_valid;
-  assign icache_uc_purge_inv_set = probe_all_clear_set;
-  assign icache_uc_purge_inv_ways = probe_all_clear_ways;
+  assign icache_uc_purge_inv_valid = parity_all_clear_valid;
+  assign icache_uc_purge_inv_set = parity_all_clear_set;
+  assign icache_uc_purge_inv_ways = parity_all_clear_ways;
 
   // Poisoned fills for the RAS counter. Beat 0 always comes first, so its
   // poison bit waits per MSHR for beat 1 to end the fill.

@@ -4,7 +4,8 @@
 // spare bits) and two 256 x 256 data RAMs, one per half line. One access a
 // cycle reaches the RAMs: a read of all ways for fetch or a tag probe, or the
 // write of one way by a fill. Valid bits and replacement state are flops with
-// their own read ports for f2, the probes and the fill's victim choice.
+// their own read ports for f2, the probes, the parity check and the fill's
+// victim choice.
 module lth_icache_arrays
   import lth_pkg::*;
   import lth_icache_pkg::*;
@@ -14,6 +15,8 @@ module lth_icache_arrays
 
     input logic recovery_icache_fencei_valid,
     input lth_inject_t ras_icache_inject,
+    output logic icache_ras_tag_inject_done,
+    output logic icache_ras_data_inject_done,
 
     // Read of every way: tags always, data halves as asked
     input logic all_arrays_read_valid,
@@ -21,6 +24,7 @@ module lth_icache_arrays
     input logic [IC_HALVES-1:0] all_arrays_read_halves,
     output lth_icache_tag_word_t [IC_WAYS-1:0] arrays_all_tag,
     output logic [IC_WAYS-1:0][LINE_BITS-1:0] arrays_all_data,
+    output logic [IC_WAYS-1:0] arrays_parity_tag_error,
 
     // Fill of the victim way
     input logic mshr_all_install_valid,
@@ -37,6 +41,8 @@ module lth_icache_arrays
     output logic [ IC_WAYS-1:0] arrays_probe_valid,
     input  logic [IC_SET_W-1:0] prefetch_arrays_set,
     output logic [ IC_WAYS-1:0] arrays_prefetch_valid,
+    input  logic [IC_SET_W-1:0] parity_arrays_set,
+    output logic [ IC_WAYS-1:0] arrays_parity_valid,
 
     // Valid clears and replacement touches
     input logic probe_all_clear_valid,
@@ -68,11 +74,10 @@ module lth_icache_arrays
   logic [IC_SET_W-1:0] ram_set;
   logic [IC_WAYS-1:0][IC_TAG_WORD_W-1:0] tag_rdata;
 
-  // Parity is stored now and checked once the recovery path exists, so the
-  // wrappers' error outputs are collected here and not used yet. The data
-  // halves keep their parity in the tag word, so their wrappers report none.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // The data halves keep their parity in the tag word, so their wrappers
+  // report none
   logic [IC_WAYS-1:0] tag_parity_error;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [IC_WAYS-1:0][IC_HALVES-1:0] data_parity_error;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -85,6 +90,8 @@ module lth_icache_arrays
   logic inject_edge;
   logic [IC_WAYS-1:0] tag_inject_done;
   logic [IC_WAYS-1:0][IC_HALVES-1:0] data_inject_done;
+  logic tag_inject_done_q;
+  logic data_inject_done_q;
   logic [TAG_BIT_W-1:0] tag_inject_bit;
   logic [IC_HALVES-1:0] data_inject_half;
   logic [DATA_BIT_W-1:0] data_inject_bit;
@@ -109,6 +116,7 @@ module lth_icache_arrays
   assign arrays_lookup_valid_f2 = valid_q[lookup_arrays_set_f2];
   assign arrays_probe_valid = valid_q[probe_arrays_set];
   assign arrays_prefetch_valid = valid_q[prefetch_arrays_set];
+  assign arrays_parity_valid = valid_q[parity_arrays_set];
 
   // RAM access
   assign install_tag_word.tag = mshr_arrays_install_tag;
@@ -163,6 +171,7 @@ module lth_icache_arrays
     );
 
     assign arrays_all_tag[w] = tag_rdata[w];
+    assign arrays_parity_tag_error[w] = tag_parity_error[w];
 
     for (genvar h = 0; h < IC_HALVES; h++) begin : g_half
       lth_sram_1p #(
@@ -222,7 +231,8 @@ module lth_icache_arrays
     end
   end
 
-  // Injection requests
+  // Injection requests: one flip per rising edge of arm, forgotten when arm
+  // falls before the fill that would take it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inject_arm_q <= 1'b0;
@@ -230,21 +240,28 @@ module lth_icache_arrays
       inject_data_pending_q <= 1'b0;
       inject_tag_bit_q <= '0;
       inject_data_bit_q <= '0;
+      tag_inject_done_q <= 1'b0;
+      data_inject_done_q <= 1'b0;
     end else begin
       inject_arm_q <= ras_icache_inject.arm;
+      tag_inject_done_q <= |tag_inject_done;
+      data_inject_done_q <= |data_inject_done;
       if (inject_edge && (ras_icache_inject.array == ARRAY_IC_TAG)) begin
         inject_tag_pending_q <= 1'b1;
         inject_tag_bit_q <= ras_icache_inject.bit_index;
-      end else if (|tag_inject_done) begin
+      end else if ((|tag_inject_done) || !ras_icache_inject.arm) begin
         inject_tag_pending_q <= 1'b0;
       end
       if (inject_edge && (ras_icache_inject.array == ARRAY_IC_DATA)) begin
         inject_data_pending_q <= 1'b1;
         inject_data_bit_q <= ras_icache_inject.bit_index;
-      end else if (|data_inject_done) begin
+      end else if ((|data_inject_done) || !ras_icache_inject.arm) begin
         inject_data_pending_q <= 1'b0;
       end
     end
   end
+
+  assign icache_ras_tag_inject_done  = tag_inject_done_q;
+  assign icache_ras_data_inject_done = data_inject_done_q;
 
 endmodule

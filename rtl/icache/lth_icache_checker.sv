@@ -1,4 +1,4 @@
-// Assertions on the I-cache handshakes, MSHRs, fills and invalidations
+// Assertions on the I-cache handshakes, MSHRs, fills, invalidations and parity
 module lth_icache_checker
   import lth_pkg::*;
   import lth_icache_pkg::*;
@@ -62,8 +62,26 @@ module lth_icache_checker
     input logic queue_issue_f0,
     // Only the position is checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input lth_icache_access_t queue_issue_access
+    input lth_icache_access_t queue_issue_access,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Parity
+    input logic [IC_SET_W-1:0] all_arrays_read_set,
+    input logic [IC_HALVES-1:0] all_arrays_read_halves,
+    input lth_icache_tag_word_t [IC_WAYS-1:0] arrays_tag,
+    input logic [IC_WAYS-1:0][LINE_BITS-1:0] arrays_data,
+    input logic [IC_WAYS-1:0] arrays_tag_error,
+    input logic lookup_load,
+    input logic lookup_deliver_hit,
+    input logic [IC_WAY_W-1:0] lookup_hit_way,
+    input logic parity_clear_valid,
+    input logic [IC_SET_W-1:0] parity_clear_set,
+    input logic [IC_WAYS-1:0] parity_clear_ways,
+    input logic probe_clear_valid,
+    input logic [IC_SET_W-1:0] probe_clear_set,
+    input logic [IC_WAYS-1:0] probe_clear_ways,
+    input logic [1:0] parity_queue_overflow,
+    input logic parity_read_hold
 );
 
   // Shadow of the installed tags, to catch a line installed twice in a set
@@ -77,6 +95,37 @@ module lth_icache_checker
   int unsigned inv_age;
   int unsigned inv_allowance;
   logic [MSHR_COUNT-1:0] lines_unique;
+
+  // Ways whose last read failed parity, kept with the access that read them
+  logic read_valid_q;
+  logic [IC_SET_W-1:0] read_set_q;
+  logic [IC_HALVES-1:0] read_halves_q;
+  logic [IC_WAYS-1:0] read_fail;
+  logic [IC_WAYS-1:0] lookup_fail_q;
+  logic [IC_WAYS-1:0] read_fail_valid;
+
+  always_ff @(posedge clk) begin
+    read_valid_q <= all_arrays_read_valid && rst_n;
+    read_set_q <= all_arrays_read_set;
+    read_halves_q <= all_arrays_read_halves;
+    if (lookup_load) begin
+      lookup_fail_q <= read_fail;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < IC_WAYS; w++) begin
+      read_fail[w] = arrays_tag_error[w];
+      for (int g = 0; g < IC_DATA_PARITY_W; g++) begin
+        if (read_halves_q[g*IC_HALVES/IC_DATA_PARITY_W] &&
+            ((^arrays_data[w][g*IC_PARITY_GRAIN+:IC_PARITY_GRAIN]) != arrays_tag[w].data_parity[g]))
+        begin
+          read_fail[w] = 1'b1;
+        end
+      end
+      read_fail_valid[w] = read_valid_q && valid_bits[read_set_q][w] && read_fail[w];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (install_valid) begin
@@ -123,6 +172,9 @@ module lth_icache_checker
         inv_allowance <= inv_allowance + (recovery_icache_squash_valid ? 2 : 0);
       end
       inv_acked <= inv_acked + 32'(icache_l2_inv_ack);
+      if (parity_read_hold && (inv_taken != inv_acked)) begin
+        inv_allowance <= inv_allowance + 1;
+      end
     end
   end
 
@@ -269,6 +321,25 @@ module lth_icache_checker
   a_inv_ack_owed :
   assert property (@(posedge clk) disable iff (!rst_n) icache_l2_inv_ack |-> (inv_taken > inv_acked));
 
+  // Parity: a way that failed on the read never supplies the hit, so no
+  // failing data reaches predecode, and every failing valid way is cleared
+  a_no_failed_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_deliver_hit |-> !lookup_fail_q[lookup_hit_way]);
+
+  a_failed_way_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (read_fail_valid != '0) |-> parity_clear_valid && (parity_clear_set == read_set_q) &&
+                                ((parity_clear_ways & read_fail_valid) == read_fail_valid));
+
+  a_probe_clear_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    probe_clear_valid |-> parity_clear_valid && (parity_clear_set == probe_clear_set) &&
+                          ((parity_clear_ways & probe_clear_ways) == probe_clear_ways));
+
+  a_report_room :
+  assert property (@(posedge clk) disable iff (!rst_n) parity_queue_overflow == '0);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -323,5 +394,21 @@ bind lth_icache lth_icache_checker u_lth_icache_checker (
     .queue_issue(u_fetch_queue.issue_q),
     .queue_issue_pending(u_fetch_queue.issue_pending),
     .queue_issue_f0(lookup_queue_issue_f0),
-    .queue_issue_access(queue_lookup_access_f0)
+    .queue_issue_access(queue_lookup_access_f0),
+    .all_arrays_read_set(all_arrays_read_set),
+    .all_arrays_read_halves(all_arrays_read_halves),
+    .arrays_tag(arrays_all_tag),
+    .arrays_data(arrays_all_data),
+    .arrays_tag_error(arrays_parity_tag_error),
+    .lookup_load(u_lookup.r2_load),
+    .lookup_deliver_hit(u_lookup.deliver_hit),
+    .lookup_hit_way(u_lookup.hit_way),
+    .parity_clear_valid(parity_all_clear_valid),
+    .parity_clear_set(parity_all_clear_set),
+    .parity_clear_ways(parity_all_clear_ways),
+    .probe_clear_valid(probe_parity_clear_valid),
+    .probe_clear_set(probe_parity_clear_set),
+    .probe_clear_ways(probe_parity_clear_ways),
+    .parity_queue_overflow(u_parity.queue_overflow),
+    .parity_read_hold(parity_arrays_read_hold)
 );

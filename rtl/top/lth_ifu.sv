@@ -140,6 +140,12 @@ module lth_ifu
   lth_err_report_t itlb_ras_err;
   logic itlb_ras_inject_done;
   logic icache_ras_poison_fill;
+  logic icache_ras_tag_err_valid;
+  lth_err_report_t icache_ras_tag_err;
+  logic icache_ras_tag_inject_done;
+  logic icache_ras_data_err_valid;
+  lth_err_report_t icache_ras_data_err;
+  logic icache_ras_data_inject_done;
   logic bpu_ras_update_drop;
 
   // Predictor parity events and injection
@@ -418,7 +424,13 @@ module lth_ifu
       .icache_l2_inv_ready         (ifu_l2_inv_ready),
       .icache_l2_inv_ack           (ifu_l2_inv_ack),
       .ras_icache_inject           (ras_all_inject),
-      .icache_ras_poison_fill      (icache_ras_poison_fill)
+      .icache_ras_poison_fill      (icache_ras_poison_fill),
+      .icache_ras_tag_err_valid    (icache_ras_tag_err_valid),
+      .icache_ras_tag_err          (icache_ras_tag_err),
+      .icache_ras_tag_inject_done  (icache_ras_tag_inject_done),
+      .icache_ras_data_err_valid   (icache_ras_data_err_valid),
+      .icache_ras_data_err         (icache_ras_data_err),
+      .icache_ras_data_inject_done (icache_ras_data_inject_done)
   );
 
   // A cut that corrects a prediction reaches the accesses still in flight
@@ -491,8 +503,8 @@ module lth_ifu
   assign ras_ittage_inject = ras_all_inject;
   assign ras_rstack_inject = ras_all_inject;
 
-  // Error reports and injection completions by array class. The I-cache,
-  // FTQ and micro-op queue store parity but do not check it or report their
+  // Error reports and injection completions by array class. The FTQ and
+  // micro-op queue store parity but do not check it or report their
   // injections yet, and the micro-op cache is not in the design, so their
   // slots stay quiet and software cancels an injection armed for them.
   always_comb begin
@@ -520,6 +532,12 @@ module lth_ifu
     all_ras_err_valid[ARRAY_RSTACK] = rstack_ras_err_valid;
     all_ras_err[ARRAY_RSTACK] = rstack_ras_err;
     all_ras_inject_done[ARRAY_RSTACK] = rstack_ras_inject_done;
+    all_ras_err_valid[ARRAY_IC_TAG] = icache_ras_tag_err_valid;
+    all_ras_err[ARRAY_IC_TAG] = icache_ras_tag_err;
+    all_ras_inject_done[ARRAY_IC_TAG] = icache_ras_tag_inject_done;
+    all_ras_err_valid[ARRAY_IC_DATA] = icache_ras_data_err_valid;
+    all_ras_err[ARRAY_IC_DATA] = icache_ras_data_err;
+    all_ras_inject_done[ARRAY_IC_DATA] = icache_ras_data_inject_done;
   end
 
   lth_ras_regs u_ras_regs (

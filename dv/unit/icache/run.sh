@@ -22,6 +22,7 @@ verilator --binary --timing --assert -Wall -Wno-fatal \
   "${root}/rtl/icache/lth_icache_mshr.sv" \
   "${root}/rtl/icache/lth_icache_inv_probe.sv" \
   "${root}/rtl/icache/lth_icache_prefetch.sv" \
+  "${root}/rtl/icache/lth_icache_parity.sv" \
   "${root}/rtl/icache/lth_icache.sv" \
   "${root}/rtl/icache/lth_icache_checker.sv" \
   "${here}/tb_lth_icache.sv" >"${build}/build.log" 2>&1 || {

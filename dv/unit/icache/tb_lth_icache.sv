@@ -28,8 +28,9 @@ module tb_lth_icache;
   localparam int unsigned WATCHDOG_CYCLES = 4000;
   localparam int unsigned ACK_BOUND = 200;
   localparam int unsigned MAX_ERRORS = 10;
-  // Stored parity bits sit just above the tag word and each data half
-  localparam int unsigned IC_TAG_WORD_BITS = 64;
+  // One L2 round trip plus 60 cycles at an L2 latency of 20, less the four
+  // stages from the I-cache output to rename
+  localparam int unsigned RECOVERY_LIMIT = 20 + 60 - 4;
 
   typedef struct packed {
     lth_ftq_ptr_t ptr;
@@ -94,6 +95,12 @@ module tb_lth_icache;
   logic inv_ready;
   logic inv_ack;
   lth_inject_t inject;
+  logic tag_err_valid;
+  lth_err_report_t tag_err;
+  logic tag_inject_done;
+  logic data_err_valid;
+  lth_err_report_t data_err;
+  logic data_inject_done;
 
   lth_icache dut (
       .clk                         (clk),
@@ -128,7 +135,13 @@ module tb_lth_icache;
       .icache_l2_inv_ready         (inv_ready),
       .icache_l2_inv_ack           (inv_ack),
       .ras_icache_inject           (inject),
-      .icache_ras_poison_fill      (poison_fill)
+      .icache_ras_poison_fill      (poison_fill),
+      .icache_ras_tag_err_valid    (tag_err_valid),
+      .icache_ras_tag_err          (tag_err),
+      .icache_ras_tag_inject_done  (tag_inject_done),
+      .icache_ras_data_err_valid   (data_err_valid),
+      .icache_ras_data_err         (data_err),
+      .icache_ras_data_inject_done (data_inject_done)
   );
 
   // ---------------------------------------------------------------------
@@ -683,7 +696,7 @@ module tb_lth_icache;
       if (line.installed) tb_error("faulting access marked installed");
       return;
     end
-    if (line.installed && (line.line_va == watch_line)) watch_way = int'(line.way);
+    if (line.installed) line_way[line.line_va] = int'(line.way);
     if (line.installed && ((line.poison != '0) || (line.set != line.line_va[7:0]))) begin
       tb_error($sformatf(
                "installed access with poison %b or set %h for line %h",
@@ -919,6 +932,12 @@ module tb_lth_icache;
     COVER_SQUASH_TAKE,
     COVER_SQUASH_STRAIGHT,
     COVER_SQUASH_REWIND,
+    COVER_PARITY_TAG,
+    COVER_PARITY_DATA,
+    COVER_PARITY_PROBE,
+    COVER_PARITY_PREFETCH,
+    COVER_PARITY_SQUASH,
+    COVER_PARITY_HOLD,
     COVER_COUNT
   } cover_e;
 
@@ -942,7 +961,13 @@ module tb_lth_icache;
       "filled line held at f2",
       "block taken in a squash cycle",
       "that block issued in the same cycle",
-      "rewind taken in its squash cycle"
+      "rewind taken in its squash cycle",
+      "tag error reported",
+      "data error reported",
+      "error found by a probe read",
+      "error found by a prefetch read",
+      "error found in a squash cycle",
+      "reads held for error reports"
   };
 
   always @(posedge clk) begin
@@ -960,7 +985,7 @@ module tb_lth_icache;
       if (dut.u_mshr.allocate_prefetch != '0) cover_count[COVER_PREFETCH_ALLOCATE]++;
       if (dut.mshr_all_install_valid) cover_count[COVER_INSTALL]++;
       if (dut.arrays_all_evict_valid) cover_count[COVER_EVICTION]++;
-      if (dut.probe_all_clear_valid) cover_count[COVER_PROBE_CLEAR]++;
+      if (dut.probe_parity_clear_valid) cover_count[COVER_PROBE_CLEAR]++;
       if (dut.mshr_lookup_ready_f2 && !dut.lookup_mshr_drop_f2 &&
           dut.u_mshr.marked_q[dut.u_mshr.waiter_index]) begin
         cover_count[COVER_MARKED_TAKE]++;
@@ -980,24 +1005,173 @@ module tb_lth_icache;
         end
       end
       if (squash_valid && dut.u_fetch_queue.incoming_issue) cover_count[COVER_SQUASH_STRAIGHT]++;
+      if (tag_err_valid) cover_count[COVER_PARITY_TAG]++;
+      if (data_err_valid) cover_count[COVER_PARITY_DATA]++;
+      if (dut.parity_all_fail_ways != '0) begin
+        if (dut.u_inv_probe.compare_valid_q) cover_count[COVER_PARITY_PROBE]++;
+        if (dut.u_prefetch.compare_valid_q) cover_count[COVER_PARITY_PREFETCH]++;
+        if (squash_valid) cover_count[COVER_PARITY_SQUASH]++;
+      end
+      if (dut.parity_arrays_read_hold) cover_count[COVER_PARITY_HOLD]++;
     end
   end
 
-  // Parity errors seen by f1 reads of one watched line, per way
-  logic [VA_W-LINE_OFFSET_W-1:0] watch_line;
-  bit watch_enable = 1'b0;
-  int watch_way = -1;
-  logic [IC_WAYS-1:0] seen_tag_error;
-  logic [IC_WAYS-1:0] seen_data_error;
+  // ---------------------------------------------------------------------
+  // Parity model: flips made through the RAM backdoor or by injection, each
+  // to be reported once with its class, set and way
+  // ---------------------------------------------------------------------
 
+  // Stored tag word: spare bits 11:0, data parity 27:12, tag 63:28 and the
+  // word's own parity bit 64. Data bit b of a line sits in half b / 256.
+  localparam int unsigned TAG_STORED_BITS = 65;
+  localparam int unsigned HALF_BITS = 256;
+  localparam int unsigned REPORT_GRACE = 2;
+
+  typedef struct {
+    lth_array_e array;
+    int unsigned set;
+    int unsigned way;
+    int unsigned made_cycle;
+    int unsigned overwritten_cycle;
+  } flip_t;
+
+  flip_t flips[$];
+  int unsigned flips_made = 0;
+  int unsigned tag_reports = 0;
+  int unsigned data_reports = 0;
+  int unsigned last_report_cycle = 0;
+  int unsigned tag_done_pulses = 0;
+  int unsigned data_done_pulses = 0;
+  int unsigned random_flip_permille = 0;
+  int line_way[logic [VA_W-LINE_OFFSET_W-1:0]];
+
+  task automatic take_report(lth_array_e array, lth_err_report_t report);
+    int unsigned set;
+    int unsigned way;
+    int found;
+    set = int'(report.location[9:2]);
+    way = int'(report.location[1:0]);
+    if ((report.array != array) || !report.corrected || (report.location[15:10] != '0)) begin
+      tb_error($sformatf("malformed report: class %0d location %h corrected %0d",
+                         int'(report.array), report.location, report.corrected));
+    end
+    found = -1;
+    foreach (flips[i]) begin
+      if ((found < 0) && (flips[i].array == array) && (flips[i].set == set) &&
+          (flips[i].way == way)) begin
+        found = i;
+      end
+    end
+    if (trace) $display("%0d: report class %0d set %h way %0d", cycle, int'(array), set, way);
+    if (found < 0) begin
+      tb_error($sformatf("report of class %0d for set %h way %0d, where nothing was flipped",
+                         int'(array), set, way));
+    end else begin
+      flips.delete(found);
+    end
+    last_report_cycle = cycle;
+    if (array == ARRAY_IC_TAG) tag_reports++;
+    else data_reports++;
+  endtask
+
+  // A fill rewrites the word, so its flip may only be reported by a read
+  // that came before
   always @(posedge clk) begin
-    if (rst_n && watch_enable && dut.u_lookup.r1_valid_q &&
-        (dut.u_lookup.r1_access_q.line_va == watch_line)) begin
-      // Data parity sits in the tag word: group 0 covers line bytes 0 to 3
-      for (int w = 0; w < int'(IC_WAYS); w++) begin
-        if (dut.u_arrays.tag_parity_error[w]) seen_tag_error[w] = 1'b1;
-        if ((^dut.arrays_all_data[w][31:0]) != dut.arrays_all_tag[w].data_parity[0]) begin
-          seen_data_error[w] = 1'b1;
+    if (rst_n) begin
+      if (tag_err_valid) take_report(ARRAY_IC_TAG, tag_err);
+      if (data_err_valid) take_report(ARRAY_IC_DATA, data_err);
+      if (tag_inject_done) tag_done_pulses++;
+      if (data_inject_done) data_done_pulses++;
+      for (int i = flips.size() - 1; i >= 0; i--) begin
+        if ((flips[i].overwritten_cycle != 0) &&
+            (cycle > flips[i].overwritten_cycle + REPORT_GRACE)) begin
+          flips.delete(i);
+        end
+      end
+      if (dut.mshr_all_install_valid) begin
+        foreach (flips[i]) begin
+          if ((flips[i].set == int'(dut.mshr_all_install_set)) &&
+              (flips[i].way == int'(dut.arrays_mshr_install_way)) &&
+              (flips[i].overwritten_cycle == 0)) begin
+            flips[i].overwritten_cycle = cycle;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic flip_tag(int unsigned set, int unsigned way, int unsigned bit_index);
+    case (way)
+      0: dut.u_arrays.g_way[0].u_tag_ram.backdoor_flip(set, bit_index);
+      1: dut.u_arrays.g_way[1].u_tag_ram.backdoor_flip(set, bit_index);
+      2: dut.u_arrays.g_way[2].u_tag_ram.backdoor_flip(set, bit_index);
+      default: dut.u_arrays.g_way[3].u_tag_ram.backdoor_flip(set, bit_index);
+    endcase
+  endtask
+
+  task automatic flip_data(int unsigned set, int unsigned way, int unsigned bit_index);
+    int unsigned b;
+    b = bit_index % HALF_BITS;
+    case (way * 2 + bit_index / HALF_BITS)
+      0: dut.u_arrays.g_way[0].g_half[0].u_data_ram.backdoor_flip(set, b);
+      1: dut.u_arrays.g_way[0].g_half[1].u_data_ram.backdoor_flip(set, b);
+      2: dut.u_arrays.g_way[1].g_half[0].u_data_ram.backdoor_flip(set, b);
+      3: dut.u_arrays.g_way[1].g_half[1].u_data_ram.backdoor_flip(set, b);
+      4: dut.u_arrays.g_way[2].g_half[0].u_data_ram.backdoor_flip(set, b);
+      5: dut.u_arrays.g_way[2].g_half[1].u_data_ram.backdoor_flip(set, b);
+      6: dut.u_arrays.g_way[3].g_half[0].u_data_ram.backdoor_flip(set, b);
+      default: dut.u_arrays.g_way[3].g_half[1].u_data_ram.backdoor_flip(set, b);
+    endcase
+  endtask
+
+  function automatic bit flip_pending(int unsigned set, int unsigned way);
+    foreach (flips[i]) begin
+      if ((flips[i].set == set) && (flips[i].way == way)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A flip the cache must report, once a read of the word finds it
+  task automatic expect_flip(lth_array_e array, int unsigned set, int unsigned way);
+    flip_t flip;
+    flip.array = array;
+    flip.set = set;
+    flip.way = way;
+    flip.made_cycle = cycle;
+    flip.overwritten_cycle = 0;
+    flips.push_back(flip);
+    flips_made++;
+  endtask
+
+  task automatic make_flip(lth_array_e array, int unsigned set, int unsigned way,
+                           int unsigned bit_index);
+    if (trace) begin
+      $display("%0d: flip class %0d set %h way %0d bit %0d", cycle, int'(array), set, way,
+               bit_index);
+    end
+    if (array == ARRAY_IC_TAG) flip_tag(set, way, bit_index);
+    else flip_data(set, way, bit_index);
+    expect_flip(array, set, way);
+  endtask
+
+  // Random traffic: a flip in a valid way of one of a few random sets, with
+  // no flip pending in that way
+  always @(negedge clk) begin
+    if (rst_n && (random_flip_permille != 0) && ($urandom_range(999, 0) < random_flip_permille)) begin
+      int unsigned set;
+      int unsigned way;
+      bit chosen;
+      chosen = 1'b0;
+      for (int k = 0; k < 16 && !chosen; k++) begin
+        set = $urandom_range(IC_SETS - 1, 0);
+        way = $urandom_range(IC_WAYS - 1, 0);
+        chosen = dut.u_arrays.valid_q[set][way] && !flip_pending(set, way);
+      end
+      if (chosen) begin
+        if ($urandom_range(1, 0) == 0) begin
+          make_flip(ARRAY_IC_TAG, set, way, $urandom_range(TAG_STORED_BITS - 1, 0));
+        end else begin
+          make_flip(ARRAY_IC_DATA, set, way, $urandom_range(LINE_BITS - 1, 0));
         end
       end
     end
@@ -1123,6 +1297,7 @@ module tb_lth_icache;
     tlb_walk = '{default: 0};
     tlb_fault_ready = '0;
     for (int i = 0; i < int'(PA_LINES); i++) floor_version[i] = memory_version[i];
+    flips.delete();
     wait_cycles(3);
     poison_fills_sent  = 0;
     poison_fill_pulses = 0;
@@ -1537,56 +1712,386 @@ module tb_lth_icache;
     wait_quiet();
   endtask
 
-  // Injection flips a bit of the next fill's tag word (its stored parity bit)
-  // or data (a bit of line byte 0, which no access of the case covers), so a
-  // later read of that line shows a parity mismatch in its way
-  task automatic injection_case(lth_array_e array, int unsigned bit_index, bit armed, int page);
-    logic [VA_W-1:0] va;
-    bit seen;
-    // The last line of a page, so no next-line prefetch fills first
-    va = page_va(page, 4096 - 64);
-    watch_line = va[VA_W-1:6];
-    watch_way = -1;
-    if (armed) begin
-      @(negedge clk);
-      inject.arm = 1'b1;
-      inject.array = array;
-      inject.bit_index = 10'(bit_index);
-      @(negedge clk);
-      inject = '0;
-    end
-    fetch_block(va + VA_W'(4), 0, 28);
+  // Fetch a line twice, so that the second access hits and names its way
+  task automatic warm_line(logic [VA_W-1:0] va, output int unsigned set, output int way);
+    logic [VA_W-LINE_OFFSET_W-1:0] line_va;
+    line_va = va[VA_W-1:LINE_OFFSET_W];
+    line_way.delete(line_va);
+    fetch_block({line_va, 6'b0}, 0, 32);
+    fetch_block({line_va, 6'b0}, 0, 32);
     wait_quiet();
-    seen_tag_error = '0;
-    seen_data_error = '0;
-    watch_enable = 1'b1;
-    fetch_block(va + VA_W'(4), 0, 28);
-    wait_quiet();
-    watch_enable = 1'b0;
-    if (watch_way < 0) begin
-      tb_error("injection case: the line was never reported installed");
-      return;
+    set = int'(line_va[IC_SET_W-1:0]);
+    way = line_way.exists(line_va) ? line_way[line_va] : -1;
+    if (way < 0) tb_error($sformatf("line %h was never handed on as installed", line_va));
+  endtask
+
+  // Reports and L2 requests that a step must add, and every flip answered
+  task automatic expect_counts(string name, int unsigned tag_before, int unsigned data_before,
+                               int unsigned tag_added, int unsigned data_added, int index,
+                               int unsigned requests_before, int unsigned requests_added);
+    if ((tag_reports != tag_before + tag_added) || (data_reports != data_before + data_added)) begin
+      tb_error($sformatf("%s: %0d tag and %0d data reports, expected %0d and %0d", name,
+                         tag_reports - tag_before, data_reports - data_before, tag_added,
+                         data_added));
     end
-    seen = (array == ARRAY_IC_TAG) ? seen_tag_error[watch_way] : seen_data_error[watch_way];
-    if (seen != armed) begin
-      tb_error($sformatf(
-               "injection into array %0d bit %0d, armed %0d: parity error seen %0d",
-               int'(array),
-               bit_index,
-               armed,
-               seen
-               ));
+    if ((index >= 0) && (request_count[index] != requests_before + requests_added)) begin
+      tb_error($sformatf("%s: %0d L2 requests for the line, expected %0d", name,
+                         request_count[index] - requests_before, requests_added));
     end
   endtask
 
-  task automatic test_injection();
-    $display("test: error injection");
-    injection_case(ARRAY_IC_TAG, IC_TAG_WORD_BITS, 1'b0, 20);
-    injection_case(ARRAY_IC_TAG, IC_TAG_WORD_BITS, 1'b1, 21);
-    injection_case(ARRAY_IC_DATA, 5, 1'b0, 22);
-    injection_case(ARRAY_IC_DATA, 5, 1'b1, 23);
-    // Nothing checks parity yet, so the flipped data bit is cleared away
+  task automatic expect_no_flips(string name);
+    if (flips.size() != 0) begin
+      tb_error($sformatf("%s: %0d flips never reported, the first at set %h way %0d", name,
+                         flips.size(), flips[0].set, flips[0].way));
+      flips.delete();
+    end
+  endtask
+
+  // One flip in a warm line, then a fetch of the bytes given: a flip the
+  // read covers is reported, the line refetched and the refill hit again
+  task automatic fetch_flip_case(string name, logic [VA_W-1:0] line_base, lth_array_e array,
+                                 int unsigned bit_index, int unsigned first_byte,
+                                 int unsigned end_byte, bit covered);
+    int unsigned set;
+    int way;
+    int index;
+    int unsigned tag_before;
+    int unsigned data_before;
+    int unsigned requests_before;
+    warm_line(line_base, set, way);
+    if (way < 0) return;
+    index = pa_index_of_va_line(line_base[VA_W-1:LINE_OFFSET_W]);
+    @(negedge clk);
+    make_flip(array, set, way, bit_index);
+    tag_before = tag_reports;
+    data_before = data_reports;
+    requests_before = request_count[index];
+    fetch_block(line_base + VA_W'(first_byte), 0, end_byte - first_byte);
+    wait_quiet();
+    expect_counts(name, tag_before, data_before, covered && (array == ARRAY_IC_TAG),
+                  covered && (array == ARRAY_IC_DATA), index, requests_before, covered);
+    if (!covered) begin
+      flips.delete();
+      squash_all(1'b1);
+      return;
+    end
+    expect_no_flips(name);
+    requests_before = request_count[index];
+    fetch_block(line_base, 0, 32);
+    fetch_block(line_base + VA_W'(32), 0, 32);
+    wait_quiet();
+    expect_counts({name, ", refill"}, tag_before, data_before, array == ARRAY_IC_TAG,
+                  array == ARRAY_IC_DATA, index, requests_before, 0);
+  endtask
+
+  task automatic test_parity_fetch();
+    int unsigned tag_bits[6] = '{0, 12, 27, 28, 63, 64};
+    $display("test: parity errors found by fetch lookups");
+    foreach (tag_bits[k]) begin
+      fetch_flip_case($sformatf("tag bit %0d", tag_bits[k]), page_va(30, 64 * k), ARRAY_IC_TAG,
+                      tag_bits[k], 0, 32, 1'b1);
+    end
+    for (int k = 0; k < 6; k++) begin
+      int unsigned bit_index;
+      bit_index = (k < 3) ? $urandom_range(HALF_BITS - 1, 0) :
+                            HALF_BITS + $urandom_range(HALF_BITS - 1, 0);
+      fetch_flip_case($sformatf("data bit %0d", bit_index), page_va(31, 64 * k), ARRAY_IC_DATA,
+                      bit_index, (k < 3) ? 0 : 32, (k < 3) ? 32 : 64, 1'b1);
+    end
+    // Both halves by an access that crosses the middle of the line
+    fetch_flip_case("data bit 300, crossing access", page_va(31, 64 * 6), ARRAY_IC_DATA, 300, 20,
+                    44, 1'b1);
+    // A half the access does not read is not checked, and the line hits
+    fetch_flip_case("data bit in the other half", page_va(31, 64 * 7), ARRAY_IC_DATA,
+                    HALF_BITS + 17, 0, 32, 1'b0);
+    fetch_flip_case("data bit in the other half", page_va(31, 64 * 8), ARRAY_IC_DATA, 40, 32, 64,
+                    1'b0);
+  endtask
+
+  // Several failing ways of one set in one read, each reported in turn while
+  // the reads wait
+  task automatic test_parity_ways();
+    int unsigned set;
+    int way[4];
+    int index;
+    int unsigned tag_before;
+    int unsigned data_before;
+    int unsigned requests_before;
+    $display("test: several failing ways in one set");
     squash_all(1'b1);
+    for (int k = 0; k < 4; k++) warm_line(page_va(32 + 4 * k, 512), set, way[k]);
+    for (int k = 0; k < 4; k++) if (way[k] < 0) return;
+    @(negedge clk);
+    make_flip(ARRAY_IC_TAG, set, way[1], 40);
+    make_flip(ARRAY_IC_TAG, set, way[2], 64);
+    make_flip(ARRAY_IC_DATA, set, way[3], 7);
+    make_flip(ARRAY_IC_DATA, set, way[0], 9);
+    tag_before = tag_reports;
+    data_before = data_reports;
+    index = pa_index_of_va_line(page_va(32, 512) >> LINE_OFFSET_W);
+    requests_before = request_count[index];
+    // A fetch of way 0's line reads every way of the set
+    fetch_block(page_va(32, 512), 0, 32);
+    for (int k = 0; k < 12; k++) fetch_block(page_va(3, 32 * k), 0, 32);
+    wait_quiet();
+    expect_counts("four failing ways", tag_before, data_before, 2, 2, index, requests_before, 1);
+    expect_no_flips("four failing ways");
+  endtask
+
+  // Tag errors found by the invalidation probe and by a prefetch tag read
+  task automatic test_parity_probe_prefetch();
+    int unsigned set;
+    int way;
+    int index;
+    int other;
+    int unsigned tag_before;
+    int unsigned requests_before;
+    logic [VA_W-1:0] va;
+    $display("test: parity errors found by probes and prefetches");
+    // An invalidation of another line whose alias sets include this one
+    va = page_va(33, 1024);
+    warm_line(va, set, way);
+    if (way < 0) return;
+    index = pa_index_of_va_line(va[VA_W-1:LINE_OFFSET_W]);
+    other = pa_index_of_va_line(page_va(41, 1024) >> LINE_OFFSET_W);
+    @(negedge clk);
+    make_flip(ARRAY_IC_TAG, set, way, 50);
+    tag_before = tag_reports;
+    store_line(other, 1'b1);
+    wait_quiet();
+    expect_counts("probe", tag_before, data_reports, 1, 0, -1, 0, 0);
+    expect_no_flips("probe");
+    requests_before = request_count[index];
+    fetch_block(va, 0, 32);
+    wait_quiet();
+    expect_counts("probe, refetch", tag_before, data_reports, 1, 0, index, requests_before, 1);
+
+    // A prefetch of the failing line itself sends its request at once
+    va = page_va(34, 1024);
+    warm_line(va, set, way);
+    if (way < 0) return;
+    index = pa_index_of_va_line(va[VA_W-1:LINE_OFFSET_W]);
+    @(negedge clk);
+    make_flip(ARRAY_IC_TAG, set, way, 30);
+    tag_before = tag_reports;
+    requests_before = request_count[index];
+    prefetch_fixed_va = va;
+    prefetch_fixed = 1'b1;
+    while (request_count[index] == requests_before) @(negedge clk);
+    prefetch_fixed = 1'b0;
+    wait_quiet();
+    expect_counts("prefetch", tag_before, data_reports, 1, 0, index, requests_before, 1);
+    expect_no_flips("prefetch");
+    fetch_block(va, 0, 32);
+    wait_quiet();
+    expect_counts("prefetch, fetch", tag_before, data_reports, 1, 0, index, requests_before, 1);
+  endtask
+
+  // A squash at every distance from the fetch of a failing line, among
+  // them one in the cycle the error is found: the error is reported once,
+  // and the line is refetched by the next fetch after the squash or by the
+  // one that found it
+  task automatic test_parity_squash();
+    int unsigned set;
+    int way;
+    int index;
+    int unsigned tag_before;
+    int unsigned data_before;
+    int unsigned requests_before;
+    logic [VA_W-1:0] va;
+    lth_array_e array;
+    $display("test: parity errors around a squash");
+    for (int k = 0; k < 12; k++) begin
+      va = page_va(35 + k / 6, 64 * (k % 6) + 2048);
+      array = (k % 2 == 0) ? ARRAY_IC_TAG : ARRAY_IC_DATA;
+      warm_line(va, set, way);
+      if (way < 0) return;
+      index = pa_index_of_va_line(va[VA_W-1:LINE_OFFSET_W]);
+      @(negedge clk);
+      make_flip(array, set, way, (array == ARRAY_IC_TAG) ? 33 : 3);
+      tag_before = tag_reports;
+      data_before = data_reports;
+      requests_before = request_count[index];
+      fetch_block(va, 0, 32);
+      for (int j = 1; j < 4; j++) fetch_block(page_va(3, 32 * j), 0, 32);
+      wait_cycles(k / 2);
+      squash_all(1'b0);
+      fetch_block(va, 0, 32);
+      wait_quiet();
+      expect_counts($sformatf("squash %0d cycles after the fetch", k / 2), tag_before,
+                    data_before, array == ARRAY_IC_TAG, array == ARRAY_IC_DATA, -1, 0, 0);
+      expect_no_flips("squash");
+      if (request_count[index] == requests_before) begin
+        tb_error("squash case: the failing line was never refetched");
+      end
+    end
+  endtask
+
+  // Recovery time: from the cycle the error is found (the cycle before its
+  // report) to the refetched line at the output, with three prefetches
+  // holding their MSHRs and a squashed demand miss holding the fourth
+  int unsigned recovery_max = 0;
+
+  task automatic recovery_case(string name, bit mshrs_busy);
+    int unsigned set;
+    int way;
+    int index;
+    int unsigned found_cycle;
+    int unsigned line_cycle;
+    int unsigned saved_jitter;
+    int unsigned saved_transit;
+    int unsigned saved_ready;
+    int unsigned saved_latency;
+    int unsigned data_before;
+    logic [VA_W-1:0] va;
+    logic [VA_W-1:0] target_va;
+    va = page_va(37, 4096 - 64);
+    warm_line(va, set, way);
+    if (way < 0) return;
+    index = pa_index_of_va_line(va[VA_W-1:LINE_OFFSET_W]);
+    saved_jitter = l2_jitter;
+    saved_transit = l2_transit_max;
+    saved_ready = ready_percent;
+    l2_jitter = 0;
+    l2_transit_max = 0;
+    ready_percent = 100;
+    saved_latency = l2_latency;
+    if (mshrs_busy) begin
+      // Prefetches translate only pages the ITLB holds
+      fetch_block(page_va(38, 0), 0, 32);
+      wait_quiet();
+      l2_latency = 150;
+      for (int k = 1; k <= 3; k++) begin
+        target_va = page_va(38, 1024 * k);
+        prefetch_fixed_va = target_va;
+        prefetch_fixed = 1'b1;
+        while (request_count[pa_index_of_va_line(target_va >> LINE_OFFSET_W)] == 0) begin
+          @(negedge clk);
+        end
+        prefetch_fixed = 1'b0;
+        wait_cycles(4);
+      end
+      l2_latency = saved_latency;
+      fetch_block(page_va(39, 4096 - 64), 0, 32);
+      while (request_count[pa_index_of_va_line(page_va(39, 4096 - 64) >> LINE_OFFSET_W)] == 0) begin
+        @(negedge clk);
+      end
+      wait_cycles(2);
+      squash_all(1'b0);
+    end
+    data_before = data_reports;
+    make_flip(ARRAY_IC_DATA, set, way, 200);
+    fetch_block(va, 0, 32);
+    while (data_reports == data_before) @(negedge clk);
+    found_cycle = last_report_cycle - 1;
+    while (!(line_valid && (line.line_va == va[VA_W-1:LINE_OFFSET_W]))) @(negedge clk);
+    line_cycle = cycle;
+    wait_quiet();
+    l2_jitter = saved_jitter;
+    l2_transit_max = saved_transit;
+    ready_percent = saved_ready;
+    $display("measure: recovery %s, %0d cycles from detection to the refetched line", name,
+             line_cycle - found_cycle);
+    if (line_cycle - found_cycle > recovery_max) recovery_max = line_cycle - found_cycle;
+    if (line_cycle - found_cycle > RECOVERY_LIMIT) begin
+      tb_error($sformatf("recovery %s took %0d cycles, over %0d", name, line_cycle - found_cycle,
+                         RECOVERY_LIMIT));
+    end
+  endtask
+
+  // Injection through the RAS port: arm is held until done, as the register
+  // bank does. One flip per arm, done once, and nothing when arm falls first.
+  task automatic inject_arm(lth_array_e array, int unsigned bit_index);
+    @(negedge clk);
+    inject.arm = 1'b1;
+    inject.array = array;
+    inject.bit_index = 10'(bit_index);
+  endtask
+
+  task automatic injection_case(string name, lth_array_e array, int unsigned bit_index,
+                                bit flips_word, int page);
+    logic [VA_W-1:0] va;
+    int index;
+    int unsigned done_before;
+    int unsigned tag_before;
+    int unsigned data_before;
+    int unsigned requests_before;
+    int unsigned start;
+    // The last line of a page, so no next-line prefetch fills first
+    va = page_va(page, 4096 - 64);
+    index = pa_index_of_va_line(va[VA_W-1:LINE_OFFSET_W]);
+    done_before = (array == ARRAY_IC_TAG) ? tag_done_pulses : data_done_pulses;
+    inject_arm(array, bit_index);
+    wait_cycles(3);
+    if (((array == ARRAY_IC_TAG) ? tag_done_pulses : data_done_pulses) != done_before) begin
+      tb_error($sformatf("%s: done before any fill", name));
+    end
+    // Done follows the fill's write, and arm falls the cycle after, as the
+    // bank drops it
+    fetch_block(va, 0, 32);
+    start = cycle;
+    while (((array == ARRAY_IC_TAG) ? tag_done_pulses : data_done_pulses) == done_before) begin
+      @(negedge clk);
+      if (cycle - start > 400) begin
+        tb_error($sformatf("%s: no done pulse", name));
+        break;
+      end
+    end
+    inject = '0;
+    if (flips_word) expect_flip(array, int'(va[LINE_OFFSET_W+IC_SET_W-1:LINE_OFFSET_W]), 0);
+    wait_quiet();
+    if (((array == ARRAY_IC_TAG) ? tag_done_pulses : data_done_pulses) != done_before + 1) begin
+      tb_error($sformatf("%s: %0d done pulses", name,
+                         ((array == ARRAY_IC_TAG) ? tag_done_pulses : data_done_pulses) -
+                         done_before));
+    end
+    tag_before = tag_reports;
+    data_before = data_reports;
+    requests_before = request_count[index];
+    fetch_block(va, 0, 32);
+    fetch_block(va + VA_W'(32), 0, 32);
+    wait_quiet();
+    expect_counts(name, tag_before, data_before, flips_word && (array == ARRAY_IC_TAG),
+                  flips_word && (array == ARRAY_IC_DATA), index, requests_before, flips_word);
+    expect_no_flips(name);
+  endtask
+
+  task automatic test_injection();
+    int unsigned done_before;
+    $display("test: error injection");
+    // The victim is way 0 of an empty set after a fence.i
+    squash_all(1'b1);
+    injection_case("tag parity bit", ARRAY_IC_TAG, TAG_STORED_BITS - 1, 1'b1, 20);
+    squash_all(1'b1);
+    injection_case("tag bit", ARRAY_IC_TAG, 45, 1'b1, 21);
+    squash_all(1'b1);
+    injection_case("data bit in half 0", ARRAY_IC_DATA, 5, 1'b1, 22);
+    squash_all(1'b1);
+    injection_case("data bit in half 1", ARRAY_IC_DATA, 511, 1'b1, 23);
+    squash_all(1'b1);
+    injection_case("tag bit past the word", ARRAY_IC_TAG, TAG_STORED_BITS, 1'b0, 24);
+    squash_all(1'b1);
+    injection_case("data bit past the line", ARRAY_IC_DATA, LINE_BITS, 1'b0, 25);
+    // Arm cancelled before any fill: no done, and the next fill is clean
+    done_before = tag_done_pulses;
+    inject_arm(ARRAY_IC_TAG, 40);
+    wait_cycles(5);
+    inject = '0;
+    wait_cycles(2);
+    squash_all(1'b1);
+    injection_case("after a cancelled arm", ARRAY_IC_DATA, LINE_BITS + 1, 1'b0, 26);
+    if (tag_done_pulses != done_before) tb_error("done pulse for a cancelled injection");
+    // Another class armed: no flip here
+    squash_all(1'b1);
+    inject_arm(ARRAY_ITLB, 3);
+    fetch_block(page_va(29, 4096 - 128), 0, 32);
+    wait_quiet();
+    inject = '0;
+    fetch_block(page_va(29, 4096 - 128), 0, 32);
+    wait_quiet();
+    if (tag_done_pulses != done_before) tb_error("done pulse for another class");
+    expect_no_flips("another class");
   endtask
 
   // Random traffic with squashes, fence.i, stores, backpressure and resets
@@ -1610,6 +2115,7 @@ module tb_lth_icache;
     stream_enable = 1'b1;
     prefetch_percent = 20;
     l2_poison_permille = 20;
+    random_flip_permille = 4;
     tlb_evict_permille = 2;
     stop = cycle + length;
     while (cycle < stop) begin
@@ -1630,6 +2136,7 @@ module tb_lth_icache;
     stream_enable = 1'b0;
     prefetch_percent = 0;
     l2_poison_permille = 0;
+    random_flip_permille = 0;
     tlb_evict_permille = 0;
     ready_percent = 85;
     wait_quiet();
@@ -1705,6 +2212,12 @@ module tb_lth_icache;
     test_fill_cycle_miss();
     test_mshr_full();
     test_injection();
+    test_parity_fetch();
+    test_parity_ways();
+    test_parity_probe_prefetch();
+    test_parity_squash();
+    recovery_case("with idle MSHRs", 1'b0);
+    recovery_case("with every MSHR busy", 1'b1);
     test_random(run_cycles / 2, 1'b0);
     apply_reset(1'b1);
     wait_quiet();
@@ -1717,6 +2230,8 @@ module tb_lth_icache;
     if (poison_fill_pulses != poison_fills_sent) tb_error("poisoned-fill pulses miscounted");
     $display("stats: %0d squashes, %0d fence.i, %0d invalidations, %0d resets", squashes, fences,
              inv_acks, resets);
+    $display("stats: %0d flips, %0d tag and %0d data reports, recovery at most %0d cycles",
+             flips_made, tag_reports, data_reports, recovery_max);
     for (int c = 0; c < int'(COVER_COUNT); c++) begin
       $display("cover: %-34s %0d", cover_name[c], cover_count[c]);
       if (cover_count[c] == 0) tb_error($sformatf("never covered: %s", cover_name[c]));
