@@ -402,6 +402,7 @@ module lth_icache
       .parity_arrays_set        (parity_arrays_set),
       .arrays_parity_valid      (arrays_parity_valid),
       .probe_parity_clear_valid (probe_parity_clear_valid),
+      .probe_parity_clear_set   (probe_parity_clear_set),
       .probe_parity_clear_ways  (probe_parity_clear_ways),
       .parity_all_clear_valid   (parity_all_clear_valid),
       .parity_all_clear_set     (parity_all_clear_set),

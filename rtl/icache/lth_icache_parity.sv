@@ -27,9 +27,8 @@ module lth_icache_parity
     input logic [IC_WAYS-1:0] arrays_parity_valid,
 
     // Probe clears in, merged clears out
-    // A probe compares the tags of the read being checked, so its clear
-    // names the same set
     input logic probe_parity_clear_valid,
+    input logic [IC_SET_W-1:0] probe_parity_clear_set,
     input logic [IC_WAYS-1:0] probe_parity_clear_ways,
     output logic parity_all_clear_valid,
     output logic [IC_SET_W-1:0] parity_all_clear_set,
@@ -69,7 +68,10 @@ module lth_icache_parity
   logic [CLASSES-1:0][SLOTS-1:0][IC_SET_W-1:0] slot_set_d;
   logic [CLASSES-1:0][IC_WAY_W-1:0] report_way;
   logic [CLASSES-1:0] report_valid;
+  // Read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [CLASSES-1:0] queue_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic hold_d;
   logic hold_q;
 
@@ -98,7 +100,7 @@ module lth_icache_parity
   always_comb begin
     for (int w = 0; w < IC_WAYS; w++) begin
       group_mismatch[w] = line_parity(arrays_parity_data[w]) ^ arrays_parity_tag[w].data_parity;
-      data_mismatch[w] = |(group_mismatch[w] & group_checked);
+      data_mismatch[w]  = |(group_mismatch[w] & group_checked);
     end
   end
 
@@ -112,14 +114,15 @@ module lth_icache_parity
   assign parity_all_fail_ways = tag_fail | data_fail;
 
   assign parity_all_clear_valid = probe_parity_clear_valid || (parity_all_fail_ways != '0);
-  assign parity_all_clear_set = check_set_q;
+  // A probe compares the tags of the read being checked, so both name one set
+  assign parity_all_clear_set = probe_parity_clear_valid ? probe_parity_clear_set : check_set_q;
   assign parity_all_clear_ways = probe_parity_clear_ways | parity_all_fail_ways;
 
   // Report queues: report the lowest way of slot 0, then move up and append
   always_comb begin
     hold_d = 1'b0;
     for (int c = 0; c < CLASSES; c++) begin
-      logic [SLOTS-1:0][IC_WAYS-1:0] left_ways;
+      logic [SLOTS-1:0][ IC_WAYS-1:0] left_ways;
       logic [SLOTS-1:0][IC_SET_W-1:0] left_set;
       report_valid[c] = slot_ways_q[c][0] != '0;
       report_way[c] = lowest_way(slot_ways_q[c][0]);
@@ -130,7 +133,7 @@ module lth_icache_parity
       end
       if (left_ways[0] == '0) begin
         left_ways[0] = left_ways[1];
-        left_set[0] = left_set[1];
+        left_set[0]  = left_set[1];
         left_ways[1] = '0;
       end
       slot_ways_d[c] = left_ways;
@@ -139,34 +142,38 @@ module lth_icache_parity
       if (class_fail[c] != '0) begin
         if (left_ways[0] == '0) begin
           slot_ways_d[c][0] = class_fail[c];
-          slot_set_d[c][0] = check_set_q;
+          slot_set_d[c][0]  = check_set_q;
         end else if (left_ways[1] == '0) begin
           slot_ways_d[c][1] = class_fail[c];
-          slot_set_d[c][1] = check_set_q;
+          slot_set_d[c][1]  = check_set_q;
         end else begin
           queue_overflow[c] = 1'b1;
         end
       end
       // One more read may already be in the check stage when the hold starts
-      if ((slot_ways_d[c][1] != '0) || !$onehot0(slot_ways_d[c][0])) begin
+      if ((slot_ways_d[c][1] != '0) ||
+          ((slot_ways_d[c][0] & (slot_ways_d[c][0] - 1'b1)) != '0)) begin
         hold_d = 1'b1;
       end
     end
   end
 
-  assign parity_arrays_read_hold = hold_q;
+  assign parity_arrays_read_hold   = hold_q;
 
   // Reports
-  assign icache_ras_tag_err_valid = report_valid[CLASS_TAG];
+  assign icache_ras_tag_err_valid  = report_valid[CLASS_TAG];
   assign icache_ras_data_err_valid = report_valid[CLASS_DATA];
 
   always_comb begin
     icache_ras_tag_err.array = ARRAY_IC_TAG;
-    icache_ras_tag_err.location = ERR_LOCATION_W'({slot_set_q[CLASS_TAG][0], report_way[CLASS_TAG]});
+    icache_ras_tag_err.location = ERR_LOCATION_W'({
+      slot_set_q[CLASS_TAG][0], report_way[CLASS_TAG]
+    });
     icache_ras_tag_err.corrected = 1'b1;
     icache_ras_data_err.array = ARRAY_IC_DATA;
-    icache_ras_data_err.location =
-        ERR_LOCATION_W'({slot_set_q[CLASS_DATA][0], report_way[CLASS_DATA]});
+    icache_ras_data_err.location = ERR_LOCATION_W'({
+      slot_set_q[CLASS_DATA][0], report_way[CLASS_DATA]
+    });
     icache_ras_data_err.corrected = 1'b1;
   end
 

@@ -1028,7 +1028,7 @@ module tb_lth_icache;
   localparam int unsigned REPORT_GRACE = 2;
 
   typedef struct {
-    lth_array_e array;
+    lth_array_e  array;
     int unsigned set;
     int unsigned way;
     int unsigned made_cycle;
@@ -1052,8 +1052,12 @@ module tb_lth_icache;
     set = int'(report.location[9:2]);
     way = int'(report.location[1:0]);
     if ((report.array != array) || !report.corrected || (report.location[15:10] != '0)) begin
-      tb_error($sformatf("malformed report: class %0d location %h corrected %0d",
-                         int'(report.array), report.location, report.corrected));
+      tb_error($sformatf(
+               "malformed report: class %0d location %h corrected %0d",
+               int'(report.array),
+               report.location,
+               report.corrected
+               ));
     end
     found = -1;
     foreach (flips[i]) begin
@@ -1064,8 +1068,10 @@ module tb_lth_icache;
     end
     if (trace) $display("%0d: report class %0d set %h way %0d", cycle, int'(array), set, way);
     if (found < 0) begin
-      tb_error($sformatf("report of class %0d for set %h way %0d, where nothing was flipped",
-                         int'(array), set, way));
+      tb_error(
+          $sformatf(
+          "report of class %0d for set %h way %0d, where nothing was flipped", int'(array), set, way
+          ));
     end else begin
       flips.delete(found);
     end
@@ -1157,7 +1163,9 @@ module tb_lth_icache;
   // Random traffic: a flip in a valid way of one of a few random sets, with
   // no flip pending in that way
   always @(negedge clk) begin
-    if (rst_n && (random_flip_permille != 0) && ($urandom_range(999, 0) < random_flip_permille)) begin
+    if (rst_n && (random_flip_permille != 0) && ($urandom_range(
+            999, 0
+        ) < random_flip_permille)) begin
       int unsigned set;
       int unsigned way;
       bit chosen;
@@ -1730,20 +1738,34 @@ module tb_lth_icache;
                                int unsigned tag_added, int unsigned data_added, int index,
                                int unsigned requests_before, int unsigned requests_added);
     if ((tag_reports != tag_before + tag_added) || (data_reports != data_before + data_added)) begin
-      tb_error($sformatf("%s: %0d tag and %0d data reports, expected %0d and %0d", name,
-                         tag_reports - tag_before, data_reports - data_before, tag_added,
-                         data_added));
+      tb_error($sformatf(
+               "%s: %0d tag and %0d data reports, expected %0d and %0d",
+               name,
+               tag_reports - tag_before,
+               data_reports - data_before,
+               tag_added,
+               data_added
+               ));
     end
     if ((index >= 0) && (request_count[index] != requests_before + requests_added)) begin
-      tb_error($sformatf("%s: %0d L2 requests for the line, expected %0d", name,
-                         request_count[index] - requests_before, requests_added));
+      tb_error($sformatf(
+               "%s: %0d L2 requests for the line, expected %0d",
+               name,
+               request_count[index] - requests_before,
+               requests_added
+               ));
     end
   endtask
 
   task automatic expect_no_flips(string name);
     if (flips.size() != 0) begin
-      tb_error($sformatf("%s: %0d flips never reported, the first at set %h way %0d", name,
-                         flips.size(), flips[0].set, flips[0].way));
+      tb_error($sformatf(
+               "%s: %0d flips never reported, the first at set %h way %0d",
+               name,
+               flips.size(),
+               flips[0].set,
+               flips[0].way
+               ));
       flips.delete();
     end
   endtask
@@ -1795,7 +1817,7 @@ module tb_lth_icache;
     for (int k = 0; k < 6; k++) begin
       int unsigned bit_index;
       bit_index = (k < 3) ? $urandom_range(HALF_BITS - 1, 0) :
-                            HALF_BITS + $urandom_range(HALF_BITS - 1, 0);
+          HALF_BITS + $urandom_range(HALF_BITS - 1, 0);
       fetch_flip_case($sformatf("data bit %0d", bit_index), page_va(31, 64 * k), ARRAY_IC_DATA,
                       bit_index, (k < 3) ? 0 : 32, (k < 3) ? 32 : 64, 1'b1);
     end
@@ -1919,8 +1941,8 @@ module tb_lth_icache;
       squash_all(1'b0);
       fetch_block(va, 0, 32);
       wait_quiet();
-      expect_counts($sformatf("squash %0d cycles after the fetch", k / 2), tag_before,
-                    data_before, array == ARRAY_IC_TAG, array == ARRAY_IC_DATA, -1, 0, 0);
+      expect_counts($sformatf("squash %0d cycles after the fetch", k / 2), tag_before, data_before,
+                    array == ARRAY_IC_TAG, array == ARRAY_IC_DATA, -1, 0, 0);
       expect_no_flips("squash");
       if (request_count[index] == requests_before) begin
         tb_error("squash case: the failing line was never refetched");
@@ -1966,7 +1988,9 @@ module tb_lth_icache;
         target_va = page_va(38, 1024 * k);
         prefetch_fixed_va = target_va;
         prefetch_fixed = 1'b1;
-        while (request_count[pa_index_of_va_line(target_va >> LINE_OFFSET_W)] == 0) begin
+        while (request_count[pa_index_of_va_line(
+            target_va>>LINE_OFFSET_W
+        )] == 0) begin
           @(negedge clk);
         end
         prefetch_fixed = 1'b0;
@@ -1974,7 +1998,9 @@ module tb_lth_icache;
       end
       l2_latency = saved_latency;
       fetch_block(page_va(39, 4096 - 64), 0, 32);
-      while (request_count[pa_index_of_va_line(page_va(39, 4096 - 64) >> LINE_OFFSET_W)] == 0) begin
+      while (request_count[pa_index_of_va_line(
+          page_va(39, 4096-64)>>LINE_OFFSET_W
+      )] == 0) begin
         @(negedge clk);
       end
       wait_cycles(2);
@@ -1995,8 +2021,9 @@ module tb_lth_icache;
              line_cycle - found_cycle);
     if (line_cycle - found_cycle > recovery_max) recovery_max = line_cycle - found_cycle;
     if (line_cycle - found_cycle > RECOVERY_LIMIT) begin
-      tb_error($sformatf("recovery %s took %0d cycles, over %0d", name, line_cycle - found_cycle,
-                         RECOVERY_LIMIT));
+      tb_error(
+          $sformatf(
+          "recovery %s took %0d cycles, over %0d", name, line_cycle - found_cycle, RECOVERY_LIMIT));
     end
   endtask
 
@@ -2042,9 +2069,11 @@ module tb_lth_icache;
     if (flips_word) expect_flip(array, int'(va[LINE_OFFSET_W+IC_SET_W-1:LINE_OFFSET_W]), 0);
     wait_quiet();
     if (((array == ARRAY_IC_TAG) ? tag_done_pulses : data_done_pulses) != done_before + 1) begin
-      tb_error($sformatf("%s: %0d done pulses", name,
-                         ((array == ARRAY_IC_TAG) ? tag_done_pulses : data_done_pulses) -
-                         done_before));
+      tb_error($sformatf(
+               "%s: %0d done pulses",
+               name,
+               ((array == ARRAY_IC_TAG) ? tag_done_pulses : data_done_pulses) - done_before
+               ));
     end
     tag_before = tag_reports;
     data_before = data_reports;
