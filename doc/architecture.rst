@@ -459,9 +459,8 @@ presents at most one ``lth_err_report_t`` a cycle. The top level collects
 the reports into one vector indexed by class and hands it to
 ``lth_ras_regs``, together with each unit's injection done pulse and the
 poisoned-fill and dropped-update pulses. The bank applies a report in the
-cycle it arrives. Units that do not check parity yet (the I-cache, the FTQ
-and the micro-op queue) and the units that are not built keep their slots
-at zero.
+cycle it arrives. Units that do not check parity yet (the FTQ and the
+micro-op queue) and the units that are not built keep their slots at zero.
 
 The register bank is small and flat. Each class has a record (valid,
 overflow, corrected, location) and a 16-bit corrected-error counter, and
@@ -507,6 +506,88 @@ sits unused until it is replaced or removed by SFENCE.VMA. The prefetch
 port skips a failing entry without reporting it, so the two ports never
 report in the same cycle. A fill can choose a failing entry as its victim
 in the cycle the error is found, and the fill then wins.
+
+I-cache recovery
+----------------
+
+Each way's tag RAM word holds the tag, the line's 16 data parity bits (one
+even-parity bit for every 32 bits of the line) and 12 spare bits, and the
+RAM wrapper adds one parity bit over the whole 64-bit word. The data halves
+have no parity of their own. ``lth_icache_parity`` checks the words of
+every array read in the cycle after it, which for a fetch is f1. It checks
+the tag word of each valid way on every read, whoever asked for it (a fetch,
+a prefetch tag probe or an invalidation probe), and on a fetch read also the
+data of each valid way over the halves the read brought in. At f1 we do not
+know the hit way yet, so checking every valid way is the cheap way to check
+the hit way. A way whose tag word fails counts as a tag error only, because
+its data parity bits cannot be trusted.
+
+The failing ways are cleared at the end of the check cycle. The clear goes
+through the same path as an invalidation probe's clear, so the micro-op
+cache purge sees one set and a mask of ways, and the lines built from a
+failing way go with it. A probe's own clear and the parity clear always
+name the same set, because both come from the one read. When the fetch gets
+to f2 a cycle later the failing way is no longer valid, so the access misses,
+takes an MSHR and refetches the line from the L2, and the line reaches
+predecode from the MSHR. Nothing from a failing way can reach predecode,
+because the only path from the arrays to predecode is a hit at f2. For
+example, a fetch of line 0x80001040 reads set 0x41 at cycle t, finds that
+way 2's tag word fails at t+1 and clears the way. At t+2 f2 misses and
+allocates an MSHR, and at t+2 the report ``ARRAY_IC_TAG`` with location
+0x106 reaches the register bank.
+
+A prefetch tag probe does not count a failing way as holding its line, so it
+may take an MSHR for the line in the cycle the way is cleared. A fill into
+the failing way in the check cycle wins, because the check saw the old word.
+The check ignores squashes, so an error found by a read that a redirect made
+useless is still cleared and reported, and the redirect decides where fetch
+goes.
+
+Reports leave from a two-slot queue per class, the lowest failing way first,
+one a cycle. A read that finds a single failing way reports it the cycle
+after the check, unless older reports wait. When one read finds two or more
+failing ways of a class, the array reads are held (fills are not) until at
+most one report of each class waits. One read may already be in the check stage when
+the hold starts, which is why each class has a second slot. An invalidation
+waits one more cycle for each held cycle.
+
+Nothing covers a line while it sits in an MSHR line buffer, in the f2
+registers or in the output queue. These are flops without parity, and the
+L2 data is covered only by the poison bit of each beat.
+
+Injection into ``ARRAY_IC_TAG`` or ``ARRAY_IC_DATA`` flips the chosen bit of
+the next fill written into the arrays, in the way's tag word or in its line,
+and done pulses the cycle after that write. A rising edge of ``arm`` starts
+one injection and ``arm`` falling before the fill cancels it. The fetch that
+waits on the fill takes the clean line from the MSHR, and the next read of
+the set finds the flip.
+
+Recovery, from the check cycle to the first micro-op of the refetched line
+at rename, is the MSHR request, one L2 round trip, the line at the I-cache
+output and four stages (f3, f4, d1 and q). One MSHR is kept for demand
+misses, so only a demand miss still in flight can delay the request. The
+I-cache unit testbench measures 28 cycles from the check to the line at the
+output with the L2 at 20 cycles, and 46 cycles when three prefetches and a
+squashed demand miss hold all four MSHRs, so at most 50 cycles to rename
+against the limit of 80.
+
+The testbench reaches the words through the RAM wrappers' backdoor
+functions (``backdoor_flip(row, bit)`` and ``backdoor_read(row)``, the row
+being the set).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Instance under ``lth_icache``
+     - Stored word
+   * - ``u_arrays.g_way[w].u_tag_ram``
+     - Tag word of way ``w``, 65 bits as in the interface specification
+   * - ``u_arrays.g_way[w].g_half[h].u_data_ram``
+     - Half ``h`` of the line of way ``w``, 256 bits, line bit
+       ``256h + i`` in bit ``i``
+   * - ``u_arrays.valid_q[set][w]``
+     - Valid bit of way ``w`` (a flop array)
 
 Rules for the parts not built yet
 =================================

@@ -145,8 +145,10 @@ Plan review
      - Each way's 64-bit tag macro also holds the line's 16 data parity
        bits, and micro-op cache tags sit in one 64x64 register file per
        way.
-     - I-cache unit test, and ``make synth-uop_cache``, which maps the
-       micro-op cache tags onto eight ``fakeregfile_64x64``.
+     - I-cache unit test, whose backdoor flips and injections of tag and
+       data parity bits are found, reported and refetched, and ``make
+       synth-uop_cache``, which maps the micro-op cache tags onto eight
+       ``fakeregfile_64x64``.
    * - R14
      - The flop arrays exceed the layout flow: the queue alone is about
        100,000 cells and the block about 200,000.

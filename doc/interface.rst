@@ -776,12 +776,17 @@ stores ``ARRAY`` and ``BIT`` and leaves ``ARM`` clear.
      - ``LOCATION``
    * - 0
      - ``ARRAY_IC_TAG``
-     - not reported in this release
-     -
+     - 65 bits of one way's tag word: spare bits (11:0, written as zero),
+       the line's 16 data parity bits (27:12), the tag PA[47:12] (63:28)
+       and even parity over bits 63:0 (64)
+     - Set in bits 9:2 and way in bits 1:0 (set times 4 plus way). Always
+       corrected.
    * - 1
      - ``ARRAY_IC_DATA``
-     - not reported in this release
-     -
+     - 512 bits of one way's line, bit ``i`` being bit ``i mod 8`` of line
+       byte ``i / 8``. Data parity bit ``g`` of the tag word is the even
+       parity of line bytes ``4g`` to ``4g + 3``
+     - Set in bits 9:2 and way in bits 1:0. Always corrected.
    * - 2, 3
      - ``ARRAY_UC_TAG``, ``ARRAY_UC_DATA``
      - not reported in this release (the micro-op cache is not connected)
@@ -808,6 +813,27 @@ An error is in the registers by the second cycle after the lookup that
 found it. An ITLB error is found by a fetch lookup of the entry. The
 prefetch lookup never uses a failing entry, but leaves it for the next fetch
 lookup to find and report.
+
+An I-cache error is found in the cycle after an array read returns the
+failing word, and is in the registers by the second cycle after that. Every
+read checks the tag word of each valid way: fetch reads, prefetch tag reads
+and the four reads of an invalidation probe. A fetch read also checks the
+data of each valid way against the parity bits in its tag word, over the
+half lines that the read brings in (bytes 0 to 31 and 32 to 63 of the line
+are the two halves). A failing tag word is reported as ``ARRAY_IC_TAG``
+only, even when the data of the way fails too. The failing way is
+invalidated, together with the micro-op cache lines built from it, and the
+fetch that read it misses and refetches the line from the L2. Data on its
+way to predecode is never from a failing way. When one read finds several
+failing ways of a class, they are reported one a cycle in increasing way
+order, and array reads wait until at most one report of each class is left.
+
+For the I-cache classes the injected word is written by the next fill that
+installs a line in the arrays. Fills that are not installed (marked by an
+invalidation or a fence.i, or poisoned) write nothing and take no flip. The
+fetch that waits on that fill gets the line from its MSHR, which is not
+affected, and the flip is found by the next read of that set. The unit
+pulses its done in the cycle after the fill's write.
 
 Counters
 --------
@@ -887,7 +913,10 @@ Where requests meet
        fetch still needs it.
    * - Parity error and redirect in one cycle
      - The failing entry is invalidated and the error is recorded. The
-       redirect decides where fetch goes.
+       redirect decides where fetch goes. An I-cache read that the redirect
+       made useless is still checked.
+   * - I-cache parity error and a fill of the failing way in one cycle
+     - The fill wins: its line is valid, and the error is still reported.
    * - Invalidation and a micro-op cache build of the same line
      - The build is dropped. The micro-op cache is not connected in this
        release.

@@ -28,7 +28,10 @@ What is run
        seed 5 as well, whose redirects in nearly every cycle check the
        predictor update bound), I-cache (own L2 model,
        misses, MSHR reuse, invalidation races, alias probes, fence.i with a
-       fill in flight, poison and its RAS count, squashes), ITLB (with
+       fill in flight, poison and its RAS count, squashes, tag and data
+       parity errors from backdoor flips and injection found by fetch,
+       prefetch and probe reads, around squashes and with every MSHR busy,
+       with the recovery time measured), ITLB (with
        parity errors from injection and from backdoor flips at every bit),
        RAS register bank, predecode, decoder, micro-op queue, BTB, TAGE with
        the indirect predictor, and the reference model's cross-check of the
