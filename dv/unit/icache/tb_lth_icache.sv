@@ -1859,6 +1859,25 @@ module tb_lth_icache;
     wait_quiet();
     expect_counts("four failing ways", tag_before, data_before, 2, 2, index, requests_before, 1);
     expect_no_flips("four failing ways");
+
+    // Two failing ways in each of the four alias sets of a line, which an
+    // invalidation probe reads back to back
+    squash_all(1'b1);
+    for (int k = 0; k < 4; k++) begin
+      for (int j = 0; j < 2; j++) begin
+        warm_line(page_va(40 + k + 4 * j, 128), set, way[j]);
+        if (way[j] < 0) return;
+      end
+      @(negedge clk);
+      make_flip(ARRAY_IC_TAG, set, way[0], 29);
+      make_flip(ARRAY_IC_TAG, set, way[1], 64);
+    end
+    tag_before = tag_reports;
+    data_before = data_reports;
+    store_line(pa_index_of_va_line(page_va(20, 128) >> LINE_OFFSET_W), 1'b1);
+    wait_quiet();
+    expect_counts("four alias sets of two failing ways", tag_before, data_before, 8, 0, -1, 0, 0);
+    expect_no_flips("four alias sets of two failing ways");
   endtask
 
   // Tag errors found by the invalidation probe and by a prefetch tag read
