@@ -566,10 +566,10 @@ Recovery, from the check cycle to the first micro-op of the refetched line
 at rename, is the MSHR request, one L2 round trip, the line at the I-cache
 output and four stages (f3, f4, d1 and q). One MSHR is kept for demand
 misses, so only a demand miss still in flight can delay the request. The
-I-cache unit testbench measures 28 cycles from the check to the line at the
-output with the L2 at 20 cycles, and 46 cycles when three prefetches and a
-squashed demand miss hold all four MSHRs, so at most 50 cycles to rename
-against the limit of 80.
+I-cache unit testbench measures 27 to 29 cycles from the check to the line
+at the output with the L2 at 20 cycles (seeds 1 to 3), and 43 to 46 cycles
+when three prefetches and a squashed demand miss hold all four MSHRs, so at
+most 50 cycles to rename against the limit of 80.
 
 The testbench reaches the words through the RAM wrappers' backdoor
 functions (``backdoor_flip(row, bit)`` and ``backdoor_read(row)``, the row

@@ -6,7 +6,9 @@
 // Invalidation probes, fills and prefetch tag probes share the one RAM port
 // with fetch: a fill wins, then a probe, then fetch, then prefetch. The two
 // line accesses of the first block after a squash go ahead of fills and
-// probes, so background traffic never adds to the redirect latency.
+// probes, so background traffic never adds to the redirect latency. Every
+// read is checked for parity in the next cycle, and a failing way is cleared
+// before f2 can hit on it, so the fetch refetches the line from the L2.
 module lth_icache
   import lth_pkg::*;
   import lth_icache_pkg::*;

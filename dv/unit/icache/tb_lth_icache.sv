@@ -1872,7 +1872,7 @@ module tb_lth_icache;
       make_flip(ARRAY_IC_TAG, set, way[0], 29);
       make_flip(ARRAY_IC_TAG, set, way[1], 64);
     end
-    tag_before = tag_reports;
+    tag_before  = tag_reports;
     data_before = data_reports;
     store_line(pa_index_of_va_line(page_va(20, 128) >> LINE_OFFSET_W), 1'b1);
     wait_quiet();
