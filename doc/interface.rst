@@ -814,8 +814,8 @@ found it. An ITLB error is found by a fetch lookup of the entry. The
 prefetch lookup never uses a failing entry, but leaves it for the next fetch
 lookup to find and report.
 
-An I-cache error is found in the cycle after an array read returns the
-failing word, and is in the registers by the second cycle after that. Every
+An I-cache error is found in the cycle after the array read that returns
+the failing word, and is in the registers by the second cycle after that. Every
 read checks the tag word of each valid way: fetch reads, prefetch tag reads
 and the four reads of an invalidation probe. A fetch read also checks the
 data of each valid way against the parity bits in its tag word, over the

@@ -1,12 +1,12 @@
 // Parity check of every tag and data read, invalidation of failing ways
 //
 // In the cycle after any array read we check the tag word of every valid way,
-// and for a fetch read also the data halves it read against the parity bits
-// kept in the tag word. Failing ways are cleared at the end of that cycle
-// through the same clear path as an invalidation probe, so their micro-op
-// cache lines are purged with them and no later compare can hit on them.
-// Each failing way is reported once, one report a cycle per class, and array
-// reads are held while more reports wait than the queues can take.
+// and on a fetch read also the data halves it brought in, against the parity
+// bits kept in the tag word. Failing ways are cleared at the end of that cycle
+// through the invalidation probe's clear path, which also purges their
+// micro-op cache lines. Each failing way is reported once, one report a cycle
+// per class, and array reads are held while more reports wait than the
+// queues can take.
 module lth_icache_parity
   import lth_pkg::*;
   import lth_icache_pkg::*;
