@@ -597,7 +597,10 @@ taken until its acknowledge, so one invalidation is in progress at a time.
 The acknowledge comes at most 20 cycles after the cycle the invalidation is
 taken, plus two cycles for every squash in between (a back-end redirect, or
 a correction the front end makes itself), because the first line accesses
-after a squash go ahead of the probe's tag reads.
+after a squash go ahead of the probe's tag reads. It also waits one cycle
+for every cycle in which the I-cache holds its array reads for parity
+reports, which happens only when one read finds two or more failing ways of
+a class, for at most 7 cycles each time.
 
 An invalidation names a physical line. The front end removes every copy of
 it from the I-cache (a physical line can sit in four sets, because the cache
