@@ -551,8 +551,8 @@ most one report of each class waits. One read may already be in the check stage 
 the hold starts, which is why each class has a second slot. A hold lasts
 at most 7 cycles (four failing ways in slot 0 and four in slot 1). An
 invalidation waits one more cycle for each held cycle, and a redirect whose
-first access meets a hold is late by as much. Single-bit errors never cause
-a hold.
+first access meets a hold is late by as much. A read with a single failing
+way never causes a hold.
 
 Nothing covers a line while it sits in an MSHR line buffer, in the f2
 registers or in the output queue. These are flops without parity, and the
