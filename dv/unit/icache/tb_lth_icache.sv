@@ -2142,6 +2142,62 @@ module tb_lth_icache;
     expect_no_flips("another class");
   endtask
 
+  // Flips left after random traffic whose way is still valid must be found
+  // by the next read that checks them: an invalidation probe of another line
+  // with the same alias sets for a tag flip, a fetch of both halves of the
+  // line for a data flip (its tag word is intact and names the line)
+  task automatic sweep_flips();
+    flip_t left[$];
+    int unsigned tag_before;
+    int unsigned data_before;
+    int unsigned expected_tag;
+    int unsigned expected_data;
+    logic [TAG_STORED_BITS-1:0] word;
+    logic [PPN_W-1:0] ppn;
+    int page;
+    logic [VA_W-1:0] va;
+    foreach (flips[i]) begin
+      if ((flips[i].overwritten_cycle == 0) && dut.u_arrays.valid_q[flips[i].set][flips[i].way]) begin
+        left.push_back(flips[i]);
+      end
+    end
+    flips.delete();
+    tag_before = tag_reports;
+    data_before = data_reports;
+    expected_tag = 0;
+    expected_data = 0;
+    foreach (left[i]) begin
+      if (!dut.u_arrays.valid_q[left[i].set][left[i].way]) continue;
+      flips.push_back(left[i]);
+      if (left[i].array == ARRAY_IC_TAG) begin
+        expected_tag++;
+        store_line(int'(left[i].set % LINES_PER_PAGE), 1'b1);
+      end else begin
+        case (left[i].way)
+          0: word = dut.u_arrays.g_way[0].u_tag_ram.backdoor_read(left[i].set);
+          1: word = dut.u_arrays.g_way[1].u_tag_ram.backdoor_read(left[i].set);
+          2: word = dut.u_arrays.g_way[2].u_tag_ram.backdoor_read(left[i].set);
+          default: word = dut.u_arrays.g_way[3].u_tag_ram.backdoor_read(left[i].set);
+        endcase
+        ppn  = PPN_W'(word[63:28]);
+        page = int'(ppn) - int'(VPN_BASE);
+        // Identity pages keep the set's two alias bits, and the aliased page
+        // is reached through the alias page that has them
+        if (page == int'(ALIAS_TARGET)) page = int'(ALIAS_FIRST) + int'(left[i].set / 64);
+        va = page_va(page, 64 * (left[i].set % 64));
+        expected_data++;
+        fetch_block(va, 0, 32);
+        fetch_block(va + VA_W'(32), 0, 32);
+      end
+      wait_quiet();
+    end
+    expect_counts("flips left after random traffic", tag_before, data_before, expected_tag,
+                  expected_data, -1, 0, 0);
+    expect_no_flips("flips left after random traffic");
+    $display("stats: %0d tag and %0d data flips left in valid ways after random traffic",
+             expected_tag, expected_data);
+  endtask
+
   // Random traffic with squashes, fence.i, stores, backpressure and resets
   task automatic test_random(int unsigned length, bit with_resets);
     int unsigned stop;
@@ -2188,6 +2244,7 @@ module tb_lth_icache;
     tlb_evict_permille = 0;
     ready_percent = 85;
     wait_quiet();
+    sweep_flips();
   endtask
 
   // ---------------------------------------------------------------------
