@@ -818,9 +818,9 @@ prefetch lookup never uses a failing entry, but leaves it for the next fetch
 lookup to find and report.
 
 An I-cache error is found in the cycle after the array read that returns
-the failing word, and is in the registers by the second cycle after that. Every
-read checks the tag word of each valid way: fetch reads, prefetch tag reads
-and the four reads of an invalidation probe. A fetch read also checks the
+the failing word, and is in the registers by the second cycle after that.
+Every read checks the tag word of each valid way: fetch reads, prefetch tag
+reads and the four reads of an invalidation probe. A fetch read also checks the
 data of each valid way against the parity bits in its tag word, over the
 half lines that the read brings in (bytes 0 to 31 and 32 to 63 of the line
 are the two halves). A failing tag word is reported as ``ARRAY_IC_TAG``
