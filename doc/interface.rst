@@ -830,6 +830,10 @@ fetch that read it misses and refetches the line from the L2. Data on its
 way to predecode is never from a failing way. When one read finds several
 failing ways of a class, they are reported one a cycle in increasing way
 order, and array reads wait until at most one report of each class is left.
+Parity finds an odd number of flipped bits in a word (the tag word, or one
+32-bit group of the line). A word that takes a second flip before any read
+checks it passes, and its line stays valid with the wrong tag or data, so a
+test that flips stored bits flips only words whose parity is still good.
 
 For the I-cache classes the injected word is written by the next fill that
 installs a line in the arrays. Fills that are not installed (marked by an
