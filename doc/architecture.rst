@@ -459,9 +459,8 @@ presents at most one ``lth_err_report_t`` a cycle. The top level collects
 the reports into one vector indexed by class and hands it to
 ``lth_ras_regs``, together with each unit's injection done pulse and the
 poisoned-fill and dropped-update pulses. The bank applies a report in the
-cycle it arrives. Units that do not check parity yet (the I-cache, the FTQ
-and the micro-op queue) and the units that are not built keep their slots
-at zero.
+cycle it arrives. Units that do not check parity yet (the I-cache and the
+micro-op queue) and the units that are not built keep their slots at zero.
 
 The register bank is small and flat. Each class has a record (valid,
 overflow, corrected, location) and a 16-bit corrected-error counter, and
@@ -508,6 +507,79 @@ port skips a failing entry without reporting it, so the two ports never
 report in the same cycle. A fill can choose a failing entry as its victim
 in the cycle the error is found, and the fill then wins.
 
+FTQ recovery
+------------
+
+Every FTQ entry keeps its start address and fault code (``start_q``,
+``exc_q``) and its prediction (``pred_q``) in flops, each group with its own
+even-parity bit. Allocation at p0 writes both groups. A cut that carries a
+prediction (a mispredict, a fetch-side correction or an override, which is
+how the p2 and p3 answers reach the entry) replaces the prediction and its
+parity. A cut without one only moves the end, and we update the parity bit
+from the old and new end alone, so an error already in the other prediction
+bits stays visible. The checkpoint and the update metadata sit in their own
+register files with a parity bit per 45-bit slice, written at p2 and p3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - Read
+     - Groups checked
+     - Action on an error
+   * - f0, the entry at the fetch pointer
+     - start, prediction
+     - The entry is not handed to fetch. The FTQ raises a read parity
+       restart at (entry, begin offset) with the continue address.
+   * - Micro-op queue output stage, six ports
+     - start, prediction
+     - ``error`` is set in that port's ``lth_ftq_addr_t`` in the same cycle.
+       The queue cuts the block at its next undelivered instruction and
+       restarts prediction from the PC it keeps.
+   * - Checkpoint restore on a redirect
+     - checkpoint
+     - ``ftq_fag_restore_error`` goes with the checkpoint, and ``lth_bpu``
+       clears the history and empties the return stack.
+   * - Update read after commit
+     - start, prediction, metadata
+     - The predictor update of that entry is not sent.
+
+A block handed to fetch in the cycle it is allocated comes straight from
+p0 and is not read, so it needs no check there. The checkpoint and metadata
+of an entry are checked only once p2 or p3 has written them. A fault block
+never gets them, so a restore of one is not passed on and no error is
+reported for it.
+
+The continue address (``continue_va_q``) is the address of the first byte at
+the fetch pointer, as the block before it said. Each block handed to fetch
+loads its own next address, and a restart loads the restart address. When a
+rewind or an extension moves fetch back into a held entry, the register
+loads that entry's start plus the offset, and it is marked unknown if that
+start fails its check. A read parity restart squashes at (entry, begin
+offset), cuts the entry there with a not-taken prediction to the continue
+address, and restarts prediction at that address. The checkpoint of the entry
+is restored when p2 has written it. Otherwise the block had not reached p2,
+so the history and the return stack do not include it yet and need no
+repair. For example, if entry 7 fails when fetch reads it from offset 0, the
+squash is at (7, 0), entry 7 is dropped, and the next block is allocated
+into entry 7 at the next address of entry 6.
+
+Recovery ranks the read parity restart below the fetch-side correction and
+above the overrides. An override whose own point is at or before the read
+error's point squashes the failing entry too, so it wins and the read error
+is dropped. The FTQ raises the restart again in every cycle in which the
+entry is presented and not yet squashed, so a restart that loses to an older
+source is not lost.
+
+The FTQ reports on its ``ARRAY_FTQ`` slot one cycle after the detection, at
+most one report a cycle and one per entry between its allocation and its
+reuse. When several reads fail in one cycle, the update read wins, then the
+restore, then f0, then the queue ports in port order. Injection follows the
+register bank protocol. The FTQ takes one flip for each rising edge of
+``arm`` with its class and flips either the next address word or the next
+checkpoint and metadata word, as ``BIT`` selects, and both register files
+take a checkpoint flip so that the two copies stay equal.
+
 Rules for the parts not built yet
 =================================
 
@@ -522,11 +594,11 @@ These rules come from the design review and bind the planned units.
   only when the predicted end is at or before it, and on a micro-BTB miss
   the line's covered end sets the block end, so the first block after a
   redirect can still hit.
-* FTQ address parity. The start and next addresses are checked again when
-  the micro-op queue's output stage reads them, and the output keeps the PC
-  of the next undelivered instruction. On an error the entry is cut there
-  and prediction restarts from that PC, so a flipped address bit never
-  reaches rename and no micro-op is delivered twice.
+* FTQ address parity at the queue. The FTQ sets ``error`` on each address
+  table port whose entry fails. The queue's output keeps the PC of the next
+  undelivered instruction, and on an error the entry is cut there and
+  prediction restarts from that PC, so a flipped address bit never reaches
+  rename and no micro-op is delivered twice.
 
 Prediction units
 ================

@@ -792,8 +792,14 @@ stores ``ARRAY`` and ``BIT`` and leaves ``ARM`` clear.
        ``ppn`` (38:3), ``machine`` (39), ``global_map`` (40), ``asid``
        (56:41), ``mode`` (60:57), ``page_size`` (62:61) and ``vpn`` (98:63)
      - Entry number, 0 to 47. Always corrected.
-   * - 5, 6
-     - ``ARRAY_FTQ``, ``ARRAY_UQ``
+   * - 5
+     - ``ARRAY_FTQ``
+     - Two words, chosen by ``BIT`` (below)
+     - Entry index in bits 4:0 and the field group in bits 9:8: 0 start
+       address, 1 prediction, 2 checkpoint, 3 update metadata. Always
+       corrected.
+   * - 6
+     - ``ARRAY_UQ``
      - not reported in this release
      -
    * - 7 to 11
@@ -803,6 +809,32 @@ stores ``ARRAY`` and ``BIT`` and leaves ``ARM`` clear.
        document and the architecture (micro-BTB and return stack) give.
      - Always corrected, because a predictor error costs at most a
        misprediction.
+
+The FTQ keeps two words per entry. The address word is 110 bits and is
+written when a block is allocated: ``start_va`` (47:0), ``addr_exc``
+(49:48), the even parity of those two fields (50), the prediction
+``lth_block_pred_t`` (108:51, ``next_va`` in 98:51) and the even parity of
+the prediction (109). The checkpoint and metadata word is written when the
+block's final prediction is written, and is stored as 11 slices of 46 bits,
+each holding 45 bits of ``{meta, ckpt}`` (``ckpt`` from bit 0) and an even
+parity bit in its bit 45. An injection with ``BIT`` below 110 flips bit
+``BIT`` of the next address word. One with ``BIT`` from 110 to 615 flips bit
+``BIT - 110`` of the next checkpoint and metadata word, counted across the
+slices (slice ``(BIT - 110) / 46``, bit ``(BIT - 110) mod 46``). A larger
+``BIT`` flips nothing and completes with the next write of either word.
+
+Each FTQ entry reports at most one error between its allocation and its
+reuse, with the field group that failed first. The start address and the
+prediction are checked when fetch reads the entry, when the micro-op queue
+reads them to form PCs, and when the committed entry is read for its
+predictor update. The checkpoint is checked when a redirect restores it,
+and the update metadata when it is read for the update. Every FTQ error is
+recovered. A failing entry is never handed to fetch, and fetch restarts
+from the address the block before it gave. A failing checkpoint restarts
+prediction with cleared history and an empty return stack, and a committed
+entry with a failing field sends no predictor update. For example, a flip
+of ``BIT`` 60 lands in the ``next_va`` of the next block allocated, and if
+that block sits in entry 9 its first read reports ``LOCATION`` 0x0109.
 
 An error is in the registers by the second cycle after the lookup that
 found it. An ITLB error is found by a fetch lookup of the entry. The

@@ -6,8 +6,12 @@
 // predictor update has been read out, so the tail may only reuse released
 // entries. Recovery cuts the queue at a squash point (the cut entry keeps the
 // bytes before the squash offset) or rewinds only the fetch pointer.
+// Start address and prediction carry parity in the entry flops, checked on
+// every read, and a failing entry is never fetched: recovery restarts it from
+// the address the block before it gave.
 module lth_ftq
   import lth_pkg::*;
+  import lth_ftq_pkg::*;
 #(
     parameter int unsigned DEPTH = FTQ_DEPTH
 ) (
@@ -27,6 +31,10 @@ module lth_ftq
     input logic [BLOCK_OFFSET_W-1:0] recovery_ftq_mispredict_offset,
     input logic recovery_ftq_rewind_valid,
     input lth_fetch_pos_t recovery_ftq_rewind_pos,
+    input logic [VA_W-1:0] recovery_ftq_restart_va,
+    output logic ftq_recovery_read_error_valid,
+    output lth_fetch_pos_t ftq_recovery_read_error_pos,
+    output logic [VA_W-1:0] ftq_recovery_read_error_va,
 
     // Fetch address generation
     output logic ftq_fag_alloc_ready,
@@ -67,14 +75,18 @@ module lth_ftq
     output logic ftq_pred_update_valid,
     output lth_pred_update_t ftq_pred_update,
 
-    input lth_inject_t ras_ftq_inject
+    // Register bank
+    input lth_inject_t ras_ftq_inject,
+    output logic ftq_ras_inject_done,
+    output logic ftq_ras_err_valid,
+    output lth_err_report_t ftq_ras_err
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
   localparam int unsigned CKPT_W = $bits(lth_ckpt_t);
   localparam int unsigned META_W = CKPT_W + PRED_META_W;
   localparam int unsigned INJECT_W = $bits(lth_inject_t) - $bits(lth_array_e) - 1;
-  localparam int unsigned META_SLICE_W = 45;
+  localparam int unsigned META_SLICE_W = FTQ_META_SLICE_W;
   localparam int unsigned META_SLICES = (META_W + META_SLICE_W - 1) / META_SLICE_W;
   localparam int unsigned CKPT_SLICES = (CKPT_W + META_SLICE_W - 1) / META_SLICE_W;
 
@@ -99,6 +111,15 @@ module lth_ftq
     result.wrap = ptr[IDX_W];
     result.idx  = FTQ_IDX_W'(ptr[IDX_W-1:0]);
     return result;
+  endfunction
+
+  // Even parity of the two groups of the address word
+  function automatic logic start_parity(logic [VA_W-1:0] start_va, lth_exc_e exc);
+    return ^{exc, start_va};
+  endfunction
+
+  function automatic logic pred_parity(lth_block_pred_t pred);
+    return ^pred;
   endfunction
 
   // Pointers
@@ -197,15 +218,45 @@ module lth_ftq
   logic [META_W-1:0] meta_rd_data;
   logic [CKPT_W-1:0] ckpt_rd_data;
   logic restore_valid_q;
-  logic inject_armed_q;
-  logic [INJECT_W-1:0] inject_bit_q;
+  logic [IDX_W-1:0] restore_idx_q;
   logic meta_inject_done;
   logic ckpt_inject_done;
-  // Parity is stored now and acted on when FTQ read recovery lands
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [META_SLICES-1:0] meta_parity_error;
   logic [CKPT_SLICES-1:0] ckpt_parity_error;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Parity of the address word, and what the reads find
+  logic [DEPTH-1:0] start_parity_q;
+  logic [DEPTH-1:0] pred_parity_q;
+  logic [DEPTH-1:0] final_written_q;
+  lth_ftq_addr_word_t alloc_word;
+  logic fetch_start_fail;
+  logic fetch_pred_fail;
+  logic fetch_read_fail;
+  lth_ftq_group_e fetch_read_group;
+  logic [RENAME_WIDTH-1:0] queue_read_fail;
+  lth_ftq_group_e queue_read_group[RENAME_WIDTH];
+  logic [IDX_W-1:0] queue_read_idx[RENAME_WIDTH];
+  logic [RENAME_WIDTH-1:0] queue_read_held;
+  logic release_read_fail;
+  lth_ftq_group_e release_read_group;
+  logic update_addr_fail_q;
+  lth_ftq_group_e update_addr_group_q;
+  logic update_written_q;
+  logic update_meta_fail;
+  logic update_skip;
+
+  // Address at which fetch continues at the fetch pointer
+  logic [VA_W-1:0] continue_va_q;
+  logic continue_known_q;
+  logic [VA_W-1:0] continue_va_next;
+  logic continue_known_next;
+  logic [IDX_W-1:0] move_idx;
+  logic [BLOCK_OFFSET_W-1:0] move_offset;
+
+  // Injection
+  logic inject_addr_arm;
+  logic inject_final_arm;
+  logic [INJECT_W-1:0] inject_word_bit;
 
   assign tail_age = tail_q - release_q;
   assign fetch_age = fetch_q - release_q;
@@ -300,7 +351,21 @@ module lth_ftq
     end
   end
 
-  assign ftq_icache_req_valid_f0 = fetch_held || fetch_bypass;
+  // A held entry that fails its check is not presented. Recovery restarts it
+  // from the continue address once that is known.
+  assign fetch_start_fail = start_parity_q[fetch_idx] != start_parity(
+      start_q[fetch_idx], exc_q[fetch_idx]
+  );
+  assign fetch_pred_fail = pred_parity_q[fetch_idx] != pred_parity(pred_q[fetch_idx]);
+  assign fetch_read_fail = fetch_start_fail || fetch_pred_fail;
+  assign fetch_read_group = fetch_start_fail ? FTQ_GROUP_START : FTQ_GROUP_PRED;
+
+  assign ftq_recovery_read_error_valid = fetch_held && fetch_read_fail && continue_known_q;
+  assign ftq_recovery_read_error_pos.ptr = from_ptr(fetch_q);
+  assign ftq_recovery_read_error_pos.offset = begin_q;
+  assign ftq_recovery_read_error_va = continue_va_q;
+
+  assign ftq_icache_req_valid_f0 = (fetch_held && !fetch_read_fail) || fetch_bypass;
   assign fetch_fire = ftq_icache_req_valid_f0 && icache_ftq_req_ready_f0;
   assign fetch_next = fetch_fire ? fetch_base + 1'b1 : fetch_base;
   assign begin_next = fetch_fire ? '0 : begin_base;
@@ -351,6 +416,54 @@ module lth_ftq
   assign release_idx = release_q[IDX_W-1:0];
   assign ftq_recovery_head = from_ptr(head_q);
 
+  // Continue address. It follows the fetch pointer: a block handed to fetch
+  // gives its next address, a restart its target, and a move back into a held
+  // entry that entry's start plus the offset, trusted only if the start passes.
+  assign move_idx = recovery_ftq_rewind_valid ? rewind_ptr[IDX_W-1:0] : cut_idx;
+  assign move_offset = recovery_ftq_rewind_valid ? rewind_offset : cut_offset;
+
+  always_comb begin
+    continue_va_next = continue_va_q;
+    continue_known_next = continue_known_q;
+    if (recovery_ftq_rewind_valid) begin
+      if (rewind_age >= tail_cut_age) begin
+        if (fetch_past_cut) begin
+          continue_va_next = recovery_ftq_restart_va;
+          continue_known_next = 1'b1;
+        end
+      end else begin
+        continue_va_next = start_q[move_idx] + VA_W'(move_offset);
+        continue_known_next = start_parity_q[move_idx] ==
+            start_parity(start_q[move_idx], exc_q[move_idx]);
+      end
+    end else if (fetch_past_cut) begin
+      if (cut_extend) begin
+        continue_va_next = start_q[move_idx] + VA_W'(move_offset);
+        continue_known_next = start_parity_q[move_idx] ==
+            start_parity(start_q[move_idx], exc_q[move_idx]);
+      end else begin
+        continue_va_next = recovery_ftq_restart_va;
+        continue_known_next = 1'b1;
+      end
+    end
+    if (fetch_fire) begin
+      continue_va_next = ftq_icache_req_f0.pred.next_va;
+      continue_known_next = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      continue_known_q <= 1'b0;
+    end else begin
+      continue_known_q <= continue_known_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    continue_va_q <= continue_va_next;
+  end
+
   // Ready rises the cycle after reset ends
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -394,13 +507,25 @@ module lth_ftq
   assign facts_in.last_br_offset = predecode_ftq_info_f4.last_br_offset;
   assign facts_in.last_br_target = predecode_ftq_info_f4.last_br_target;
 
+  // Address word written at allocation, with an armed flip
+  always_comb begin
+    alloc_word.start_va = fag_ftq_alloc_p0.start_va;
+    alloc_word.exc = fag_ftq_alloc_p0.addr_exc;
+    alloc_word.start_parity = start_parity(fag_ftq_alloc_p0.start_va, fag_ftq_alloc_p0.addr_exc);
+    alloc_word.pred = fag_ftq_alloc_p0.pred;
+    alloc_word.pred_parity = pred_parity(fag_ftq_alloc_p0.pred);
+    if (inject_addr_arm) begin
+      alloc_word = alloc_word ^ (FTQ_ADDR_WORD_W'(1) << inject_word_bit);
+    end
+  end
+
   // Entry fields
   always_ff @(posedge clk) begin
     for (int e = 0; e < DEPTH; e++) begin
       if (alloc && (alloc_idx == IDX_W'(e))) begin
-        start_q[e] <= fag_ftq_alloc_p0.start_va;
-        pred_q[e]  <= fag_ftq_alloc_p0.pred;
-        exc_q[e]   <= fag_ftq_alloc_p0.addr_exc;
+        start_q[e] <= alloc_word.start_va;
+        pred_q[e]  <= alloc_word.pred;
+        exc_q[e]   <= alloc_word.exc;
       end else if (cut_live && (cut_idx == IDX_W'(e))) begin
         if (recovery_ftq_cut_pred_valid) begin
           pred_q[e] <= recovery_ftq_cut_pred;
@@ -413,6 +538,38 @@ module lth_ftq
       end
       if (cut_live && recovery_ftq_mispredict_valid && (cut_idx == IDX_W'(e))) begin
         mispredict_offset_q[e] <= recovery_ftq_mispredict_offset;
+      end
+    end
+  end
+
+  // A cut that only moves the end updates the parity from the two ends, so an
+  // error elsewhere in the prediction is kept
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (alloc && (alloc_idx == IDX_W'(e))) begin
+        start_parity_q[e] <= alloc_word.start_parity;
+        pred_parity_q[e]  <= alloc_word.pred_parity;
+      end else if (cut_live && (cut_idx == IDX_W'(e))) begin
+        if (recovery_ftq_cut_pred_valid) begin
+          pred_parity_q[e] <= pred_parity(recovery_ftq_cut_pred);
+        end else begin
+          pred_parity_q[e] <= pred_parity_q[e] ^ (^pred_q[e].end_offset) ^ (^cut_offset);
+        end
+      end
+    end
+  end
+
+  // Checkpoint and metadata are checked only once p2 or p3 wrote them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_written_q <= '0;
+    end else begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (alloc && (alloc_idx == IDX_W'(e))) begin
+          final_written_q[e] <= 1'b0;
+        end else if (fag_ftq_final_valid && (fag_ftq_final.ptr.idx[IDX_W-1:0] == IDX_W'(e))) begin
+          final_written_q[e] <= 1'b1;
+        end
       end
     end
   end
@@ -451,19 +608,29 @@ module lth_ftq
 
   // Address table for the micro-op queue. The queue forms PCs a cycle before
   // rename sees them, so a cut passes its new prediction on in its own cycle.
+  // A prediction being replaced by the cut is not checked.
   always_comb begin
     for (int k = 0; k < RENAME_WIDTH; k++) begin
       logic [IDX_W-1:0] idx;
+      logic start_fail;
+      logic pred_fail;
       idx = uq_ftq_addr_idx_q[k][IDX_W-1:0];
+      start_fail = start_parity_q[idx] != start_parity(start_q[idx], exc_q[idx]);
+      pred_fail = pred_parity_q[idx] != pred_parity(pred_q[idx]);
       ftq_uq_addr_q[k].start_va = start_q[idx];
       ftq_uq_addr_q[k].taken = pred_q[idx].taken;
       ftq_uq_addr_q[k].next_va = pred_q[idx].next_va;
       ftq_uq_addr_q[k].addr_fault = exc_q[idx] != EXC_NONE;
-      ftq_uq_addr_q[k].error = 1'b0;
       if (recovery_ftq_cut_valid && recovery_ftq_cut_pred_valid && (cut_idx == idx)) begin
-        ftq_uq_addr_q[k].taken   = recovery_ftq_cut_pred.taken;
+        ftq_uq_addr_q[k].taken = recovery_ftq_cut_pred.taken;
         ftq_uq_addr_q[k].next_va = recovery_ftq_cut_pred.next_va;
+        pred_fail = 1'b0;
       end
+      ftq_uq_addr_q[k].error = start_fail || pred_fail;
+      queue_read_idx[k] = idx;
+      queue_read_fail[k] = start_fail || pred_fail;
+      queue_read_group[k] = start_fail ? FTQ_GROUP_START : FTQ_GROUP_PRED;
+      queue_read_held[k] = ptr_t'(IDX_W'(idx - release_q[IDX_W-1:0])) < tail_age;
     end
   end
 
@@ -485,8 +652,8 @@ module lth_ftq
       .wr_en          (fag_ftq_final_valid),
       .wr_addr        (fag_ftq_final.ptr.idx[IDX_W-1:0]),
       .wr_data        ({fag_ftq_final.meta, fag_ftq_final.ckpt}),
-      .inject_arm     (inject_armed_q),
-      .inject_bit     (inject_bit_q),
+      .inject_arm     (inject_final_arm),
+      .inject_bit     (inject_word_bit),
       .inject_done    (meta_inject_done)
   );
 
@@ -504,29 +671,24 @@ module lth_ftq
       .wr_en          (fag_ftq_final_valid),
       .wr_addr        (fag_ftq_final.ptr.idx[IDX_W-1:0]),
       .wr_data        (fag_ftq_final.ckpt),
-      .inject_arm     (inject_armed_q),
-      .inject_bit     (inject_bit_q),
+      .inject_arm     (inject_final_arm),
+      .inject_bit     (inject_word_bit),
       .inject_done    (ckpt_inject_done)
   );
 
-  // One-shot error injection
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inject_armed_q <= 1'b0;
-      inject_bit_q   <= '0;
-    end else if (ras_ftq_inject.arm && (ras_ftq_inject.array == ARRAY_FTQ)) begin
-      inject_armed_q <= 1'b1;
-      inject_bit_q   <= ras_ftq_inject.bit_index;
-    end else if (meta_inject_done || ckpt_inject_done) begin
-      inject_armed_q <= 1'b0;
-    end
-  end
-
+  // A checkpoint never written (a fault block's) is not restored
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restore_valid_q <= 1'b0;
     end else begin
-      restore_valid_q <= recovery_ftq_restore_valid;
+      restore_valid_q <= recovery_ftq_restore_valid &&
+          final_written_q[recovery_ftq_restore_idx[IDX_W-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (recovery_ftq_restore_valid) begin
+      restore_idx_q <= recovery_ftq_restore_idx[IDX_W-1:0];
     end
   end
 
@@ -552,8 +714,23 @@ module lth_ftq
       update_facts_q <= facts_q[release_idx];
       update_mispredict_q <= mispredict_q[release_idx];
       update_mispredict_offset_q <= mispredict_offset_q[release_idx];
+      update_addr_fail_q <= release_read_fail;
+      update_addr_group_q <= release_read_group;
+      update_written_q <= final_written_q[release_idx];
     end
   end
+
+  // An entry that fails any check sends no update
+  assign release_read_group = (start_parity_q[release_idx] != start_parity(
+      start_q[release_idx], exc_q[release_idx]
+  )) ? FTQ_GROUP_START : FTQ_GROUP_PRED;
+  assign release_read_fail = (start_parity_q[release_idx] != start_parity(
+      start_q[release_idx], exc_q[release_idx]
+  )) || (pred_parity_q[release_idx] != pred_parity(
+      pred_q[release_idx]
+  ));
+  assign update_meta_fail = update_written_q && (meta_parity_error != '0);
+  assign update_skip = update_addr_fail_q || update_meta_fail;
 
   always_comb begin
     ftq_pred_update.start_va = update_start_q;
@@ -575,6 +752,36 @@ module lth_ftq
     ftq_pred_update.meta = meta_rd_data[META_W-1:CKPT_W];
   end
 
-  assign ftq_pred_update_valid = update_valid_q;
+  assign ftq_pred_update_valid = update_valid_q && !update_skip;
+
+  // Error reports and injection
+  lth_ftq_errors #(
+      .DEPTH(DEPTH)
+  ) u_errors (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .alloc              (alloc),
+      .alloc_idx          (alloc_idx),
+      .final_write        (fag_ftq_final_valid),
+      .update_error_valid (update_valid_q && update_skip),
+      .update_error_idx   (update_ptr_q[IDX_W-1:0]),
+      .update_error_group (update_addr_fail_q ? update_addr_group_q : FTQ_GROUP_META),
+      .restore_error_valid(restore_valid_q && (ckpt_parity_error != '0)),
+      .restore_error_idx  (restore_idx_q),
+      .fetch_error_valid  (fetch_held && fetch_read_fail),
+      .fetch_error_idx    (fetch_idx),
+      .fetch_error_group  (fetch_read_group),
+      .queue_error_valid  (queue_read_fail & queue_read_held),
+      .queue_error_idx    (queue_read_idx),
+      .queue_error_group  (queue_read_group),
+      .ras_ftq_inject     (ras_ftq_inject),
+      .store_inject_done  (meta_inject_done || ckpt_inject_done),
+      .inject_addr_arm    (inject_addr_arm),
+      .inject_final_arm   (inject_final_arm),
+      .inject_word_bit    (inject_word_bit),
+      .ftq_ras_err_valid  (ftq_ras_err_valid),
+      .ftq_ras_err        (ftq_ras_err),
+      .ftq_ras_inject_done(ftq_ras_inject_done)
+  );
 
 endmodule

@@ -1,4 +1,4 @@
-// Assertions on the FTQ pointers, commit order and fetch handshake
+// Assertions on the FTQ pointers, commit order, fetch handshake and parity
 //
 // Every property is written as a clocked assertion of one expression, which
 // the proof flow takes at DEPTH = 4; the step properties are repeated in
@@ -33,7 +33,17 @@ module lth_ftq_checker
     input logic icache_ftq_req_ready_f0,
     input logic ftq_icache_prefetch_valid,
     input logic ftq_pred_update_valid,
-    input lth_ftq_ptr_t ftq_pred_update_ptr
+    input lth_ftq_ptr_t ftq_pred_update_ptr,
+    input logic update_valid_q,
+    input logic update_skip,
+    input logic fetch_held,
+    input logic fetch_read_fail,
+    input logic continue_known_q,
+    input logic ftq_recovery_read_error_valid,
+    input logic ftq_fag_restore_valid,
+    input logic ftq_fag_restore_error,
+    input logic ckpt_parity_error,
+    input logic ftq_ras_inject_done
 );
 
   logic [IDX_W:0] head_age;
@@ -69,7 +79,7 @@ module lth_ftq_checker
       commit_prev_q <= recovery_ftq_commit_valid && (head_age < tail_age);
       release_prev_q <= release_q;
       update_issue_prev_q <= update_issue;
-      if (ftq_pred_update_valid) begin
+      if (update_valid_q) begin
         update_expected_q <= update_expected_q + 1'b1;
       end
     end
@@ -167,12 +177,39 @@ module lth_ftq_checker
 
   a_update_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !ftq_pred_update_valid ||
+    !update_valid_q ||
       (ftq_pred_update_ptr ==
        lth_ftq_ptr_t'({update_expected_q[IDX_W], FTQ_IDX_W'(update_expected_q[IDX_W-1:0])})));
 
   a_update_valid_sva :
-  assert property (@(posedge clk) disable iff (!rst_n) update_issue |=> ftq_pred_update_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) update_issue |=> update_valid_q);
+
+  // An entry that failed parity is never fetched, never gives a restart
+  // address and never sends its update
+  a_failing_entry_not_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(ftq_icache_req_valid_f0 && !fetch_bypass && fetch_read_fail));
+
+  a_read_error_only_when_presented :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !ftq_recovery_read_error_valid || (fetch_held && fetch_read_fail));
+
+  a_restart_address_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !ftq_recovery_read_error_valid || continue_known_q);
+
+  a_failing_update_not_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !ftq_pred_update_valid || (update_valid_q && !update_skip));
+
+  a_failing_checkpoint_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(ftq_fag_restore_valid && ckpt_parity_error) || ftq_fag_restore_error);
+
+  // One completion per injection
+  a_inject_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ftq_ras_inject_done |=> !ftq_ras_inject_done);
 
   /* verilator lint_on SYNCASYNCNET */
 
@@ -181,29 +218,39 @@ endmodule
 bind lth_ftq lth_ftq_checker #(
     .DEPTH(DEPTH)
 ) u_lth_ftq_checker (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .tail_q                   (tail_q),
-    .tail_cut                 (tail_cut),
-    .fetch_q                  (fetch_q),
-    .prefetch_q               (prefetch_q),
-    .head_q                   (head_q),
-    .head_seen_q              (head_seen_q),
-    .release_q                (release_q),
-    .begin_q                  (begin_q),
-    .fetch_end                (pred_q[fetch_idx].end_offset),
-    .alloc                    (alloc),
-    .ftq_fag_alloc_ready      (ftq_fag_alloc_ready),
-    .recovery_ftq_cut_valid   (recovery_ftq_cut_valid),
-    .cut_live                 (cut_live),
-    .recovery_ftq_commit_valid(recovery_ftq_commit_valid),
-    .update_issue             (update_issue),
-    .fetch_bypass             (fetch_bypass),
-    .ftq_icache_req_valid_f0  (ftq_icache_req_valid_f0),
-    .squash_now               (squash_now),
-    .ftq_icache_req_f0        (ftq_icache_req_f0),
-    .icache_ftq_req_ready_f0  (icache_ftq_req_ready_f0),
-    .ftq_icache_prefetch_valid(ftq_icache_prefetch_valid),
-    .ftq_pred_update_valid    (ftq_pred_update_valid),
-    .ftq_pred_update_ptr      (ftq_pred_update.info.ptr)
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .tail_q                       (tail_q),
+    .tail_cut                     (tail_cut),
+    .fetch_q                      (fetch_q),
+    .prefetch_q                   (prefetch_q),
+    .head_q                       (head_q),
+    .head_seen_q                  (head_seen_q),
+    .release_q                    (release_q),
+    .begin_q                      (begin_q),
+    .fetch_end                    (pred_q[fetch_idx].end_offset),
+    .alloc                        (alloc),
+    .ftq_fag_alloc_ready          (ftq_fag_alloc_ready),
+    .recovery_ftq_cut_valid       (recovery_ftq_cut_valid),
+    .cut_live                     (cut_live),
+    .recovery_ftq_commit_valid    (recovery_ftq_commit_valid),
+    .update_issue                 (update_issue),
+    .fetch_bypass                 (fetch_bypass),
+    .ftq_icache_req_valid_f0      (ftq_icache_req_valid_f0),
+    .squash_now                   (squash_now),
+    .ftq_icache_req_f0            (ftq_icache_req_f0),
+    .icache_ftq_req_ready_f0      (icache_ftq_req_ready_f0),
+    .ftq_icache_prefetch_valid    (ftq_icache_prefetch_valid),
+    .ftq_pred_update_valid        (ftq_pred_update_valid),
+    .ftq_pred_update_ptr          (ftq_pred_update.info.ptr),
+    .update_valid_q               (update_valid_q),
+    .update_skip                  (update_skip),
+    .fetch_held                   (fetch_held),
+    .fetch_read_fail              (fetch_read_fail),
+    .continue_known_q             (continue_known_q),
+    .ftq_recovery_read_error_valid(ftq_recovery_read_error_valid),
+    .ftq_fag_restore_valid        (ftq_fag_restore_valid),
+    .ftq_fag_restore_error        (ftq_fag_restore_error),
+    .ckpt_parity_error            (|ckpt_parity_error),
+    .ftq_ras_inject_done          (ftq_ras_inject_done)
 );

@@ -4,8 +4,9 @@
 // winner is registered. In the next cycle its squash point goes to every
 // stage, the FTQ cuts or rewinds, and prediction restarts. The sources, oldest
 // first, are the back-end redirect, the micro-op queue restart, the predecode
-// fix and the predictor override. A source whose own position is already
-// squashed, by the squash in effect or by an older source, is dropped.
+// fix, the FTQ read parity restart and the predictor override. A source whose
+// own position is already squashed, by the squash in effect or by an older
+// source, is dropped.
 module lth_recovery
   import lth_pkg::*;
 (
@@ -30,6 +31,9 @@ module lth_recovery
     input lth_fetch_fix_t predecode_recovery_fix_f4,
     input logic fag_recovery_override_valid,
     input lth_fetch_fix_t fag_recovery_override,
+    input logic ftq_recovery_read_error_valid,
+    input lth_fetch_pos_t ftq_recovery_read_error_pos,
+    input logic [VA_W-1:0] ftq_recovery_read_error_va,
 
     // Broadcasts
     output lth_ctx_t recovery_all_ctx,
@@ -108,6 +112,10 @@ module lth_recovery
   logic take_override;
   lth_block_pred_t correction_pred;
   lth_fetch_pos_t correction_pos;
+  logic ftq_covered;
+  logic ftq_alive;
+  logic take_ftq;
+  lth_block_pred_t ftq_pred;
 
   // Handshakes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -162,22 +170,46 @@ module lth_recovery
     end
   end
 
-  assign uq_alive = uq_recovery_restart_valid && !uq_covered;
+  assign uq_alive  = uq_recovery_restart_valid && !uq_covered;
   assign fix_alive = predecode_recovery_fix_valid_f4 && !fix_covered;
+
+  // An FTQ read error that an override in the same cycle squashes too is
+  // left to the override, which then loses nothing
+  always_comb begin
+    ftq_covered = fag_recovery_override_valid &&
+        pos_squashed(ftq_recovery_read_error_pos, override_pos);
+    if (squash_valid_q) begin
+      ftq_covered = ftq_covered || pos_squashed(ftq_recovery_read_error_pos, squash_q.pos);
+    end
+    if (cut_valid_q) begin
+      ftq_covered = ftq_covered || pos_squashed(ftq_recovery_read_error_pos, cut_pos_q);
+    end
+  end
+
+  assign ftq_alive = ftq_recovery_read_error_valid && !ftq_covered;
 
   // Arbitration. A queue restart never predicts again, so an override in the
   // same cycle still takes effect alongside it.
   assign take_be = be_valid;
   assign take_uq = !take_be && uq_alive;
   assign take_fix = !take_be && !take_uq && fix_alive;
-  assign take_override = !take_be && !take_fix && fag_recovery_override_valid;
+  assign take_ftq = !take_be && !take_uq && !take_fix && ftq_alive;
+  assign take_override = !take_be && !take_fix && !take_ftq && fag_recovery_override_valid;
+
+  // The failing entry keeps the bytes before the read point and falls through
+  // to the continue address
+  assign ftq_pred.end_offset = ftq_recovery_read_error_pos.offset;
+  assign ftq_pred.taken = 1'b0;
+  assign ftq_pred.br_type = BR_NONE;
+  assign ftq_pred.next_va = ftq_recovery_read_error_va;
 
   assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : fag_recovery_override.pred;
   assign correction_pos = take_fix ? fix_pos : override_pos;
 
   // Checkpoint read for the winner that restarts prediction from an entry
-  assign recovery_ftq_restore_valid = take_be || take_fix;
-  assign recovery_ftq_restore_idx = take_be ? be_ptr.idx : predecode_recovery_fix_f4.ptr.idx;
+  assign recovery_ftq_restore_valid = take_be || take_fix || take_ftq;
+  assign recovery_ftq_restore_idx = take_be ? be_ptr.idx :
+      take_ftq ? ftq_recovery_read_error_pos.ptr.idx : predecode_recovery_fix_f4.ptr.idx;
 
   // Control state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -205,6 +237,11 @@ module lth_recovery
       restart_valid_q <= take_be || take_fix || take_override;
       fencei_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_FENCE_I);
       sfence_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_SFENCE_VMA);
+      if (take_ftq) begin
+        squash_valid_q <= 1'b1;
+        cut_valid_q <= 1'b1;
+        restart_valid_q <= 1'b1;
+      end
     end
   end
 
@@ -237,6 +274,13 @@ module lth_recovery
     end
     if (take_uq) begin
       rewind_pos_q <= uq_recovery_restart_pos;
+    end
+    if (take_ftq) begin
+      squash_q.pos <= ftq_recovery_read_error_pos;
+      squash_q.delivery_only <= 1'b0;
+      cut_pos_q <= ftq_recovery_read_error_pos;
+      cut_pred_q <= ftq_pred;
+      restart_va_q <= va_extend(ftq_recovery_read_error_va, ctx_mode(ctx_q));
     end
   end
 

@@ -27,7 +27,9 @@ module lth_recovery_checker
     input logic recovery_itlb_sfence_valid,
     input logic recovery_fag_restart_valid,
     input logic recovery_ftq_cut_valid,
-    input logic recovery_ftq_rewind_valid
+    input logic recovery_ftq_rewind_valid,
+    input logic take_ftq,
+    input lth_fetch_pos_t ftq_pos
 );
 
   localparam logic [BLOCK_OFFSET_W-1:0] MAX_END = BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES + 2);
@@ -100,6 +102,12 @@ module lth_recovery_checker
       override_pos, fix_pos
   ));
 
+  a_override_loses_to_ftq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(take_ftq && fag_recovery_override_valid) || pos_squashed(
+      override_pos, ftq_pos
+  ));
+
   // Broadcast consistency
   a_squash_offset_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -162,5 +170,7 @@ bind lth_recovery lth_recovery_checker u_lth_recovery_checker (
     .recovery_itlb_sfence_valid  (recovery_itlb_sfence_valid),
     .recovery_fag_restart_valid  (recovery_fag_restart_valid),
     .recovery_ftq_cut_valid      (recovery_ftq_cut_valid),
-    .recovery_ftq_rewind_valid   (recovery_ftq_rewind_valid)
+    .recovery_ftq_rewind_valid   (recovery_ftq_rewind_valid),
+    .take_ftq                    (take_ftq),
+    .ftq_pos                     (ftq_recovery_read_error_pos)
 );

@@ -206,6 +206,14 @@ module lth_ifu
   logic ftq_predecode_cut_fetched;
   logic recovery_predecode_cut_valid;
 
+  // FTQ read parity restart and FTQ errors
+  logic ftq_recovery_read_error_valid;
+  lth_fetch_pos_t ftq_recovery_read_error_pos;
+  logic [VA_W-1:0] ftq_recovery_read_error_va;
+  logic ftq_ras_err_valid;
+  lth_err_report_t ftq_ras_err;
+  logic ftq_ras_inject_done;
+
   lth_recovery u_recovery (
       .clk                            (clk),
       .rst_n                          (rst_sync_n),
@@ -221,6 +229,9 @@ module lth_ifu
       .predecode_recovery_fix_f4      (predecode_recovery_fix_f4),
       .fag_recovery_override_valid    (fag_recovery_override_valid),
       .fag_recovery_override          (fag_recovery_override),
+      .ftq_recovery_read_error_valid  (ftq_recovery_read_error_valid),
+      .ftq_recovery_read_error_pos    (ftq_recovery_read_error_pos),
+      .ftq_recovery_read_error_va     (ftq_recovery_read_error_va),
       .recovery_all_ctx               (recovery_all_ctx),
       .recovery_all_squash_valid      (recovery_all_squash_valid),
       .recovery_all_squash            (recovery_all_squash),
@@ -333,6 +344,10 @@ module lth_ifu
       .recovery_ftq_mispredict_offset(recovery_ftq_mispredict_offset),
       .recovery_ftq_rewind_valid     (recovery_ftq_rewind_valid),
       .recovery_ftq_rewind_pos       (recovery_ftq_rewind_pos),
+      .recovery_ftq_restart_va       (recovery_fag_restart_va[VA_W-1:0]),
+      .ftq_recovery_read_error_valid (ftq_recovery_read_error_valid),
+      .ftq_recovery_read_error_pos   (ftq_recovery_read_error_pos),
+      .ftq_recovery_read_error_va    (ftq_recovery_read_error_va),
       .ftq_fag_alloc_ready           (ftq_fag_alloc_ready),
       .ftq_fag_alloc_ptr             (ftq_fag_alloc_ptr),
       .fag_ftq_alloc_valid_p0        (fag_ftq_alloc_valid_p0),
@@ -357,7 +372,10 @@ module lth_ifu
       .ftq_uq_fault_pc               (ftq_uq_fault_pc),
       .ftq_pred_update_valid         (ftq_pred_update_valid),
       .ftq_pred_update               (ftq_pred_update),
-      .ras_ftq_inject                (ras_all_inject)
+      .ras_ftq_inject                (ras_all_inject),
+      .ftq_ras_inject_done           (ftq_ras_inject_done),
+      .ftq_ras_err_valid             (ftq_ras_err_valid),
+      .ftq_ras_err                   (ftq_ras_err)
   );
 
   lth_itlb u_itlb (
@@ -491,8 +509,8 @@ module lth_ifu
   assign ras_ittage_inject = ras_all_inject;
   assign ras_rstack_inject = ras_all_inject;
 
-  // Error reports and injection completions by array class. The I-cache,
-  // FTQ and micro-op queue store parity but do not check it or report their
+  // Error reports and injection completions by array class. The I-cache and
+  // micro-op queue store parity but do not check it or report their
   // injections yet, and the micro-op cache is not in the design, so their
   // slots stay quiet and software cancels an injection armed for them.
   always_comb begin
@@ -520,6 +538,9 @@ module lth_ifu
     all_ras_err_valid[ARRAY_RSTACK] = rstack_ras_err_valid;
     all_ras_err[ARRAY_RSTACK] = rstack_ras_err;
     all_ras_inject_done[ARRAY_RSTACK] = rstack_ras_inject_done;
+    all_ras_err_valid[ARRAY_FTQ] = ftq_ras_err_valid;
+    all_ras_err[ARRAY_FTQ] = ftq_ras_err;
+    all_ras_inject_done[ARRAY_FTQ] = ftq_ras_inject_done;
   end
 
   lth_ras_regs u_ras_regs (
