@@ -559,13 +559,14 @@ module lth_ftq
     end
   end
 
-  // Checkpoint and metadata are checked only once p2 or p3 wrote them
+  // Checkpoint and metadata are checked only once p2 or p3 wrote them, and
+  // only until the entry is released
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       final_written_q <= '0;
     end else begin
       for (int e = 0; e < DEPTH; e++) begin
-        if (alloc && (alloc_idx == IDX_W'(e))) begin
+        if ((alloc && (alloc_idx == IDX_W'(e))) || (update_issue && (release_idx == IDX_W'(e)))) begin
           final_written_q[e] <= 1'b0;
         end else if (fag_ftq_final_valid && (fag_ftq_final.ptr.idx[IDX_W-1:0] == IDX_W'(e))) begin
           final_written_q[e] <= 1'b1;

@@ -131,11 +131,12 @@ module lth_ftq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (fetch_age == tail_age) || (begin_q < fetch_end));
 
-  // A block offered and not taken stays, unchanged, until a cut or rewind
+  // A block offered and not taken stays, unchanged, until a cut or rewind.
+  // A block offered from p0 is withdrawn if its stored copy then fails.
   a_fetch_held_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
     (ftq_icache_req_valid_f0 && !icache_ftq_req_ready_f0) |=>
-      (squash_now || (ftq_icache_req_valid_f0 && (ftq_icache_req_f0 == $past(
+      (squash_now || fetch_read_fail || (ftq_icache_req_valid_f0 && (ftq_icache_req_f0 == $past(
       ftq_icache_req_f0
   )))));
 

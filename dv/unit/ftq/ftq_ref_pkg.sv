@@ -21,6 +21,17 @@ package ftq_ref_pkg;
     logic [PRED_META_W-1:0] meta;
     // Environment view: bytes delivered to the back end so far
     int delivered_end;
+    // Parity state: groups whose stored word carries a flip, and the cycle
+    // of the first checkpoint and metadata write
+    bit start_fail;
+    bit pred_fail;
+    bit ckpt_fail;
+    bit meta_fail;
+    int final_cycle;
+    // Checkpoint as it stood at the start of the current cycle
+    lth_ckpt_t ckpt_before;
+    bit ckpt_fail_before;
+    int final_cycle_before;
   } model_entry_t;
 
   // Correction of one entry by predecode or by a predictor override
@@ -41,6 +52,16 @@ package ftq_ref_pkg;
     bit corr_valid;
     bit corr_is_fix;
     model_correction_t corr;
+    // FTQ read parity restart: squash at (seq, offset), restart at va
+    bit ftq_valid;
+    int ftq_seq;
+    int ftq_offset;
+    logic [VA_W-1:0] ftq_va;
+    // The checkpoint read in the arbitration cycle had been written, and
+    // what the read returns
+    bit restore;
+    bit restore_fail;
+    lth_ckpt_t restore_ckpt;
   } model_action_t;
 
   // Squash seen by the stages, in sequence numbers
@@ -64,6 +85,13 @@ package ftq_ref_pkg;
     act.corr_is_fix = 0;
     act.corr.seq = 0;
     act.corr.fix = '0;
+    act.ftq_valid = 0;
+    act.ftq_seq = 0;
+    act.ftq_offset = 0;
+    act.ftq_va = '0;
+    act.restore = 0;
+    act.restore_fail = 0;
+    act.restore_ckpt = '0;
     return act;
   endfunction
 
@@ -112,6 +140,11 @@ package ftq_ref_pkg;
     model_squash_t squash_now;
     model_squash_t cut_now;
     bit restart_now;
+    logic [VA_W-1:0] restart_va_now;
+
+    // Address at which fetch continues at the fetch pointer
+    logic [VA_W-1:0] continue_va;
+    bit continue_known;
 
     int errors;
 
@@ -135,6 +168,9 @@ package ftq_ref_pkg;
       squash_now = '{default: '0};
       cut_now = '{default: '0};
       restart_now = 0;
+      restart_va_now = '0;
+      continue_va = '0;
+      continue_known = 0;
     endfunction
 
     function void fail(string msg);
@@ -166,6 +202,31 @@ package ftq_ref_pkg;
       return ctx_mode(ctx);
     endfunction
 
+    function bit addr_fails(int seq);
+      return held(seq) && (ent[seq].start_fail || ent[seq].pred_fail);
+    endfunction
+
+    function bit written_before(int seq, int cycle);
+      return held(seq) && (ent[seq].final_cycle_before >= 0) &&
+          (ent[seq].final_cycle_before < cycle);
+    endfunction
+
+    // Register files return the old word to a read in the cycle of a write
+    function void snapshot_checkpoints();
+      foreach (ent[s]) begin
+        ent[s].ckpt_before = ent[s].ckpt;
+        ent[s].ckpt_fail_before = ent[s].ckpt_fail;
+        ent[s].final_cycle_before = ent[s].final_cycle;
+      end
+    endfunction
+
+    // Fetch moves back into a held entry: the continue address is its start
+    // plus the offset, known only if the start passes its check
+    function void continue_from_entry(int seq, int offset);
+      continue_va = ent[seq].start_va + VA_W'(offset);
+      continue_known = !ent[seq].start_fail;
+    endfunction
+
     // Cut at (seq, offset): the entry keeps its bytes below the offset,
     // younger entries go, an entry left empty is reused. An extended entry
     // that was already fetched is fetched again from the offset.
@@ -179,9 +240,12 @@ package ftq_ref_pkg;
         if (extend) begin
           fetch_seq   = seq;
           fetch_begin = offset;
+          continue_from_entry(seq, offset);
         end else begin
           fetch_seq   = new_tail;
           fetch_begin = 0;
+          continue_va = restart_va_now;
+          continue_known = 1;
         end
       end
       tail = new_tail;
@@ -198,9 +262,11 @@ package ftq_ref_pkg;
       if (act.be_valid) begin
         squash_now = '{1, act.be_seq, act.be_point, 0};
         cut_now = squash_now;
+        restart_va_now = act.be.target[VA_W-1:0];
         if (held(act.be_seq)) begin
           if (act.be.cause == CAUSE_MISPREDICT) begin
             ent[act.be_seq].pred.end_offset = BLOCK_OFFSET_W'(act.be_point);
+            ent[act.be_seq].pred_fail = 0;
             ent[act.be_seq].pred.taken = act.be.br_taken;
             ent[act.be_seq].pred.br_type = act.be.br_type;
             ent[act.be_seq].pred.next_va = act.be.target[VA_W-1:0];
@@ -226,24 +292,55 @@ package ftq_ref_pkg;
             int'(act.corr.fix.pred.end_offset);
         cut_now = '{1, act.corr.seq, point, 0};
         squash_now = cut_now;
+        restart_va_now = act.corr.fix.pred.next_va;
         if (!held(act.corr.seq)) begin
           fail($sformatf("model: correction of entry %0d that is not held", act.corr.seq));
         end else begin
           ent[act.corr.seq].pred = act.corr.fix.pred;
+          ent[act.corr.seq].pred_fail = 0;
           cut(act.corr.seq, point, act.corr.fix.extend);
         end
         gen_pc = va_extend(act.corr.fix.pred.next_va, mode());
         gen_running = 1;
         restart_now = 1;
       end
+      if (act.ftq_valid) begin
+        lth_block_pred_t pred;
+        cut_now = '{1, act.ftq_seq, act.ftq_offset, 0};
+        squash_now = cut_now;
+        restart_va_now = act.ftq_va;
+        pred.end_offset = BLOCK_OFFSET_W'(act.ftq_offset);
+        pred.taken = 1'b0;
+        pred.br_type = BR_NONE;
+        pred.next_va = act.ftq_va;
+        if (!held(act.ftq_seq)) begin
+          fail($sformatf("model: read restart of entry %0d that is not held", act.ftq_seq));
+        end else begin
+          ent[act.ftq_seq].pred = pred;
+          ent[act.ftq_seq].pred_fail = 0;
+          if (ent[act.ftq_seq].mispredict &&
+              (act.ftq_offset <= int'(ent[act.ftq_seq].mispredict_offset))) begin
+            ent[act.ftq_seq].mispredict = 0;
+          end
+          cut(act.ftq_seq, act.ftq_offset, 0);
+        end
+        gen_pc = va_extend(act.ftq_va, mode());
+        gen_running = 1;
+        restart_now = 1;
+      end
       if (act.uq_valid) begin
         squash_now = '{1, act.uq_seq, act.uq_offset, 1};
         if (act.uq_seq >= tail) begin
+          if ((fetch_seq != tail) || (fetch_begin != 0)) begin
+            continue_va = restart_va_now;
+            continue_known = 1;
+          end
           fetch_seq   = tail;
           fetch_begin = 0;
         end else begin
           fetch_seq   = act.uq_seq;
           fetch_begin = act.uq_offset;
+          continue_from_entry(act.uq_seq, act.uq_offset);
         end
       end
     endfunction
@@ -298,6 +395,14 @@ package ftq_ref_pkg;
       e.ckpt = '0;
       e.meta = '0;
       e.delivered_end = 0;
+      e.start_fail = 0;
+      e.pred_fail = 0;
+      e.ckpt_fail = 0;
+      e.meta_fail = 0;
+      e.final_cycle = -1;
+      e.ckpt_before = '0;
+      e.ckpt_fail_before = 0;
+      e.final_cycle_before = -1;
       ent[tail] = e;
       tail++;
       if (legal) begin
@@ -328,12 +433,23 @@ package ftq_ref_pkg;
     // Arbitration of the sources presented this cycle
     function void arbitrate(bit be_valid, lth_redirect_t be, bit uq_valid, lth_fetch_pos_t uq_pos,
                             int uq_seq, bit fix_valid, lth_fetch_fix_t fix, int fix_seq,
-                            bit ovr_valid, lth_fetch_fix_t ovr, int ovr_seq);
+                            bit ovr_valid, lth_fetch_fix_t ovr, int ovr_seq, bit ftq_valid = 0,
+                            int ftq_seq = 0, int ftq_offset = 0, logic [VA_W-1:0] ftq_va = '0,
+                            int cycle = 0);
       bit uq_alive;
       bit fix_alive;
+      bit ftq_alive;
       int fix_point;
+      int ovr_point;
+      int restore_seq;
       model_action_t act;
       act = no_action();
+      ovr_point = ovr.extend ? int'(ovr.old_end_offset) : int'(ovr.pred.end_offset);
+      // A read error that an override of this cycle also squashes is left to it
+      ftq_alive = ftq_valid && !(squash_now.valid && !pos_before(
+                                 ftq_seq, ftq_offset, squash_now.seq, squash_now.offset)) &&
+          !(cut_now.valid && !pos_before(ftq_seq, ftq_offset, cut_now.seq, cut_now.offset)) &&
+          !(ovr_valid && !pos_before(ftq_seq, ftq_offset, ovr_seq, ovr_point));
       fix_point = fix.extend ? int'(fix.old_end_offset) : int'(fix.pred.end_offset);
       uq_alive = uq_valid && !(squash_now.valid && !pos_before(
                                uq_seq, int'(uq_pos.offset), squash_now.seq, squash_now.offset)) &&
@@ -357,12 +473,25 @@ package ftq_ref_pkg;
           act.corr_is_fix = 1;
           act.corr.seq = fix_seq;
           act.corr.fix = fix;
+        end else if (!uq_alive && ftq_alive) begin
+          act.ftq_valid = 1;
+          act.ftq_seq = ftq_seq;
+          act.ftq_offset = ftq_offset;
+          act.ftq_va = ftq_va;
         end else if (ovr_valid) begin
           act.corr_valid = 1;
           act.corr_is_fix = 0;
           act.corr.seq = ovr_seq;
           act.corr.fix = ovr;
         end
+      end
+      // The checkpoint is restored only if p2 or p3 wrote it before this cycle
+      restore_seq = act.be_valid ? act.be_seq : act.ftq_valid ? act.ftq_seq : act.corr.seq;
+      act.restore = (act.be_valid || act.ftq_valid || (act.corr_valid && act.corr_is_fix)) &&
+          written_before(restore_seq, cycle);
+      if (act.restore) begin
+        act.restore_fail = ent[restore_seq].ckpt_fail_before;
+        act.restore_ckpt = ent[restore_seq].ckpt_before;
       end
       pending = act;
     endfunction

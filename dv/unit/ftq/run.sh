@@ -18,6 +18,8 @@ empty_commit=${LTH_FTQ_EMPTY_COMMIT:-1}
 sources=(
   "$repo/rtl/pkg/lth_pkg.sv"
   "$repo/rtl/lib/lth_regfile_1r1w.sv"
+  "$repo/rtl/ftq/lth_ftq_pkg.sv"
+  "$repo/rtl/ftq/lth_ftq_errors.sv"
   "$repo/rtl/ftq/lth_ftq_meta_store.sv"
   "$repo/rtl/ftq/lth_ftq.sv"
   "$repo/rtl/ftq/lth_ftq_checker.sv"

@@ -128,6 +128,13 @@ module tb_lth_ftq;
   lth_ftq_final_t fag_ftq_final;
   logic ftq_fag_restore_valid;
   lth_ckpt_t ftq_fag_restore_ckpt;
+  logic ftq_fag_restore_error;
+  logic ftq_recovery_read_error_valid;
+  lth_fetch_pos_t ftq_recovery_read_error_pos;
+  logic [VA_W-1:0] ftq_recovery_read_error_va;
+  logic ftq_ras_inject_done;
+  logic ftq_ras_err_valid;
+  lth_err_report_t ftq_ras_err;
 
   lth_recovery u_recovery (
       .clk                            (clk),
@@ -144,6 +151,9 @@ module tb_lth_ftq;
       .predecode_recovery_fix_f4      (predecode_recovery_fix_f4),
       .fag_recovery_override_valid    (fag_recovery_override_valid),
       .fag_recovery_override          (fag_recovery_override),
+      .ftq_recovery_read_error_valid  (ftq_recovery_read_error_valid),
+      .ftq_recovery_read_error_pos    (ftq_recovery_read_error_pos),
+      .ftq_recovery_read_error_va     (ftq_recovery_read_error_va),
       .recovery_all_ctx               (recovery_all_ctx),
       .recovery_all_squash_valid      (recovery_all_squash_valid),
       .recovery_all_squash            (recovery_all_squash),
@@ -183,6 +193,10 @@ module tb_lth_ftq;
       .recovery_ftq_mispredict_offset(recovery_ftq_mispredict_offset),
       .recovery_ftq_rewind_valid     (recovery_ftq_rewind_valid),
       .recovery_ftq_rewind_pos       (recovery_ftq_rewind_pos),
+      .recovery_ftq_restart_va       (recovery_fag_restart_va[VA_W-1:0]),
+      .ftq_recovery_read_error_valid (ftq_recovery_read_error_valid),
+      .ftq_recovery_read_error_pos   (ftq_recovery_read_error_pos),
+      .ftq_recovery_read_error_va    (ftq_recovery_read_error_va),
       .ftq_fag_alloc_ready           (ftq_fag_alloc_ready),
       .ftq_fag_alloc_ptr             (ftq_fag_alloc_ptr),
       .fag_ftq_alloc_valid_p0        (fag_ftq_alloc_valid_p0),
@@ -192,6 +206,7 @@ module tb_lth_ftq;
       .fag_ftq_final                 (fag_ftq_final),
       .ftq_fag_restore_valid         (ftq_fag_restore_valid),
       .ftq_fag_restore_ckpt          (ftq_fag_restore_ckpt),
+      .ftq_fag_restore_error         (ftq_fag_restore_error),
       .ftq_icache_req_valid_f0       (ftq_icache_req_valid_f0),
       .ftq_icache_req_f0             (ftq_icache_req_f0),
       .icache_ftq_req_ready_f0       (icache_ftq_req_ready_f0),
@@ -205,7 +220,10 @@ module tb_lth_ftq;
       .ftq_uq_fault_pc               (ftq_uq_fault_pc),
       .ftq_pred_update_valid         (ftq_pred_update_valid),
       .ftq_pred_update               (ftq_pred_update),
-      .ras_ftq_inject                (ras_all_inject)
+      .ras_ftq_inject                (ras_all_inject),
+      .ftq_ras_inject_done           (ftq_ras_inject_done),
+      .ftq_ras_err_valid             (ftq_ras_err_valid),
+      .ftq_ras_err                   (ftq_ras_err)
   );
 
   // The model predicts every block sequentially, so the micro-BTB is left out
@@ -271,9 +289,32 @@ module tb_lth_ftq;
   bit rewind_now;
   int rewind_seq;
   int rewind_offset;
+  int alloc_seq_now;
+  int read_error_seq;
+
+  // Register bank stand-in for injection: arm is held until done, then low
+  // for at least a cycle; the model follows the FTQ's side of the protocol
+  lth_inject_t inject_cmd;
+  bit inject_done_seen;
+  int inject_armed_cycles;
+  bit inject_random;
+  bit inject_arm_prev;
   bit inject_pending;
   int inject_bit;
-  int inject_entry;
+  int inject_done_expect;
+  int inject_flips;
+  int inject_last_seq;
+  int inject_last_group;
+
+  // Injected errors that may be reported, by entry index
+  typedef struct {
+    int idx;
+    int uid;
+    bit [3:0] groups;
+    bit reported;
+  } error_record_t;
+  error_record_t error_records[$];
+  int reports_seen;
 
   // Directed cases: stimulus is set by the case between the cycle halves
   bit engine_on;
@@ -305,8 +346,13 @@ module tb_lth_ftq;
   int cover_stale;
   int cover_rewind_redirect;
   int cover_same_instruction;
-  int cover_inject;
   int cover_restore;
+  int cover_read_restart;
+  int cover_read_restart_mid;
+  int cover_update_skip;
+  int cover_restore_error;
+  int cover_queue_error;
+  int cover_inject_done;
   int max_occupancy;
 
   initial clk = 1'b0;
@@ -472,7 +518,12 @@ module tb_lth_ftq;
     last_redirect_valid = 0;
     rewind_now = 0;
     inject_pending = 0;
-    inject_entry = -1;
+    inject_arm_prev = 0;
+    inject_cmd = '0;
+    inject_done_seen = 0;
+    inject_armed_cycles = 0;
+    inject_done_expect = -1;
+    error_records.delete();
     init_wait = int'(pick(20));
     last_commit_cycle = cycle;
   endtask
@@ -498,15 +549,22 @@ module tb_lth_ftq;
         exp_addr.taken = model.ent[seq].pred.taken;
         exp_addr.next_va = model.ent[seq].pred.next_va;
         exp_addr.addr_fault = model.ent[seq].exc != EXC_NONE;
-        exp_addr.error = 1'b0;
+        exp_addr.error = model.ent[seq].start_fail || model.ent[seq].pred_fail;
         // A cut shows its new prediction in its own cycle; the broadcast
         // itself is checked against the model separately
         if (recovery_ftq_cut_valid && recovery_ftq_cut_pred_valid &&
             (recovery_ftq_cut_pos.ptr.idx == uq_ftq_addr_idx_q[k])) begin
           exp_addr.taken   = recovery_ftq_cut_pred.taken;
           exp_addr.next_va = recovery_ftq_cut_pred.next_va;
+          exp_addr.error   = model.ent[seq].start_fail;
         end
-        if (ftq_uq_addr_q[k] != exp_addr) begin
+        // The fields of a failing entry are not to be used
+        if (exp_addr.error) begin
+          if (!ftq_uq_addr_q[k].error) begin
+            model.fail($sformatf("address table port %0d entry %0d: error flag missing", k, seq));
+          end
+          cover_queue_error++;
+        end else if (ftq_uq_addr_q[k] != exp_addr) begin
           model.fail($sformatf(
                      "address table port %0d entry %0d: %0h, expected %0h",
                      k,
@@ -873,9 +931,12 @@ module tb_lth_ftq;
   // Blocks written at p0 and their predictor requests
   task automatic observe_allocation();
     requests[cycle%4] = no_request();
+    alloc_seq_now = -1;
     if (fag_ftq_alloc_valid_p0) begin
       int seq;
       seq = model.allocate(ftq_fag_alloc_ptr, fag_ftq_alloc_p0);
+      alloc_seq_now = seq;
+      inject_on_alloc(seq);
       if ((seq - model.head + 1) > max_occupancy) begin
         max_occupancy = seq - model.head + 1;
       end
@@ -900,26 +961,65 @@ module tb_lth_ftq;
     end
   endtask
 
-  // An armed injection flips one stored bit of the next checkpoint and
-  // metadata word written. Slices hold 45 data bits and one parity bit.
-  function automatic void apply_injection(int seq);
-    int slice;
-    int slice_offset;
-    int data_bit;
-    logic [$bits(lth_ckpt_t)+PRED_META_W-1:0] word;
-    if (!inject_pending) begin
-      return;
-    end
+  // Injection words: the 110-bit address word (start and its fault code
+  // with their parity in bit 50, then the prediction with its parity in bit
+  // 109), and the checkpoint and metadata word of 11 slices of 46 bits, the
+  // first 4 of which hold the checkpoint
+  localparam int ADDR_WORD_BITS = 110;
+  localparam int START_GROUP_BITS = 51;
+  localparam int FINAL_WORD_BITS = 11 * 46;
+  localparam int CKPT_WORD_BITS = 4 * 46;
+
+  function automatic bit inject_live();
+    return inject_pending && ras_all_inject.arm && (ras_all_inject.array == ARRAY_FTQ);
+  endfunction
+
+  function automatic void record_error(int seq, bit [3:0] groups);
+    error_records.push_back('{seq % FTQ_DEPTH, model.ent[seq].uid, groups, 0});
+    inject_last_seq = seq;
+  endfunction
+
+  function automatic void inject_complete();
     inject_pending = 0;
-    slice = inject_bit / 46;
-    slice_offset = inject_bit % 46;
-    data_bit = slice * 45 + slice_offset;
-    if ((slice_offset < 45) && (data_bit < $bits(word))) begin
-      word = {model.ent[seq].meta, model.ent[seq].ckpt};
-      word[data_bit] = ~word[data_bit];
-      {model.ent[seq].meta, model.ent[seq].ckpt} = word;
-      inject_entry = seq;
+    inject_done_expect = cycle + 1;
+    inject_flips++;
+  endfunction
+
+  // Allocation takes an armed flip aimed at the address word
+  function automatic void inject_on_alloc(int seq);
+    if (!inject_live()) return;
+    if (inject_bit < ADDR_WORD_BITS) begin
+      if (inject_bit < START_GROUP_BITS) begin
+        model.ent[seq].start_fail = 1;
+        record_error(seq, 4'b0001);
+        inject_last_group = 0;
+      end else begin
+        model.ent[seq].pred_fail = 1;
+        record_error(seq, 4'b0010);
+        inject_last_group = 1;
+      end
+      inject_complete();
+    end else if (inject_bit >= ADDR_WORD_BITS + FINAL_WORD_BITS) begin
+      inject_complete();
     end
+  endfunction
+
+  // A final write replaces the checkpoint and metadata word, and takes an
+  // armed flip aimed at it
+  function automatic void final_write(int seq, lth_ckpt_t ckpt, logic [PRED_META_W-1:0] meta);
+    model.ent[seq].ckpt = ckpt;
+    model.ent[seq].meta = meta;
+    model.ent[seq].ckpt_fail = 0;
+    model.ent[seq].meta_fail = 0;
+    if (model.ent[seq].final_cycle < 0) model.ent[seq].final_cycle = cycle;
+    if (!inject_live() || (inject_bit < ADDR_WORD_BITS)) return;
+    if (inject_bit < ADDR_WORD_BITS + FINAL_WORD_BITS) begin
+      model.ent[seq].meta_fail = 1;
+      model.ent[seq].ckpt_fail = (inject_bit - ADDR_WORD_BITS) < CKPT_WORD_BITS;
+      record_error(seq, model.ent[seq].ckpt_fail ? 4'b1100 : 4'b1000);
+      inject_last_group = model.ent[seq].ckpt_fail ? 2 : 3;
+    end
+    inject_complete();
   endfunction
 
   // Overrides expected from the answers given this cycle, and the final
@@ -943,9 +1043,7 @@ module tb_lth_ftq;
       ovr.ptr = model.ptr_of(req3.seq);
       ovr.old_end_offset = model.ent[req3.seq].pred.end_offset;
       ovr.pred = pred_fag_resp_p3.pred;
-      model.ent[req3.seq].ckpt = pred_fag_resp_p3.ckpt;
-      model.ent[req3.seq].meta = pred_fag_resp_p3.meta;
-      apply_injection(req3.seq);
+      final_write(req3.seq, pred_fag_resp_p3.ckpt, pred_fag_resp_p3.meta);
     end else begin
       if (alive2 && pred_fag_resp_valid_p2 && pred_fag_resp_p2.hit &&
           (pred_fag_resp_p2.pred != model.ent[req2.seq].pred)) begin
@@ -956,9 +1054,8 @@ module tb_lth_ftq;
         ovr.pred = pred_fag_resp_p2.pred;
       end
       if (alive2) begin
-        model.ent[req2.seq].ckpt = pred_fag_resp_valid_p2 ? pred_fag_resp_p2.ckpt : '0;
-        model.ent[req2.seq].meta = pred_fag_resp_valid_p2 ? pred_fag_resp_p2.meta : '0;
-        apply_injection(req2.seq);
+        final_write(req2.seq, pred_fag_resp_valid_p2 ? pred_fag_resp_p2.ckpt : '0,
+                    pred_fag_resp_valid_p2 ? pred_fag_resp_p2.meta : '0);
       end
     end
     ovr.extend = ovr.pred.end_offset > ovr.old_end_offset;
@@ -972,8 +1069,13 @@ module tb_lth_ftq;
   task automatic observe_fetch();
     if (ftq_icache_req_valid_f0) begin
       model.check_fetch(ftq_icache_req_f0);
+      if (model.addr_fails(model.fetch_seq) && (model.fetch_seq != alloc_seq_now)) begin
+        model.fail($sformatf("entry %0d fails parity and was presented to fetch", model.fetch_seq));
+      end
       if (icache_ftq_req_ready_f0 && model.held(model.fetch_seq)) begin
         int ready_cycle;
+        model.continue_va = model.ent[model.fetch_seq].pred.next_va;
+        model.continue_known = 1;
         ready_cycle = cycle + 5 + int'(pick(4));
         if ((fetch_items.size() > 0) && (fetch_items[$].ready_cycle > ready_cycle)) begin
           ready_cycle = fetch_items[$].ready_cycle;
@@ -1003,6 +1105,10 @@ module tb_lth_ftq;
         found = 1;
       end
     end
+    // A flipped start or end moves the prefetch, which is harmless
+    for (int s = fetch_seq_before; s < model.tail; s++) begin
+      if (model.addr_fails(s)) found = 1;
+    end
     if (!found) begin
       model.fail($sformatf("prefetch %0h names no entry ahead of fetch", ftq_icache_prefetch_va));
     end
@@ -1011,7 +1117,26 @@ module tb_lth_ftq;
     end
   endtask
 
+  // An entry whose start, prediction or written metadata fails sends no
+  // update in its slot
+  function automatic bit update_skipped(int seq);
+    return model.ent[seq].start_fail || model.ent[seq].pred_fail ||
+        ((model.ent[seq].final_cycle >= 0) && model.ent[seq].meta_fail);
+  endfunction
+
   task automatic observe_update();
+    while ((updates.size() > 0) && ((cycle - updates[0].cycle) >= UPDATE_DEADLINE) &&
+           update_skipped(updates[0].seq)) begin
+      if (ftq_pred_update_valid && ((cycle - updates[0].cycle) == UPDATE_DEADLINE)) begin
+        model.fail($sformatf("update of entry %0d sent although it fails parity", updates[0].seq));
+        model.ent.delete(updates[0].seq);
+        void'(updates.pop_front());
+        return;
+      end
+      model.ent.delete(updates[0].seq);
+      void'(updates.pop_front());
+      cover_update_skip++;
+    end
     if (updates.size() > 0) begin
       if ((cycle - updates[0].cycle) > UPDATE_DEADLINE) begin
         model.fail($sformatf("update of entry %0d missing", updates[0].seq));
@@ -1043,9 +1168,6 @@ module tb_lth_ftq;
                    "update of entry %0d: %0h, expected %0h", item.seq, ftq_pred_update, exp_update
                    ));
       end
-      if (item.seq == inject_entry) begin
-        cover_inject++;
-      end
       model.ent.delete(item.seq);
       cover_updates++;
     end
@@ -1074,19 +1196,26 @@ module tb_lth_ftq;
     rewind_seq = act.uq_seq;
     rewind_offset = act.uq_offset;
 
-    // Checkpoint read for the redirect or fix that won last cycle
-    if (ftq_fag_restore_valid != (act.be_valid || (act.corr_valid && act.corr_is_fix))) begin
-      model.fail("checkpoint restore valid mismatch");
+    // Checkpoint read for the redirect, fix or read restart that won last
+    // cycle, as it stood when it was read
+    if (ftq_fag_restore_valid != act.restore) begin
+      model.fail($sformatf("checkpoint restore valid %0b, expected %0b", ftq_fag_restore_valid,
+                           act.restore));
     end else if (ftq_fag_restore_valid) begin
-      int restore_seq;
-      restore_seq = act.be_valid ? act.be_seq : act.corr.seq;
-      if (model.ent.exists(restore_seq) && (restore_seq < model.tail + 1)) begin
-        if (ftq_fag_restore_ckpt != model.ent[restore_seq].ckpt) begin
-          model.fail($sformatf("restored checkpoint of entry %0d mismatch", restore_seq));
-        end else begin
-          cover_restore++;
-        end
+      if (ftq_fag_restore_error != act.restore_fail) begin
+        model.fail($sformatf("checkpoint restore error %0b, expected %0b", ftq_fag_restore_error,
+                             act.restore_fail));
+      end else if (act.restore_fail) begin
+        cover_restore_error++;
+      end else if (ftq_fag_restore_ckpt != act.restore_ckpt) begin
+        model.fail("restored checkpoint mismatch");
+      end else begin
+        cover_restore++;
       end
+    end
+    if (act.ftq_valid) begin
+      cover_read_restart++;
+      if (act.ftq_offset != 0) cover_read_restart_mid++;
     end
 
     expect_bypass = model.restart_now && (model.fetch_seq == model.tail) &&
@@ -1096,22 +1225,119 @@ module tb_lth_ftq;
     pred_fag_init_done = (init_wait == 0);
   endtask
 
+  // Register bank stand-in. A new injection is armed at random when allowed,
+  // held until the FTQ's done, then dropped; one for another class, or a
+  // random cancel, drops it early.
+  task automatic drive_injection(bit allow_new);
+    if (inject_cmd.arm) begin
+      inject_armed_cycles++;
+      if (inject_done_seen || ((inject_cmd.array != ARRAY_FTQ) && (inject_armed_cycles > 20)) ||
+          (allow_new && chance(3))) begin
+        inject_cmd.arm = 1'b0;
+      end
+    end else if (allow_new && inject_random && chance(6)) begin
+      int unsigned kind;
+      kind = pick(10);
+      inject_cmd.arm = 1'b1;
+      inject_cmd.array = chance(850) ? ARRAY_FTQ : ARRAY_UQ;
+      inject_cmd.bit_index = (kind < 4) ? 10'(pick(ADDR_WORD_BITS)) :
+          (kind < 9) ? 10'(ADDR_WORD_BITS + pick(FINAL_WORD_BITS)) :
+          10'(ADDR_WORD_BITS + FINAL_WORD_BITS + pick(1024 - ADDR_WORD_BITS - FINAL_WORD_BITS));
+      inject_armed_cycles = 0;
+    end
+    inject_done_seen = 0;
+    ras_all_inject = inject_cmd;
+  endtask
+
+  // The FTQ side of the protocol: a flip is taken from the cycle after a
+  // rising edge of arm for the class, until arm falls; done follows the flip
+  task automatic observe_injection();
+    if (ftq_ras_inject_done != (inject_done_expect == cycle)) begin
+      model.fail($sformatf("injection done %0b, expected %0b", ftq_ras_inject_done,
+                           inject_done_expect == cycle));
+    end
+    if (ftq_ras_inject_done) begin
+      inject_done_seen = 1;
+      cover_inject_done++;
+    end
+  endtask
+
+  // After this cycle's writes took any flip
+  task automatic update_injection_edge();
+    bit request;
+    request = ras_all_inject.arm && (ras_all_inject.array == ARRAY_FTQ);
+    if (request && !inject_arm_prev) begin
+      inject_pending = 1;
+      inject_bit = int'(ras_all_inject.bit_index);
+    end else if (!request) begin
+      inject_pending = 0;
+    end
+    inject_arm_prev = request;
+  endtask
+
+  // Error reports: each names an injected entry and a group its flip can
+  // show as, once
+  task automatic observe_reports();
+    bit matched;
+    int idx;
+    int group;
+    if (!ftq_ras_err_valid) return;
+    reports_seen++;
+    idx = int'(ftq_ras_err.location[4:0]);
+    group = int'(ftq_ras_err.location[9:8]);
+    if ((ftq_ras_err.array != ARRAY_FTQ) || !ftq_ras_err.corrected ||
+        (ftq_ras_err.location[15:10] != '0) || (ftq_ras_err.location[7:5] != '0)) begin
+      model.fail($sformatf("FTQ error report %0h malformed", ftq_ras_err));
+    end
+    matched = 0;
+    foreach (error_records[r]) begin
+      if (!matched && !error_records[r].reported && (error_records[r].idx == idx) &&
+          error_records[r].groups[group]) begin
+        error_records[r].reported = 1;
+        matched = 1;
+      end
+    end
+    if (!matched) begin
+      model.fail($sformatf("FTQ error report of entry %0d group %0d matches no injected error",
+                           idx, group));
+    end
+  endtask
+
   // Random stimulus of one cycle
   task automatic random_stimulus();
     if ((cycle % 1500) == 0) commit_phase = int'(pick(3));
     if ((cycle % 700) == 0) ready_phase = int'(pick(4));
     icache_ftq_req_ready_f0 = (ready_phase == 0) ? chance(300) : chance(900);
     icache_ftq_prefetch_ready = chance(500);
-    ras_all_inject = '0;
-    if (chance(2)) begin
-      ras_all_inject.arm = 1'b1;
-      ras_all_inject.array = chance(800) ? ARRAY_FTQ : ARRAY_UQ;
-      ras_all_inject.bit_index = 10'(pick(7 * 46));
-    end
+    drive_injection(1);
     drive_predictor_answers();
     drive_queue_restart();
     drive_back_end();
     drive_predecode();
+  endtask
+
+  // A read parity restart names the entry at the fetch pointer, which fails,
+  // with its begin offset and the continue address. It must be raised when
+  // that entry is presented in a cycle with no squash.
+  task automatic check_read_error();
+    read_error_seq = model.fetch_seq;
+    if (ftq_recovery_read_error_valid) begin
+      if ((ftq_recovery_read_error_pos.ptr != model.ptr_of(model.fetch_seq)) ||
+          (int'(ftq_recovery_read_error_pos.offset) != model.fetch_begin) ||
+          !model.addr_fails(model.fetch_seq)) begin
+        model.fail($sformatf("read restart %0h, expected entry %0d offset %0d failing %0b",
+                             ftq_recovery_read_error_pos, model.fetch_seq, model.fetch_begin,
+                             model.addr_fails(model.fetch_seq)));
+      end else if (!model.continue_known || (ftq_recovery_read_error_va != model.continue_va)) begin
+        model.fail($sformatf("read restart address %0h, expected %0h (known %0b)",
+                             ftq_recovery_read_error_va, model.continue_va, model.continue_known));
+      end
+    end else if (model.addr_fails(model.fetch_seq) && model.continue_known &&
+                 (model.fetch_seq != alloc_seq_now) && !model.squash_now.valid &&
+                 !model.cut_now.valid) begin
+      model.fail($sformatf("entry %0d fails at the fetch pointer and no read restart is raised",
+                           model.fetch_seq));
+    end
   endtask
 
   // Second half of a cycle: the outputs it produced, and what the model
@@ -1123,6 +1349,9 @@ module tb_lth_ftq;
     bit redirect_accepted;
 
     // Outputs of this cycle
+    model.snapshot_checkpoints();
+    observe_injection();
+    observe_reports();
     observe_allocation();
     if (expect_bypass) begin
       if (!fag_ftq_alloc_valid_p0 || !ftq_icache_req_valid_f0 ||
@@ -1147,13 +1376,10 @@ module tb_lth_ftq;
     end
     fetch_seq_before = model.fetch_seq;
     observe_prefetch();
+    check_read_error();
     observe_fetch();
     observe_override(ovr_valid, ovr, ovr_seq);
-
-    if (ras_all_inject.arm && (ras_all_inject.array == ARRAY_FTQ)) begin
-      inject_pending = 1;
-      inject_bit = int'(ras_all_inject.bit_index);
-    end
+    update_injection_edge();
 
     // Ready is high from the second cycle after reset on
     if (!ifu_be_redirect_ready || !ifu_be_commit_ready) begin
@@ -1170,7 +1396,9 @@ module tb_lth_ftq;
     end
     model.arbitrate(redirect_accepted, be_ifu_redirect, uq_recovery_restart_valid,
                     uq_recovery_restart_pos, uq_seq, predecode_recovery_fix_valid_f4,
-                    predecode_recovery_fix_f4, fix_seq, ovr_valid, ovr, ovr_seq);
+                    predecode_recovery_fix_f4, fix_seq, ovr_valid, ovr, ovr_seq,
+                    ftq_recovery_read_error_valid, read_error_seq,
+                    int'(ftq_recovery_read_error_pos.offset), ftq_recovery_read_error_va, cycle);
     if (be_ifu_redirect_valid && !ifu_be_redirect_ready) begin
       redirect_hold = 1;
       held_redirect = be_ifu_redirect;
@@ -1284,9 +1512,18 @@ module tb_lth_ftq;
     {cover_same_cycle_commit, cover_back_to_back, cover_fix_shrink, cover_fix_extend,
      cover_uq_restart, cover_override, cover_fault_block, cover_updates, cover_full,
      cover_bypass, cover_prefetch, cover_resets, cover_empty_redirect, cover_stale,
-     cover_rewind_redirect, cover_same_instruction, cover_inject, cover_restore} = '0;
+     cover_rewind_redirect, cover_same_instruction, cover_restore,
+     cover_read_restart, cover_read_restart_mid, cover_update_skip, cover_restore_error,
+     cover_queue_error, cover_inject_done} = '0;
     inject_pending = 0;
-    inject_entry = -1;
+    inject_arm_prev = 0;
+    inject_cmd = '0;
+    inject_done_seen = 0;
+    inject_done_expect = -1;
+    inject_random = 0;
+    inject_flips = 0;
+    reports_seen = 0;
+    alloc_seq_now = -1;
     stale_valid = 0;
     last_redirect_valid = 0;
     rewind_now = 0;
@@ -1338,6 +1575,7 @@ module tb_lth_ftq;
   // Random traffic with resets in the middle, and the cases it must reach
   task automatic run_random_phase(int cycles, int reset_points[3]);
     directed_mode = 0;
+    inject_random = 1;
     cover_resets--;
     run_reset();
     engine_on = 1;
@@ -1365,7 +1603,11 @@ module tb_lth_ftq;
     $display("COVER fix_shrink %0d fix_extend %0d uq_restart %0d override %0d fault_block %0d",
              cover_fix_shrink, cover_fix_extend, cover_uq_restart, cover_override,
              cover_fault_block);
-    $display("COVER injected_updates %0d restores %0d", cover_inject, cover_restore);
+    $display("COVER injections %0d done %0d reports %0d restores %0d", inject_flips,
+             cover_inject_done, reports_seen, cover_restore);
+    $display("COVER read_restarts %0d mid_block %0d skipped_updates %0d restore_errors %0d",
+             cover_read_restart, cover_read_restart_mid, cover_update_skip, cover_restore_error);
+    $display("COVER queue_port_errors %0d", cover_queue_error);
     $display("COVER stale_outputs %0d redirect_at_rewind %0d same_instruction %0d", cover_stale,
              cover_rewind_redirect, cover_same_instruction);
     $display("COVER updates %0d near_full %0d max_occupancy %0d bypass %0d prefetch %0d resets %0d",
@@ -1374,7 +1616,9 @@ module tb_lth_ftq;
         (cover_override == 0) || (cover_fault_block == 0) || (cover_same_cycle_commit == 0) ||
         (cover_back_to_back == 0) || (max_occupancy < FTQ_DEPTH - 2) || (cover_bypass == 0) ||
         (cover_cause[CAUSE_FENCE_I] == 0) || (cover_cause[CAUSE_SFENCE_VMA] == 0) ||
-        (cover_stale == 0) || (cover_inject == 0) || (cover_restore == 0) ||
+        (cover_stale == 0) || (inject_flips == 0) || (cover_restore == 0) ||
+        (cover_read_restart == 0) || (cover_update_skip == 0) || (cover_restore_error == 0) ||
+        (cover_queue_error == 0) || (reports_seen == 0) ||
         (cover_rewind_redirect == 0) || (cover_same_instruction == 0)) begin
       model.fail("a required case was not reached");
     end

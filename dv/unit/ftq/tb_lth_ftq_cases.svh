@@ -89,7 +89,7 @@ endfunction
 task automatic quiet_stimulus();
   icache_ftq_req_ready_f0 = directed_ready;
   icache_ftq_prefetch_ready = chance(500);
-  ras_all_inject = '0;
+  drive_injection(0);
   uq_recovery_restart_valid = 1'b0;
   uq_recovery_restart_pos = '0;
   for (int k = 0; k < RENAME_WIDTH; k++) begin
