@@ -445,6 +445,10 @@ module lth_ftq
         continue_va_next = recovery_ftq_restart_va;
         continue_known_next = 1'b1;
       end
+    end else if (recovery_ftq_cut_valid && !cut_live && (fetch_age == tail_age)) begin
+      // A restart that cuts nothing, into an empty fetch queue
+      continue_va_next = recovery_ftq_restart_va;
+      continue_known_next = 1'b1;
     end
     if (fetch_fire) begin
       continue_va_next = ftq_icache_req_f0.pred.next_va;
@@ -754,6 +758,28 @@ module lth_ftq
   end
 
   assign ftq_pred_update_valid = update_valid_q && !update_skip;
+
+`ifndef SYNTHESIS
+  // Testbench backdoor: flip one bit of an entry's address word, numbered as
+  // for injection
+  function automatic void backdoor_flip(input int unsigned row, input int unsigned bit_index);
+    lth_ftq_addr_word_t word;
+    if ((row >= DEPTH) || (bit_index >= FTQ_ADDR_WORD_W)) begin
+      return;
+    end
+    word.start_va = start_q[row];
+    word.exc = exc_q[row];
+    word.start_parity = start_parity_q[row];
+    word.pred = pred_q[row];
+    word.pred_parity = pred_parity_q[row];
+    word[bit_index] = ~word[bit_index];
+    start_q[row] = word.start_va;
+    exc_q[row] = word.exc;
+    start_parity_q[row] = word.start_parity;
+    pred_q[row] = word.pred;
+    pred_parity_q[row] = word.pred_parity;
+  endfunction
+`endif
 
   // Error reports and injection
   lth_ftq_errors #(

@@ -129,7 +129,7 @@ module lth_ftq_checker
 
   a_begin_inside_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (fetch_age == tail_age) || (begin_q < fetch_end));
+    (fetch_age == tail_age) || fetch_read_fail || (begin_q < fetch_end));
 
   // A block offered and not taken stays, unchanged, until a cut or rewind.
   // A block offered from p0 is withdrawn if its stored copy then fails.

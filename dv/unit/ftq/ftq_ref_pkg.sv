@@ -280,6 +280,9 @@ package ftq_ref_pkg;
             end
           end
           cut(act.be_seq, act.be_point, 0);
+        end else if (fetch_seq == tail) begin
+          continue_va = restart_va_now;
+          continue_known = 1;
         end
         ctx = act.be.ctx;
         gen_pc = act.be.target;

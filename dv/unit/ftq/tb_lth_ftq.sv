@@ -298,6 +298,7 @@ module tb_lth_ftq;
   bit inject_done_seen;
   int inject_armed_cycles;
   bit inject_random;
+  bit inject_hold;
   bit inject_arm_prev;
   bit inject_pending;
   int inject_bit;
@@ -1231,7 +1232,7 @@ module tb_lth_ftq;
   task automatic drive_injection(bit allow_new);
     if (inject_cmd.arm) begin
       inject_armed_cycles++;
-      if (inject_done_seen || ((inject_cmd.array != ARRAY_FTQ) && (inject_armed_cycles > 20)) ||
+      if ((inject_done_seen && !inject_hold) || ((inject_cmd.array != ARRAY_FTQ) && (inject_armed_cycles > 20)) ||
           (allow_new && chance(3))) begin
         inject_cmd.arm = 1'b0;
       end
@@ -1521,6 +1522,7 @@ module tb_lth_ftq;
     inject_done_seen = 0;
     inject_done_expect = -1;
     inject_random = 0;
+    inject_hold = 0;
     inject_flips = 0;
     reports_seen = 0;
     alloc_seq_now = -1;

@@ -692,6 +692,274 @@ task automatic run_directed_cases();
   case_truncated_commits();
   case_first_block_override(1'b0);
   case_first_block_override(1'b1);
+  run_parity_cases();
   engine_on = 0;
   directed_mode = 0;
+endtask
+
+// Parity cases. The register bank stand-in arms an injection and holds it
+// until the FTQ's done; the model records which entry and group take it.
+
+task automatic arm_injection(int bit_index);
+  inject_cmd.arm = 1'b1;
+  inject_cmd.array = ARRAY_FTQ;
+  inject_cmd.bit_index = 10'(bit_index);
+  inject_armed_cycles = 0;
+endtask
+
+// Run until the armed injection has completed
+task automatic wait_injection_done(output bit done);
+  int flips_before;
+  flips_before = inject_flips;
+  done = 0;
+  for (int i = 0; (i < CASE_TIMEOUT) && !done; i++) begin
+    step_begin();
+    step_end();
+    done = inject_flips > flips_before;
+  end
+  expect_that(done, "setup: the injection never took effect");
+  idle(2);
+endtask
+
+function automatic bit uid_reported(int uid, int group);
+  foreach (error_records[r]) begin
+    if ((error_records[r].uid == uid) && error_records[r].reported && error_records[r].groups[group])
+    begin
+      return 1;
+    end
+  end
+  return 0;
+endfunction
+
+// A flip in the address word of a block that waits in the queue (fetch is
+// refused meanwhile) is found when fetch reads it: the block is never
+// handed over, recovery squashes at (entry, 0) and p0 writes the entry again
+// from the next address of the block before it
+task automatic case_fetch_read_error(int group);
+  logic [XLEN-1:0] start;
+  int victim;
+  int victim_uid;
+  int restarts_before;
+  bit done;
+  bit refilled;
+
+  case_start(group == 0 ? "fetch_read_error_start" : "fetch_read_error_prediction");
+  start = bare_target();
+  directed_reset(start, 0);
+  directed_ready = 0;
+  idle(6);
+  arm_injection(group == 0 ? 5 : 60);
+  wait_injection_done(done);
+  if (!done) begin
+    case_end();
+    return;
+  end
+  victim = inject_last_seq;
+  victim_uid = model.ent[victim].uid;
+  expect_that(victim > model.head, "setup: the flip landed in the block at the fetch pointer");
+  expect_that(model.addr_fails(victim) && (inject_last_group == group),
+              "setup: the flip is not in the expected group");
+  alloc_log.delete();
+  restarts_before = cover_read_restart;
+
+  // Fetch runs up to the failing block, which is never handed over
+  directed_ready = 1;
+  refilled = 0;
+  for (int i = 0; (i < CASE_TIMEOUT) && !refilled; i++) begin
+    step_begin();
+    step_end();
+    foreach (alloc_log[a]) begin
+      if (alloc_log[a].seq == victim) refilled = 1;
+    end
+  end
+  expect_that(cover_read_restart == restarts_before + 1, $sformatf(
+              "%0d read restarts, expected one", cover_read_restart - restarts_before));
+  expect_that(refilled, "the failing entry was never written again");
+  foreach (alloc_log[a]) begin
+    if (alloc_log[a].seq == victim) begin
+      expect_that((alloc_log[a].ptr == model.ptr_of(victim)) &&
+                  (alloc_log[a].start_va == start[VA_W-1:0] + VA_W'(BLOCK_WINDOW_BYTES * victim)),
+                  $sformatf("entry %0d written again at %0h", victim, alloc_log[a].start_va));
+    end
+  end
+  idle(4);
+  expect_that(uid_reported(victim_uid, group), "the error was not reported");
+  case_end();
+endtask
+
+// A flip in the prediction of a block handed to fetch straight from p0.
+// A queue restart in that block makes fetch read it again from offset 12:
+// the entry is cut there and falls through to start + 12, where prediction
+// restarts.
+task automatic case_fetch_read_error_mid_block();
+  logic [XLEN-1:0] start;
+  logic [VA_W-1:0] victim_start;
+  int victim;
+  int victim_uid;
+  int restarts_before;
+  bit done;
+  bit refilled;
+
+  case_start("fetch_read_error_mid_block");
+  start = bare_target();
+  directed_reset(start, 0);
+  idle(6);
+  arm_injection(60);
+  wait_injection_done(done);
+  if (!done) begin
+    case_end();
+    return;
+  end
+  victim = inject_last_seq;
+  victim_uid = model.ent[victim].uid;
+  victim_start = model.ent[victim].start_va;
+  expect_that(model.fetch_seq > victim, "setup: the failing block was not handed to fetch");
+  alloc_log.delete();
+  restarts_before = cover_read_restart;
+
+  step_begin();
+  uq_recovery_restart_valid = 1'b1;
+  uq_recovery_restart_pos.ptr = model.ptr_of(victim);
+  uq_recovery_restart_pos.offset = BLOCK_OFFSET_W'(12);
+  uq_seq = victim;
+  step_end();
+
+  // The restart is broadcast, and p0 restarts in the same cycle
+  for (int i = 0; (i < CASE_TIMEOUT) && (cover_read_restart == restarts_before); i++) begin
+    alloc_log.delete();
+    step_begin();
+    step_end();
+  end
+  refilled = alloc_log.size() > 0;
+  idle(2);
+  expect_that(cover_read_restart == restarts_before + 1, $sformatf(
+              "%0d read restarts, expected one", cover_read_restart - restarts_before));
+  expect_that(refilled && (alloc_log[0].seq == victim + 1) &&
+              (alloc_log[0].start_va == victim_start + VA_W'(12)),
+              "prediction did not restart at start + 12 behind the failing entry");
+  expect_that(model.held(victim) && (model.ent[victim].pred.end_offset == 12) &&
+              !model.ent[victim].pred_fail, "the failing entry was not cut at 12");
+  idle(4);
+  expect_that(uid_reported(victim_uid, 1), "the error was not reported");
+  case_end();
+endtask
+
+// A flip in the checkpoint of a block, then a mispredict in that block: the
+// restore carries the error flag, and the error is reported as a checkpoint
+// error
+task automatic case_checkpoint_error();
+  logic [XLEN-1:0] target;
+  lth_redirect_t redirect;
+  int victim;
+  int victim_uid;
+  int errors_before;
+  bit done;
+  bit reached;
+
+  case_start("checkpoint_error_restore");
+  directed_reset(bare_target(), 0);
+  idle(3);
+  arm_injection(110 + 3);
+  wait_injection_done(done);
+  if (!done) begin
+    case_end();
+    return;
+  end
+  victim = inject_last_seq;
+  victim_uid = model.ent[victim].uid;
+  expect_that(model.ent[victim].ckpt_fail, "setup: the flip missed the checkpoint");
+  reached = 0;
+  for (int i = 0; (i < CASE_TIMEOUT) && !reached; i++) begin
+    step_begin();
+    step_end();
+    reached = model.held(victim) && (model.ent[victim].delivered_end >= 8);
+  end
+  expect_that(reached, "setup: the block was never delivered");
+  errors_before = cover_restore_error;
+  target = bare_target();
+  step_begin();
+  redirect = make_redirect(CAUSE_MISPREDICT, victim, INST_BYTES, 1'b0, target);
+  redirect.br_taken = 1'b1;
+  redirect.br_type = BR_JAL;
+  be_ifu_redirect_valid = 1'b1;
+  be_ifu_redirect = redirect;
+  step_end();
+  idle(4);
+  expect_that(cover_restore_error == errors_before + 1, "no restore with the error flag");
+  expect_that(uid_reported(victim_uid, 2), "the error was not reported as a checkpoint error");
+  case_end();
+endtask
+
+// A flip in the update metadata of a block: the block commits and sends no
+// update, the next one does, and the error is reported
+task automatic case_metadata_error();
+  int victim;
+  int victim_uid;
+  int skips_before;
+  bit done;
+  bit reached;
+
+  case_start("metadata_error_update");
+  directed_reset(bare_target(), 0);
+  idle(3);
+  arm_injection(110 + 300);
+  wait_injection_done(done);
+  if (!done) begin
+    case_end();
+    return;
+  end
+  victim = inject_last_seq;
+  victim_uid = model.ent[victim].uid;
+  expect_that(model.ent[victim].meta_fail && !model.ent[victim].ckpt_fail,
+              "setup: the flip is not in the metadata alone");
+  skips_before = cover_update_skip;
+  update_log.delete();
+  drain_through(victim + 1, reached);
+  foreach (update_log[u]) begin
+    expect_that(update_log[u].info.ptr != model.ptr_of(victim), "update of the failing entry sent");
+  end
+  expect_that(cover_update_skip == skips_before + 1, "the update was not skipped");
+  expect_that(uid_reported(victim_uid, 3), "the error was not reported as a metadata error");
+  case_end();
+endtask
+
+// Arm held high long after the flip: exactly one word is flipped and done
+// pulses once. Arm then falls and rises again for a second flip.
+task automatic case_inject_once();
+  int flips_before;
+  int done_before;
+  bit done;
+
+  case_start("inject_once_per_arm");
+  directed_reset(bare_target(), 0);
+  directed_ready = 0;
+  idle(3);
+  flips_before = inject_flips;
+  done_before = cover_inject_done;
+  inject_hold = 1;
+  arm_injection(110 + 200);
+  wait_injection_done(done);
+  idle(20);
+  expect_that((inject_flips == flips_before + 1) && (cover_inject_done == done_before + 1),
+              $sformatf("%0d flips and %0d done pulses while arm stayed high",
+                        inject_flips - flips_before, cover_inject_done - done_before));
+  inject_hold = 0;
+  inject_cmd.arm = 1'b0;
+  idle(2);
+  arm_injection(110 + 201);
+  wait_injection_done(done);
+  expect_that((inject_flips == flips_before + 2) && (cover_inject_done == done_before + 2),
+              "the second arm did not flip exactly one more word");
+  directed_ready = 1;
+  case_end();
+endtask
+
+task automatic run_parity_cases();
+  case_fetch_read_error(0);
+  case_fetch_read_error(1);
+  case_fetch_read_error_mid_block();
+  case_checkpoint_error();
+  case_metadata_error();
+  case_inject_once();
+  inject_cmd = '0;
 endtask
