@@ -202,7 +202,10 @@ Second reading
      - Check the start and next addresses at dequeue, keep the PC of the
        next undelivered instruction at the output, and on an error cut the
        entry there and restart prediction from that PC.
-     - Not built yet (FTQ parity).
+     - The FTQ half is built: the start and prediction of every address
+       port are checked and ``error`` is set in the same cycle (FTQ unit
+       test, random injections against the model). The queue's half, the
+       kept PC and the cut, is not built yet.
    * - S4
      - An exception in the middle of a block cuts the entry after
        instructions that already committed, so the back end has no event

@@ -26,7 +26,14 @@ What is run
        address generation and recovery control (random traffic against a
        model of the FTQ, plus directed cases from the design review, and
        seed 5 as well, whose redirects in nearly every cycle check the
-       predictor update bound), I-cache (own L2 model,
+       predictor update bound). Its register-bank stand-in arms FTQ
+       injections into both stored words, holds and cancels them, and the
+       model follows every flip to the read parity restarts, the error flag
+       on the queue's address ports, the flagged checkpoint restores, the
+       skipped updates and the reports. Directed cases cover a fetch read
+       error in the start address and in the prediction, one in the middle
+       of a block after a queue restart, a checkpoint error on a mispredict,
+       a metadata error at commit and one flip per arm edge. I-cache (own L2 model,
        misses, MSHR reuse, invalidation races, alias probes, fence.i with a
        fill in flight, poison and its RAS count, squashes), ITLB (with
        parity errors from injection and from backdoor flips at every bit),
@@ -159,7 +166,8 @@ taken.
   a redirect.
 * An FTQ start-address bit flipped after the fetch read while the block's
   micro-ops wait in the queue: no wrong PC reaches rename, and no micro-op
-  is delivered twice.
+  is delivered twice. The FTQ's error flag on the address ports is checked
+  by its unit test, and the queue's side is not built yet.
 * Redirect to a block that is in the micro-op cache but not in the
   micro-BTB: at most 5 cycles to the first micro-op.
 * A 12-instruction loop whose two blocks map to the same predictor bank:

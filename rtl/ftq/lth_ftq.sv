@@ -89,6 +89,9 @@ module lth_ftq
   localparam int unsigned META_SLICE_W = FTQ_META_SLICE_W;
   localparam int unsigned META_SLICES = (META_W + META_SLICE_W - 1) / META_SLICE_W;
   localparam int unsigned CKPT_SLICES = (CKPT_W + META_SLICE_W - 1) / META_SLICE_W;
+  // Blocks handed to fetch within the reach of an extension by p2, p3 or
+  // predecode
+  localparam int unsigned FIRED_HISTORY = 8;
 
   // Queue pointer with a wrap bit above the index
   typedef logic [IDX_W:0] ptr_t;
@@ -237,6 +240,8 @@ module lth_ftq
   lth_ftq_group_e queue_read_group[RENAME_WIDTH];
   logic [IDX_W-1:0] queue_read_idx[RENAME_WIDTH];
   logic [RENAME_WIDTH-1:0] queue_read_held;
+  logic release_start_fail;
+  logic release_pred_fail;
   logic release_read_fail;
   lth_ftq_group_e release_read_group;
   logic update_addr_fail_q;
@@ -252,6 +257,20 @@ module lth_ftq
   logic continue_known_next;
   logic [IDX_W-1:0] move_idx;
   logic [BLOCK_OFFSET_W-1:0] move_offset;
+  ptr_t move_ptr;
+  logic move_back;
+  logic move_start_fail;
+  logic move_start_known;
+  logic move_scrub;
+  logic [VA_W-1:0] move_start;
+  lth_exc_e move_exc;
+
+  // Start addresses of the last blocks handed to fetch, a second copy for a
+  // move back into one of them
+  logic [FIRED_HISTORY-1:0] fired_valid_q;
+  ptr_t fired_ptr_q[FIRED_HISTORY];
+  logic [VA_W-1:0] fired_start_q[FIRED_HISTORY];
+  lth_exc_e fired_exc_q[FIRED_HISTORY];
 
   // Injection
   logic inject_addr_arm;
@@ -419,8 +438,31 @@ module lth_ftq
   // Continue address. It follows the fetch pointer: a block handed to fetch
   // gives its next address, a restart its target, and a move back into a held
   // entry that entry's start plus the offset, trusted only if the start passes.
-  assign move_idx = recovery_ftq_rewind_valid ? rewind_ptr[IDX_W-1:0] : cut_idx;
+  assign move_ptr = recovery_ftq_rewind_valid ? rewind_ptr : cut_ptr;
+  assign move_idx = move_ptr[IDX_W-1:0];
   assign move_offset = recovery_ftq_rewind_valid ? rewind_offset : cut_offset;
+  assign move_start_fail = start_parity_q[move_idx] != start_parity(
+      start_q[move_idx], exc_q[move_idx]
+  );
+
+  // A failing start is replaced by the copy kept when the block was fetched,
+  // and the entry is rewritten with it, so fetch can go on from the move
+  always_comb begin
+    move_start = start_q[move_idx];
+    move_exc = exc_q[move_idx];
+    move_start_known = !move_start_fail;
+    for (int h = 0; h < FIRED_HISTORY; h++) begin
+      if (move_start_fail && fired_valid_q[h] && (fired_ptr_q[h] == move_ptr)) begin
+        move_start = fired_start_q[h];
+        move_exc = fired_exc_q[h];
+        move_start_known = 1'b1;
+      end
+    end
+  end
+
+  assign move_back = recovery_ftq_rewind_valid ? (rewind_age < tail_cut_age) :
+      (fetch_past_cut && cut_extend);
+  assign move_scrub = move_back && move_start_fail && move_start_known;
 
   always_comb begin
     continue_va_next = continue_va_q;
@@ -432,15 +474,13 @@ module lth_ftq
           continue_known_next = 1'b1;
         end
       end else begin
-        continue_va_next = start_q[move_idx] + VA_W'(move_offset);
-        continue_known_next = start_parity_q[move_idx] ==
-            start_parity(start_q[move_idx], exc_q[move_idx]);
+        continue_va_next = move_start + VA_W'(move_offset);
+        continue_known_next = move_start_known;
       end
     end else if (fetch_past_cut) begin
       if (cut_extend) begin
-        continue_va_next = start_q[move_idx] + VA_W'(move_offset);
-        continue_known_next = start_parity_q[move_idx] ==
-            start_parity(start_q[move_idx], exc_q[move_idx]);
+        continue_va_next = move_start + VA_W'(move_offset);
+        continue_known_next = move_start_known;
       end else begin
         continue_va_next = recovery_ftq_restart_va;
         continue_known_next = 1'b1;
@@ -466,6 +506,41 @@ module lth_ftq
 
   always_ff @(posedge clk) begin
     continue_va_q <= continue_va_next;
+  end
+
+  // Fetch history. A cut forgets the blocks it drops, whose pointers will be
+  // used again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fired_valid_q <= '0;
+    end else begin
+      for (int h = 0; h < FIRED_HISTORY; h++) begin
+        if (cut_live && (ptr_t'(fired_ptr_q[h] - release_q) >= tail_cut_age)) begin
+          fired_valid_q[h] <= 1'b0;
+        end
+      end
+      if (fetch_fire) begin
+        fired_valid_q <= {fired_valid_q[FIRED_HISTORY-2:0], 1'b1};
+        for (int h = 1; h < FIRED_HISTORY; h++) begin
+          if (cut_live && (ptr_t'(fired_ptr_q[h-1] - release_q) >= tail_cut_age)) begin
+            fired_valid_q[h] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_fire) begin
+      fired_ptr_q[0]   <= to_ptr(ftq_icache_req_f0.ptr);
+      fired_start_q[0] <= ftq_icache_req_f0.start_va;
+      fired_exc_q[0]   <= ftq_icache_req_f0.addr_exc;
+      for (int h = 1; h < FIRED_HISTORY; h++) begin
+        fired_ptr_q[h]   <= fired_ptr_q[h-1];
+        fired_start_q[h] <= fired_start_q[h-1];
+        fired_exc_q[h]   <= fired_exc_q[h-1];
+      end
+    end
   end
 
   // Ready rises the cycle after reset ends
@@ -537,6 +612,10 @@ module lth_ftq
           pred_q[e].end_offset <= cut_offset;
         end
       end
+      if (move_scrub && (move_idx == IDX_W'(e))) begin
+        start_q[e] <= move_start;
+        exc_q[e]   <= move_exc;
+      end
       if (facts_write && (facts_idx == IDX_W'(e))) begin
         facts_q[e] <= facts_in;
       end
@@ -550,6 +629,9 @@ module lth_ftq
   // error elsewhere in the prediction is kept
   always_ff @(posedge clk) begin
     for (int e = 0; e < DEPTH; e++) begin
+      if (move_scrub && (move_idx == IDX_W'(e))) begin
+        start_parity_q[e] <= start_parity(move_start, move_exc);
+      end
       if (alloc && (alloc_idx == IDX_W'(e))) begin
         start_parity_q[e] <= alloc_word.start_parity;
         pred_parity_q[e]  <= alloc_word.pred_parity;
@@ -726,14 +808,12 @@ module lth_ftq
   end
 
   // An entry that fails any check sends no update
-  assign release_read_group = (start_parity_q[release_idx] != start_parity(
+  assign release_start_fail = start_parity_q[release_idx] != start_parity(
       start_q[release_idx], exc_q[release_idx]
-  )) ? FTQ_GROUP_START : FTQ_GROUP_PRED;
-  assign release_read_fail = (start_parity_q[release_idx] != start_parity(
-      start_q[release_idx], exc_q[release_idx]
-  )) || (pred_parity_q[release_idx] != pred_parity(
-      pred_q[release_idx]
-  ));
+  );
+  assign release_pred_fail = pred_parity_q[release_idx] != pred_parity(pred_q[release_idx]);
+  assign release_read_fail = release_start_fail || release_pred_fail;
+  assign release_read_group = release_start_fail ? FTQ_GROUP_START : FTQ_GROUP_PRED;
   assign update_meta_fail = update_written_q && (meta_parity_error != '0);
   assign update_skip = update_addr_fail_q || update_meta_fail;
 
@@ -795,9 +875,9 @@ module lth_ftq
       .update_error_group (update_addr_fail_q ? update_addr_group_q : FTQ_GROUP_META),
       .restore_error_valid(restore_valid_q && (ckpt_parity_error != '0)),
       .restore_error_idx  (restore_idx_q),
-      .fetch_error_valid  (fetch_held && fetch_read_fail),
-      .fetch_error_idx    (fetch_idx),
-      .fetch_error_group  (fetch_read_group),
+      .fetch_error_valid  ((fetch_held && fetch_read_fail) || move_scrub),
+      .fetch_error_idx    (move_scrub ? move_idx : fetch_idx),
+      .fetch_error_group  (move_scrub ? FTQ_GROUP_START : fetch_read_group),
       .queue_error_valid  (queue_read_fail & queue_read_held),
       .queue_error_idx    (queue_read_idx),
       .queue_error_group  (queue_read_group),

@@ -142,9 +142,11 @@ package ftq_ref_pkg;
     bit restart_now;
     logic [VA_W-1:0] restart_va_now;
 
-    // Address at which fetch continues at the fetch pointer
+    // Address at which fetch continues at the fetch pointer, and the last
+    // eight blocks handed to fetch, newest first, whose start it may use
     logic [VA_W-1:0] continue_va;
     bit continue_known;
+    int fired[$];
 
     int errors;
 
@@ -171,6 +173,7 @@ package ftq_ref_pkg;
       restart_va_now = '0;
       continue_va = '0;
       continue_known = 0;
+      fired.delete();
     endfunction
 
     function void fail(string msg);
@@ -225,6 +228,18 @@ package ftq_ref_pkg;
     function void continue_from_entry(int seq, int offset);
       continue_va = ent[seq].start_va + VA_W'(offset);
       continue_known = !ent[seq].start_fail;
+      // The copy kept at fetch also rewrites the failing start
+      foreach (fired[f]) begin
+        if (fired[f] == seq) begin
+          continue_known = 1;
+          ent[seq].start_fail = 0;
+        end
+      end
+    endfunction
+
+    function void fetched(int seq);
+      fired.push_front(seq);
+      if (fired.size() > 8) void'(fired.pop_back());
     endfunction
 
     // Cut at (seq, offset): the entry keeps its bytes below the offset,
@@ -235,6 +250,9 @@ package ftq_ref_pkg;
       new_tail = (offset == 0) ? seq : seq + 1;
       for (int s = new_tail; s < tail; s++) begin
         ent.delete(s);
+      end
+      foreach (fired[f]) begin
+        if (fired[f] >= new_tail) fired[f] = -1;
       end
       if ((fetch_seq > seq) || ((fetch_seq == seq) && (offset <= fetch_begin))) begin
         if (extend) begin

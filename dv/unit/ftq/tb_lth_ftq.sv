@@ -1077,6 +1077,7 @@ module tb_lth_ftq;
         int ready_cycle;
         model.continue_va = model.ent[model.fetch_seq].pred.next_va;
         model.continue_known = 1;
+        model.fetched(model.fetch_seq);
         ready_cycle = cycle + 5 + int'(pick(4));
         if ((fetch_items.size() > 0) && (fetch_items[$].ready_cycle > ready_cycle)) begin
           ready_cycle = fetch_items[$].ready_cycle;

@@ -958,8 +958,79 @@ task automatic run_parity_cases();
   case_fetch_read_error(0);
   case_fetch_read_error(1);
   case_fetch_read_error_mid_block();
+  case_extend_after_start_error();
   case_checkpoint_error();
   case_metadata_error();
   case_inject_once();
   inject_cmd = '0;
+endtask
+
+// A flip in the start address of a block handed to fetch straight from p0,
+// which p2 then extends past its old end. Fetch goes back into the entry at
+// the old end: the copy of the start kept at fetch rewrites the entry, the
+// error is reported, and the rest of the block is fetched from start + 32.
+task automatic case_extend_after_start_error();
+  logic [VA_W-1:0] victim_start;
+  lth_block_pred_t extend_pred;
+  int victim;
+  int victim_uid;
+  int restarts_before;
+  int flips_before;
+  bit reached;
+  bit refetched;
+
+  case_start("extend_after_start_error");
+  directed_reset(bare_target(), 0);
+  idle(6);
+  flips_before = inject_flips;
+  arm_injection(7);
+
+  // The flip lands at an allocation, and that block reaches p2 two cycles
+  // later, where p2 extends it
+  reached = 0;
+  victim = -1;
+  for (int i = 0; (i < CASE_TIMEOUT) && !reached; i++) begin
+    request_t req2;
+    step_begin();
+    req2 = requests[(cycle+2)%4];
+    if ((inject_flips > flips_before) && req2.valid && (req2.seq == inject_last_seq) &&
+        model.alive(req2.seq, req2.uid)) begin
+      reached = 1;
+      victim = inject_last_seq;
+      victim_uid = model.ent[victim].uid;
+      victim_start = model.ent[victim].start_va;
+      expect_that(model.ent[victim].start_fail, "setup: the flip missed the start address");
+      expect_that(model.fetch_seq > victim, "setup: the block was not handed to fetch");
+      extend_pred.end_offset = BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES + 2);
+      extend_pred.taken = 1'b0;
+      extend_pred.br_type = BR_NONE;
+      extend_pred.next_va = victim_start + VA_W'(BLOCK_WINDOW_BYTES + 2);
+      pred_fag_resp_valid_p2 = 1'b1;
+      pred_fag_resp_p2.hit = 1'b1;
+      pred_fag_resp_p2.pred = extend_pred;
+      restarts_before = cover_read_restart;
+      fetch_log.delete();
+    end
+    step_end();
+  end
+  expect_that(reached, "setup: the flipped block never reached p2");
+  if (!reached) begin
+    case_end();
+    return;
+  end
+  idle(8);
+  refetched = 0;
+  foreach (fetch_log[f]) begin
+    if (fetch_log[f].fired && (fetch_log[f].req.ptr == model.ptr_of(victim)) &&
+        (fetch_log[f].req.begin_offset == BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES))) begin
+      refetched = 1;
+      expect_that(fetch_log[f].req.start_va == victim_start, $sformatf(
+                  "refetch of the extended block with start %0h, expected %0h",
+                  fetch_log[f].req.start_va, victim_start));
+    end
+  end
+  expect_that(refetched, "the extended block was not fetched again from its old end");
+  expect_that(cover_read_restart == restarts_before, "a read restart was raised");
+  expect_that(uid_reported(victim_uid, 0), "the error was not reported");
+  case_end();
 endtask

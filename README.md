@@ -59,10 +59,15 @@ the I-cache path and the decoder.
   that change nothing and drops only droppable ones.
 - 32-entry fetch target queue with fetch, prefetch and commit pointers,
   checkpoints and update metadata in 1R1W RAMs, rewind at (entry, offset),
-  truncation by redirect cause.
+  truncation by redirect cause, and parity on the start address and
+  prediction checked at every read. A failing entry is never fetched and is
+  restarted from the previous block's next address, a failing checkpoint
+  restores cleared history, a failing entry sends no update, and every
+  error is reported under `ARRAY_FTQ`.
 - Recovery control: every back-end cause (mispredict, exception or
   interrupt, refetch, fence.i, SFENCE.VMA), fetch-side corrections, the
-  queue restart and override paths, the fetch context, in-order commit.
+  queue restart, the FTQ read parity restart and the override paths, the
+  fetch context, in-order commit.
 - 48-entry ITLB for Bare, Sv39 and Sv48 with 4 KiB to 512 GiB pages, Bare
   identity entries tagged M or S/U, SFENCE.VMA by the RISC-V rules, one
   outstanding L2 TLB walk, a prefetch lookup port, and parity checked on
@@ -174,13 +179,28 @@ committed traces).
   corner on its own (`make synth-uop_cache`), on paths from the squash input
   to the injection-done output, the correction output and the data-array
   address.
-- Not built yet: parity checking and recovery in the I-cache, FTQ and
-  micro-op queue. Their error records stay empty.
-- The I-cache, FTQ and micro-op queue do not report injection done, so an
+- Not built yet: parity checking and recovery in the I-cache and the
+  micro-op queue. Their error records stay empty. The queue's side of the
+  FTQ address-port check (cut at the next undelivered instruction and
+  restart from its PC) is not built, so the FTQ's `error` flag is not acted
+  on yet.
+- The I-cache and micro-op queue do not report injection done, so an
   injection armed for their classes flips one word but `ARM` stays set
-  until software clears it. The FTQ takes a new flip in every cycle that
-  `arm` is high, so an injection armed for `ARRAY_FTQ` flips every
-  metadata word written until it is cancelled.
+  until software clears it.
+- An FTQ entry whose start address fails its check at the moment a rewind
+  or an extension moves fetch back into it leaves no trusted restart
+  address. The entry is held back from fetch and reported, and fetch waits
+  there. A single injected flip reaches this only when the block went to
+  fetch straight from p0 and was then extended or rewound into before the
+  queue read it.
+- The FTQ's parity checks (the f0 read, which now gates the fetch valid,
+  the six address ports and the update read) have not been through
+  synthesis.
+- The clear of history and return stack on a failing FTQ checkpoint is
+  checked in the FTQ unit test only up to the flagged restore. No top-level
+  test injects into the FTQ yet.
+- The FTQ presents one error report a cycle. When two entries fail in one
+  cycle the second is reported only if a later read finds it again.
 - An ITLB error is found only by a fetch lookup that matches the failing
   entry's stored tag. A flip that changes the tag leaves an entry that no
   lookup uses and that is never reported, until it is replaced or removed
