@@ -554,10 +554,20 @@ The continue address (``continue_va_q``) is the address of the first byte at
 the fetch pointer, as the block before it said. Each block handed to fetch
 loads its own next address, and a restart loads the restart address. When a
 rewind or an extension moves fetch back into a held entry, the register
-loads that entry's start plus the offset, and it is marked unknown if that
-start fails its check. A read parity restart squashes at (entry, begin
-offset), cuts the entry there with a not-taken prediction to the continue
-address, and restarts prediction at that address. The checkpoint of the entry
+loads that entry's start plus the offset. A block handed to fetch straight
+from p0 was never read, so a flip in its stored start can first show up at
+such a move. We therefore keep the start and fault code of the last 8
+blocks handed to fetch (``fired_start_q``), which covers the reach of a p2,
+p3 or predecode extension. If the entry's start fails and the entry is in
+that history, the move takes the kept copy, rewrites the entry with it and
+reports the error, and fetch goes on with no restart. If it is not there,
+the register is marked unknown. A cut forgets the history entries it drops.
+
+A read parity restart squashes at (entry, begin offset), cuts the entry
+there with a not-taken prediction to the continue address, and restarts
+prediction at that address. The begin offset is an instruction boundary
+here, because a move that lands inside an instruction (an extension) always
+rewrites the prediction, and the start is rewritten from the history. The checkpoint of the entry
 is restored when p2 has written it. Otherwise the block had not reached p2,
 so the history and the return stack do not include it yet and need no
 repair. For example, if entry 7 fails when fetch reads it from offset 0, the

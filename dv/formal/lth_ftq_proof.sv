@@ -38,7 +38,14 @@ module lth_ftq_proof
     input logic [IDX_W:0] prefetch_q,
     input logic [IDX_W:0] head_q,
     input logic [IDX_W:0] head_seen_q,
-    input logic [IDX_W:0] release_q
+    input logic [IDX_W:0] release_q,
+
+    input logic fetch_held,
+    input logic fetch_read_fail,
+    input logic update_valid_q,
+    input logic update_skip,
+    input logic move_back,
+    input logic move_start_fail
 );
 
   localparam int unsigned WAIT_W = 4;
@@ -298,6 +305,13 @@ module lth_ftq_proof
   m_no_inject :
   assume property (@(posedge clk) !ras_ftq_inject.arm);
 
+  // With no injection every stored word read passes its parity check. The
+  // solver would otherwise have to learn the parity of every held entry.
+  m_parity_passes :
+  assume property (@(posedge clk)
+    !(fetch_held && fetch_read_fail) && !(update_valid_q && update_skip) &&
+      !(move_back && move_start_fail));
+
   m_early_once :
   assume property (@(posedge clk) !early_alloc || (early_idle && late_idle && !late_alloc));
 
@@ -459,5 +473,11 @@ bind lth_ftq lth_ftq_proof #(
     .prefetch_q                 (prefetch_q),
     .head_q                     (head_q),
     .head_seen_q                (head_seen_q),
-    .release_q                  (release_q)
+    .release_q                  (release_q),
+    .fetch_held                 (fetch_held),
+    .fetch_read_fail            (fetch_read_fail),
+    .update_valid_q             (update_valid_q),
+    .update_skip                (update_skip),
+    .move_back                  (move_back),
+    .move_start_fail            (move_start_fail)
 );

@@ -187,12 +187,12 @@ committed traces).
 - The I-cache and micro-op queue do not report injection done, so an
   injection armed for their classes flips one word but `ARM` stays set
   until software clears it.
-- An FTQ entry whose start address fails its check at the moment a rewind
-  or an extension moves fetch back into it leaves no trusted restart
-  address. The entry is held back from fetch and reported, and fetch waits
-  there. A single injected flip reaches this only when the block went to
-  fetch straight from p0 and was then extended or rewound into before the
-  queue read it.
+- An FTQ entry whose start address fails its check when a rewind or an
+  extension moves fetch back into it, and which is not among the last 8
+  blocks handed to fetch, leaves no trusted restart address. The entry is
+  held back from fetch and reported, and fetch waits there. A single
+  injected flip needs a block that went to fetch straight from p0 and was
+  rewound into, or extended, more than 8 fetches later.
 - The FTQ's parity checks (the f0 read, which now gates the fetch valid,
   the six address ports and the update read) have not been through
   synthesis.
