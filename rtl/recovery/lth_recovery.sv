@@ -170,7 +170,7 @@ module lth_recovery
     end
   end
 
-  assign uq_alive  = uq_recovery_restart_valid && !uq_covered;
+  assign uq_alive = uq_recovery_restart_valid && !uq_covered;
   assign fix_alive = predecode_recovery_fix_valid_f4 && !fix_covered;
 
   // An FTQ read error that an override in the same cycle squashes too is
