@@ -604,6 +604,10 @@ These rules come from the design review and bind the planned units.
   only when the predicted end is at or before it, and on a micro-BTB miss
   the line's covered end sets the block end, so the first block after a
   redirect can still hit.
+* FTQ read at the micro-op cache lookup. When the micro-op cache is
+  connected, its u0 read of the entry takes the same start and prediction
+  check as f0, and a failing entry raises the same read parity restart
+  instead of a lookup.
 * FTQ address parity at the queue. The FTQ sets ``error`` on each address
   table port whose entry fails. The queue's output keeps the PC of the next
   undelivered instruction, and on an error the entry is cut there and
