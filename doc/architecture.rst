@@ -590,6 +590,17 @@ register bank protocol. The FTQ takes one flip for each rising edge of
 checkpoint and metadata word, as ``BIT`` selects, and both register files
 take a checkpoint flip so that the two copies stay equal.
 
+Testbenches can flip stored FTQ bits directly. Inside ``lth_ifu``,
+``u_ftq.backdoor_flip(row, bit)`` flips bit ``bit`` (0 to 109, numbered as
+the injection's address word) of entry ``row``. The checkpoint and metadata
+word sits in ``u_ftq.u_meta_store.g_slice[S].u_regfile`` (S from 0 to 10)
+and its checkpoint copy in ``u_ftq.u_ckpt_store.g_slice[S].u_regfile`` (S
+from 0 to 3). The register-file backdoor ``backdoor_flip(row, bit)`` takes
+``bit`` from 0 to 45, where 45 is the slice's parity bit. A flip of the
+metadata copy alone is a single error too, and only the update is skipped.
+A flip in an entry that is not held has no effect, because allocation
+rewrites the address word and p2 the other.
+
 Rules for the parts not built yet
 =================================
 
