@@ -567,10 +567,10 @@ A read parity restart squashes at (entry, begin offset), cuts the entry
 there with a not-taken prediction to the continue address, and restarts
 prediction at that address. The begin offset is an instruction boundary
 here, because a move that lands inside an instruction (an extension) always
-rewrites the prediction, and the start is rewritten from the history. The checkpoint of the entry
-is restored when p2 has written it. Otherwise the block had not reached p2,
-so the history and the return stack do not include it yet and need no
-repair. For example, if entry 7 fails when fetch reads it from offset 0, the
+rewrites the prediction, and the start is rewritten from the history. The
+checkpoint of the entry is restored when p2 has written it. Otherwise the
+block had not reached p2, so the history and the return stack do not
+include it yet and need no repair. For example, if entry 7 fails when fetch reads it from offset 0, the
 squash is at (7, 0), entry 7 is dropped, and the next block is allocated
 into entry 7 at the next address of entry 6.
 
