@@ -19,7 +19,7 @@ cover: smtbmc yices
 bmc: abc bmc3
 
 [script]
-read_slang -G DEPTH=4 --top lth_ftq lth_pkg.sv lth_ftq_pkg.sv lth_regfile_1r1w.sv lth_ftq_meta_store.sv lth_ftq_errors.sv lth_ftq.sv lth_ftq_ref.sv lth_ftq_token.sv lth_ftq_proof.sv
+read_slang -G DEPTH=4 --top lth_ftq lth_pkg.sv lth_ftq_pkg.sv lth_regfile_1r1w.sv lth_ftq_meta_store.sv lth_ftq_errors.sv lth_ftq_continue.sv lth_ftq.sv lth_ftq_ref.sv lth_ftq_token.sv lth_ftq_proof.sv
 prep -top lth_ftq
 # The harness watches every signal it needs, so logic that only feeds the
 # output ports is dropped to keep the solver's problem small
@@ -32,6 +32,7 @@ opt_clean
 ../../rtl/lib/lth_regfile_1r1w.sv
 ../../rtl/ftq/lth_ftq_meta_store.sv
 ../../rtl/ftq/lth_ftq_errors.sv
+../../rtl/ftq/lth_ftq_continue.sv
 ../../rtl/ftq/lth_ftq.sv
 lth_ftq_ref.sv
 lth_ftq_token.sv

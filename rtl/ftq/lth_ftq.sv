@@ -89,9 +89,6 @@ module lth_ftq
   localparam int unsigned META_SLICE_W = FTQ_META_SLICE_W;
   localparam int unsigned META_SLICES = (META_W + META_SLICE_W - 1) / META_SLICE_W;
   localparam int unsigned CKPT_SLICES = (CKPT_W + META_SLICE_W - 1) / META_SLICE_W;
-  // Blocks handed to fetch within the reach of an extension by p2, p3 or
-  // predecode
-  localparam int unsigned FIRED_HISTORY = 8;
 
   // Queue pointer with a wrap bit above the index
   typedef logic [IDX_W:0] ptr_t;
@@ -253,24 +250,13 @@ module lth_ftq
   // Address at which fetch continues at the fetch pointer
   logic [VA_W-1:0] continue_va_q;
   logic continue_known_q;
-  logic [VA_W-1:0] continue_va_next;
-  logic continue_known_next;
+  ptr_t move_ptr;
   logic [IDX_W-1:0] move_idx;
   logic [BLOCK_OFFSET_W-1:0] move_offset;
-  ptr_t move_ptr;
-  logic move_back;
   logic move_start_fail;
-  logic move_start_known;
   logic move_scrub;
   logic [VA_W-1:0] move_start;
   lth_exc_e move_exc;
-
-  // Start addresses of the last blocks handed to fetch, a second copy for a
-  // move back into one of them
-  logic [FIRED_HISTORY-1:0] fired_valid_q;
-  ptr_t fired_ptr_q[FIRED_HISTORY];
-  logic [VA_W-1:0] fired_start_q[FIRED_HISTORY];
-  lth_exc_e fired_exc_q[FIRED_HISTORY];
 
   // Injection
   logic inject_addr_arm;
@@ -435,9 +421,7 @@ module lth_ftq
   assign release_idx = release_q[IDX_W-1:0];
   assign ftq_recovery_head = from_ptr(head_q);
 
-  // Continue address. It follows the fetch pointer: a block handed to fetch
-  // gives its next address, a restart its target, and a move back into a held
-  // entry that entry's start plus the offset, trusted only if the start passes.
+  // Continue address and the copy of the start of recent fetches
   assign move_ptr = recovery_ftq_rewind_valid ? rewind_ptr : cut_ptr;
   assign move_idx = move_ptr[IDX_W-1:0];
   assign move_offset = recovery_ftq_rewind_valid ? rewind_offset : cut_offset;
@@ -445,103 +429,36 @@ module lth_ftq
       start_q[move_idx], exc_q[move_idx]
   );
 
-  // A failing start is replaced by the copy kept when the block was fetched,
-  // and the entry is rewritten with it, so fetch can go on from the move
-  always_comb begin
-    move_start = start_q[move_idx];
-    move_exc = exc_q[move_idx];
-    move_start_known = !move_start_fail;
-    for (int h = 0; h < FIRED_HISTORY; h++) begin
-      if (move_start_fail && fired_valid_q[h] && (fired_ptr_q[h] == move_ptr)) begin
-        move_start = fired_start_q[h];
-        move_exc = fired_exc_q[h];
-        move_start_known = 1'b1;
-      end
-    end
-  end
-
-  assign move_back = recovery_ftq_rewind_valid ? (rewind_age < tail_cut_age) :
-      (fetch_past_cut && cut_extend);
-  assign move_scrub = move_back && move_start_fail && move_start_known;
-
-  always_comb begin
-    continue_va_next = continue_va_q;
-    continue_known_next = continue_known_q;
-    if (recovery_ftq_rewind_valid) begin
-      if (rewind_age >= tail_cut_age) begin
-        if (fetch_past_cut) begin
-          continue_va_next = recovery_ftq_restart_va;
-          continue_known_next = 1'b1;
-        end
-      end else begin
-        continue_va_next = move_start + VA_W'(move_offset);
-        continue_known_next = move_start_known;
-      end
-    end else if (fetch_past_cut) begin
-      if (cut_extend) begin
-        continue_va_next = move_start + VA_W'(move_offset);
-        continue_known_next = move_start_known;
-      end else begin
-        continue_va_next = recovery_ftq_restart_va;
-        continue_known_next = 1'b1;
-      end
-    end else if (recovery_ftq_cut_valid && !cut_live && (fetch_age == tail_age)) begin
-      // A restart that cuts nothing, into an empty fetch queue
-      continue_va_next = recovery_ftq_restart_va;
-      continue_known_next = 1'b1;
-    end
-    if (fetch_fire) begin
-      continue_va_next = ftq_icache_req_f0.pred.next_va;
-      continue_known_next = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      continue_known_q <= 1'b0;
-    end else begin
-      continue_known_q <= continue_known_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    continue_va_q <= continue_va_next;
-  end
-
-  // Fetch history. A cut forgets the blocks it drops, whose pointers will be
-  // used again.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fired_valid_q <= '0;
-    end else begin
-      for (int h = 0; h < FIRED_HISTORY; h++) begin
-        if (cut_live && (ptr_t'(fired_ptr_q[h] - release_q) >= tail_cut_age)) begin
-          fired_valid_q[h] <= 1'b0;
-        end
-      end
-      if (fetch_fire) begin
-        fired_valid_q <= {fired_valid_q[FIRED_HISTORY-2:0], 1'b1};
-        for (int h = 1; h < FIRED_HISTORY; h++) begin
-          if (cut_live && (ptr_t'(fired_ptr_q[h-1] - release_q) >= tail_cut_age)) begin
-            fired_valid_q[h] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fetch_fire) begin
-      fired_ptr_q[0]   <= to_ptr(ftq_icache_req_f0.ptr);
-      fired_start_q[0] <= ftq_icache_req_f0.start_va;
-      fired_exc_q[0]   <= ftq_icache_req_f0.addr_exc;
-      for (int h = 1; h < FIRED_HISTORY; h++) begin
-        fired_ptr_q[h]   <= fired_ptr_q[h-1];
-        fired_start_q[h] <= fired_start_q[h-1];
-        fired_exc_q[h]   <= fired_exc_q[h-1];
-      end
-    end
-  end
+  lth_ftq_continue #(
+      .DEPTH(DEPTH)
+  ) u_continue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fetch_fire        (fetch_fire),
+      .fetch_ptr         (ftq_icache_req_f0.ptr),
+      .fetch_start       (ftq_icache_req_f0.start_va),
+      .fetch_exc         (ftq_icache_req_f0.addr_exc),
+      .fetch_next_va     (ftq_icache_req_f0.pred.next_va),
+      .rewind_valid      (recovery_ftq_rewind_valid),
+      .rewind_to_tail    (rewind_age >= tail_cut_age),
+      .fetch_past_cut    (fetch_past_cut),
+      .cut_extend        (cut_extend),
+      .restart_into_empty(recovery_ftq_cut_valid && !cut_live && (fetch_age == tail_age)),
+      .restart_va        (recovery_ftq_restart_va),
+      .move_ptr          (move_ptr),
+      .move_offset       (move_offset),
+      .stored_start      (start_q[move_idx]),
+      .stored_exc        (exc_q[move_idx]),
+      .stored_start_fail (move_start_fail),
+      .cut_live          (cut_live),
+      .release_q         (release_q),
+      .tail_cut_age      (tail_cut_age),
+      .continue_va_q     (continue_va_q),
+      .continue_known_q  (continue_known_q),
+      .move_scrub        (move_scrub),
+      .move_start        (move_start),
+      .move_exc          (move_exc)
+  );
 
   // Ready rises the cycle after reset ends
   always_ff @(posedge clk or negedge rst_n) begin

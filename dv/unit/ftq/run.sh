@@ -20,6 +20,7 @@ sources=(
   "$repo/rtl/lib/lth_regfile_1r1w.sv"
   "$repo/rtl/ftq/lth_ftq_pkg.sv"
   "$repo/rtl/ftq/lth_ftq_errors.sv"
+  "$repo/rtl/ftq/lth_ftq_continue.sv"
   "$repo/rtl/ftq/lth_ftq_meta_store.sv"
   "$repo/rtl/ftq/lth_ftq.sv"
   "$repo/rtl/ftq/lth_ftq_checker.sv"

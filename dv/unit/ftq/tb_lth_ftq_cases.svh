@@ -759,6 +759,15 @@ task automatic case_fetch_read_error(int group);
   expect_that(victim > model.head, "setup: the flip landed in the block at the fetch pointer");
   expect_that(model.addr_fails(victim) && (inject_last_group == group),
               "setup: the flip is not in the expected group");
+
+  // The queue's address ports flag the failing entry, and only it
+  step_begin();
+  uq_ftq_addr_idx_q[0] = model.ptr_of(victim).idx;
+  uq_ftq_addr_idx_q[1] = model.ptr_of(victim - 1).idx;
+  step_end();
+  expect_that(ftq_uq_addr_q[0].error && !ftq_uq_addr_q[1].error, $sformatf(
+              "address port errors %0b and %0b, expected 1 and 0", ftq_uq_addr_q[0].error,
+              ftq_uq_addr_q[1].error));
   alloc_log.delete();
   restarts_before = cover_read_restart;
 
