@@ -829,8 +829,10 @@ prediction are checked when fetch reads the entry, when the micro-op queue
 reads them to form PCs, and when the committed entry is read for its
 predictor update. The checkpoint is checked when a redirect restores it,
 and the update metadata when it is read for the update. Every FTQ error is
-recovered. A failing entry is never handed to fetch, and fetch restarts
-from the address the block before it gave. A failing checkpoint restarts
+recovered. A failing entry is never handed to fetch. Prediction restarts
+at the address the block before it gave, or, when fetch goes back into a
+block it already took, the start address is rewritten from a copy kept when
+the block was taken. A failing checkpoint restarts
 prediction with cleared history and an empty return stack, and a committed
 entry with a failing field sends no predictor update. For example, a flip
 of ``BIT`` 60 lands in the ``next_va`` of the next block allocated, and if
