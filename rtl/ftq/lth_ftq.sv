@@ -13,7 +13,10 @@ module lth_ftq
   import lth_pkg::*;
   import lth_ftq_pkg::*;
 #(
-    parameter int unsigned DEPTH = FTQ_DEPTH
+    parameter int unsigned DEPTH = FTQ_DEPTH,
+    // Blocks handed to fetch whose start is kept, enough for the reach of an
+    // extension by p2, p3 or predecode
+    parameter int unsigned FETCH_HISTORY = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -430,7 +433,8 @@ module lth_ftq
   );
 
   lth_ftq_continue #(
-      .DEPTH(DEPTH)
+      .DEPTH  (DEPTH),
+      .HISTORY(FETCH_HISTORY)
   ) u_continue (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -9,8 +9,6 @@ module lth_ftq_continue
   import lth_pkg::*;
 #(
     parameter  int unsigned DEPTH   = FTQ_DEPTH,
-    // Blocks handed to fetch within the reach of an extension by p2, p3 or
-    // predecode
     parameter  int unsigned HISTORY = 8,
     localparam int unsigned IDX_W   = $clog2(DEPTH)
 ) (
