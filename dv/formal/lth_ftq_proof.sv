@@ -44,8 +44,7 @@ module lth_ftq_proof
     input logic fetch_read_fail,
     input logic update_valid_q,
     input logic update_skip,
-    input logic move_back,
-    input logic move_start_fail
+    input logic move_scrub
 );
 
   localparam int unsigned WAIT_W = 4;
@@ -309,8 +308,7 @@ module lth_ftq_proof
   // solver would otherwise have to learn the parity of every held entry.
   m_parity_passes :
   assume property (@(posedge clk)
-    !(fetch_held && fetch_read_fail) && !(update_valid_q && update_skip) &&
-      !(move_back && move_start_fail));
+    !(fetch_held && fetch_read_fail) && !(update_valid_q && update_skip) && !move_scrub);
 
   m_early_once :
   assume property (@(posedge clk) !early_alloc || (early_idle && late_idle && !late_alloc));
@@ -478,6 +476,5 @@ bind lth_ftq lth_ftq_proof #(
     .fetch_read_fail            (fetch_read_fail),
     .update_valid_q             (update_valid_q),
     .update_skip                (update_skip),
-    .move_back                  (move_back),
-    .move_start_fail            (move_start_fail)
+    .move_scrub                 (move_scrub)
 );
