@@ -563,16 +563,25 @@ that history, the move takes the kept copy, rewrites the entry with it and
 reports the error, and fetch goes on with no restart. If it is not there,
 the register is marked unknown. A cut forgets the history entries it drops.
 
-A read parity restart squashes at (entry, begin offset), cuts the entry
-there with a not-taken prediction to the continue address, and restarts
-prediction at that address. The begin offset is an instruction boundary
-here, because a move that lands inside an instruction (an extension) always
-rewrites the prediction, and the start is rewritten from the history. The
-checkpoint of the entry is restored when p2 has written it. Otherwise the
-block had not reached p2, so the history and the return stack do not
-include it yet and need no repair. For example, if entry 7 fails when fetch reads it from offset 0, the
-squash is at (7, 0), entry 7 is dropped, and the next block is allocated
-into entry 7 at the next address of entry 6.
+A read parity restart squashes at (entry, begin offset). From offset 0 no
+micro-op of the entry has been delivered, so the entry is dropped and
+prediction restarts at the continue address. For example, if entry 7 fails
+when fetch reads it from offset 0, the squash is at (7, 0), entry 7 is
+dropped, and the next block is allocated into entry 7 at the next address
+of entry 6.
+
+Fetch reads an entry from inside only after a rewind or an extension, when
+its first micro-ops may already be at rename without an end-of-block mark.
+Cutting the entry there would leave it with no last micro-op, and the back
+end could never commit it. The entry therefore keeps its bytes and gets a
+not-taken guess that ends at the window end (offset 32, or 34 when fetch
+reads from 32 on), the rest of it is fetched again from the begin offset,
+and prediction restarts at start plus that end. Predecode then checks the
+rest of the block against the guess as usual. The start is trusted here,
+because a failing start found by the move was rewritten from the history or
+left the continue address unknown. The checkpoint of the entry is restored
+when p2 has written it. Otherwise the block had not reached p2, so the
+history and the return stack do not include it yet and need no repair.
 
 Recovery ranks the read parity restart below the fetch-side correction and
 above the overrides. An override whose own point is at or before the read

@@ -830,9 +830,11 @@ reads them to form PCs, and when the committed entry is read for its
 predictor update. The checkpoint is checked when a redirect restores it,
 and the update metadata when it is read for the update. Every FTQ error is
 recovered. A failing entry is never handed to fetch. Prediction restarts
-at the address the block before it gave, or, when fetch goes back into a
-block it already took, the start address is rewritten from a copy kept when
-the block was taken. A failing checkpoint restarts
+at the address the block before it gave. When fetch goes back into a block
+it already took, a failing start is rewritten from a copy kept when the
+block was taken, and a failing prediction is replaced by a not-taken guess
+to the end of the block's 32-byte window, so the block keeps the micro-ops
+already delivered and still ends with one marked end-of-block. A failing checkpoint restarts
 prediction with cleared history and an empty return stack, and a committed
 entry with a failing field sends no predictor update. For example, a flip
 of ``BIT`` 60 lands in the ``next_va`` of the next block allocated, and if

@@ -37,7 +37,7 @@ module lth_ftq
     input logic [VA_W-1:0] recovery_ftq_restart_va,
     output logic ftq_recovery_read_error_valid,
     output lth_fetch_pos_t ftq_recovery_read_error_pos,
-    output logic [VA_W-1:0] ftq_recovery_read_error_va,
+    output lth_block_pred_t ftq_recovery_read_error_pred,
 
     // Fetch address generation
     output logic ftq_fag_alloc_ready,
@@ -371,7 +371,23 @@ module lth_ftq
   assign ftq_recovery_read_error_valid = fetch_held && fetch_read_fail && continue_known_q;
   assign ftq_recovery_read_error_pos.ptr = from_ptr(fetch_q);
   assign ftq_recovery_read_error_pos.offset = begin_q;
-  assign ftq_recovery_read_error_va = continue_va_q;
+
+  // From offset 0 the entry is dropped and prediction restarts at the continue
+  // address. Part of a block already went to rename when fetch reads it from
+  // inside, so the entry must end where predecode will mark its end: it gets a
+  // not-taken guess to the window end and the rest of it is fetched again.
+  always_comb begin
+    ftq_recovery_read_error_pred.end_offset = '0;
+    ftq_recovery_read_error_pred.taken = 1'b0;
+    ftq_recovery_read_error_pred.br_type = BR_NONE;
+    ftq_recovery_read_error_pred.next_va = continue_va_q;
+    if (begin_q != '0) begin
+      ftq_recovery_read_error_pred.end_offset = (begin_q >= BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES)) ?
+          BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES + 2) : BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES);
+      ftq_recovery_read_error_pred.next_va = continue_va_q +
+          VA_W'(ftq_recovery_read_error_pred.end_offset - begin_q);
+    end
+  end
 
   assign ftq_icache_req_valid_f0 = (fetch_held && !fetch_read_fail) || fetch_bypass;
   assign fetch_fire = ftq_icache_req_valid_f0 && icache_ftq_req_ready_f0;

@@ -33,7 +33,7 @@ module lth_recovery
     input lth_fetch_fix_t fag_recovery_override,
     input logic ftq_recovery_read_error_valid,
     input lth_fetch_pos_t ftq_recovery_read_error_pos,
-    input logic [VA_W-1:0] ftq_recovery_read_error_va,
+    input lth_block_pred_t ftq_recovery_read_error_pred,
 
     // Broadcasts
     output lth_ctx_t recovery_all_ctx,
@@ -115,7 +115,6 @@ module lth_recovery
   logic ftq_covered;
   logic ftq_alive;
   logic take_ftq;
-  lth_block_pred_t ftq_pred;
 
   // Handshakes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -196,13 +195,6 @@ module lth_recovery
   assign take_ftq = !take_be && !take_uq && !take_fix && ftq_alive;
   assign take_override = !take_be && !take_fix && !take_ftq && fag_recovery_override_valid;
 
-  // The failing entry keeps the bytes before the read point and falls through
-  // to the continue address
-  assign ftq_pred.end_offset = ftq_recovery_read_error_pos.offset;
-  assign ftq_pred.taken = 1'b0;
-  assign ftq_pred.br_type = BR_NONE;
-  assign ftq_pred.next_va = ftq_recovery_read_error_va;
-
   assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : fag_recovery_override.pred;
   assign correction_pos = take_fix ? fix_pos : override_pos;
 
@@ -279,8 +271,8 @@ module lth_recovery
       squash_q.pos <= ftq_recovery_read_error_pos;
       squash_q.delivery_only <= 1'b0;
       cut_pos_q <= ftq_recovery_read_error_pos;
-      cut_pred_q <= ftq_pred;
-      restart_va_q <= va_extend(ftq_recovery_read_error_va, ctx_mode(ctx_q));
+      cut_pred_q <= ftq_recovery_read_error_pred;
+      restart_va_q <= va_extend(ftq_recovery_read_error_pred.next_va, ctx_mode(ctx_q));
     end
   end
 

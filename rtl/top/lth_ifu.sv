@@ -209,7 +209,7 @@ module lth_ifu
   // FTQ read parity restart and FTQ errors
   logic ftq_recovery_read_error_valid;
   lth_fetch_pos_t ftq_recovery_read_error_pos;
-  logic [VA_W-1:0] ftq_recovery_read_error_va;
+  lth_block_pred_t ftq_recovery_read_error_pred;
   logic ftq_ras_err_valid;
   lth_err_report_t ftq_ras_err;
   logic ftq_ras_inject_done;
@@ -231,7 +231,7 @@ module lth_ifu
       .fag_recovery_override          (fag_recovery_override),
       .ftq_recovery_read_error_valid  (ftq_recovery_read_error_valid),
       .ftq_recovery_read_error_pos    (ftq_recovery_read_error_pos),
-      .ftq_recovery_read_error_va     (ftq_recovery_read_error_va),
+      .ftq_recovery_read_error_pred   (ftq_recovery_read_error_pred),
       .recovery_all_ctx               (recovery_all_ctx),
       .recovery_all_squash_valid      (recovery_all_squash_valid),
       .recovery_all_squash            (recovery_all_squash),
@@ -347,7 +347,7 @@ module lth_ifu
       .recovery_ftq_restart_va       (recovery_fag_restart_va[VA_W-1:0]),
       .ftq_recovery_read_error_valid (ftq_recovery_read_error_valid),
       .ftq_recovery_read_error_pos   (ftq_recovery_read_error_pos),
-      .ftq_recovery_read_error_va    (ftq_recovery_read_error_va),
+      .ftq_recovery_read_error_pred  (ftq_recovery_read_error_pred),
       .ftq_fag_alloc_ready           (ftq_fag_alloc_ready),
       .ftq_fag_alloc_ptr             (ftq_fag_alloc_ptr),
       .fag_ftq_alloc_valid_p0        (fag_ftq_alloc_valid_p0),

@@ -52,11 +52,12 @@ package ftq_ref_pkg;
     bit corr_valid;
     bit corr_is_fix;
     model_correction_t corr;
-    // FTQ read parity restart: squash at (seq, offset), restart at va
+    // FTQ read parity restart: squash at (seq, offset), the entry's new
+    // prediction, whose next address is the restart address
     bit ftq_valid;
     int ftq_seq;
     int ftq_offset;
-    logic [VA_W-1:0] ftq_va;
+    lth_block_pred_t ftq_pred;
     // The checkpoint read in the arbitration cycle had been written, and
     // what the read returns
     bit restore;
@@ -88,7 +89,7 @@ package ftq_ref_pkg;
     act.ftq_valid = 0;
     act.ftq_seq = 0;
     act.ftq_offset = 0;
-    act.ftq_va = '0;
+    act.ftq_pred = '0;
     act.restore = 0;
     act.restore_fail = 0;
     act.restore_ckpt = '0;
@@ -329,11 +330,8 @@ package ftq_ref_pkg;
         lth_block_pred_t pred;
         cut_now = '{1, act.ftq_seq, act.ftq_offset, 0};
         squash_now = cut_now;
-        restart_va_now = act.ftq_va;
-        pred.end_offset = BLOCK_OFFSET_W'(act.ftq_offset);
-        pred.taken = 1'b0;
-        pred.br_type = BR_NONE;
-        pred.next_va = act.ftq_va;
+        pred = act.ftq_pred;
+        restart_va_now = pred.next_va;
         if (!held(act.ftq_seq)) begin
           fail($sformatf("model: read restart of entry %0d that is not held", act.ftq_seq));
         end else begin
@@ -343,9 +341,9 @@ package ftq_ref_pkg;
               (act.ftq_offset <= int'(ent[act.ftq_seq].mispredict_offset))) begin
             ent[act.ftq_seq].mispredict = 0;
           end
-          cut(act.ftq_seq, act.ftq_offset, 0);
+          cut(act.ftq_seq, act.ftq_offset, int'(pred.end_offset) > act.ftq_offset);
         end
-        gen_pc = va_extend(act.ftq_va, mode());
+        gen_pc = va_extend(pred.next_va, mode());
         gen_running = 1;
         restart_now = 1;
       end
@@ -455,7 +453,7 @@ package ftq_ref_pkg;
     function void arbitrate(bit be_valid, lth_redirect_t be, bit uq_valid, lth_fetch_pos_t uq_pos,
                             int uq_seq, bit fix_valid, lth_fetch_fix_t fix, int fix_seq,
                             bit ovr_valid, lth_fetch_fix_t ovr, int ovr_seq, bit ftq_valid = 0,
-                            int ftq_seq = 0, int ftq_offset = 0, logic [VA_W-1:0] ftq_va = '0,
+                            int ftq_seq = 0, int ftq_offset = 0, lth_block_pred_t ftq_pred = '0,
                             int cycle = 0);
       bit uq_alive;
       bit fix_alive;
@@ -498,7 +496,7 @@ package ftq_ref_pkg;
           act.ftq_valid = 1;
           act.ftq_seq = ftq_seq;
           act.ftq_offset = ftq_offset;
-          act.ftq_va = ftq_va;
+          act.ftq_pred = ftq_pred;
         end else if (ovr_valid) begin
           act.corr_valid = 1;
           act.corr_is_fix = 0;

@@ -131,7 +131,7 @@ module tb_lth_ftq;
   logic ftq_fag_restore_error;
   logic ftq_recovery_read_error_valid;
   lth_fetch_pos_t ftq_recovery_read_error_pos;
-  logic [VA_W-1:0] ftq_recovery_read_error_va;
+  lth_block_pred_t ftq_recovery_read_error_pred;
   logic ftq_ras_inject_done;
   logic ftq_ras_err_valid;
   lth_err_report_t ftq_ras_err;
@@ -153,7 +153,7 @@ module tb_lth_ftq;
       .fag_recovery_override          (fag_recovery_override),
       .ftq_recovery_read_error_valid  (ftq_recovery_read_error_valid),
       .ftq_recovery_read_error_pos    (ftq_recovery_read_error_pos),
-      .ftq_recovery_read_error_va     (ftq_recovery_read_error_va),
+      .ftq_recovery_read_error_pred   (ftq_recovery_read_error_pred),
       .recovery_all_ctx               (recovery_all_ctx),
       .recovery_all_squash_valid      (recovery_all_squash_valid),
       .recovery_all_squash            (recovery_all_squash),
@@ -196,7 +196,7 @@ module tb_lth_ftq;
       .recovery_ftq_restart_va       (recovery_fag_restart_va[VA_W-1:0]),
       .ftq_recovery_read_error_valid (ftq_recovery_read_error_valid),
       .ftq_recovery_read_error_pos   (ftq_recovery_read_error_pos),
-      .ftq_recovery_read_error_va    (ftq_recovery_read_error_va),
+      .ftq_recovery_read_error_pred  (ftq_recovery_read_error_pred),
       .ftq_fag_alloc_ready           (ftq_fag_alloc_ready),
       .ftq_fag_alloc_ptr             (ftq_fag_alloc_ptr),
       .fag_ftq_alloc_valid_p0        (fag_ftq_alloc_valid_p0),
@@ -1330,9 +1330,24 @@ module tb_lth_ftq;
         model.fail($sformatf("read restart %0h, expected entry %0d offset %0d failing %0b",
                              ftq_recovery_read_error_pos, model.fetch_seq, model.fetch_begin,
                              model.addr_fails(model.fetch_seq)));
-      end else if (!model.continue_known || (ftq_recovery_read_error_va != model.continue_va)) begin
-        model.fail($sformatf("read restart address %0h, expected %0h (known %0b)",
-                             ftq_recovery_read_error_va, model.continue_va, model.continue_known));
+      end else begin
+        // From offset 0 the entry goes and prediction restarts at the
+        // continue address. From inside, the entry gets a not-taken guess to
+        // the window end (or 2 past it) and the rest is fetched again.
+        lth_block_pred_t exp_pred;
+        exp_pred.end_offset = '0;
+        exp_pred.taken = 1'b0;
+        exp_pred.br_type = BR_NONE;
+        exp_pred.next_va = model.continue_va;
+        if (model.fetch_begin != 0) begin
+          exp_pred.end_offset = BLOCK_OFFSET_W'((model.fetch_begin >= BLOCK_WINDOW_BYTES) ?
+                                                BLOCK_WINDOW_BYTES + 2 : BLOCK_WINDOW_BYTES);
+          exp_pred.next_va = model.ent[model.fetch_seq].start_va + VA_W'(exp_pred.end_offset);
+        end
+        if (!model.continue_known || (ftq_recovery_read_error_pred != exp_pred)) begin
+          model.fail($sformatf("read restart prediction %0h, expected %0h (known %0b)",
+                               ftq_recovery_read_error_pred, exp_pred, model.continue_known));
+        end
       end
     end else if (model.addr_fails(model.fetch_seq) && model.continue_known &&
                  (model.fetch_seq != alloc_seq_now) && !model.squash_now.valid &&
@@ -1400,7 +1415,7 @@ module tb_lth_ftq;
                     uq_recovery_restart_pos, uq_seq, predecode_recovery_fix_valid_f4,
                     predecode_recovery_fix_f4, fix_seq, ovr_valid, ovr, ovr_seq,
                     ftq_recovery_read_error_valid, read_error_seq,
-                    int'(ftq_recovery_read_error_pos.offset), ftq_recovery_read_error_va, cycle);
+                    int'(ftq_recovery_read_error_pos.offset), ftq_recovery_read_error_pred, cycle);
     if (be_ifu_redirect_valid && !ifu_be_redirect_ready) begin
       redirect_hold = 1;
       held_redirect = be_ifu_redirect;

@@ -797,9 +797,10 @@ task automatic case_fetch_read_error(int group);
 endtask
 
 // A flip in the prediction of a block handed to fetch straight from p0.
-// A queue restart in that block makes fetch read it again from offset 12:
-// the entry is cut there and falls through to start + 12, where prediction
-// restarts.
+// A queue restart in that block makes fetch read it again from offset 12,
+// after its first micro-ops went to rename. The entry keeps them, takes a
+// not-taken guess to the window end, is fetched again from 12, and
+// prediction restarts at start + 32.
 task automatic case_fetch_read_error_mid_block();
   logic [XLEN-1:0] start;
   logic [VA_W-1:0] victim_start;
@@ -824,6 +825,7 @@ task automatic case_fetch_read_error_mid_block();
   victim_start = model.ent[victim].start_va;
   expect_that(model.fetch_seq > victim, "setup: the failing block was not handed to fetch");
   alloc_log.delete();
+  fetch_log.delete();
   restarts_before = cover_read_restart;
 
   step_begin();
@@ -844,10 +846,19 @@ task automatic case_fetch_read_error_mid_block();
   expect_that(cover_read_restart == restarts_before + 1, $sformatf(
               "%0d read restarts, expected one", cover_read_restart - restarts_before));
   expect_that(refilled && (alloc_log[0].seq == victim + 1) &&
-              (alloc_log[0].start_va == victim_start + VA_W'(12)),
-              "prediction did not restart at start + 12 behind the failing entry");
-  expect_that(model.held(victim) && (model.ent[victim].pred.end_offset == 12) &&
-              !model.ent[victim].pred_fail, "the failing entry was not cut at 12");
+              (alloc_log[0].start_va == victim_start + VA_W'(BLOCK_WINDOW_BYTES)),
+              "prediction did not restart at start + 32 behind the failing entry");
+  expect_that(model.held(victim) &&
+              (model.ent[victim].pred.end_offset == BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES)) &&
+              !model.ent[victim].pred_fail, "the failing entry does not end at 32");
+  refilled = 0;
+  foreach (fetch_log[f]) begin
+    if (fetch_log[f].fired && (fetch_log[f].req.ptr == model.ptr_of(victim)) &&
+        (fetch_log[f].req.begin_offset == BLOCK_OFFSET_W'(12))) begin
+      refilled = 1;
+    end
+  end
+  expect_that(refilled, "the rest of the failing entry was not fetched again from 12");
   idle(4);
   expect_that(uid_reported(victim_uid, 1), "the error was not reported");
   case_end();
