@@ -692,10 +692,10 @@ presents at most one ``lth_err_report_t`` a cycle. The top level collects
 the reports into one vector indexed by class and hands it to
 ``lth_ras_regs``, together with each unit's injection done pulse and the
 poisoned-fill and dropped-update pulses. The bank applies a report in the
-cycle it arrives. The FTQ does not check parity yet, and it and the units
-that are not built keep their slots at zero. The micro-op queue reports a
-stored-word error once per discard, with the slot of the oldest failing
-lane, and leaves errors in the FTQ fields it reads to the FTQ.
+cycle it arrives. The micro-op cache is not connected, and its slots stay
+at zero. The micro-op queue reports a stored-word error once per discard,
+with the slot of the oldest failing lane, and leaves errors in the FTQ
+fields it reads to the FTQ.
 
 The register bank is small and flat. Each class has a record (valid,
 overflow, corrected, location) and a 16-bit corrected-error counter, and
@@ -827,6 +827,109 @@ being the set).
    * - ``u_arrays.valid_q[set][w]``
      - Valid bit of way ``w`` (a flop array)
 
+FTQ recovery
+------------
+
+Every FTQ entry keeps its start address and fault code (``start_q``,
+``exc_q``) and its prediction (``pred_q``) in flops, each group with its own
+even-parity bit. Allocation at p0 writes both groups. A cut that carries a
+prediction (a mispredict, a fetch-side correction or an override, which is
+how the p2 and p3 answers reach the entry) replaces the prediction and its
+parity. A cut without one only moves the end, and we update the parity bit
+from the old and new end alone, so an error already in the other prediction
+bits stays visible. The checkpoint and the update metadata sit in their own
+register files with a parity bit per 45-bit slice, written at p2 and p3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - Read
+     - Groups checked
+     - Action on an error
+   * - f0, the entry at the fetch pointer
+     - start, prediction
+     - The entry is not handed to fetch. The FTQ raises a read parity
+       restart at (entry, begin offset) with the continue address.
+   * - Micro-op queue output stage, six ports
+     - start, prediction
+     - ``error`` is set in that port's ``lth_ftq_addr_t`` in the same cycle.
+       The queue cuts the block at its next undelivered instruction and
+       restarts prediction from the PC it keeps.
+   * - Checkpoint restore on a redirect
+     - checkpoint
+     - ``ftq_fag_restore_error`` goes with the checkpoint, and ``lth_bpu``
+       clears the history and empties the return stack.
+   * - Update read after commit
+     - start, prediction, metadata
+     - The predictor update of that entry is not sent.
+
+A block handed to fetch in the cycle it is allocated comes straight from
+p0 and is not read, so it needs no check there. The checkpoint and metadata
+of an entry are checked only once p2 or p3 has written them. A fault block
+never gets them, so a restore of one is not passed on and no error is
+reported for it.
+
+The continue address (``continue_va_q``) is the address of the first byte at
+the fetch pointer, as the block before it said. Each block handed to fetch
+loads its own next address, and a restart loads the restart address. When a
+rewind or an extension moves fetch back into a held entry, the register
+loads that entry's start plus the offset. A block handed to fetch straight
+from p0 was never read, so a flip in its stored start can first show up at
+such a move. We therefore keep the start and fault code of the last 8
+blocks handed to fetch (``fired_start_q``), which covers the reach of a p2,
+p3 or predecode extension. If the entry's start fails and the entry is in
+that history, the move takes the kept copy, rewrites the entry with it and
+reports the error, and fetch goes on with no restart. If it is not there,
+the register is marked unknown. A cut forgets the history entries it drops.
+
+A read parity restart squashes at (entry, begin offset). From offset 0 no
+micro-op of the entry has been delivered, so the entry is dropped and
+prediction restarts at the continue address. For example, if entry 7 fails
+when fetch reads it from offset 0, the squash is at (7, 0), entry 7 is
+dropped, and the next block is allocated into entry 7 at the next address
+of entry 6.
+
+Fetch reads an entry from inside only after a rewind or an extension, when
+its first micro-ops may already be at rename without an end-of-block mark.
+Cutting the entry there would leave it with no last micro-op, and the back
+end could never commit it. The entry therefore keeps its bytes and gets a
+not-taken guess that ends at the window end (offset 32, or 34 when fetch
+reads from 32 on), the rest of it is fetched again from the begin offset,
+and prediction restarts at start plus that end. Predecode then checks the
+rest of the block against the guess as usual. The start is trusted here,
+because a failing start found by the move was rewritten from the history or
+left the continue address unknown. The checkpoint of the entry is restored
+when p2 has written it. Otherwise the block had not reached p2, so the
+history and the return stack do not include it yet and need no repair.
+
+Recovery ranks the read parity restart below the fetch-side correction and
+above the overrides. An override whose own point is at or before the read
+error's point squashes the failing entry too, so it wins and the read error
+is dropped. The FTQ raises the restart again in every cycle in which the
+entry is presented and not yet squashed, so a restart that loses to an older
+source is not lost.
+
+The FTQ reports on its ``ARRAY_FTQ`` slot one cycle after the detection, at
+most one report a cycle and one per entry between its allocation and its
+reuse. When several reads fail in one cycle, the update read wins, then the
+restore, then f0, then the queue ports in port order. Injection follows the
+register bank protocol. The FTQ takes one flip for each rising edge of
+``arm`` with its class and flips either the next address word or the next
+checkpoint and metadata word, as ``BIT`` selects, and both register files
+take a checkpoint flip so that the two copies stay equal.
+
+Testbenches can flip stored FTQ bits directly. Inside ``lth_ifu``,
+``u_ftq.backdoor_flip(row, bit)`` flips bit ``bit`` (0 to 109, numbered as
+the injection's address word) of entry ``row``. The checkpoint and metadata
+word sits in ``u_ftq.u_meta_store.g_slice[S].u_regfile`` (S from 0 to 10)
+and its checkpoint copy in ``u_ftq.u_ckpt_store.g_slice[S].u_regfile`` (S
+from 0 to 3). The register-file backdoor ``backdoor_flip(row, bit)`` takes
+``bit`` from 0 to 45, where 45 is the slice's parity bit. A flip of the
+metadata copy alone is a single error too, and only the update is skipped.
+A flip in an entry that is not held has no effect, because allocation
+rewrites the address word and p2 the other.
+
 Rules for the parts not built yet
 =================================
 
@@ -841,10 +944,10 @@ These rules come from the design review and bind the planned units.
   only when the predicted end is at or before it, and on a micro-BTB miss
   the line's covered end sets the block end, so the first block after a
   redirect can still hit.
-* FTQ address parity. The start and next addresses are checked again when
-  the micro-op queue's output stage reads them. The queue side is built
-  (see Predecode, decode and the queue) and acts on ``lth_ftq_addr_t.error``,
-  which the FTQ drives low until its own check is built.
+* FTQ read at the micro-op cache lookup. When the micro-op cache is
+  connected, its u0 read of the entry takes the same start and prediction
+  check as f0, and a failing entry raises the same read parity restart
+  instead of a lookup.
 
 Prediction units
 ================

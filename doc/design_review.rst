@@ -210,12 +210,14 @@ Second reading
      - Check the start and next addresses at dequeue, keep the PC of the
        next undelivered instruction at the output, and on an error cut the
        entry there and restart prediction from that PC.
-     - Queue half: queue unit test, FTQ error flags on the address table
-       read at the output, the micro-op withheld, the request with the
-       PC after the last micro-op taken, and back-end redirects that move
-       that PC to their target. Recovery unit test: the request cuts the
-       entry, predicts from that PC and drops an override of the same
-       cycle. The FTQ's flag is not built yet.
+     - Both halves are built. FTQ half: the start and prediction of every
+       address port are checked and ``error`` is set in the same cycle (FTQ
+       unit test, random injections against the model). Queue half: queue
+       unit test, FTQ error flags on the address table read at the output,
+       the micro-op withheld, the request with the PC after the last
+       micro-op taken, and back-end redirects that move that PC to their
+       target. Recovery unit test: the request cuts the entry, predicts
+       from that PC and drops an override of the same cycle.
    * - S4
      - An exception in the middle of a block cuts the entry after
        instructions that already committed, so the back end has no event

@@ -4,10 +4,10 @@
 // winner is registered. In the next cycle its squash point goes to every
 // stage, the FTQ cuts or rewinds, and prediction restarts. The sources, oldest
 // first, are the back-end redirect, the micro-op queue restart, the predecode
-// fix and the predictor override. The queue's FTQ error request ranks with
-// the queue restart and is handled like a refetch from the back end. A source
-// whose own position is already squashed, by the squash in effect or by an
-// older source, is dropped.
+// fix, the FTQ read parity restart and the predictor override. The queue's
+// FTQ error request ranks with the queue restart and is handled like a
+// refetch from the back end. A source whose own position is already squashed,
+// by the squash in effect or by an older source, is dropped.
 module lth_recovery
   import lth_pkg::*;
 (
@@ -35,6 +35,9 @@ module lth_recovery
     input lth_fetch_fix_t predecode_recovery_fix_f4,
     input logic fag_recovery_override_valid,
     input lth_fetch_fix_t fag_recovery_override,
+    input logic ftq_recovery_read_error_valid,
+    input lth_fetch_pos_t ftq_recovery_read_error_pos,
+    input lth_block_pred_t ftq_recovery_read_error_pred,
 
     // Broadcasts
     output lth_ctx_t recovery_all_ctx,
@@ -117,6 +120,9 @@ module lth_recovery
   logic take_uq_ftq_error;
   lth_block_pred_t correction_pred;
   lth_fetch_pos_t correction_pos;
+  logic ftq_covered;
+  logic ftq_alive;
+  logic take_ftq;
 
   // Handshakes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -175,21 +181,39 @@ module lth_recovery
   assign fix_alive = predecode_recovery_fix_valid_f4 && !fix_covered;
   assign uq_ftq_error_alive = uq_recovery_ftq_error_valid && !uq_covered;
 
+  // An FTQ read error that an override in the same cycle squashes too is
+  // left to the override, which then loses nothing
+  always_comb begin
+    ftq_covered = fag_recovery_override_valid &&
+        pos_squashed(ftq_recovery_read_error_pos, override_pos);
+    if (squash_valid_q) begin
+      ftq_covered = ftq_covered || pos_squashed(ftq_recovery_read_error_pos, squash_q.pos);
+    end
+    if (cut_valid_q) begin
+      ftq_covered = ftq_covered || pos_squashed(ftq_recovery_read_error_pos, cut_pos_q);
+    end
+  end
+
+  assign ftq_alive = ftq_recovery_read_error_valid && !ftq_covered;
+
   // Arbitration. A queue restart never predicts again, so an override in the
   // same cycle still takes effect alongside it.
   assign take_be = be_valid;
   assign take_uq = !take_be && uq_alive;
   assign take_uq_ftq_error = !take_be && uq_ftq_error_alive;
   assign take_fix = !take_be && !take_uq && !take_uq_ftq_error && fix_alive;
-  assign take_override = !take_be && !take_fix && !take_uq_ftq_error && fag_recovery_override_valid;
+  assign take_ftq = !take_be && !take_uq && !take_uq_ftq_error && !take_fix && ftq_alive;
+  assign take_override = !take_be && !take_fix && !take_uq_ftq_error && !take_ftq &&
+      fag_recovery_override_valid;
 
   assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : fag_recovery_override.pred;
   assign correction_pos = take_fix ? fix_pos : override_pos;
 
   // Checkpoint read for the winner that restarts prediction from an entry
-  assign recovery_ftq_restore_valid = take_be || take_fix || take_uq_ftq_error;
+  assign recovery_ftq_restore_valid = take_be || take_fix || take_uq_ftq_error || take_ftq;
   assign recovery_ftq_restore_idx = take_be ? be_ptr.idx :
-      take_uq_ftq_error ? uq_recovery_restart_pos.ptr.idx : predecode_recovery_fix_f4.ptr.idx;
+      take_uq_ftq_error ? uq_recovery_restart_pos.ptr.idx :
+      take_ftq ? ftq_recovery_read_error_pos.ptr.idx : predecode_recovery_fix_f4.ptr.idx;
 
   // Control state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -224,6 +248,11 @@ module lth_recovery
       end
       fencei_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_FENCE_I);
       sfence_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_SFENCE_VMA);
+      if (take_ftq) begin
+        squash_valid_q <= 1'b1;
+        cut_valid_q <= 1'b1;
+        restart_valid_q <= 1'b1;
+      end
     end
   end
 
@@ -262,6 +291,13 @@ module lth_recovery
     if (take_uq) begin
       rewind_pos_q   <= uq_recovery_restart_pos;
       rewind_prior_q <= uq_recovery_restart_prior;
+    end
+    if (take_ftq) begin
+      squash_q.pos <= ftq_recovery_read_error_pos;
+      squash_q.delivery_only <= 1'b0;
+      cut_pos_q <= ftq_recovery_read_error_pos;
+      cut_pred_q <= ftq_recovery_read_error_pred;
+      restart_va_q <= va_extend(ftq_recovery_read_error_pred.next_va, ctx_mode(ctx_q));
     end
   end
 

@@ -220,6 +220,14 @@ module lth_ifu
   logic ftq_predecode_cut_fetched;
   logic recovery_predecode_cut_valid;
 
+  // FTQ read parity restart and FTQ errors
+  logic ftq_recovery_read_error_valid;
+  lth_fetch_pos_t ftq_recovery_read_error_pos;
+  lth_block_pred_t ftq_recovery_read_error_pred;
+  logic ftq_ras_err_valid;
+  lth_err_report_t ftq_ras_err;
+  logic ftq_ras_inject_done;
+
   lth_recovery u_recovery (
       .clk                            (clk),
       .rst_n                          (rst_sync_n),
@@ -238,6 +246,9 @@ module lth_ifu
       .predecode_recovery_fix_f4      (predecode_recovery_fix_f4),
       .fag_recovery_override_valid    (fag_recovery_override_valid),
       .fag_recovery_override          (fag_recovery_override),
+      .ftq_recovery_read_error_valid  (ftq_recovery_read_error_valid),
+      .ftq_recovery_read_error_pos    (ftq_recovery_read_error_pos),
+      .ftq_recovery_read_error_pred   (ftq_recovery_read_error_pred),
       .recovery_all_ctx               (recovery_all_ctx),
       .recovery_all_squash_valid      (recovery_all_squash_valid),
       .recovery_all_squash            (recovery_all_squash),
@@ -353,6 +364,10 @@ module lth_ifu
       .recovery_ftq_mispredict_offset(recovery_ftq_mispredict_offset),
       .recovery_ftq_rewind_valid     (recovery_ftq_rewind_valid),
       .recovery_ftq_rewind_pos       (recovery_ftq_rewind_pos),
+      .recovery_ftq_restart_va       (recovery_fag_restart_va[VA_W-1:0]),
+      .ftq_recovery_read_error_valid (ftq_recovery_read_error_valid),
+      .ftq_recovery_read_error_pos   (ftq_recovery_read_error_pos),
+      .ftq_recovery_read_error_pred  (ftq_recovery_read_error_pred),
       .ftq_fag_alloc_ready           (ftq_fag_alloc_ready),
       .ftq_fag_alloc_ptr             (ftq_fag_alloc_ptr),
       .fag_ftq_alloc_valid_p0        (fag_ftq_alloc_valid_p0),
@@ -377,7 +392,10 @@ module lth_ifu
       .ftq_uq_fault_pc               (ftq_uq_fault_pc),
       .ftq_pred_update_valid         (ftq_pred_update_valid),
       .ftq_pred_update               (ftq_pred_update),
-      .ras_ftq_inject                (ras_all_inject)
+      .ras_ftq_inject                (ras_all_inject),
+      .ftq_ras_inject_done           (ftq_ras_inject_done),
+      .ftq_ras_err_valid             (ftq_ras_err_valid),
+      .ftq_ras_err                   (ftq_ras_err)
   );
 
   lth_itlb u_itlb (
@@ -534,10 +552,9 @@ module lth_ifu
   assign ras_ittage_inject = ras_all_inject;
   assign ras_rstack_inject = ras_all_inject;
 
-  // Error reports and injection completions by array class. The FTQ stores
-  // parity but does not check it or report its injections yet, and the
-  // micro-op cache is not in the design, so their slots stay quiet and
-  // software cancels an injection armed for them.
+  // Error reports and injection completions by array class. The micro-op
+  // cache is not in the design, so its slots stay quiet and software cancels
+  // an injection armed for it.
   always_comb begin
     all_ras_err_valid = '0;
     all_ras_err = '0;
@@ -572,6 +589,9 @@ module lth_ifu
     all_ras_err_valid[ARRAY_IC_DATA] = icache_ras_data_err_valid;
     all_ras_err[ARRAY_IC_DATA] = icache_ras_data_err;
     all_ras_inject_done[ARRAY_IC_DATA] = icache_ras_data_inject_done;
+    all_ras_err_valid[ARRAY_FTQ] = ftq_ras_err_valid;
+    all_ras_err[ARRAY_FTQ] = ftq_ras_err;
+    all_ras_inject_done[ARRAY_FTQ] = ftq_ras_inject_done;
   end
 
   lth_ras_regs u_ras_regs (

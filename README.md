@@ -59,10 +59,15 @@ the I-cache path and the decoder.
   that change nothing and drops only droppable ones.
 - 32-entry fetch target queue with fetch, prefetch and commit pointers,
   checkpoints and update metadata in 1R1W RAMs, rewind at (entry, offset),
-  truncation by redirect cause.
+  truncation by redirect cause, and parity on the start address and
+  prediction checked at every read. A failing entry is never fetched and is
+  restarted from the previous block's next address, a failing checkpoint
+  restores cleared history, a failing entry sends no update, and every
+  error is reported under `ARRAY_FTQ`.
 - Recovery control: every back-end cause (mispredict, exception or
   interrupt, refetch, fence.i, SFENCE.VMA), fetch-side corrections, the
-  queue restart and override paths, the fetch context, in-order commit.
+  queue restart, the FTQ read parity restart and the override paths, the
+  fetch context, in-order commit.
 - 48-entry ITLB for Bare, Sv39 and Sv48 with 4 KiB to 512 GiB pages, Bare
   identity entries tagged M or S/U, SFENCE.VMA by the RISC-V rules, one
   outstanding L2 TLB walk, a prefetch lookup port, and parity checked on
@@ -178,13 +183,6 @@ committed traces).
   corner on its own (`make synth-uop_cache`), on paths from the squash input
   to the injection-done output, the correction output and the data-array
   address.
-- Not built yet: parity checking and recovery in the I-cache and FTQ.
-  Their error records stay empty.
-- The I-cache and FTQ do not report injection done, so an injection armed
-  for their classes flips one word but `ARM` stays set until software
-  clears it. The FTQ takes a new flip in every cycle that
-  `arm` is high, so an injection armed for `ARRAY_FTQ` flips every
-  metadata word written until it is cancelled.
 - An FTQ-field error that the micro-op queue finds after earlier micro-ops
   of the same entry were offered to rename cuts the entry there and
   predicts again from the next PC. The entry's delivered micro-ops then end
@@ -192,10 +190,16 @@ committed traces).
   testbench's back-end model) does not accept. An injected flip lands on an
   FTQ word written before the entry's first micro-op is read, so only an
   upset (or a backdoor flip) while the entry is being delivered gets here.
-  The FTQ does not drive its error flag yet, so only the queue's unit test
-  reaches this path.
-- Micro-op queue errors have no top-level test in the list and their
-  recovery time is not measured.
+- An FTQ entry whose start address fails its check when a rewind or an
+  extension moves fetch back into it, and which is not among the last 8
+  blocks handed to fetch, leaves no trusted restart address. The entry is
+  held back from fetch and reported, and fetch waits there. A single
+  injected flip needs a block that went to fetch straight from p0 and was
+  rewound into, or extended, more than 8 fetches later.
+- The clear of history and return stack on a failing FTQ checkpoint is
+  checked in the FTQ unit test only up to the flagged restore.
+- The FTQ presents one error report a cycle. When two entries fail in one
+  cycle the second is reported only if a later read finds it again.
 - An ITLB error is found only by a fetch lookup that matches the failing
   entry's stored tag. A flip that changes the tag leaves an entry that no
   lookup uses and that is never reported, until it is replaced or removed
