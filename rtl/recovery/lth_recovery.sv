@@ -4,8 +4,10 @@
 // winner is registered. In the next cycle its squash point goes to every
 // stage, the FTQ cuts or rewinds, and prediction restarts. The sources, oldest
 // first, are the back-end redirect, the micro-op queue restart, the predecode
-// fix and the predictor override. A source whose own position is already
-// squashed, by the squash in effect or by an older source, is dropped.
+// fix, the FTQ read parity restart and the predictor override. The queue's
+// FTQ error request ranks with the queue restart and is handled like a
+// refetch from the back end. A source whose own position is already squashed,
+// by the squash in effect or by an older source, is dropped.
 module lth_recovery
   import lth_pkg::*;
 (
@@ -26,10 +28,16 @@ module lth_recovery
     // Other sources
     input logic uq_recovery_restart_valid,
     input lth_fetch_pos_t uq_recovery_restart_pos,
+    input lth_block_prior_t uq_recovery_restart_prior,
+    input logic uq_recovery_ftq_error_valid,
+    input logic [XLEN-1:0] uq_recovery_ftq_error_pc,
     input logic predecode_recovery_fix_valid_f4,
     input lth_fetch_fix_t predecode_recovery_fix_f4,
     input logic fag_recovery_override_valid,
     input lth_fetch_fix_t fag_recovery_override,
+    input logic ftq_recovery_read_error_valid,
+    input lth_fetch_pos_t ftq_recovery_read_error_pos,
+    input lth_block_pred_t ftq_recovery_read_error_pred,
 
     // Broadcasts
     output lth_ctx_t recovery_all_ctx,
@@ -52,6 +60,7 @@ module lth_recovery
     output logic [BLOCK_OFFSET_W-1:0] recovery_ftq_mispredict_offset,
     output logic recovery_ftq_rewind_valid,
     output lth_fetch_pos_t recovery_ftq_rewind_pos,
+    output lth_block_prior_t recovery_predecode_rewind_prior,
 
     // Fetch address generation
     output logic recovery_fag_restart_valid,
@@ -84,6 +93,7 @@ module lth_recovery
   logic [BLOCK_OFFSET_W-1:0] mispredict_offset_q;
   logic rewind_valid_q;
   lth_fetch_pos_t rewind_pos_q;
+  lth_block_prior_t rewind_prior_q;
   logic restart_valid_q;
   logic [XLEN-1:0] restart_va_q;
   logic fencei_valid_q;
@@ -106,8 +116,13 @@ module lth_recovery
   logic take_uq;
   logic take_fix;
   logic take_override;
+  logic uq_ftq_error_alive;
+  logic take_uq_ftq_error;
   lth_block_pred_t correction_pred;
   lth_fetch_pos_t correction_pos;
+  logic ftq_covered;
+  logic ftq_alive;
+  logic take_ftq;
 
   // Handshakes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -164,20 +179,41 @@ module lth_recovery
 
   assign uq_alive = uq_recovery_restart_valid && !uq_covered;
   assign fix_alive = predecode_recovery_fix_valid_f4 && !fix_covered;
+  assign uq_ftq_error_alive = uq_recovery_ftq_error_valid && !uq_covered;
+
+  // An FTQ read error that an override in the same cycle squashes too is
+  // left to the override, which then loses nothing
+  always_comb begin
+    ftq_covered = fag_recovery_override_valid &&
+        pos_squashed(ftq_recovery_read_error_pos, override_pos);
+    if (squash_valid_q) begin
+      ftq_covered = ftq_covered || pos_squashed(ftq_recovery_read_error_pos, squash_q.pos);
+    end
+    if (cut_valid_q) begin
+      ftq_covered = ftq_covered || pos_squashed(ftq_recovery_read_error_pos, cut_pos_q);
+    end
+  end
+
+  assign ftq_alive = ftq_recovery_read_error_valid && !ftq_covered;
 
   // Arbitration. A queue restart never predicts again, so an override in the
   // same cycle still takes effect alongside it.
   assign take_be = be_valid;
   assign take_uq = !take_be && uq_alive;
-  assign take_fix = !take_be && !take_uq && fix_alive;
-  assign take_override = !take_be && !take_fix && fag_recovery_override_valid;
+  assign take_uq_ftq_error = !take_be && uq_ftq_error_alive;
+  assign take_fix = !take_be && !take_uq && !take_uq_ftq_error && fix_alive;
+  assign take_ftq = !take_be && !take_uq && !take_uq_ftq_error && !take_fix && ftq_alive;
+  assign take_override = !take_be && !take_fix && !take_uq_ftq_error && !take_ftq &&
+      fag_recovery_override_valid;
 
   assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : fag_recovery_override.pred;
   assign correction_pos = take_fix ? fix_pos : override_pos;
 
   // Checkpoint read for the winner that restarts prediction from an entry
-  assign recovery_ftq_restore_valid = take_be || take_fix;
-  assign recovery_ftq_restore_idx = take_be ? be_ptr.idx : predecode_recovery_fix_f4.ptr.idx;
+  assign recovery_ftq_restore_valid = take_be || take_fix || take_uq_ftq_error || take_ftq;
+  assign recovery_ftq_restore_idx = take_be ? be_ptr.idx :
+      take_uq_ftq_error ? uq_recovery_restart_pos.ptr.idx :
+      take_ftq ? ftq_recovery_read_error_pos.ptr.idx : predecode_recovery_fix_f4.ptr.idx;
 
   // Control state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -197,14 +233,26 @@ module lth_recovery
       if (take_be) begin
         ctx_q <= be_ifu_redirect.ctx;
       end
-      squash_valid_q <= take_be || take_uq || take_fix || take_override;
+      squash_valid_q <= take_be || take_uq || take_fix || take_override || take_uq_ftq_error;
       cut_valid_q <= take_be || take_fix || take_override;
       cut_pred_valid_q <= take_be ? (be_ifu_redirect.cause == CAUSE_MISPREDICT) : 1'b1;
       mispredict_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_MISPREDICT);
       rewind_valid_q <= take_uq;
-      restart_valid_q <= take_be || take_fix || take_override;
+      restart_valid_q <= take_be || take_fix || take_override || take_uq_ftq_error;
+
+      // The FTQ error request cuts its entry before the position, as a
+      // refetch does
+      if (take_uq_ftq_error) begin
+        cut_valid_q <= 1'b1;
+        cut_pred_valid_q <= 1'b0;
+      end
       fencei_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_FENCE_I);
       sfence_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_SFENCE_VMA);
+      if (take_ftq) begin
+        squash_valid_q <= 1'b1;
+        cut_valid_q <= 1'b1;
+        restart_valid_q <= 1'b1;
+      end
     end
   end
 
@@ -221,6 +269,11 @@ module lth_recovery
       sfence_q.rs2_valid <= be_ifu_redirect.sfence_rs2_valid;
       sfence_q.vaddr <= be_ifu_redirect.sfence_vaddr[VA_W-1:0];
       sfence_q.asid <= be_ifu_redirect.sfence_asid;
+    end else if (take_uq_ftq_error) begin
+      squash_q.pos <= uq_recovery_restart_pos;
+      squash_q.delivery_only <= 1'b0;
+      cut_pos_q <= uq_recovery_restart_pos;
+      restart_va_q <= uq_recovery_ftq_error_pc;
     end else begin
       if (take_uq) begin
         squash_q.pos <= uq_recovery_restart_pos;
@@ -236,7 +289,15 @@ module lth_recovery
       end
     end
     if (take_uq) begin
-      rewind_pos_q <= uq_recovery_restart_pos;
+      rewind_pos_q   <= uq_recovery_restart_pos;
+      rewind_prior_q <= uq_recovery_restart_prior;
+    end
+    if (take_ftq) begin
+      squash_q.pos <= ftq_recovery_read_error_pos;
+      squash_q.delivery_only <= 1'b0;
+      cut_pos_q <= ftq_recovery_read_error_pos;
+      cut_pred_q <= ftq_recovery_read_error_pred;
+      restart_va_q <= va_extend(ftq_recovery_read_error_pred.next_va, ctx_mode(ctx_q));
     end
   end
 
@@ -255,6 +316,7 @@ module lth_recovery
   assign recovery_ftq_mispredict_offset = mispredict_offset_q;
   assign recovery_ftq_rewind_valid = rewind_valid_q;
   assign recovery_ftq_rewind_pos = rewind_pos_q;
+  assign recovery_predecode_rewind_prior = rewind_prior_q;
 
   assign recovery_fag_restart_valid = restart_valid_q;
   assign recovery_fag_restart_va = restart_va_q;

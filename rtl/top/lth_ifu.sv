@@ -116,6 +116,14 @@ module lth_ifu
   logic [XLEN-1:0] ftq_uq_fault_pc;
   logic uq_recovery_restart_valid;
   lth_fetch_pos_t uq_recovery_restart_pos;
+  lth_block_prior_t uq_recovery_restart_prior;
+  logic uq_recovery_ftq_error_valid;
+  logic [XLEN-1:0] uq_recovery_ftq_error_pc;
+  lth_block_prior_t recovery_predecode_rewind_prior;
+  logic uq_ras_err_valid;
+  lth_err_report_t uq_ras_err;
+  logic uq_ras_inject_done;
+  logic recovery_uq_cut_end;
 
   // Main predictors
   logic fag_pred_req_valid_p0;
@@ -140,6 +148,12 @@ module lth_ifu
   lth_err_report_t itlb_ras_err;
   logic itlb_ras_inject_done;
   logic icache_ras_poison_fill;
+  logic icache_ras_tag_err_valid;
+  lth_err_report_t icache_ras_tag_err;
+  logic icache_ras_tag_inject_done;
+  logic icache_ras_data_err_valid;
+  lth_err_report_t icache_ras_data_err;
+  logic icache_ras_data_inject_done;
   logic bpu_ras_update_drop;
 
   // Predictor parity events and injection
@@ -206,6 +220,14 @@ module lth_ifu
   logic ftq_predecode_cut_fetched;
   logic recovery_predecode_cut_valid;
 
+  // FTQ read parity restart and FTQ errors
+  logic ftq_recovery_read_error_valid;
+  lth_fetch_pos_t ftq_recovery_read_error_pos;
+  lth_block_pred_t ftq_recovery_read_error_pred;
+  logic ftq_ras_err_valid;
+  lth_err_report_t ftq_ras_err;
+  logic ftq_ras_inject_done;
+
   lth_recovery u_recovery (
       .clk                            (clk),
       .rst_n                          (rst_sync_n),
@@ -217,10 +239,16 @@ module lth_ifu
       .ifu_be_commit_ready            (ifu_be_commit_ready),
       .uq_recovery_restart_valid      (uq_recovery_restart_valid),
       .uq_recovery_restart_pos        (uq_recovery_restart_pos),
+      .uq_recovery_restart_prior      (uq_recovery_restart_prior),
+      .uq_recovery_ftq_error_valid    (uq_recovery_ftq_error_valid),
+      .uq_recovery_ftq_error_pc       (uq_recovery_ftq_error_pc),
       .predecode_recovery_fix_valid_f4(predecode_recovery_fix_valid_f4),
       .predecode_recovery_fix_f4      (predecode_recovery_fix_f4),
       .fag_recovery_override_valid    (fag_recovery_override_valid),
       .fag_recovery_override          (fag_recovery_override),
+      .ftq_recovery_read_error_valid  (ftq_recovery_read_error_valid),
+      .ftq_recovery_read_error_pos    (ftq_recovery_read_error_pos),
+      .ftq_recovery_read_error_pred   (ftq_recovery_read_error_pred),
       .recovery_all_ctx               (recovery_all_ctx),
       .recovery_all_squash_valid      (recovery_all_squash_valid),
       .recovery_all_squash            (recovery_all_squash),
@@ -239,6 +267,7 @@ module lth_ifu
       .recovery_ftq_mispredict_offset (recovery_ftq_mispredict_offset),
       .recovery_ftq_rewind_valid      (recovery_ftq_rewind_valid),
       .recovery_ftq_rewind_pos        (recovery_ftq_rewind_pos),
+      .recovery_predecode_rewind_prior(recovery_predecode_rewind_prior),
       .recovery_fag_restart_valid     (recovery_fag_restart_valid),
       .recovery_fag_restart_va        (recovery_fag_restart_va),
       .recovery_fag_cut_valid         (recovery_fag_cut_valid),
@@ -335,6 +364,10 @@ module lth_ifu
       .recovery_ftq_mispredict_offset(recovery_ftq_mispredict_offset),
       .recovery_ftq_rewind_valid     (recovery_ftq_rewind_valid),
       .recovery_ftq_rewind_pos       (recovery_ftq_rewind_pos),
+      .recovery_ftq_restart_va       (recovery_fag_restart_va[VA_W-1:0]),
+      .ftq_recovery_read_error_valid (ftq_recovery_read_error_valid),
+      .ftq_recovery_read_error_pos   (ftq_recovery_read_error_pos),
+      .ftq_recovery_read_error_pred  (ftq_recovery_read_error_pred),
       .ftq_fag_alloc_ready           (ftq_fag_alloc_ready),
       .ftq_fag_alloc_ptr             (ftq_fag_alloc_ptr),
       .fag_ftq_alloc_valid_p0        (fag_ftq_alloc_valid_p0),
@@ -359,7 +392,10 @@ module lth_ifu
       .ftq_uq_fault_pc               (ftq_uq_fault_pc),
       .ftq_pred_update_valid         (ftq_pred_update_valid),
       .ftq_pred_update               (ftq_pred_update),
-      .ras_ftq_inject                (ras_all_inject)
+      .ras_ftq_inject                (ras_all_inject),
+      .ftq_ras_inject_done           (ftq_ras_inject_done),
+      .ftq_ras_err_valid             (ftq_ras_err_valid),
+      .ftq_ras_err                   (ftq_ras_err)
   );
 
   lth_itlb u_itlb (
@@ -420,7 +456,13 @@ module lth_ifu
       .icache_l2_inv_ready         (ifu_l2_inv_ready),
       .icache_l2_inv_ack           (ifu_l2_inv_ack),
       .ras_icache_inject           (ras_all_inject),
-      .icache_ras_poison_fill      (icache_ras_poison_fill)
+      .icache_ras_poison_fill      (icache_ras_poison_fill),
+      .icache_ras_tag_err_valid    (icache_ras_tag_err_valid),
+      .icache_ras_tag_err          (icache_ras_tag_err),
+      .icache_ras_tag_inject_done  (icache_ras_tag_inject_done),
+      .icache_ras_data_err_valid   (icache_ras_data_err_valid),
+      .icache_ras_data_err         (icache_ras_data_err),
+      .icache_ras_data_inject_done (icache_ras_data_inject_done)
   );
 
   // A cut that corrects a prediction reaches the accesses still in flight
@@ -434,6 +476,9 @@ module lth_ifu
       .recovery_predecode_cut_fetched (ftq_predecode_cut_fetched),
       .recovery_predecode_cut_valid   (recovery_predecode_cut_valid),
       .recovery_predecode_cut_pred    (recovery_ftq_cut_pred),
+      .recovery_predecode_rewind_valid(recovery_ftq_rewind_valid),
+      .recovery_predecode_rewind_pos  (recovery_ftq_rewind_pos),
+      .recovery_predecode_rewind_prior(recovery_predecode_rewind_prior),
       .icache_predecode_valid_f2      (icache_predecode_valid_f2),
       .icache_predecode_line_f2       (icache_predecode_line_f2),
       .predecode_icache_ready_f2      (predecode_icache_ready_f2),
@@ -459,31 +504,45 @@ module lth_ifu
       .uq_decode_ready_d1          (uq_decode_ready_d1)
   );
 
+  // A cut that ends its entry at the squash point, so the queue restarts at
+  // the next entry
+  assign recovery_uq_cut_end = recovery_ftq_cut_valid &&
+      !(recovery_ftq_cut_pred_valid && (recovery_ftq_cut_pred.end_offset > recovery_ftq_cut_pos.offset));
+
   // Micro-op cache path, idle until the micro-op cache lands
   assign uc_uq_valid_u2 = '0;
   assign uc_uq_entry_u2 = '0;
 
   lth_uop_queue u_uop_queue (
-      .clk                      (clk),
-      .rst_n                    (rst_sync_n),
-      .recovery_uq_ctx          (recovery_all_ctx),
-      .recovery_uq_squash_valid (recovery_all_squash_valid),
-      .recovery_uq_squash       (recovery_all_squash),
-      .decode_uq_valid_d1       (decode_uq_valid_d1),
-      .decode_uq_entry_d1       (decode_uq_entry_d1),
-      .uq_decode_ready_d1       (uq_decode_ready_d1),
-      .uc_uq_valid_u2           (uc_uq_valid_u2),
-      .uc_uq_entry_u2           (uc_uq_entry_u2),
-      .uq_uc_ready_u2           (uq_uc_ready_u2),
-      .uq_ftq_addr_idx_q        (uq_ftq_addr_idx_q),
-      .ftq_uq_addr_q            (ftq_uq_addr_q),
-      .ftq_uq_fault_pc          (ftq_uq_fault_pc),
-      .uq_recovery_restart_valid(uq_recovery_restart_valid),
-      .uq_recovery_restart_pos  (uq_recovery_restart_pos),
-      .uq_rename_valid          (ifu_rename_valid),
-      .uq_rename_uop            (ifu_rename_uop),
-      .rename_uq_ready          (rename_ifu_ready),
-      .ras_uq_inject            (ras_all_inject)
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .recovery_uq_ctx            (recovery_all_ctx),
+      .recovery_uq_squash_valid   (recovery_all_squash_valid),
+      .recovery_uq_squash         (recovery_all_squash),
+      .decode_uq_valid_d1         (decode_uq_valid_d1),
+      .decode_uq_entry_d1         (decode_uq_entry_d1),
+      .uq_decode_ready_d1         (uq_decode_ready_d1),
+      .uc_uq_valid_u2             (uc_uq_valid_u2),
+      .uc_uq_entry_u2             (uc_uq_entry_u2),
+      .uq_uc_ready_u2             (uq_uc_ready_u2),
+      .uq_ftq_addr_idx_q          (uq_ftq_addr_idx_q),
+      .ftq_uq_addr_q              (ftq_uq_addr_q),
+      .ftq_uq_fault_pc            (ftq_uq_fault_pc),
+      .recovery_uq_restart_valid  (recovery_fag_restart_valid),
+      .recovery_uq_restart_va     (recovery_fag_restart_va),
+      .recovery_uq_cut_end        (recovery_uq_cut_end),
+      .uq_recovery_restart_valid  (uq_recovery_restart_valid),
+      .uq_recovery_restart_pos    (uq_recovery_restart_pos),
+      .uq_recovery_restart_prior  (uq_recovery_restart_prior),
+      .uq_recovery_ftq_error_valid(uq_recovery_ftq_error_valid),
+      .uq_recovery_ftq_error_pc   (uq_recovery_ftq_error_pc),
+      .uq_rename_valid            (ifu_rename_valid),
+      .uq_rename_uop              (ifu_rename_uop),
+      .rename_uq_ready            (rename_ifu_ready),
+      .ras_uq_inject              (ras_all_inject),
+      .uq_ras_err_valid           (uq_ras_err_valid),
+      .uq_ras_err                 (uq_ras_err),
+      .uq_ras_inject_done         (uq_ras_inject_done)
   );
 
   // Injection into the predictor arrays, one net a unit
@@ -493,10 +552,9 @@ module lth_ifu
   assign ras_ittage_inject = ras_all_inject;
   assign ras_rstack_inject = ras_all_inject;
 
-  // Error reports and injection completions by array class. The I-cache,
-  // FTQ and micro-op queue store parity but do not check it or report their
-  // injections yet, and the micro-op cache is not in the design, so their
-  // slots stay quiet and software cancels an injection armed for them.
+  // Error reports and injection completions by array class. The micro-op
+  // cache is not in the design, so its slots stay quiet and software cancels
+  // an injection armed for it.
   always_comb begin
     all_ras_err_valid = '0;
     all_ras_err = '0;
@@ -522,6 +580,18 @@ module lth_ifu
     all_ras_err_valid[ARRAY_RSTACK] = rstack_ras_err_valid;
     all_ras_err[ARRAY_RSTACK] = rstack_ras_err;
     all_ras_inject_done[ARRAY_RSTACK] = rstack_ras_inject_done;
+    all_ras_err_valid[ARRAY_UQ] = uq_ras_err_valid;
+    all_ras_err[ARRAY_UQ] = uq_ras_err;
+    all_ras_inject_done[ARRAY_UQ] = uq_ras_inject_done;
+    all_ras_err_valid[ARRAY_IC_TAG] = icache_ras_tag_err_valid;
+    all_ras_err[ARRAY_IC_TAG] = icache_ras_tag_err;
+    all_ras_inject_done[ARRAY_IC_TAG] = icache_ras_tag_inject_done;
+    all_ras_err_valid[ARRAY_IC_DATA] = icache_ras_data_err_valid;
+    all_ras_err[ARRAY_IC_DATA] = icache_ras_data_err;
+    all_ras_inject_done[ARRAY_IC_DATA] = icache_ras_data_inject_done;
+    all_ras_err_valid[ARRAY_FTQ] = ftq_ras_err_valid;
+    all_ras_err[ARRAY_FTQ] = ftq_ras_err;
+    all_ras_inject_done[ARRAY_FTQ] = ftq_ras_inject_done;
   end
 
   lth_ras_regs u_ras_regs (

@@ -59,10 +59,15 @@ the I-cache path and the decoder.
   that change nothing and drops only droppable ones.
 - 32-entry fetch target queue with fetch, prefetch and commit pointers,
   checkpoints and update metadata in 1R1W RAMs, rewind at (entry, offset),
-  truncation by redirect cause.
+  truncation by redirect cause, and parity on the start address and
+  prediction checked at every read. A failing entry is never fetched and is
+  restarted from the previous block's next address, a failing checkpoint
+  restores cleared history, a failing entry sends no update, and every
+  error is reported under `ARRAY_FTQ`.
 - Recovery control: every back-end cause (mispredict, exception or
   interrupt, refetch, fence.i, SFENCE.VMA), fetch-side corrections, the
-  queue restart and override paths, the fetch context, in-order commit.
+  queue restart, the FTQ read parity restart and the override paths, the
+  fetch context, in-order commit.
 - 48-entry ITLB for Bare, Sv39 and Sv48 with 4 KiB to 512 GiB pages, Bare
   identity entries tagged M or S/U, SFENCE.VMA by the RISC-V rules, one
   outstanding L2 TLB walk, a prefetch lookup port, and parity checked on
@@ -77,7 +82,10 @@ the I-cache path and the decoder.
 - 4-wide decoder for RV64IMAFDC, Zicsr, Zifencei and the privileged
   instructions.
 - 64-entry micro-op queue in 8 banks, written in FTQ order, 6 micro-ops a
-  cycle to rename from registered output lanes with their PCs.
+  cycle to rename from registered output lanes with their PCs, and parity
+  and FTQ-field checks at dequeue: a failing micro-op never reaches rename,
+  delivery restarts after the last micro-op taken, and predecode counts the
+  instructions before that point.
 - Micro-op cache unit `lth_uop_cache` (not yet connected in the top
   level): 64 sets by 8 ways of 8-micro-op lines tagged with the block start
   and the fetch context, tags in per-way 1R1W register files, a hit rule
@@ -175,13 +183,23 @@ committed traces).
   corner on its own (`make synth-uop_cache`), on paths from the squash input
   to the injection-done output, the correction output and the data-array
   address.
-- Not built yet: parity checking and recovery in the I-cache, FTQ and
-  micro-op queue. Their error records stay empty.
-- The I-cache, FTQ and micro-op queue do not report injection done, so an
-  injection armed for their classes flips one word but `ARM` stays set
-  until software clears it. The FTQ takes a new flip in every cycle that
-  `arm` is high, so an injection armed for `ARRAY_FTQ` flips every
-  metadata word written until it is cancelled.
+- An FTQ-field error that the micro-op queue finds after earlier micro-ops
+  of the same entry were offered to rename cuts the entry there and
+  predicts again from the next PC. The entry's delivered micro-ops then end
+  without an end-of-block micro-op, which the back end (and the top-level
+  testbench's back-end model) does not accept. An injected flip lands on an
+  FTQ word written before the entry's first micro-op is read, so only an
+  upset (or a backdoor flip) while the entry is being delivered gets here.
+- An FTQ entry whose start address fails its check when a rewind or an
+  extension moves fetch back into it, and which is not among the last 8
+  blocks handed to fetch, leaves no trusted restart address. The entry is
+  held back from fetch and reported, and fetch waits there. A single
+  injected flip needs a block that went to fetch straight from p0 and was
+  rewound into, or extended, more than 8 fetches later.
+- The clear of history and return stack on a failing FTQ checkpoint is
+  checked in the FTQ unit test only up to the flagged restore.
+- The FTQ presents one error report a cycle. When two entries fail in one
+  cycle the second is reported only if a later read finds it again.
 - An ITLB error is found only by a fetch lookup that matches the failing
   entry's stored tag. A flip that changes the tag leaves an entry that no
   lookup uses and that is never reported, until it is replaced or removed
@@ -268,11 +286,6 @@ committed traces).
 - The micro-op queue's order check tells a squash one whole FTQ length away
   from the expected block apart by the expected block's cut bit; it has no
   pointer to the FTQ head.
-- After a micro-op queue rewind predecode does not know how many
-  instructions came before the rewind offset and may end the block early,
-  and it counts the block's conditional branches from zero. The queue's
-  parity restart, the only source of rewinds other than an extend
-  correction, is not built.
 - Of the Murphi counterexamples in `doc/protocol_model.rst`, traces 2, 5 and
   7 have directed I-cache unit tests; traces 3 and 4 (a fence.i or an
   invalidation in a fill's install cycle) are reached only by random
