@@ -1,4 +1,4 @@
-// APB requester: random reads and writes of the register bank, ITLB injection
+// APB requester: register traffic, error-injection campaigns and the RAS bank model
 module lth_tb_apb
   import lth_pkg::*;
   import lth_tb_pkg::*;
@@ -32,23 +32,131 @@ module lth_tb_apb
   localparam logic [11:0] DROP_COUNT = 12'h010;
   localparam logic [11:0] ERR_RECORD = 12'h100;
   localparam logic [11:0] CE_COUNT = 12'h200;
-  localparam int unsigned CLASSES = 12;
+  localparam int unsigned CLASSES = ARRAY_CLASSES;
+  localparam int unsigned POISON_BIT = 12;
   localparam logic [31:0] IRQ_BITS = 32'h0000_1FFF;
   localparam logic [31:0] INJECT_FIELDS = 32'h03FF_00F1;
   localparam logic [31:0] RECORD_FIELDS = 32'hC001_FFFF;
+  localparam logic [31:0] RECORD_CLEAR = 32'hC000_0000;
   localparam logic [31:0] CE_MAX = 32'h0000_FFFF;
+  localparam logic [31:0] EVENT_MAX = 32'hFFFF_FFFF;
   localparam int unsigned ITLB_WORD_BITS = 99;
 
+  // Campaign bounds, in cycles: how long an armed injection may wait for its
+  // word to be written, how often INJECT is polled meanwhile, and how long a
+  // recovery sample may wait for its micro-op
+  localparam int unsigned ARM_WAIT = 3000;
+  localparam int unsigned POLL_GAP = 16;
+  localparam int unsigned SAMPLE_GIVE_UP = 1000;
+  // The error record is written at most two cycles after the lookup, and the
+  // refetch request may leave in between
+  localparam int unsigned DETECT_SLACK = 4;
+  // A counter read must include events older than this many cycles
+  localparam int unsigned EVENT_SETTLE = 6;
+
+  typedef enum int {
+    DO_PLAIN,
+    DO_ARM,
+    DO_POLL,
+    DO_CANCEL,
+    DO_RECORD,
+    DO_COUNT,
+    DO_IRQ_CLEAR,
+    DO_EXPECT
+  } purpose_e;
+
+  typedef struct {
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+    purpose_e purpose;
+    logic [31:0] expect_value;
+  } apb_op_t;
+
+  // Correct-path micro-op taken by rename while a recovery is timed
+  typedef struct packed {
+    bit [63:0] pc;
+    bit [FTQ_IDX_W-1:0] ftq_idx;
+    bit [BLOCK_OFFSET_W-1:0] offset;
+    bit [LINE_ADDR_W-1:0] line;
+    bit line_ok;
+    longint unsigned cycle;
+  } taken_t;
+
+  // Settings
   int unsigned access_permille;
   int unsigned inject_permille;
   int unsigned backdoor_permille;
+  lth_array_e inject_class;
+  string label;
+  int unsigned inject_bits;
+  int unsigned recovery_limit;
+  bit campaign;
+  bit measured_class;
+  bit checks;
+  bit hold_records;
+
+  function automatic string class_label(lth_array_e array);
+    case (array)
+      ARRAY_IC_TAG: return "ic_tag";
+      ARRAY_IC_DATA: return "ic_data";
+      ARRAY_UC_TAG: return "uc_tag";
+      ARRAY_UC_DATA: return "uc_data";
+      ARRAY_ITLB: return "itlb";
+      ARRAY_FTQ: return "ftq";
+      ARRAY_UQ: return "uq";
+      ARRAY_BTB: return "btb";
+      ARRAY_UBTB: return "ubtb";
+      ARRAY_TAGE: return "tage";
+      ARRAY_ITTAGE: return "ittage";
+      default: return "rstack";
+    endcase
+  endfunction
+
+  // Stored word widths that the documents give; the other classes draw
+  // from the first 48 bits, which every one of their words has
+  function automatic int unsigned class_word_bits(lth_array_e array);
+    case (array)
+      ARRAY_ITLB: return ITLB_WORD_BITS;
+      ARRAY_BTB: return 104;
+      ARRAY_UC_TAG: return 62;
+      ARRAY_UC_DATA: return 928;
+      default: return 48;
+    endcase
+  endfunction
+
+  // Recovery is timed for the classes that refetch; a predictor error only
+  // costs a misprediction
+  function automatic bit class_refetches(lth_array_e array);
+    return array inside {ARRAY_IC_TAG, ARRAY_IC_DATA, ARRAY_UC_TAG, ARRAY_UC_DATA, ARRAY_ITLB,
+                         ARRAY_FTQ, ARRAY_UQ};
+  endfunction
 
   initial begin
+    string name;
     access_permille = arg_int("apb_permille", 5);
-    // ITLB injections through INJECT; random writes never arm any other class
-    inject_permille = arg_int("apb_itlb_inject_permille", 0);
-    backdoor_permille = arg_int("itlb_backdoor_permille", 0);
-    irq_mode = inject_permille != 0;
+    inject_class = ARRAY_ITLB;
+    if ($value$plusargs("inject_class=%s", name)) begin
+      bit found;
+      found = 1'b0;
+      for (int k = 0; k < CLASSES; k++) begin
+        if (class_label(lth_array_e'(k)) == name) begin
+          inject_class = lth_array_e'(k);
+          found = 1'b1;
+        end
+      end
+      if (!found) tb_error($sformatf("APB: unknown +inject_class=%s", name));
+    end
+    label = class_label(inject_class);
+    inject_permille = arg_int("apb_inject_permille", arg_int("apb_itlb_inject_permille", 0));
+    backdoor_permille = arg_int("backdoor_permille", arg_int("itlb_backdoor_permille", 0));
+    inject_bits = arg_int("inject_bits", class_word_bits(inject_class));
+    recovery_limit = arg_int("l2_latency", 20) + 60;
+    campaign = inject_permille != 0 || backdoor_permille != 0;
+    measured_class = class_refetches(inject_class);
+    checks = arg_int("apb_checks", 0) != 0;
+    hold_records = checks;
   end
 
   // What the testbench knows of the registers: enables are plain RW, and a
@@ -58,21 +166,24 @@ module lth_tb_apb
   logic [31:0] drop_floor;
   logic [31:0] ce_floor[CLASSES];
   bit inject_armed;
-
-  // Interrupt exercise of the injection tests: the ITLB source is enabled,
-  // and each interrupt is cleared by a W1C write of its status bit
-  bit irq_mode;
-  bit enable_pending;
-  bit clear_pending;
-  bit expect_irq_low;
-  bit error_at_clear;
+  longint unsigned armed_at;
+  longint unsigned polled_at;
+  bit cancel_queued;
 
   bit reset_seen_high;
   bit first_access;
+  bit reset_reads_queued;
   int unsigned wait_cycles;
   int unsigned accesses;
   int unsigned injections_armed;
   int unsigned injections_done;
+  int unsigned injections_cancelled;
+  int unsigned backdoor_flips;
+  int unsigned detections;
+
+  apb_op_t ops[$];
+  apb_op_t current;
+  bit current_directed;
 
   function automatic int reg_of(logic [11:0] addr);
     int word;
@@ -81,6 +192,14 @@ module lth_tb_apb
     if (word >= 'h40 && word < 'h40 + CLASSES) return 16 + word - 'h40;
     if (word >= 'h80 && word < 'h80 + CLASSES) return 32 + word - 'h80;
     return -1;
+  endfunction
+
+  function automatic logic [11:0] record_addr(lth_array_e array);
+    return ERR_RECORD + 12'(int'(array) * 4);
+  endfunction
+
+  function automatic logic [11:0] count_addr(lth_array_e array);
+    return CE_COUNT + 12'(int'(array) * 4);
   endfunction
 
   function automatic logic [11:0] random_addr();
@@ -97,13 +216,111 @@ module lth_tb_apb
     poison_floor = '0;
     drop_floor   = '0;
     foreach (ce_floor[k]) ce_floor[k] = '0;
-    inject_armed = 0;
+    inject_armed  = 0;
+    cancel_queued = 0;
   endfunction
 
-  // Read value against the register map
+  function automatic void queue_op(bit write, logic [11:0] addr, logic [31:0] data,
+                                   purpose_e purpose, logic [31:0] expect_value = '0);
+    apb_op_t op;
+    op.write = write;
+    op.addr = addr;
+    op.data = data;
+    op.strb = write ? 4'hf : 4'h0;
+    op.purpose = purpose;
+    op.expect_value = expect_value;
+    ops.push_back(op);
+  endfunction
+
+  // Exact model of the bank in the register checks: IRQ_STATUS, the records
+  // and the corrected-error counters follow the reports that reach the bank
+  // and the APB writes, the write applying first
+  logic [31:0] model_status;
+  logic [31:0] model_record[CLASSES];
+  logic [31:0] model_count[CLASSES];
+  bit model_irq;
+  bit model_valid;
+
+  function automatic void model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] mask;
+    int r;
+    mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    r = reg_of(addr);
+    if (r == 0) model_status &= ~(data & mask & IRQ_BITS);
+    if (r >= 16 && r < 16 + CLASSES) begin
+      if (data[31] && strb[3]) model_record[r-16] &= 32'h4000_0000;
+      if (data[30] && strb[3]) model_record[r-16][30] = 1'b0;
+    end
+    if (r >= 32 && r < 32 + CLASSES) begin
+      model_count[r-32] = ((model_count[r-32] & ~mask) | (data & mask)) & CE_MAX;
+    end
+  endfunction
+
+  function automatic void model_report(int k, lth_err_report_t report);
+    model_status[k] = 1'b1;
+    if (model_record[k][31]) model_record[k][30] = 1'b1;
+    else model_record[k] = {1'b1, model_record[k][30], 13'd0, report.corrected, report.location};
+    if (report.corrected && model_count[k] != CE_MAX) model_count[k]++;
+  endfunction
+
+  // Poisoned fills and dropped updates, for the window check of their counters
+  longint unsigned poison_first[$];
+  longint unsigned poison_last[$];
+  longint unsigned drop_cycles[$];
+  bit [L2_BEATS-1:0] beat_poison[MSHR_COUNT];
+  logic [31:0] poison_base;
+  longint unsigned poison_base_at;
+  logic [31:0] drop_base;
+  longint unsigned drop_base_at;
+
+  function automatic logic [31:0] saturate_add(logic [31:0] base, longint unsigned count);
+    longint unsigned sum;
+    sum = longint'(base) + count;
+    return (sum > longint'(EVENT_MAX)) ? EVENT_MAX : 32'(sum);
+  endfunction
+
+  function automatic void check_event_counter(string name, logic [31:0] data, logic [31:0] base,
+                                              longint unsigned base_at,
+                                              longint unsigned firsts[$],
+                                              longint unsigned lasts[$]);
+    longint unsigned settled;
+    longint unsigned started;
+    logic [31:0] low;
+    logic [31:0] high;
+    settled = 0;
+    started = 0;
+    // An event close to the write may land before or after it
+    foreach (firsts[i]) begin
+      if (firsts[i] + EVENT_SETTLE >= base_at && firsts[i] <= tb_cycle) started++;
+      if (lasts[i] > base_at && lasts[i] + EVENT_SETTLE < tb_cycle) settled++;
+    end
+    low  = saturate_add(base, settled);
+    high = saturate_add(base, started);
+    if (data < low || data > high) begin
+      tb_error($sformatf("APB: %s reads %h, between %h and %h expected", name, data, low, high));
+    end
+    if (data == EVENT_MAX) cover_hit($sformatf("%s_saturated", name));
+  endfunction
+
+  // Read value against the register map, and the exact model in the checks
   function automatic void check_read(logic [11:0] addr, logic [31:0] data);
     int r;
     r = reg_of(addr);
+    if (checks && model_valid) begin
+      if (r == 0 && data[ARRAY_CLASSES-1:0] != model_status[ARRAY_CLASSES-1:0]) begin
+        tb_error($sformatf("APB: IRQ_STATUS reads %h, model %h", data, model_status));
+      end
+      if (r >= 16 && r < 16 + CLASSES && data != model_record[r-16]) begin
+        tb_error($sformatf("APB: ERR_RECORD[%0d] reads %h, model %h", r - 16, data,
+                           model_record[r-16]));
+      end
+      if (r >= 32 && r < 32 + CLASSES && data != model_count[r-32]) begin
+        tb_error($sformatf("APB: CE_COUNT[%0d] reads %h, model %h", r - 32, data,
+                           model_count[r-32]));
+      end
+      if (r >= 16 && r < 16 + CLASSES && data[30]) cover_hit("record_overflow_seen");
+      if (r >= 32 && r < 32 + CLASSES && data == CE_MAX) cover_hit("ce_count_saturated");
+    end
     case (r)
       0: if ((data & ~IRQ_BITS) != 0) tb_error($sformatf("APB: IRQ_STATUS reads %h", data));
       1:
@@ -115,24 +332,32 @@ module lth_tb_apb
         if (data[0] && !inject_armed) tb_error("APB: INJECT armed without a write");
         if (!data[0] && inject_armed) begin
           inject_armed = 0;
-          injections_done++;
-          cover_hit("apb_itlb_inject_done");
+          if (!cancel_queued) begin
+            injections_done++;
+            last_done_at = tb_cycle;
+            tb_info($sformatf("%s injection done", label));
+            cover_hit($sformatf("apb_%s_inject_done", label));
+          end
         end
       end
       3: begin
         if (data < poison_floor) tb_error($sformatf("APB: POISON_COUNT fell to %h", data));
         poison_floor = data;
+        if (checks) check_event_counter("poison_count", data, poison_base, poison_base_at,
+                                        poison_first, poison_last);
       end
       4: begin
         if (data < drop_floor) tb_error($sformatf("APB: DROP_COUNT fell to %h", data));
         drop_floor = data;
+        if (checks) check_event_counter("drop_count", data, drop_base, drop_base_at,
+                                        drop_cycles, drop_cycles);
       end
       default: begin
         if (r >= 16 && r < 16 + CLASSES) begin
           if ((data & ~RECORD_FIELDS) != 0) begin
             tb_error($sformatf("APB: ERR_RECORD[%0d] reads %h", r - 16, data));
           end
-          if (data[31] && (r - 16) == int'(ARRAY_ITLB)) cover_hit("apb_itlb_error_recorded");
+          if (data[31]) cover_hit($sformatf("apb_%s_error_recorded", class_label(lth_array_e'(r - 16))));
         end else if (r >= 32 && r < 32 + CLASSES) begin
           if ((data & ~CE_MAX) != 0 || data < ce_floor[r-32]) begin
             tb_error($sformatf("APB: CE_COUNT[%0d] reads %h", r - 32, data));
@@ -152,91 +377,370 @@ module lth_tb_apb
     case (r)
       1: enable_value = ((enable_value & ~mask) | (data & mask)) & IRQ_BITS;
       2: begin
+        if (inject_armed && strb[0] && !data[0]) cancel_queued = 1'b1;
         if (!inject_armed && strb[0] && data[0] && int'(data[7:4]) < CLASSES) begin
           inject_armed = 1;
+          cancel_queued = 0;
+          armed_at = tb_cycle;
+          polled_at = tb_cycle;
           injections_armed++;
-          cover_hit("apb_itlb_inject_armed");
+          tb_info($sformatf("%s injection armed at bit %0d", label, data[25:16]));
+          cover_hit($sformatf("apb_%s_inject_armed", label));
         end
       end
-      3: poison_floor = (poison_floor & ~mask) | (data & mask);
-      4: drop_floor = (drop_floor & ~mask) | (data & mask);
+      3: begin
+        poison_floor = (poison_floor & ~mask) | (data & mask);
+        poison_base = poison_floor;
+        poison_base_at = tb_cycle;
+      end
+      4: begin
+        drop_floor = (drop_floor & ~mask) | (data & mask);
+        drop_base = drop_floor;
+        drop_base_at = tb_cycle;
+      end
       default: if (r >= 32 && r < 32 + CLASSES) ce_floor[r-32] = (data & mask) & CE_MAX;
     endcase
   endfunction
 
-  // Backdoor: one bit of a random valid ITLB entry with good parity flipped
-  // in place
-  always @(negedge clk) begin
-    if (rst_n && backdoor_permille != 0 && chance_permille(backdoor_permille)) begin
-      int entry;
-      int bit_index;
-      int candidates[$];
-      candidates.delete();
-      for (int e = 0; e < ITLB_ENTRIES; e++) begin
-        if (lth_tb_top.u_dut.u_itlb.entry_valid_q[e] &&
-            !lth_tb_top.u_dut.u_itlb.itlb_entry_parity_error[e]) begin
-          candidates.push_back(e);
+  // Idle windows of the back end hold rename, so a recovery timed across
+  // one says nothing about the front end
+  function automatic bit idle_now();
+    return tb_cycle < lth_tb_top.u_backend.idle_until;
+  endfunction
+
+  function automatic bit wrong_path_now();
+    return lth_tb_top.u_backend.pend_valid || lth_tb_top.u_backend.driving;
+  endfunction
+
+  function automatic void note_injection_point();
+    cover_hit($sformatf("%s_inject_%s", label, idle_now() ? "idle" : "busy"));
+  endfunction
+
+  // Backdoor: one stored bit of the class flipped in place
+  bit backdoor_missing_reported;
+
+  function automatic bit backdoor_flip();
+    int candidates[$];
+    int entry;
+    int bit_index;
+    case (inject_class)
+      ARRAY_ITLB: begin
+        for (int e = 0; e < ITLB_ENTRIES; e++) begin
+          if (lth_tb_top.u_dut.u_itlb.entry_valid_q[e] &&
+              !lth_tb_top.u_dut.u_itlb.itlb_entry_parity_error[e]) begin
+            candidates.push_back(e);
+          end
         end
-      end
-      entry = (candidates.size() != 0) ? candidates[$urandom_range(candidates.size()-1)] : 0;
-      bit_index = $urandom_range(ITLB_WORD_BITS - 1);
-      if (candidates.size() != 0) begin
+        if (candidates.size() == 0) return 1'b0;
+        entry = candidates[$urandom_range(candidates.size()-1)];
+        bit_index = $urandom_range(ITLB_WORD_BITS - 1);
         lth_tb_top.u_dut.u_itlb.entry_word_q[entry] =
             lth_tb_top.u_dut.u_itlb.entry_word_q[entry] ^ (ITLB_WORD_BITS'(1) << bit_index);
         tb_info($sformatf("ITLB entry %0d bit %0d flipped", entry, bit_index));
-        cover_hit("itlb_backdoor_flip");
+        return 1'b1;
+      end
+      default: begin
+        if (!backdoor_missing_reported) begin
+          tb_error($sformatf("APB: no backdoor path to the %s arrays is documented", label));
+          backdoor_missing_reported = 1'b1;
+        end
+        return 1'b0;
+      end
+    endcase
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && reset_seen_high && backdoor_permille != 0 && !recovery_open && !irq_handling &&
+        !latent_flip() && chance_permille(backdoor_permille)) begin
+      if (backdoor_flip()) begin
+        backdoor_flips++;
+        last_done_at = tb_cycle;
+        note_injection_point();
+        cover_hit($sformatf("%s_backdoor_flip", label));
       end
     end
   end
 
-  // Recovery time of an ITLB error: from the lookup that found it to the
-  // first micro-op of the re-walked page taken by rename. A back-end
-  // redirect in the same cycle or in between moves fetch elsewhere, so it
-  // drops the sample.
+  // Correct-path lanes as the back end will judge them at the coming edge
+  bit correct_path_q;
+  always @(negedge clk) correct_path_q = !(lth_tb_top.u_backend.pend_valid ||
+      lth_tb_top.u_backend.driving || lth_tb_top.u_backend.ending);
+
+  // Recovery time: from the cycle the class's record is written (ras_irq
+  // rises, since only this class is enabled) to the first micro-op of the
+  // refetched instruction taken by rename. Which micro-op that is depends
+  // on the class: one of the page walked again (ITLB), one of a line
+  // requested again from the L2 (I-cache), one of the reported set
+  // (micro-op cache), or simply the next one (FTQ and queue, which deliver
+  // again from the failing point). A back-end redirect or an idle window
+  // in between drops the sample.
   bit recovery_open;
+  bit recovery_location_known;
+  logic [ERR_LOCATION_W-1:0] recovery_location;
   longint unsigned recovery_start;
-  logic [VPN_W-1:0] recovery_vpn;
+  taken_t recovery_taken[$];
   int unsigned recovery_samples;
+  int unsigned recovery_dropped;
   int unsigned recovery_max;
   longint unsigned recovery_sum;
+  longint unsigned l2_request_at[bit [LINE_ADDR_W-1:0]];
+  longint unsigned l2_fill_at[bit [LINE_ADDR_W-1:0]];
+  bit [LINE_ADDR_W-1:0] mshr_line[MSHR_COUNT];
+  bit [VPN_W-1:0] walk_vpn;
+  bit walk_seen;
+  bit walk_answered;
+  longint unsigned walk_answer_at;
+  bit last_walk_valid;
+  longint unsigned last_walk_at;
+  bit [VPN_W-1:0] last_walk_vpn;
+
+  function automatic bit recovery_match(taken_t uop);
+    case (inject_class)
+      ARRAY_ITLB:
+      return walk_answered && uop.cycle > walk_answer_at &&
+          uop.pc[VA_W-1:PAGE_OFFSET_W] == walk_vpn;
+      ARRAY_IC_TAG, ARRAY_IC_DATA:
+      return uop.line_ok && l2_request_at.exists(uop.line) &&
+          l2_request_at[uop.line] + DETECT_SLACK >= recovery_start &&
+          l2_fill_at.exists(uop.line) && l2_fill_at[uop.line] > l2_request_at[uop.line] &&
+          uop.cycle > l2_fill_at[uop.line];
+      ARRAY_UC_TAG, ARRAY_UC_DATA:
+      return recovery_location_known &&
+          6'((uop.pc - 64'(uop.offset)) >> LINE_OFFSET_W) == recovery_location[8:3];
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic void recovery_close(taken_t uop);
+    int unsigned took;
+    took = int'(uop.cycle - recovery_start);
+    tb_info($sformatf("%s recovery took %0d cycles (pc %h)", label, took, uop.pc));
+    recovery_open = 1'b0;
+    recovery_samples++;
+    recovery_sum += took;
+    if (took > recovery_max) recovery_max = took;
+    if (took > recovery_limit) begin
+      tb_error($sformatf("%s recovery took %0d cycles, limit %0d", label, took, recovery_limit));
+    end
+  endfunction
+
+  function automatic void recovery_drop(string reason);
+    if (recovery_open) begin
+      recovery_open = 1'b0;
+      recovery_dropped++;
+      tb_info($sformatf("%s recovery sample dropped: %s", label, reason));
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      recovery_open <= 1'b0;
+      recovery_open = 1'b0;
+      l2_request_at.delete();
+      l2_fill_at.delete();
+      walk_seen = 1'b0;
+      walk_answered = 1'b0;
+      last_walk_valid = 1'b0;
     end else begin
-      if (lth_tb_top.u_dut.u_itlb.error_clear != '0) begin
-        recovery_open  <= !lth_tb_top.be_ifu_redirect_valid;
-        recovery_start <= tb_cycle;
-        recovery_vpn   <= lth_tb_top.u_dut.icache_itlb_vpn_f1;
-        cover_hit("itlb_parity_error");
-      end else if (recovery_open) begin
-        if (lth_tb_top.be_ifu_redirect_valid) begin
-          recovery_open <= 1'b0;
-        end else if (lth_tb_top.rename_ifu_ready) begin
-          bit page_seen;
-          page_seen = 0;
-          for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
-            if (lth_tb_top.ifu_rename_valid[lane] &&
-                lth_tb_top.ifu_rename_uop[lane].pc[VA_W-1:PAGE_OFFSET_W] == recovery_vpn) begin
-              page_seen = 1;
-            end
-          end
-          if (page_seen) begin
-            tb_info(
-                $sformatf(
-                "ITLB recovery of page %h took %0d cycles", recovery_vpn, tb_cycle - recovery_start
-                ));
-            recovery_open <= 1'b0;
-            recovery_samples++;
-            recovery_sum += tb_cycle - recovery_start;
-            if (tb_cycle - recovery_start > recovery_max) begin
-              recovery_max = int'(tb_cycle - recovery_start);
-            end
+      if (lth_tb_top.ifu_l2_req_valid && lth_tb_top.l2_ifu_req_ready) begin
+        l2_request_at[lth_tb_top.ifu_l2_req.line_addr] = tb_cycle;
+        mshr_line[lth_tb_top.ifu_l2_req.mshr] = lth_tb_top.ifu_l2_req.line_addr;
+      end
+      if (lth_tb_top.l2_ifu_resp_valid && lth_tb_top.l2_ifu_resp.beat == 1'b1) begin
+        l2_fill_at[mshr_line[lth_tb_top.l2_ifu_resp.mshr]] = tb_cycle;
+      end
+      if (recovery_open && walk_seen && !walk_answered && lth_tb_top.l2tlb_ifu_resp_valid) begin
+        walk_answered  = 1'b1;
+        walk_answer_at = tb_cycle;
+      end
+      if (lth_tb_top.ifu_l2tlb_req_valid && lth_tb_top.l2tlb_ifu_req_ready) begin
+        last_walk_valid = 1'b1;
+        last_walk_at = tb_cycle;
+        last_walk_vpn = lth_tb_top.ifu_l2tlb_req.vpn;
+        if (recovery_open && !walk_seen) begin
+          walk_seen = 1'b1;
+          walk_vpn  = lth_tb_top.ifu_l2tlb_req.vpn;
+        end
+      end
+      if (recovery_open && correct_path_q && lth_tb_top.rename_ifu_ready) begin
+        for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+          if (lth_tb_top.ifu_rename_valid[lane]) begin
+            taken_t uop;
+            bit [PA_W-1:0] paddr;
+            bit ok;
+            uop.pc = lth_tb_top.ifu_rename_uop[lane].pc;
+            uop.ftq_idx = lth_tb_top.ifu_rename_uop[lane].ftq_idx;
+            uop.offset = lth_tb_top.ifu_rename_uop[lane].offset;
+            paddr = fetch_paddr(uop.pc, step_ctx(backend_cursor), ok);
+            uop.line = paddr[PA_W-1:LINE_OFFSET_W];
+            uop.line_ok = ok;
+            uop.cycle = tb_cycle;
+            recovery_taken.push_back(uop);
           end
         end
       end
+      if (recovery_open) begin
+        if (lth_tb_top.be_ifu_redirect_valid) recovery_drop("back-end redirect");
+        else if (idle_now()) recovery_drop("idle window");
+        else if (tb_cycle - recovery_start > SAMPLE_GIVE_UP)
+          recovery_drop("no micro-op of the refetched instruction");
+      end
+      while (recovery_open && recovery_taken.size() != 0) begin
+        if (recovery_match(recovery_taken[0])) recovery_close(recovery_taken[0]);
+        void'(recovery_taken.pop_front());
+      end
     end
   end
+
+  function automatic void recovery_begin();
+    recovery_open = 1'b1;
+    recovery_location_known = 1'b0;
+    recovery_start = tb_cycle;
+    recovery_taken.delete();
+    walk_seen = 1'b0;
+    walk_answered = 1'b0;
+    // The walk of the failing page may be requested before the record is
+    // written
+    if (last_walk_valid && last_walk_at + DETECT_SLACK >= tb_cycle) begin
+      walk_seen = 1'b1;
+      walk_vpn  = last_walk_vpn;
+    end
+  endfunction
+
+  // Detection: ras_irq rises when the class's record is written. The
+  // handler reads the record and the counter, then clears the record and
+  // the status bit. In the register checks the first records are left set
+  // so that later reports overflow them.
+  bit irq_handling;
+  bit irq_was_high;
+  longint unsigned last_detection_at;
+  longint unsigned last_done_at;
+  bit expect_irq_low;
+  int unsigned records_held;
+
+  function automatic void detection();
+    detections++;
+    tb_info($sformatf("%s error recorded (ras_irq)", label));
+    cover_hit($sformatf("%s_parity_error", label));
+    cover_hit($sformatf("%s_error_%s", label, wrong_path_now() ? "on_wrong_path" : "on_correct_path"));
+    last_detection_at = tb_cycle;
+    if (recovery_open) recovery_drop("another error before the recovery ended");
+    if (measured_class && !idle_now() && !lth_tb_top.be_ifu_redirect_valid) recovery_begin();
+    irq_handling = 1'b1;
+    queue_op(1'b0, record_addr(inject_class), '0, DO_RECORD);
+    queue_op(1'b0, count_addr(inject_class), '0, DO_COUNT);
+    if (hold_records && records_held < 2) begin
+      records_held++;
+    end else begin
+      queue_op(1'b1, record_addr(inject_class), RECORD_CLEAR, DO_PLAIN);
+    end
+    queue_op(1'b1, IRQ_STATUS, 32'h1 << inject_class, DO_IRQ_CLEAR);
+  endfunction
+
+  // The last flip has not been found yet; a second error during its
+  // recovery would blur the measurement, so the next one waits a while
+  localparam int unsigned LATENT_WAIT = 500;
+
+  function automatic bit latent_flip();
+    return last_done_at > last_detection_at && tb_cycle < last_done_at + LATENT_WAIT;
+  endfunction
+
+  // Directed access finished
+  function automatic void directed_done(apb_op_t op, logic [31:0] data);
+    case (op.purpose)
+      DO_RECORD: begin
+        if (!data[31]) begin
+          tb_error($sformatf("APB: ras_irq rose but ERR_RECORD[%0d] reads %h", inject_class, data));
+        end else if (!data[16]) begin
+          tb_error($sformatf("APB: ERR_RECORD[%0d] reads %h, not corrected", inject_class, data));
+        end
+        if (data[30]) cover_hit($sformatf("%s_record_overflow", label));
+        if (recovery_open && !recovery_location_known) begin
+          recovery_location_known = 1'b1;
+          recovery_location = data[15:0];
+        end
+      end
+      DO_COUNT: begin
+        if (data == 0) begin
+          tb_error($sformatf("APB: CE_COUNT[%0d] is zero after an error", inject_class));
+        end
+      end
+      DO_EXPECT: begin
+        if (data != op.expect_value) begin
+          tb_error($sformatf("APB: %h reads %h, %h expected", op.addr, data, op.expect_value));
+        end
+      end
+      DO_CANCEL: begin
+        injections_cancelled++;
+        cover_hit($sformatf("%s_inject_cancelled", label));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void start_access(apb_op_t op, bit directed);
+    wait_cycles = 0;
+    current = op;
+    current_directed = directed;
+    apb_psel <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite <= op.write;
+    apb_paddr <= op.addr;
+    apb_pwdata <= op.data;
+    apb_pstrb <= op.strb;
+  endfunction
+
+  // Random access that leaves the campaign's registers alone: no injection
+  // is armed or cancelled, and in a campaign or the checks the interrupt
+  // registers and the class's record and counter are only read
+  function automatic apb_op_t random_op();
+    apb_op_t op;
+    int r;
+    op.addr = random_addr();
+    op.write = ($urandom_range(1) == 1);
+    op.data = $urandom;
+    op.purpose = DO_PLAIN;
+    op.expect_value = '0;
+    r = reg_of(op.addr);
+    if (r == 2) begin
+      op.data[0] = 1'b0;
+      if (inject_armed) op.write = 0;
+    end
+    if ((campaign || checks) && r >= 0 && r <= 1) op.write = 0;
+    if (campaign && (r == 16 + int'(inject_class) || r == 32 + int'(inject_class))) op.write = 0;
+    op.strb = op.write ? APB_STRB_W'($urandom) : '0;
+    return op;
+  endfunction
+
+  // Register checks: every register reads zero after each reset, then the
+  // counters are preset near their maximum so that real events saturate them
+  function automatic void queue_reset_reads();
+    queue_op(1'b0, IRQ_STATUS, '0, DO_EXPECT, '0);
+    queue_op(1'b0, IRQ_ENABLE, '0, DO_EXPECT, '0);
+    queue_op(1'b0, INJECT, '0, DO_EXPECT, '0);
+    queue_op(1'b0, POISON_COUNT, '0, DO_EXPECT, '0);
+    queue_op(1'b0, DROP_COUNT, '0, DO_EXPECT, '0);
+    for (int k = 0; k < CLASSES; k++) begin
+      queue_op(1'b0, record_addr(lth_array_e'(k)), '0, DO_EXPECT, '0);
+      queue_op(1'b0, count_addr(lth_array_e'(k)), '0, DO_EXPECT, '0);
+    end
+    if (checks) begin
+      queue_op(1'b1, POISON_COUNT, EVENT_MAX - 32'd2, DO_PLAIN);
+      queue_op(1'b1, DROP_COUNT, EVENT_MAX - 32'd2, DO_PLAIN);
+      queue_op(1'b1, count_addr(inject_class), CE_MAX - 32'd3, DO_PLAIN);
+    end
+  endfunction
+
+  // Write and hardware update of one register in one cycle
+  function automatic void note_collision(logic [11:0] addr, logic [31:0] data,
+                                         logic [ARRAY_CLASSES-1:0] reports);
+    int r;
+    r = reg_of(addr);
+    if (r == 0 && (data[ARRAY_CLASSES-1:0] & reports) != 0) cover_hit("write_meets_report_irq_status");
+    if (r >= 16 && r < 16 + CLASSES && reports[r-16]) begin
+      cover_hit(data[31] ? "write_meets_report_record_valid" : "write_meets_report_record");
+    end
+    if (r >= 32 && r < 32 + CLASSES && reports[r-32]) cover_hit("write_meets_report_ce_count");
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,9 +748,28 @@ module lth_tb_apb
       first_access = 1'b0;
       wait_cycles = 0;
       forget_registers();
-      enable_pending = irq_mode;
-      clear_pending  = 1'b0;
+      ops.delete();
+      current_directed = 1'b0;
+      irq_handling = 1'b0;
+      irq_was_high = 1'b0;
       expect_irq_low = 1'b0;
+      records_held = 0;
+      reset_reads_queued = 1'b0;
+      last_detection_at = 0;
+      last_done_at = 0;
+      model_status = '0;
+      foreach (model_record[k]) model_record[k] = '0;
+      foreach (model_count[k]) model_count[k] = '0;
+      model_irq = 1'b0;
+      model_valid = 1'b1;
+      poison_first.delete();
+      poison_last.delete();
+      drop_cycles.delete();
+      poison_base = '0;
+      poison_base_at = 0;
+      drop_base = '0;
+      drop_base_at = 0;
+      foreach (beat_poison[m]) beat_poison[m] = '0;
       apb_psel <= 1'b0;
       apb_penable <= 1'b0;
       apb_pwrite <= 1'b0;
@@ -254,19 +777,48 @@ module lth_tb_apb
       apb_pwdata <= '0;
       apb_pstrb <= '0;
     end else begin
+      bit write_done;
+      logic [ARRAY_CLASSES-1:0] reports;
+      reports = lth_tb_top.u_dut.all_ras_err_valid;
+      write_done = 1'b0;
+
       if (ras_irq && enable_value == 0) tb_error("APB: ras_irq high with every source disabled");
 
-      // The cycle after the status clear, only an error reported in the
-      // clearing cycle itself may keep the interrupt up
+      // Interrupt against the model, which changed at the previous edge
+      if (checks && model_valid && ras_irq != model_irq) begin
+        tb_error($sformatf("APB: ras_irq %0b, model %0b (status %h enable %h)", ras_irq, model_irq,
+                           model_status, enable_value));
+      end
+
+      // Poisoned fills and dropped updates as they happen
+      if (lth_tb_top.l2_ifu_resp_valid && lth_tb_top.ifu_l2_resp_ready) begin
+        int m;
+        m = int'(lth_tb_top.l2_ifu_resp.mshr);
+        if (lth_tb_top.l2_ifu_resp.poison && beat_poison[m] == 0) poison_first.push_back(tb_cycle);
+        beat_poison[m][lth_tb_top.l2_ifu_resp.beat] |= lth_tb_top.l2_ifu_resp.poison;
+        if (lth_tb_top.l2_ifu_resp.beat == 1'b1) begin
+          if (beat_poison[m] != 0) poison_last.push_back(tb_cycle);
+          beat_poison[m] = '0;
+        end
+      end
+      if (lth_tb_top.u_dut.u_bpu.bpu_ras_update_drop) drop_cycles.push_back(tb_cycle);
+
+      // The cycle after a status clear, ras_irq stays up only for a report
+      // in the clearing cycle, which the handler then takes as a new one
       if (expect_irq_low) begin
-        if (!ras_irq) cover_hit("ras_irq_cleared");
-        else if (!error_at_clear) tb_error("APB: ras_irq still high after its status was cleared");
         expect_irq_low = 1'b0;
-      end
-      if (irq_mode && ras_irq && !clear_pending) begin
-        clear_pending = 1'b1;
+        if (!ras_irq) begin
+          cover_hit("ras_irq_cleared");
+          irq_handling = 1'b0;
+        end else begin
+          cover_hit("ras_irq_kept_by_report");
+          detection();
+        end
+      end else if (campaign && ras_irq && !irq_was_high && !irq_handling) begin
         cover_hit("ras_irq_raised");
+        detection();
       end
+      irq_was_high = ras_irq;
 
       if (apb_psel && apb_penable) begin
         // Access phase
@@ -276,17 +828,23 @@ module lth_tb_apb
           if (apb_pslverr != (reg_of(apb_paddr) < 0)) begin
             tb_error($sformatf("APB: access to %h ended with PSLVERR %0b", apb_paddr, apb_pslverr));
           end
-          if (irq_mode && apb_pwrite && reg_of(apb_paddr) == 0) begin
-            expect_irq_low = 1'b1;
-            error_at_clear = lth_tb_top.u_dut.itlb_ras_err_valid;
-          end
           if (apb_pwrite) begin
-            if (!apb_pslverr) note_write(apb_paddr, apb_pwdata, apb_pstrb);
+            if (!apb_pslverr) begin
+              note_write(apb_paddr, apb_pwdata, apb_pstrb);
+              model_write(apb_paddr, apb_pwdata, apb_pstrb);
+              note_collision(apb_paddr, apb_pwdata, reports);
+              write_done = 1'b1;
+            end
           end else if (apb_pslverr) begin
             if (apb_prdata != 0) tb_error("APB: read of an unmapped offset not zero");
           end else begin
             check_read(apb_paddr, apb_prdata);
           end
+          if (current_directed) begin
+            directed_done(current, apb_prdata);
+            if (current.purpose == DO_IRQ_CLEAR) expect_irq_low = 1'b1;
+          end
+          current_directed = 1'b0;
           apb_psel <= 1'b0;
           apb_penable <= 1'b0;
           first_access = 1'b0;
@@ -302,70 +860,48 @@ module lth_tb_apb
                      "APB: access to %h not complete after %0d cycles", apb_paddr, ACCESS_BOUND));
             apb_psel <= 1'b0;
             apb_penable <= 1'b0;
+            current_directed = 1'b0;
           end
         end
       end else if (apb_psel) begin
         // Setup phase
         apb_penable <= 1'b1;
-      end else if (reset_seen_high && enable_pending) begin
-        enable_pending = 1'b0;
-        wait_cycles = 0;
-        apb_psel <= 1'b1;
-        apb_penable <= 1'b0;
-        apb_pwrite <= 1'b1;
-        apb_paddr <= IRQ_ENABLE;
-        apb_pwdata <= 32'h1 << ARRAY_ITLB;
-        apb_pstrb <= 4'hf;
-      end else if (clear_pending) begin
-        clear_pending = 1'b0;
-        wait_cycles   = 0;
-        apb_psel <= 1'b1;
-        apb_penable <= 1'b0;
-        apb_pwrite <= 1'b1;
-        apb_paddr <= IRQ_STATUS;
-        apb_pwdata <= 32'h1 << ARRAY_ITLB;
-        apb_pstrb <= 4'hf;
-      end else if (!inject_armed && !recovery_open && chance_permille(inject_permille)) begin
-        // One error at a time: no new injection while a recovery is timed
-        wait_cycles = 0;
-        apb_psel <= 1'b1;
-        apb_penable <= 1'b0;
-        apb_pwrite <= 1'b1;
-        apb_paddr <= INJECT;
-        apb_pwdata <= {6'd0, 10'($urandom_range(ITLB_WORD_BITS - 1)), 8'd0, 4'(ARRAY_ITLB), 4'd1};
-        apb_pstrb <= 4'hf;
-      end else if (inject_armed && chance_permille(50)) begin
-        wait_cycles = 0;
-        apb_psel <= 1'b1;
-        apb_penable <= 1'b0;
-        apb_pwrite <= 1'b0;
-        apb_paddr <= ($urandom_range(1) == 1) ? INJECT : ERR_RECORD + 12'(int'(ARRAY_ITLB) * 4);
-        apb_pstrb <= '0;
-      end else if ((first_cycle_access && !reset_seen_high) || chance_permille(
-              access_permille
-          )) begin
-        logic [11:0] addr;
-        logic [31:0] data;
-        bit write;
-        first_access = first_cycle_access && !reset_seen_high;
-        wait_cycles = 0;
-        addr = random_addr();
-        write = ($urandom_range(1) == 1);
-        data = $urandom;
-        // Random traffic never arms an injection, nor cancels one, and
-        // leaves the interrupt registers to the exercise above
-        if (reg_of(addr) == 2) begin
-          data[0] = 1'b0;
-          if (inject_armed) write = 0;
-        end
-        if (irq_mode && reg_of(addr) >= 0 && reg_of(addr) <= 1) write = 0;
-        apb_psel <= 1'b1;
-        apb_penable <= 1'b0;
-        apb_pwrite <= write;
-        apb_paddr <= addr;
-        apb_pwdata <= data;
-        apb_pstrb <= write ? APB_STRB_W'($urandom) : '0;
+      end else if (first_cycle_access && !reset_seen_high) begin
+        first_access = 1'b1;
+        start_access(random_op(), 1'b0);
+      end else if (ops.size() != 0) begin
+        start_access(ops.pop_front(), 1'b1);
+      end else if (inject_armed && !cancel_queued && tb_cycle - armed_at > ARM_WAIT) begin
+        // The class wrote no word for a long time, or never says done
+        cancel_queued = 1'b1;
+        queue_op(1'b1, INJECT, '0, DO_CANCEL);
+      end else if (inject_armed && tb_cycle - polled_at > POLL_GAP) begin
+        polled_at = tb_cycle;
+        queue_op(1'b0, INJECT, '0, DO_POLL);
+      end else if (inject_permille != 0 && !inject_armed && !recovery_open && !irq_handling &&
+                   !latent_flip() && chance_permille(inject_permille)) begin
+        // One error at a time: no new injection while one is handled or timed
+        note_injection_point();
+        queue_op(1'b1, INJECT,
+                 {6'd0, 10'($urandom_range(inject_bits - 1)), 8'd0, 4'(inject_class), 4'd1},
+                 DO_ARM);
+      end else if (chance_permille(access_permille)) begin
+        start_access(random_op(), 1'b0);
       end
+
+      // Register checks: reset reads first, and the class's interrupt on
+      if (reset_seen_high && !reset_reads_queued && (checks || campaign)) begin
+        reset_reads_queued = 1'b1;
+        if (checks) queue_reset_reads();
+        if (campaign) queue_op(1'b1, IRQ_ENABLE, 32'h1 << inject_class, DO_PLAIN);
+      end
+
+      // Model update: the reports of this cycle land on top of the write
+      for (int k = 0; k < CLASSES; k++) begin
+        if (reports[k]) model_report(k, lth_tb_top.u_dut.all_ras_err[k]);
+      end
+      model_irq = (model_status & enable_value & ~(32'h1 << POISON_BIT)) != 0;
+      if (enable_value[POISON_BIT]) model_valid = 1'b0;
       reset_seen_high = 1'b1;
     end
   end

@@ -108,6 +108,8 @@ module lth_tb_backend
   int unsigned interrupt_permille;
   int unsigned refetch_permille;
   int unsigned spurious_pct;
+  int unsigned idle_permille;
+  int unsigned idle_cycles;
   int unsigned sfence_wait_tlb;
   int unsigned sfence_hold_after;
   bit measure_latency;
@@ -136,6 +138,8 @@ module lth_tb_backend
     interrupt_permille = arg_int("interrupt_permille", 0);
     refetch_permille = arg_int("refetch_permille", 0);
     spurious_pct = arg_int("spurious_pct", 0);
+    idle_permille = arg_int("idle_permille", 0);
+    idle_cycles = arg_int("idle_cycles", 200);
     sfence_wait_tlb = arg_int("sfence_wait_tlb", 0);
     sfence_hold_after = arg_int("sfence_hold_after", 30);
     measure_latency = arg_int("measure_latency", 0) != 0;
@@ -172,6 +176,9 @@ module lth_tb_backend
   bit sfence_waiting;
   longint unsigned hold_until;
   longint unsigned last_redirect_cycle;
+  // Rename holds its ready low until this cycle, so the queue fills and
+  // the front end stands still
+  longint unsigned idle_until;
 
   // SFENCE.VMA lure: a wrong-path walk of an unused page, held until the
   // SFENCE.VMA is taken, then a second wrong path into the same page
@@ -1078,6 +1085,7 @@ module lth_tb_backend
       reset_released = 1'b0;
       block_checker = new();
       hold_until = 0;
+      idle_until = 0;
       sfence_waiting = 1'b0;
       lure_active = 1'b0;
       lure_step = 0;
@@ -1327,7 +1335,11 @@ module lth_tb_backend
       l2tlb_hold = sfence_waiting || tb_cycle < hold_until;
       l2tlb_hold_lure = lure_active || tb_cycle < stale_hold_until;
       l2tlb_lure_vpn = lure_vpn;
-      rename_ifu_ready <= chance(rename_ready_pct);
+      if (started && tb_cycle >= idle_until && chance_permille(idle_permille)) begin
+        idle_until = tb_cycle + idle_cycles;
+        cover_hit("rename_idle_window");
+      end
+      rename_ifu_ready <= chance(rename_ready_pct) && tb_cycle >= idle_until;
       done <= ending && blocks.size() == 0 && !commit_driving && !driving;
     end
   end

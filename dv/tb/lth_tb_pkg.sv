@@ -22,8 +22,6 @@ package lth_tb_pkg;
   localparam int unsigned REDIRECT_BUDGET = 8;
   localparam int unsigned REDIRECT_BUDGET_CROSSING = 9;
   localparam int unsigned REDIRECT_LIMIT_ICACHE_HIT = 9;
-  // Error recovery: one L2 round trip, with the L2 models at 20 cycles, plus 60
-  localparam int unsigned RECOVERY_LIMIT = 20 + 60;
 
   // Micro-ops a cycle that must reach rename on the loop kernels
   localparam real DELIVERY_TARGET_UPC = 5.5;

@@ -281,20 +281,18 @@ module lth_tb_top;
         end
       end
     end
-    if (u_apb.injections_armed != 0 || u_apb.recovery_samples != 0) begin
-      $display("STATS ITLB injections: %0d armed, %0d seen done, %0d recovery samples",
-               u_apb.injections_armed, u_apb.injections_done, u_apb.recovery_samples);
+    if (u_apb.campaign) begin
+      $display(
+          "STATS %s injections: %0d armed, %0d seen done, %0d cancelled, %0d backdoor flips, %0d errors detected, %0d recovery samples (%0d dropped)",
+          u_apb.label, u_apb.injections_armed, u_apb.injections_done, u_apb.injections_cancelled,
+          u_apb.backdoor_flips, u_apb.detections, u_apb.recovery_samples, u_apb.recovery_dropped);
     end
     if (arg_int("measure_recovery", 0) != 0) begin
       if (u_apb.recovery_samples == 0) begin
-        tb_error("no ITLB recovery sample");
+        tb_error($sformatf("no %s recovery sample", u_apb.label));
       end else begin
-        $display("MEASURE recovery_itlb max %0d mean %0.2f", u_apb.recovery_max,
-                 real'(u_apb.recovery_sum) / real'(u_apb.recovery_samples));
-        if (u_apb.recovery_max > RECOVERY_LIMIT) begin
-          tb_error($sformatf(
-                   "ITLB recovery took %0d cycles, limit %0d", u_apb.recovery_max, RECOVERY_LIMIT));
-        end
+        $display("MEASURE recovery_%s max %0d mean %0.2f limit %0d", u_apb.label, u_apb.recovery_max,
+                 real'(u_apb.recovery_sum) / real'(u_apb.recovery_samples), u_apb.recovery_limit);
       end
     end
     if (u_backend.measure_delivery) begin
