@@ -25,6 +25,13 @@ sources() {
   done
 }
 
+# Backdoors the design offers the testbench; without one, a test that needs
+# it fails
+tb_defines() {
+  grep -qs "backdoor_flip" rtl/ftq/lth_ftq.sv && echo "+define+LTH_TB_FTQ_BACKDOOR"
+  return 0
+}
+
 build() {
   command -v verilator >/dev/null || { echo "top: verilator not found"; exit 1; }
   # The design, its bound checkers, the reference model and the block
@@ -43,7 +50,7 @@ build() {
   # RTL warnings belong to make lint, so they do not stop the testbench build
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique --top-module lth_tb_top \
-    --build-jobs "$JOBS" -Mdir "$TOP_BUILD/obj" -o lth_tb_top \
+    --build-jobs "$JOBS" -Mdir "$TOP_BUILD/obj" -o lth_tb_top $(tb_defines) \
     -f "$RTL_F" -f "$SVA_F" -f "$TB_F" >"$TOP_BUILD/build.log" 2>&1; then
     echo "top: build failed (log $TOP_BUILD/build.log)"
     grep -m 20 '%Error' "$TOP_BUILD/build.log"

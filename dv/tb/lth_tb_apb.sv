@@ -41,6 +41,8 @@ module lth_tb_apb
   localparam logic [31:0] CE_MAX = 32'h0000_FFFF;
   localparam logic [31:0] EVENT_MAX = 32'hFFFF_FFFF;
   localparam int unsigned ITLB_WORD_BITS = 99;
+  localparam int unsigned FTQ_ADDR_WORD_BITS = 110;
+  localparam int unsigned FTQ_START_BITS = 48;
 
   // Campaign bounds, in cycles: how long an armed injection may wait for its
   // word to be written, how often INJECT is polled meanwhile, and how long a
@@ -122,6 +124,7 @@ module lth_tb_apb
       ARRAY_BTB: return 104;
       ARRAY_UC_TAG: return 62;
       ARRAY_UC_DATA: return 928;
+      ARRAY_FTQ: return 616;
       default: return 48;
     endcase
   endfunction
@@ -153,7 +156,8 @@ module lth_tb_apb
     backdoor_permille = arg_int("backdoor_permille", arg_int("itlb_backdoor_permille", 0));
     inject_bits = arg_int("inject_bits", class_word_bits(inject_class));
     recovery_limit = arg_int("l2_latency", 20) + 60;
-    campaign = inject_permille != 0 || backdoor_permille != 0;
+    campaign = inject_permille != 0 || backdoor_permille != 0 ||
+        arg_int("ftq_queued_flips", 0) != 0;
     measured_class = class_refetches(inject_class);
     checks = arg_int("apb_checks", 0) != 0;
     hold_records = checks;
@@ -439,6 +443,21 @@ module lth_tb_apb
         tb_info($sformatf("ITLB entry %0d bit %0d flipped", entry, bit_index));
         return 1'b1;
       end
+`ifdef LTH_TB_FTQ_BACKDOOR
+      ARRAY_FTQ: begin
+        // The address word of a live block, or of any row; a free row is
+        // rewritten at its next allocation
+        entry = $urandom_range(FTQ_DEPTH - 1);
+        if (chance(50) && lth_tb_top.u_backend.blocks.size() != 0) begin
+          entry = int'(lth_tb_top.u_backend.blocks[$urandom_range(
+              lth_tb_top.u_backend.blocks.size() - 1)].idx);
+        end
+        bit_index = $urandom_range(FTQ_ADDR_WORD_BITS - 1);
+        lth_tb_top.u_dut.u_ftq.backdoor_flip(entry, bit_index);
+        tb_info($sformatf("FTQ entry %0d address bit %0d flipped", entry, bit_index));
+        return 1'b1;
+      end
+`endif
       default: begin
         if (!backdoor_missing_reported) begin
           tb_error($sformatf("APB: no backdoor path to the %s arrays is documented", label));
@@ -460,6 +479,46 @@ module lth_tb_apb
       end
     end
   end
+
+  // FTQ start address flipped after the fetch read: while rename holds the
+  // queue full, the entry two blocks behind the one at the rename port has
+  // been fetched and its micro-ops wait in the queue
+  localparam int unsigned QUEUE_FILL_WAIT = 40;
+  bit s3_mode;
+  bit s3_pending;
+  bit [FTQ_IDX_W-1:0] s3_entry;
+  longint unsigned s3_window;
+  longint unsigned s3_at;
+  localparam int unsigned S3_WAIT = 2000;
+
+  initial s3_mode = arg_int("ftq_queued_flips", 0) != 0;
+
+`ifdef LTH_TB_FTQ_BACKDOOR
+  always @(negedge clk) begin
+    if (rst_n && s3_mode && (!s3_pending || tb_cycle > s3_at + S3_WAIT) && !recovery_open &&
+        !irq_handling &&
+        lth_tb_top.u_backend.idle_until != s3_window &&
+        lth_tb_top.u_backend.idle_until > tb_cycle + 20 &&
+        lth_tb_top.u_backend.idle_until + QUEUE_FILL_WAIT <
+            tb_cycle + lth_tb_top.u_backend.idle_cycles &&
+        lth_tb_top.ifu_rename_valid[0]) begin
+      int bit_index;
+      s3_window = lth_tb_top.u_backend.idle_until;
+      s3_entry = lth_tb_top.ifu_rename_uop[0].ftq_idx + FTQ_IDX_W'(2);
+      bit_index = $urandom_range(FTQ_START_BITS - 1, 1);
+      lth_tb_top.u_dut.u_ftq.backdoor_flip(int'(s3_entry), bit_index);
+      s3_pending = 1'b1;
+      s3_at = tb_cycle;
+      backdoor_flips++;
+      last_done_at = tb_cycle;
+      tb_info($sformatf("FTQ entry %0d start bit %0d flipped while its block waits in the queue",
+                        s3_entry, bit_index));
+      cover_hit("ftq_start_flipped_while_queued");
+    end
+  end
+`else
+  initial if (s3_mode) tb_error("APB: the FTQ backdoor is not in this design");
+`endif
 
   // Correct-path lanes as the back end will judge them at the coming edge
   bit correct_path_q;
@@ -507,6 +566,10 @@ module lth_tb_apb
       ARRAY_UC_TAG, ARRAY_UC_DATA:
       return recovery_location_known &&
           6'((uop.pc - 64'(uop.offset)) >> LINE_OFFSET_W) == recovery_location[8:3];
+      ARRAY_FTQ:
+      return recovery_location_known &&
+          (uop.ftq_idx == recovery_location[FTQ_IDX_W-1:0] ||
+           uop.ftq_idx == recovery_location[FTQ_IDX_W-1:0] + 1'b1);
       default: return 1'b1;
     endcase
   endfunction
@@ -657,6 +720,13 @@ module lth_tb_apb
         if (recovery_open && !recovery_location_known) begin
           recovery_location_known = 1'b1;
           recovery_location = data[15:0];
+          // Checkpoint and metadata errors of the FTQ refetch nothing
+          if (inject_class == ARRAY_FTQ && data[9]) recovery_drop("FTQ checkpoint or metadata error");
+        end
+        if (inject_class == ARRAY_FTQ && s3_pending && data[FTQ_IDX_W-1:0] == s3_entry &&
+            data[9:8] == 2'd0) begin
+          s3_pending = 1'b0;
+          cover_hit("ftq_queued_start_error_reported");
         end
       end
       DO_COUNT: begin
@@ -755,6 +825,7 @@ module lth_tb_apb
       expect_irq_low = 1'b0;
       records_held = 0;
       reset_reads_queued = 1'b0;
+      s3_pending = 1'b0;
       last_detection_at = 0;
       last_done_at = 0;
       model_status = '0;

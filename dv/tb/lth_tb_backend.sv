@@ -977,7 +977,10 @@ module lth_tb_backend
     // uses, whose walk the L2 TLB holds until the SFENCE.VMA has been taken.
     xmod_now  = xmod_lure && xmod_window && xmod_ctx == step_ctx(cursor);
     is_branch = br_type_of(uop.raw, uop.rvc) != BR_NONE;
-    if (lure != LURE_NONE || (is_branch && (chance(spurious_pct) || xmod_now))) begin
+    // No spurious mispredict while an error recovery is timed, since its
+    // redirect would end the sample
+    if (lure != LURE_NONE || (is_branch && ((!lth_tb_top.u_apb.recovery_open &&
+                                             chance(spurious_pct)) || xmod_now))) begin
       bit [63:0] wrong;
       bit [PA_W-1:0] paddr;
       bit ok;
@@ -1335,7 +1338,8 @@ module lth_tb_backend
       l2tlb_hold = sfence_waiting || tb_cycle < hold_until;
       l2tlb_hold_lure = lure_active || tb_cycle < stale_hold_until;
       l2tlb_lure_vpn = lure_vpn;
-      if (started && tb_cycle >= idle_until && chance_permille(idle_permille)) begin
+      if (started && tb_cycle >= idle_until && !lth_tb_top.u_apb.recovery_open &&
+          chance_permille(idle_permille)) begin
         idle_until = tb_cycle + idle_cycles;
         cover_hit("rename_idle_window");
       end
