@@ -25,10 +25,12 @@ sources() {
   done
 }
 
-# Backdoors the design offers the testbench; without one, a test that needs
-# it fails
+# Backdoor paths that the documents give; a test that needs a missing one fails
 tb_defines() {
-  grep -qs "backdoor_flip" rtl/ftq/lth_ftq.sv && echo "+define+LTH_TB_FTQ_BACKDOOR"
+  grep -qs "u_ftq.backdoor_flip\|u_ftq\.backdoor_flip" doc/*.rst && echo "+define+LTH_TB_FTQ_BACKDOOR"
+  grep -qs "u_arrays.g_way\[w\].u_tag_ram" doc/*.rst && echo "+define+LTH_TB_IC_BACKDOOR"
+  grep -qs "u_uop_queue.g_bank" doc/*.rst && echo "+define+LTH_TB_UQ_BACKDOOR"
+  grep -qs "u_bpu.u_tage.u_bimodal" doc/*.rst && echo "+define+LTH_TB_TAGE_BACKDOOR"
   return 0
 }
 
@@ -41,7 +43,7 @@ build() {
   done
   if [ -x "$SIM" ]; then
     stale=0
-    for file in $(sources); do
+    for file in $(sources) doc/*.rst; do
       [ "$file" -nt "$SIM" ] && stale=1
     done
     [ "$stale" -eq 0 ] && { echo "top: $SIM is up to date"; return 0; }

@@ -125,6 +125,9 @@ module lth_tb_apb
       ARRAY_UC_TAG: return 62;
       ARRAY_UC_DATA: return 928;
       ARRAY_FTQ: return 616;
+      ARRAY_IC_TAG: return 65;
+      ARRAY_IC_DATA: return 512;
+      ARRAY_UQ: return 120;
       default: return 48;
     endcase
   endfunction
@@ -420,6 +423,116 @@ module lth_tb_apb
     cover_hit($sformatf("%s_inject_%s", label, idle_now() ? "idle" : "busy"));
   endfunction
 
+`ifdef LTH_TB_IC_BACKDOOR
+  // I-cache tag word or half line of a valid way, the row being the set
+  function automatic bit icache_flip(bit tag);
+    int set;
+    int way;
+    int half;
+    int bit_index;
+    bit found;
+    found = 1'b0;
+    for (int attempt = 0; attempt < 32 && !found; attempt++) begin
+      set = $urandom_range(255);
+      way = $urandom_range(3);
+      found = lth_tb_top.u_dut.u_icache.u_arrays.valid_q[set][way];
+    end
+    if (!found) return 1'b0;
+    half = $urandom_range(1);
+    bit_index = tag ? $urandom_range(64) : $urandom_range(255);
+    case ({tag, 2'(way), 1'(half)})
+      4'b0_00_0: lth_tb_top.u_dut.u_icache.u_arrays.g_way[0].g_half[0].u_data_ram.backdoor_flip(set, bit_index);
+      4'b0_00_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[0].g_half[1].u_data_ram.backdoor_flip(set, bit_index);
+      4'b0_01_0: lth_tb_top.u_dut.u_icache.u_arrays.g_way[1].g_half[0].u_data_ram.backdoor_flip(set, bit_index);
+      4'b0_01_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[1].g_half[1].u_data_ram.backdoor_flip(set, bit_index);
+      4'b0_10_0: lth_tb_top.u_dut.u_icache.u_arrays.g_way[2].g_half[0].u_data_ram.backdoor_flip(set, bit_index);
+      4'b0_10_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[2].g_half[1].u_data_ram.backdoor_flip(set, bit_index);
+      4'b0_11_0: lth_tb_top.u_dut.u_icache.u_arrays.g_way[3].g_half[0].u_data_ram.backdoor_flip(set, bit_index);
+      4'b0_11_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[3].g_half[1].u_data_ram.backdoor_flip(set, bit_index);
+      4'b1_00_0, 4'b1_00_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[0].u_tag_ram.backdoor_flip(set, bit_index);
+      4'b1_01_0, 4'b1_01_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[1].u_tag_ram.backdoor_flip(set, bit_index);
+      4'b1_10_0, 4'b1_10_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[2].u_tag_ram.backdoor_flip(set, bit_index);
+      4'b1_11_0, 4'b1_11_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[3].u_tag_ram.backdoor_flip(set, bit_index);
+      default: ;
+    endcase
+    tb_info($sformatf("I-cache set %0d way %0d %s bit %0d flipped", set, way,
+                      tag ? "tag" : $sformatf("data half %0d", half), bit_index));
+    return 1'b1;
+  endfunction
+`endif
+
+`ifdef LTH_TB_UQ_BACKDOOR
+  // A queued micro-op that will be read from its bank again: slots at 14
+  // or more from the head always are
+  localparam int unsigned UQ_REREAD_DISTANCE = 14;
+  localparam int unsigned UQ_WORD_BITS = 120;
+
+  function automatic bit queue_flip();
+    int head;
+    int occupancy;
+    int slot;
+    int bit_index;
+    head = int'(lth_tb_top.u_dut.u_uop_queue.head_q);
+    occupancy = int'(7'(lth_tb_top.u_dut.u_uop_queue.tail_q - lth_tb_top.u_dut.u_uop_queue.head_q));
+    if (occupancy <= UQ_REREAD_DISTANCE) return 1'b0;
+    slot = (head + $urandom_range(occupancy - 1, UQ_REREAD_DISTANCE)) % 64;
+    bit_index = $urandom_range(UQ_WORD_BITS - 1);
+    case (slot % 8)
+      0: lth_tb_top.u_dut.u_uop_queue.g_bank[0].u_bank.backdoor_flip(slot / 8, bit_index);
+      1: lth_tb_top.u_dut.u_uop_queue.g_bank[1].u_bank.backdoor_flip(slot / 8, bit_index);
+      2: lth_tb_top.u_dut.u_uop_queue.g_bank[2].u_bank.backdoor_flip(slot / 8, bit_index);
+      3: lth_tb_top.u_dut.u_uop_queue.g_bank[3].u_bank.backdoor_flip(slot / 8, bit_index);
+      4: lth_tb_top.u_dut.u_uop_queue.g_bank[4].u_bank.backdoor_flip(slot / 8, bit_index);
+      5: lth_tb_top.u_dut.u_uop_queue.g_bank[5].u_bank.backdoor_flip(slot / 8, bit_index);
+      6: lth_tb_top.u_dut.u_uop_queue.g_bank[6].u_bank.backdoor_flip(slot / 8, bit_index);
+      7: lth_tb_top.u_dut.u_uop_queue.g_bank[7].u_bank.backdoor_flip(slot / 8, bit_index);
+      default: ;
+    endcase
+    tb_info($sformatf("queue slot %0d bit %0d flipped", slot, bit_index));
+    return 1'b1;
+  endfunction
+`endif
+
+`ifdef LTH_TB_TAGE_BACKDOOR
+  // A TAGE or indirect predictor row; every RAM has at least 256 rows a
+  // bank, and an unused row fails parity too when it is looked up
+  function automatic bit predictor_flip(bit indirect);
+    int table_index;
+    int bank;
+    int part;
+    int row;
+    int bit_index;
+    table_index = indirect ? 7 : $urandom_range(6);
+    bank = $urandom_range(1);
+    part = $urandom_range(1);
+    row = $urandom_range(255);
+    bit_index = $urandom_range(table_index == 7 ? 58 : (table_index == 0 ? 4 : 17));
+    case ({3'(table_index), 1'(bank), 1'(part)})
+      {3'd0, 1'd0, 1'd0}: lth_tb_top.u_dut.u_bpu.u_tage.u_bimodal.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      {3'd0, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.u_bimodal.g_bank[0].g_part[1].u_ram.backdoor_flip(row, bit_index);
+      {3'd0, 1'd1, 1'd0}: lth_tb_top.u_dut.u_bpu.u_tage.u_bimodal.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      {3'd0, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.u_bimodal.g_bank[1].g_part[1].u_ram.backdoor_flip(row, bit_index);
+      {3'd1, 1'd0, 1'd0}, {3'd1, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[0].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      {3'd1, 1'd1, 1'd0}, {3'd1, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[0].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      {3'd2, 1'd0, 1'd0}, {3'd2, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[1].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      {3'd2, 1'd1, 1'd0}, {3'd2, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[1].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      {3'd3, 1'd0, 1'd0}, {3'd3, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[2].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      {3'd3, 1'd1, 1'd0}, {3'd3, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[2].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      {3'd4, 1'd0, 1'd0}, {3'd4, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[3].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      {3'd4, 1'd1, 1'd0}, {3'd4, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[3].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      {3'd5, 1'd0, 1'd0}, {3'd5, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[4].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      {3'd5, 1'd1, 1'd0}, {3'd5, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[4].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      {3'd6, 1'd0, 1'd0}, {3'd6, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[5].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      {3'd6, 1'd1, 1'd0}, {3'd6, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[5].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      {3'd7, 1'd0, 1'd0}, {3'd7, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_ittage.u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      {3'd7, 1'd1, 1'd0}, {3'd7, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_ittage.u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
+      default: ;
+    endcase
+    tb_info($sformatf("predictor table %0d bank %0d row %0d bit %0d flipped", table_index, bank, row,
+                      bit_index));
+    return 1'b1;
+  endfunction
+`endif
   // Backdoor: one stored bit of the class flipped in place
   bit backdoor_missing_reported;
 
@@ -443,6 +556,17 @@ module lth_tb_apb
         tb_info($sformatf("ITLB entry %0d bit %0d flipped", entry, bit_index));
         return 1'b1;
       end
+`ifdef LTH_TB_IC_BACKDOOR
+      ARRAY_IC_TAG: return icache_flip(1'b1);
+      ARRAY_IC_DATA: return icache_flip(1'b0);
+`endif
+`ifdef LTH_TB_UQ_BACKDOOR
+      ARRAY_UQ: return queue_flip();
+`endif
+`ifdef LTH_TB_TAGE_BACKDOOR
+      ARRAY_TAGE: return predictor_flip(1'b0);
+      ARRAY_ITTAGE: return predictor_flip(1'b1);
+`endif
 `ifdef LTH_TB_FTQ_BACKDOOR
       ARRAY_FTQ: begin
         // The address word of a live block, or of any row; a free row is
@@ -559,7 +683,8 @@ module lth_tb_apb
       return walk_answered && uop.cycle > walk_answer_at &&
           uop.pc[VA_W-1:PAGE_OFFSET_W] == walk_vpn;
       ARRAY_IC_TAG, ARRAY_IC_DATA:
-      return uop.line_ok && l2_request_at.exists(uop.line) &&
+      return recovery_location_known && uop.pc[13:6] == recovery_location[9:2] &&
+          uop.line_ok && l2_request_at.exists(uop.line) &&
           l2_request_at[uop.line] + DETECT_SLACK >= recovery_start &&
           l2_fill_at.exists(uop.line) && l2_fill_at[uop.line] > l2_request_at[uop.line] &&
           uop.cycle > l2_fill_at[uop.line];
