@@ -97,7 +97,6 @@ module lth_tb_apb
   bit campaign;
   bit measured_class;
   bit checks;
-  bit hold_records;
 
   function automatic string class_label(lth_array_e array);
     case (array)
@@ -159,11 +158,11 @@ module lth_tb_apb
     backdoor_permille = arg_int("backdoor_permille", arg_int("itlb_backdoor_permille", 0));
     inject_bits = arg_int("inject_bits", class_word_bits(inject_class));
     recovery_limit = arg_int("l2_latency", 20) + 60;
-    campaign = inject_permille != 0 || backdoor_permille != 0 ||
-        arg_int("ftq_queued_flips", 0) != 0;
-    measured_class = class_refetches(inject_class);
     checks = arg_int("apb_checks", 0) != 0;
-    hold_records = checks;
+    // The register checks use backdoor flips only as a source of reports
+    campaign = !checks && (inject_permille != 0 || backdoor_permille != 0 ||
+                           arg_int("ftq_queued_flips", 0) != 0);
+    measured_class = class_refetches(inject_class);
   end
 
   // What the testbench knows of the registers: enables are plain RW, and a
@@ -187,6 +186,7 @@ module lth_tb_apb
   int unsigned injections_cancelled;
   int unsigned backdoor_flips;
   int unsigned detections;
+  int unsigned reports_seen;
 
   apb_op_t ops[$];
   apb_op_t current;
@@ -207,6 +207,20 @@ module lth_tb_apb
 
   function automatic logic [11:0] count_addr(lth_array_e array);
     return CE_COUNT + 12'(int'(array) * 4);
+  endfunction
+
+  // The checks aim most accesses at the registers the predictors' reports
+  // update, so that writes meet reports
+  function automatic logic [11:0] checks_addr();
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 20) return IRQ_STATUS;
+    if (pick < 40) return record_addr(inject_class);
+    if (pick < 55) return ERR_RECORD + 12'($urandom_range(CLASSES - 1, ARRAY_BTB) * 4);
+    if (pick < 75) return count_addr(inject_class);
+    if (pick < 85) return CE_COUNT + 12'($urandom_range(CLASSES - 1, ARRAY_BTB) * 4);
+    if (pick < 95) return ($urandom_range(1) == 1) ? POISON_COUNT : DROP_COUNT;
+    return random_addr();
   endfunction
 
   function automatic logic [11:0] random_addr();
@@ -275,6 +289,8 @@ module lth_tb_apb
   longint unsigned poison_last[$];
   longint unsigned drop_cycles[$];
   bit [L2_BEATS-1:0] beat_poison[MSHR_COUNT];
+  bit poison_base_known;
+  bit drop_base_known;
   logic [31:0] poison_base;
   longint unsigned poison_base_at;
   logic [31:0] drop_base;
@@ -348,15 +364,19 @@ module lth_tb_apb
         end
       end
       3: begin
-        if (data < poison_floor) tb_error($sformatf("APB: POISON_COUNT fell to %h", data));
+        if (data < poison_floor && poison_base_known) begin
+          tb_error($sformatf("APB: POISON_COUNT fell to %h", data));
+        end
         poison_floor = data;
-        if (checks) check_event_counter("poison_count", data, poison_base, poison_base_at,
+        if (checks && poison_base_known) check_event_counter("poison_count", data, poison_base, poison_base_at,
                                         poison_first, poison_last);
       end
       4: begin
-        if (data < drop_floor) tb_error($sformatf("APB: DROP_COUNT fell to %h", data));
+        if (data < drop_floor && drop_base_known) begin
+          tb_error($sformatf("APB: DROP_COUNT fell to %h", data));
+        end
         drop_floor = data;
-        if (checks) check_event_counter("drop_count", data, drop_base, drop_base_at,
+        if (checks && drop_base_known) check_event_counter("drop_count", data, drop_base, drop_base_at,
                                         drop_cycles, drop_cycles);
       end
       default: begin
@@ -395,13 +415,17 @@ module lth_tb_apb
           cover_hit($sformatf("apb_%s_inject_armed", label));
         end
       end
+      // A partial write keeps bytes that may have grown since the last
+      // read, so only a full write gives the counter check a new base
       3: begin
         poison_floor = (poison_floor & ~mask) | (data & mask);
+        poison_base_known = strb == 4'hf;
         poison_base = poison_floor;
         poison_base_at = tb_cycle;
       end
       4: begin
         drop_floor = (drop_floor & ~mask) | (data & mask);
+        drop_base_known = strb == 4'hf;
         drop_base = drop_floor;
         drop_base_at = tb_cycle;
       end
@@ -803,7 +827,6 @@ module lth_tb_apb
   longint unsigned last_detection_at;
   longint unsigned last_done_at;
   bit expect_irq_low;
-  int unsigned records_held;
 
   function automatic void detection();
     detections++;
@@ -816,11 +839,7 @@ module lth_tb_apb
     irq_handling = 1'b1;
     queue_op(1'b0, record_addr(inject_class), '0, DO_RECORD);
     queue_op(1'b0, count_addr(inject_class), '0, DO_COUNT);
-    if (hold_records && records_held < 2) begin
-      records_held++;
-    end else begin
-      queue_op(1'b1, record_addr(inject_class), RECORD_CLEAR, DO_PLAIN);
-    end
+    queue_op(1'b1, record_addr(inject_class), RECORD_CLEAR, DO_PLAIN);
     queue_op(1'b1, IRQ_STATUS, 32'h1 << inject_class, DO_IRQ_CLEAR);
   endfunction
 
@@ -829,7 +848,7 @@ module lth_tb_apb
   localparam int unsigned LATENT_WAIT = 500;
 
   function automatic bit latent_flip();
-    return last_done_at > last_detection_at && tb_cycle < last_done_at + LATENT_WAIT;
+    return campaign && last_done_at > last_detection_at && tb_cycle < last_done_at + LATENT_WAIT;
   endfunction
 
   // Directed access finished
@@ -890,7 +909,7 @@ module lth_tb_apb
   function automatic apb_op_t random_op();
     apb_op_t op;
     int r;
-    op.addr = random_addr();
+    op.addr = checks ? checks_addr() : random_addr();
     op.write = ($urandom_range(1) == 1);
     op.data = $urandom;
     op.purpose = DO_PLAIN;
@@ -900,9 +919,17 @@ module lth_tb_apb
       op.data[0] = 1'b0;
       if (inject_armed) op.write = 0;
     end
-    if ((campaign || checks) && r >= 0 && r <= 1) op.write = 0;
+    if (campaign && r >= 0 && r <= 1) op.write = 0;
     if (campaign && (r == 16 + int'(inject_class) || r == 32 + int'(inject_class))) op.write = 0;
+    // The checks keep the poison interrupt off, since poisoned fills reach
+    // the bank at a cycle the ports do not show, and often write counters
+    // close to their maximum
+    if (checks && r == 1) op.data[POISON_BIT] = 1'b0;
+    if (checks && (r == 3 || r == 4 || (r >= 32 && chance(50)))) begin
+      op.data = 32'hFFFF_FFF0 | 32'($urandom_range(15));
+    end
     op.strb = op.write ? APB_STRB_W'($urandom) : '0;
+    if (checks && op.write && (r == 3 || r == 4) && chance(75)) op.strb = '1;
     return op;
   endfunction
 
@@ -918,11 +945,12 @@ module lth_tb_apb
       queue_op(1'b0, record_addr(lth_array_e'(k)), '0, DO_EXPECT, '0);
       queue_op(1'b0, count_addr(lth_array_e'(k)), '0, DO_EXPECT, '0);
     end
-    if (checks) begin
-      queue_op(1'b1, POISON_COUNT, EVENT_MAX - 32'd2, DO_PLAIN);
-      queue_op(1'b1, DROP_COUNT, EVENT_MAX - 32'd2, DO_PLAIN);
-      queue_op(1'b1, count_addr(inject_class), CE_MAX - 32'd3, DO_PLAIN);
+    queue_op(1'b1, POISON_COUNT, EVENT_MAX - 32'd2, DO_PLAIN);
+    queue_op(1'b1, DROP_COUNT, EVENT_MAX - 32'd2, DO_PLAIN);
+    for (int k = ARRAY_ITLB; k < CLASSES; k++) begin
+      queue_op(1'b1, count_addr(lth_array_e'(k)), CE_MAX - 32'd3, DO_PLAIN);
     end
+    queue_op(1'b1, IRQ_ENABLE, 32'h0000_0F90, DO_PLAIN);
   endfunction
 
   // Write and hardware update of one register in one cycle
@@ -948,7 +976,6 @@ module lth_tb_apb
       irq_handling = 1'b0;
       irq_was_high = 1'b0;
       expect_irq_low = 1'b0;
-      records_held = 0;
       reset_reads_queued = 1'b0;
       s3_pending = 1'b0;
       last_detection_at = 0;
@@ -962,6 +989,8 @@ module lth_tb_apb
       poison_last.delete();
       drop_cycles.delete();
       poison_base = '0;
+      poison_base_known = 1'b1;
+      drop_base_known = 1'b1;
       poison_base_at = 0;
       drop_base = '0;
       drop_base_at = 0;
@@ -1063,8 +1092,15 @@ module lth_tb_apb
         // Setup phase
         apb_penable <= 1'b1;
       end else if (first_cycle_access && !reset_seen_high) begin
+        apb_op_t op;
         first_access = 1'b1;
-        start_access(random_op(), 1'b0);
+        op = random_op();
+        // The checks read every register back as zero after reset
+        if (checks) begin
+          op.write = 1'b0;
+          op.strb  = '0;
+        end
+        start_access(op, 1'b0);
       end else if (ops.size() != 0) begin
         start_access(ops.pop_front(), 1'b1);
       end else if (inject_armed && !cancel_queued && tb_cycle - armed_at > ARM_WAIT) begin
@@ -1094,7 +1130,10 @@ module lth_tb_apb
 
       // Model update: the reports of this cycle land on top of the write
       for (int k = 0; k < CLASSES; k++) begin
-        if (reports[k]) model_report(k, lth_tb_top.u_dut.all_ras_err[k]);
+        if (reports[k]) begin
+          model_report(k, lth_tb_top.u_dut.all_ras_err[k]);
+          reports_seen++;
+        end
       end
       model_irq = (model_status & enable_value & ~(32'h1 << POISON_BIT)) != 0;
       if (enable_value[POISON_BIT]) model_valid = 1'b0;

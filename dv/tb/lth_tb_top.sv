@@ -107,8 +107,10 @@ module lth_tb_top;
   localparam int unsigned PRED_INJECT_WAIT = 500;
   int unsigned pred_inject_wait = 0;
 
-  always @(posedge clk) begin
-    if (pred_inject.arm) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pred_inject.arm <= 1'b0;
+    end else if (pred_inject.arm) begin
       pred_inject_wait <= pred_inject_wait + 1;
       if (pred_inject_done) begin
         pred_inject.arm <= 1'b0;
@@ -286,6 +288,10 @@ module lth_tb_top;
           "STATS %s injections: %0d armed, %0d seen done, %0d cancelled, %0d backdoor flips, %0d errors detected, %0d recovery samples (%0d dropped)",
           u_apb.label, u_apb.injections_armed, u_apb.injections_done, u_apb.injections_cancelled,
           u_apb.backdoor_flips, u_apb.detections, u_apb.recovery_samples, u_apb.recovery_dropped);
+    end
+    if (u_apb.checks) begin
+      $display("STATS register checks: %0d APB accesses, %0d error reports", u_apb.accesses,
+               u_apb.reports_seen);
     end
     if (arg_int("measure_recovery", 0) != 0) begin
       if (u_apb.recovery_samples == 0) begin
