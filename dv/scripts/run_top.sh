@@ -30,7 +30,7 @@ tb_defines() {
   grep -qs "u_ftq.backdoor_flip\|u_ftq\.backdoor_flip" doc/*.rst && echo "+define+LTH_TB_FTQ_BACKDOOR"
   grep -qs "u_arrays.g_way\[w\].u_tag_ram" doc/*.rst && echo "+define+LTH_TB_IC_BACKDOOR"
   grep -qs "u_uop_queue.g_bank" doc/*.rst && echo "+define+LTH_TB_UQ_BACKDOOR"
-  grep -qs "u_bpu.u_tage.u_bimodal" doc/*.rst && echo "+define+LTH_TB_TAGE_BACKDOOR"
+  grep -qs "u_uop_cache" doc/uop_cache.rst && echo "+define+LTH_TB_UC_BACKDOOR"
   return 0
 }
 

@@ -517,7 +517,6 @@ module lth_tb_apb
   endfunction
 `endif
 
-`ifdef LTH_TB_TAGE_BACKDOOR
   // A TAGE or indirect predictor row; every RAM has at least 256 rows a
   // bank, and an unused row fails parity too when it is looked up
   function automatic bit predictor_flip(bit indirect);
@@ -556,6 +555,64 @@ module lth_tb_apb
                       bit_index));
     return 1'b1;
   endfunction
+  // A BTB word of either level; level-1 RAMs hold 256 rows a bank and way
+  function automatic bit btb_flip();
+    int level;
+    int bank;
+    int way;
+    int row;
+    int bit_index;
+    level = $urandom_range(1);
+    bank = $urandom_range(1);
+    way = $urandom_range(level == 0 ? 3 : 5);
+    row = $urandom_range(255);
+    bit_index = $urandom_range(103);
+    case ({1'(level), 1'(bank), 3'(way)})
+      {1'd0, 1'd0, 3'd0}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l1[0].u_ram.backdoor_flip(row, bit_index);
+      {1'd0, 1'd0, 3'd1}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l1[1].u_ram.backdoor_flip(row, bit_index);
+      {1'd0, 1'd0, 3'd2}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l1[2].u_ram.backdoor_flip(row, bit_index);
+      {1'd0, 1'd0, 3'd3}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l1[3].u_ram.backdoor_flip(row, bit_index);
+      {1'd1, 1'd0, 3'd0}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[0].u_ram.backdoor_flip(row, bit_index);
+      {1'd1, 1'd0, 3'd1}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[1].u_ram.backdoor_flip(row, bit_index);
+      {1'd1, 1'd0, 3'd2}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[2].u_ram.backdoor_flip(row, bit_index);
+      {1'd1, 1'd0, 3'd3}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[3].u_ram.backdoor_flip(row, bit_index);
+      {1'd1, 1'd0, 3'd4}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[4].u_ram.backdoor_flip(row, bit_index);
+      {1'd1, 1'd0, 3'd5}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[5].u_ram.backdoor_flip(row, bit_index);
+      {1'd0, 1'd1, 3'd0}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l1[0].u_ram.backdoor_flip(row, bit_index);
+      {1'd0, 1'd1, 3'd1}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l1[1].u_ram.backdoor_flip(row, bit_index);
+      {1'd0, 1'd1, 3'd2}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l1[2].u_ram.backdoor_flip(row, bit_index);
+      {1'd0, 1'd1, 3'd3}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l1[3].u_ram.backdoor_flip(row, bit_index);
+      {1'd1, 1'd1, 3'd0}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[0].u_ram.backdoor_flip(row, bit_index);
+      {1'd1, 1'd1, 3'd1}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[1].u_ram.backdoor_flip(row, bit_index);
+      {1'd1, 1'd1, 3'd2}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[2].u_ram.backdoor_flip(row, bit_index);
+      {1'd1, 1'd1, 3'd3}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[3].u_ram.backdoor_flip(row, bit_index);
+      {1'd1, 1'd1, 3'd4}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[4].u_ram.backdoor_flip(row, bit_index);
+      {1'd1, 1'd1, 3'd5}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[5].u_ram.backdoor_flip(row, bit_index);
+      default: ;
+    endcase
+    tb_info($sformatf("BTB level %0d bank %0d way %0d row %0d bit %0d flipped", level + 1, bank, way,
+                      row, bit_index));
+    return 1'b1;
+  endfunction
+
+`ifdef LTH_TB_UC_BACKDOOR
+  // A valid micro-op cache line's tag word or data row
+  function automatic bit uop_cache_flip(bit tag);
+    int set;
+    int way;
+    bit found;
+    found = 1'b0;
+    for (int attempt = 0; attempt < 32 && !found; attempt++) begin
+      set = $urandom_range(63);
+      way = $urandom_range(7);
+      found = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way).valid;
+    end
+    if (!found) return 1'b0;
+    if (tag) lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(set, way, $urandom_range(61));
+    else lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(set, way, $urandom_range(927));
+    tb_info($sformatf("micro-op cache set %0d way %0d %s flipped", set, way, tag ? "tag" : "data"));
+    return 1'b1;
+  endfunction
 `endif
   // Backdoor: one stored bit of the class flipped in place
   bit backdoor_missing_reported;
@@ -587,9 +644,12 @@ module lth_tb_apb
 `ifdef LTH_TB_UQ_BACKDOOR
       ARRAY_UQ: return queue_flip();
 `endif
-`ifdef LTH_TB_TAGE_BACKDOOR
       ARRAY_TAGE: return predictor_flip(1'b0);
       ARRAY_ITTAGE: return predictor_flip(1'b1);
+      ARRAY_BTB: return btb_flip();
+`ifdef LTH_TB_UC_BACKDOOR
+      ARRAY_UC_TAG: return uop_cache_flip(1'b1);
+      ARRAY_UC_DATA: return uop_cache_flip(1'b0);
 `endif
 `ifdef LTH_TB_FTQ_BACKDOOR
       ARRAY_FTQ: begin
