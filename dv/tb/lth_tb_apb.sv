@@ -186,6 +186,7 @@ module lth_tb_apb
   int unsigned injections_cancelled;
   int unsigned backdoor_flips;
   int unsigned detections;
+  bit p2_override_q;
   int unsigned reports_seen;
 
   apb_op_t ops[$];
@@ -1087,6 +1088,12 @@ module lth_tb_apb
         end
       end
       if (lth_tb_top.u_dut.u_bpu.bpu_ras_update_drop) drop_cycles.push_back(tb_cycle);
+
+      // A queue error is reported the cycle after its dequeue check, which
+      // may be the cycle of a p2 override
+      if (reports[ARRAY_UQ] && p2_override_q) cover_hit("uq_error_meets_p2_override");
+      p2_override_q = lth_tb_top.u_dut.fag_recovery_override_valid &&
+          !lth_tb_top.u_dut.fag_pred_override_p3;
 
       // The cycle after a status clear, ras_irq stays up only for a report
       // in the clearing cycle, which the handler then takes as a new one
