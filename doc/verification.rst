@@ -57,9 +57,9 @@ What is run
        ITLB miss, M and S/U fetches of Bare pages under PMP, poisoned fills
        on the correct and a wrong path, invalidations of lines in use and
        of aliases, reset in mid-traffic, a redirect, an invalidation and an
-       APB access in the first cycle after reset, and ITLB parity errors
-       injected through APB and by the backdoor with the recovery time
-       measured. Every test makes random APB accesses and checks them
+       APB access in the first cycle after reset, and single-bit errors
+       injected into every array class through APB and by the backdoor, with
+       the recovery time measured. Every test makes random APB accesses and checks them
        against the register map. With the predictors on, the kernels must
        reach a steady state with no back-end mispredict, deep recursion
        must overflow the return stack and mispredict a return after it,
@@ -76,7 +76,7 @@ What is run
        their planted fault (not in CI).
 
 Predictor unit testbenches
-===================
+==========================
 
 The BTB and TAGE testbenches compare every output in every cycle with a
 cycle-exact model of the unit, written from the unit's own document. The
@@ -110,7 +110,6 @@ each reset allocates into each of the six tables and looks the block up
 again under the same history, which must find the new row as provider. The
 indirect predictor is looked up with every block and trained on blocks with
 cycling or history-dependent targets.
-=======
 RAS register bank and ITLB parity
 =================================
 
@@ -134,15 +133,187 @@ class). Every answer is checked against the reference and every hit
 against the live page tables, and the error report and the done pulse are
 checked cycle by cycle, also when the error meets a squash.
 
-At the top level, ``itlb_inject_apb`` arms injections into the ITLB through
-the register bank and ``itlb_inject_backdoor`` flips bits of valid entries in
-place, both at random bits with the L2 and L2 TLB models at 20 cycles. The
-first also enables the ITLB interrupt, and clears each one with a W1C write
-of its status bit, after which ``ras_irq`` must fall. The
-back-end model checks the committed stream against the trace as in every
-test. The recovery time runs from the lookup that finds the error to the
-first micro-op of that page taken by rename, and a sample is dropped when a
-back-end redirect comes first.
+Error injection at the top level
+================================
+
+Every array class has its own pair of top-level tests, so a failure names
+the class. Both run the same testbench code (``lth_tb_apb``) with the class
+given by ``+inject_class``. The ``_apb`` test arms a one-shot injection at a
+random bit of the class's stored word through ``INJECT`` and polls until
+``ARM`` clears. The ``_backdoor`` test flips a bit of a stored word in place
+through the backdoor paths that the unit documents give. The ITLB's pair
+keeps its older names, ``itlb_inject_apb`` and ``itlb_inject_backdoor``.
+The micro-BTB and the return stack are flops with no backdoor, so they are
+injected through ``INJECT`` only.
+
+Each run enables only the class's interrupt. We take the cycle in which
+``ras_irq`` rises as the detection, because that is the cycle the record is
+written, at most two cycles after the read that found the error. The
+testbench then reads the class's record, which must be valid and corrected,
+and its counter, which must have grown, clears both the record and the
+status bit, and checks that ``ras_irq`` falls unless another report came
+in the clearing cycle. The back-end model checks the committed stream
+against the trace as in every test, so an error that changes anything
+committed fails the test. One error is handled at a time, and a flip that
+nothing has found yet holds the next one back for 500 cycles.
+
+Busy and idle code and wrong paths come from the same runs. The back end
+holds rename low for 150 cycles now and then (``+idle_permille``), so the
+queue fills and the front end stands still, and sends one correct-path
+branch in ten the wrong way first. Cover points record injections made in
+busy and in idle windows and errors detected on the correct and on a wrong
+path.
+
+For the classes that refetch, the recovery time runs from the detection to
+the first micro-op of the refetched instruction taken by rename, and must
+stay within one L2 round trip plus 60 cycles (80 with the L2 model at 20).
+Which micro-op ends the sample depends on the class:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Class
+     - End of the sample
+   * - ITLB
+     - A micro-op of the page whose walk was requested at the detection or
+       after it, taken after that walk's answer
+   * - I-cache tag and data
+     - A micro-op of the reported set whose line was requested from the L2
+       at the detection or after it, taken after that line's fill
+   * - Micro-op cache tag and data
+     - A micro-op of a block that starts in the reported set
+   * - FTQ
+     - A micro-op of the reported entry or the one after it. Checkpoint
+       and metadata errors refetch nothing and give no sample
+   * - Micro-op queue
+     - The next correct-path micro-op, since the queue delivers again from
+       the failing point
+
+A back-end redirect or an idle window during the sample drops it, because
+fetch then goes elsewhere or rename holds, so no spurious mispredict and no
+idle window starts while a sample is open. A sample with no such micro-op
+within 1,000 cycles is dropped too. The test prints
+``MEASURE recovery_<class> max <n> mean <m> limit <l>`` per program and
+fails on any sample above the limit or when a program gives no sample.
+
+Two corner cases of the design review have their own tests.
+``ftq_queued_start`` waits 40 cycles into an idle window, takes the FTQ
+index of the micro-op at the rename port and flips a start-address bit of
+the entry two blocks behind it, whose micro-ops wait in the full queue. The
+FTQ must report that entry with field group 0, and no wrong PC or repeated
+micro-op may reach rename. ``uq_error_with_override`` flips queued micro-ops
+that will be read from their banks again, at a high rate on kernels full of
+p2 overrides, until a queue error report lands in the cycle after a p2
+override, which is the cycle of the dequeue check.
+
+The register bank's unit testbench covers every register's reset value,
+read, write and read-only behaviour, strobes, unmapped offsets, counter
+saturation from presets, record overflow, the interrupt, injection
+handshakes, writes that meet hardware updates, and an access in the first
+cycle after reset. At the top level ``ras_regs_top`` adds what needs the real
+reporters and the top's reset path. It reads every register as zero after
+reset and after a reset in mid-traffic, starting in the first cycle after
+each. It then checks ``IRQ_STATUS``, every record, every corrected-error
+counter and ``ras_irq`` against an exact model fed by the reports that reach
+the bank (``all_ras_err_valid``), with reports from forced predictor
+injections and ITLB backdoor flips. Most of its accesses go to those
+registers, with counters written close to their maximum, so writes meet
+reports in one cycle, records overflow and counters saturate on real
+events. ``POISON_COUNT`` and ``DROP_COUNT`` are checked against the
+poisoned fills seen at the L2 port and the dropped updates, within a few
+cycles' margin, because their events reach the bank at a cycle the ports do
+not show.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 24 10 16
+
+   * - Test
+     - Class
+     - Programs
+     - Seconds
+     - Result on this tree
+   * - ``inject_ic_tag_apb``, ``_backdoor``
+     - I-cache tag
+     - loops_calls, kernel_mixed
+     - 5 to 8
+     - known failure
+   * - ``inject_ic_data_apb``, ``_backdoor``
+     - I-cache data
+     - loops_calls, kernel_mixed
+     - 5 to 9
+     - known failure
+   * - ``inject_uc_tag_apb``, ``_backdoor``
+     - micro-op cache tag
+     - loops_calls, kernel_mixed
+     - 7
+     - known failure
+   * - ``inject_uc_data_apb``, ``_backdoor``
+     - micro-op cache data
+     - loops_calls, kernel_mixed
+     - 6
+     - known failure
+   * - ``inject_ftq_apb``, ``_backdoor``
+     - FTQ
+     - loops_calls, kernel_mixed
+     - 6
+     - known failure
+   * - ``inject_uq_apb``, ``_backdoor``
+     - micro-op queue
+     - loops_calls, kernel_mixed
+     - 5
+     - known failure
+   * - ``itlb_inject_apb``, ``itlb_inject_backdoor``
+     - ITLB
+     - priv_sv39, priv_sv48, straddle
+     - 3
+     - pass
+   * - ``inject_btb_apb``, ``_backdoor``
+     - BTB
+     - loops_calls, kernel_mixed
+     - 5
+     - pass
+   * - ``inject_ubtb_apb``
+     - micro-BTB
+     - loops_calls, kernel_mixed
+     - 5
+     - pass
+   * - ``inject_tage_apb``, ``_backdoor``
+     - TAGE
+     - loops_calls, kernel_mixed
+     - 5 to 7
+     - pass
+   * - ``inject_ittage_apb``, ``_backdoor``
+     - indirect predictor
+     - indirect_jumps
+     - 2
+     - pass
+   * - ``inject_rstack_apb``
+     - return stack
+     - deep_recursion
+     - 5
+     - pass
+   * - ``ftq_queued_start``
+     - FTQ
+     - loops_calls, kernel_mixed
+     - 1
+     - known failure
+   * - ``uq_error_with_override``
+     - micro-op queue
+     - kernel_mixed, kernel_alu
+     - 6
+     - known failure
+   * - ``ras_regs_top``
+     - all
+     - priv_sv39, priv_sv48
+     - 3
+     - pass
+
+The known failures are the classes whose checks are not built or not
+connected yet, with their reasons in ``dv/tests/known_failures.txt``. The
+micro-op cache parity error in the same cycle as a redirect is left to the
+micro-op cache's top-level tests.
 
 Planned tests
 =============
@@ -157,17 +328,9 @@ taken.
   streams from the micro-op cache, an ASID or privilege change that must
   not hit old lines, and a micro-op cache parity error in the same cycle as
   a redirect.
-* An FTQ start-address bit flipped after the fetch read while the block's
-  micro-ops wait in the queue: no wrong PC reaches rename, and no micro-op
-  is delivered twice.
 * Redirect to a block that is in the micro-op cache but not in the
   micro-BTB: at most 5 cycles to the first micro-op.
 * A 12-instruction loop whose two blocks map to the same predictor bank:
   delivery stays at or above 5.5 micro-ops a cycle. The loop runs today as
   ``bank_loop`` on the I-cache path, which checks that prediction never
   gives a cycle up to updates.
-* A queue parity error in the same cycle as a p2 override, at the top
-  level (the unit-level case passes).
-* Every single-bit error injected into each protected array other than the
-  ITLB, with the committed stream unchanged and recovery within one L2
-  round trip plus 60 cycles.
