@@ -160,8 +160,8 @@ module lth_tb_apb
     recovery_limit = arg_int("l2_latency", 20) + 60;
     checks = arg_int("apb_checks", 0) != 0;
     // The register checks use backdoor flips only as a source of reports
-    campaign = !checks && (inject_permille != 0 || backdoor_permille != 0 ||
-                           arg_int("ftq_queued_flips", 0) != 0);
+    campaign = !checks &&
+        (inject_permille != 0 || backdoor_permille != 0 || arg_int("ftq_queued_flips", 0) != 0);
     measured_class = class_refetches(inject_class);
   end
 
@@ -304,8 +304,7 @@ module lth_tb_apb
   endfunction
 
   function automatic void check_event_counter(string name, logic [31:0] data, logic [31:0] base,
-                                              longint unsigned base_at,
-                                              longint unsigned firsts[$],
+                                              longint unsigned base_at, longint unsigned firsts[$],
                                               longint unsigned lasts[$]);
     longint unsigned settled;
     longint unsigned started;
@@ -335,12 +334,12 @@ module lth_tb_apb
         tb_error($sformatf("APB: IRQ_STATUS reads %h, model %h", data, model_status));
       end
       if (r >= 16 && r < 16 + CLASSES && data != model_record[r-16]) begin
-        tb_error($sformatf("APB: ERR_RECORD[%0d] reads %h, model %h", r - 16, data,
-                           model_record[r-16]));
+        tb_error($sformatf(
+                 "APB: ERR_RECORD[%0d] reads %h, model %h", r - 16, data, model_record[r-16]));
       end
       if (r >= 32 && r < 32 + CLASSES && data != model_count[r-32]) begin
-        tb_error($sformatf("APB: CE_COUNT[%0d] reads %h, model %h", r - 32, data,
-                           model_count[r-32]));
+        tb_error($sformatf("APB: CE_COUNT[%0d] reads %h, model %h", r - 32, data, model_count[r-32]
+                 ));
       end
       if (r >= 16 && r < 16 + CLASSES && data[30]) cover_hit("record_overflow_seen");
       if (r >= 32 && r < 32 + CLASSES && data == CE_MAX) cover_hit("ce_count_saturated");
@@ -369,23 +368,26 @@ module lth_tb_apb
           tb_error($sformatf("APB: POISON_COUNT fell to %h", data));
         end
         poison_floor = data;
-        if (checks && poison_base_known) check_event_counter("poison_count", data, poison_base, poison_base_at,
-                                        poison_first, poison_last);
+        if (checks && poison_base_known)
+          check_event_counter("poison_count", data, poison_base, poison_base_at, poison_first,
+                              poison_last);
       end
       4: begin
         if (data < drop_floor && drop_base_known) begin
           tb_error($sformatf("APB: DROP_COUNT fell to %h", data));
         end
         drop_floor = data;
-        if (checks && drop_base_known) check_event_counter("drop_count", data, drop_base, drop_base_at,
-                                        drop_cycles, drop_cycles);
+        if (checks && drop_base_known)
+          check_event_counter("drop_count", data, drop_base, drop_base_at, drop_cycles,
+                              drop_cycles);
       end
       default: begin
         if (r >= 16 && r < 16 + CLASSES) begin
           if ((data & ~RECORD_FIELDS) != 0) begin
             tb_error($sformatf("APB: ERR_RECORD[%0d] reads %h", r - 16, data));
           end
-          if (data[31]) cover_hit($sformatf("apb_%s_error_recorded", class_label(lth_array_e'(r - 16))));
+          if (data[31])
+            cover_hit($sformatf("apb_%s_error_recorded", class_label(lth_array_e'(r - 16))));
         end else if (r >= 32 && r < 32 + CLASSES) begin
           if ((data & ~CE_MAX) != 0 || data < ce_floor[r-32]) begin
             tb_error($sformatf("APB: CE_COUNT[%0d] reads %h", r - 32, data));
@@ -458,30 +460,59 @@ module lth_tb_apb
     bit found;
     found = 1'b0;
     for (int attempt = 0; attempt < 32 && !found; attempt++) begin
-      set = $urandom_range(255);
-      way = $urandom_range(3);
+      set   = $urandom_range(255);
+      way   = $urandom_range(3);
       found = lth_tb_top.u_dut.u_icache.u_arrays.valid_q[set][way];
     end
     if (!found) return 1'b0;
     half = $urandom_range(1);
     bit_index = tag ? $urandom_range(64) : $urandom_range(255);
-    case ({tag, 2'(way), 1'(half)})
-      4'b0_00_0: lth_tb_top.u_dut.u_icache.u_arrays.g_way[0].g_half[0].u_data_ram.backdoor_flip(set, bit_index);
-      4'b0_00_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[0].g_half[1].u_data_ram.backdoor_flip(set, bit_index);
-      4'b0_01_0: lth_tb_top.u_dut.u_icache.u_arrays.g_way[1].g_half[0].u_data_ram.backdoor_flip(set, bit_index);
-      4'b0_01_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[1].g_half[1].u_data_ram.backdoor_flip(set, bit_index);
-      4'b0_10_0: lth_tb_top.u_dut.u_icache.u_arrays.g_way[2].g_half[0].u_data_ram.backdoor_flip(set, bit_index);
-      4'b0_10_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[2].g_half[1].u_data_ram.backdoor_flip(set, bit_index);
-      4'b0_11_0: lth_tb_top.u_dut.u_icache.u_arrays.g_way[3].g_half[0].u_data_ram.backdoor_flip(set, bit_index);
-      4'b0_11_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[3].g_half[1].u_data_ram.backdoor_flip(set, bit_index);
-      4'b1_00_0, 4'b1_00_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[0].u_tag_ram.backdoor_flip(set, bit_index);
-      4'b1_01_0, 4'b1_01_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[1].u_tag_ram.backdoor_flip(set, bit_index);
-      4'b1_10_0, 4'b1_10_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[2].u_tag_ram.backdoor_flip(set, bit_index);
-      4'b1_11_0, 4'b1_11_1: lth_tb_top.u_dut.u_icache.u_arrays.g_way[3].u_tag_ram.backdoor_flip(set, bit_index);
+    case ({
+      tag, 2'(way), 1'(half)
+    })
+      4'b0_00_0:
+      lth_tb_top.u_dut.u_icache.u_arrays.g_way[0].g_half[0].u_data_ram.backdoor_flip(set,
+                                                                                     bit_index);
+      4'b0_00_1:
+      lth_tb_top.u_dut.u_icache.u_arrays.g_way[0].g_half[1].u_data_ram.backdoor_flip(set,
+                                                                                     bit_index);
+      4'b0_01_0:
+      lth_tb_top.u_dut.u_icache.u_arrays.g_way[1].g_half[0].u_data_ram.backdoor_flip(set,
+                                                                                     bit_index);
+      4'b0_01_1:
+      lth_tb_top.u_dut.u_icache.u_arrays.g_way[1].g_half[1].u_data_ram.backdoor_flip(set,
+                                                                                     bit_index);
+      4'b0_10_0:
+      lth_tb_top.u_dut.u_icache.u_arrays.g_way[2].g_half[0].u_data_ram.backdoor_flip(set,
+                                                                                     bit_index);
+      4'b0_10_1:
+      lth_tb_top.u_dut.u_icache.u_arrays.g_way[2].g_half[1].u_data_ram.backdoor_flip(set,
+                                                                                     bit_index);
+      4'b0_11_0:
+      lth_tb_top.u_dut.u_icache.u_arrays.g_way[3].g_half[0].u_data_ram.backdoor_flip(set,
+                                                                                     bit_index);
+      4'b0_11_1:
+      lth_tb_top.u_dut.u_icache.u_arrays.g_way[3].g_half[1].u_data_ram.backdoor_flip(set,
+                                                                                     bit_index);
+      4'b1_00_0, 4'b1_00_1:
+      lth_tb_top.u_dut.u_icache.u_arrays.g_way[0].u_tag_ram.backdoor_flip(set, bit_index);
+      4'b1_01_0, 4'b1_01_1:
+      lth_tb_top.u_dut.u_icache.u_arrays.g_way[1].u_tag_ram.backdoor_flip(set, bit_index);
+      4'b1_10_0, 4'b1_10_1:
+      lth_tb_top.u_dut.u_icache.u_arrays.g_way[2].u_tag_ram.backdoor_flip(set, bit_index);
+      4'b1_11_0, 4'b1_11_1:
+      lth_tb_top.u_dut.u_icache.u_arrays.g_way[3].u_tag_ram.backdoor_flip(set, bit_index);
       default: ;
     endcase
-    tb_info($sformatf("I-cache set %0d way %0d %s bit %0d flipped", set, way,
-                      tag ? "tag" : $sformatf("data half %0d", half), bit_index));
+    tb_info($sformatf(
+            "I-cache set %0d way %0d %s bit %0d flipped",
+            set,
+            way,
+            tag ? "tag" : $sformatf(
+                "data half %0d", half
+            ),
+            bit_index
+            ));
     return 1'b1;
   endfunction
 `endif
@@ -531,29 +562,132 @@ module lth_tb_apb
     part = $urandom_range(1);
     row = $urandom_range(255);
     bit_index = $urandom_range(table_index == 7 ? 58 : (table_index == 0 ? 4 : 17));
-    case ({3'(table_index), 1'(bank), 1'(part)})
-      {3'd0, 1'd0, 1'd0}: lth_tb_top.u_dut.u_bpu.u_tage.u_bimodal.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
-      {3'd0, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.u_bimodal.g_bank[0].g_part[1].u_ram.backdoor_flip(row, bit_index);
-      {3'd0, 1'd1, 1'd0}: lth_tb_top.u_dut.u_bpu.u_tage.u_bimodal.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
-      {3'd0, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.u_bimodal.g_bank[1].g_part[1].u_ram.backdoor_flip(row, bit_index);
-      {3'd1, 1'd0, 1'd0}, {3'd1, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[0].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
-      {3'd1, 1'd1, 1'd0}, {3'd1, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[0].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
-      {3'd2, 1'd0, 1'd0}, {3'd2, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[1].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
-      {3'd2, 1'd1, 1'd0}, {3'd2, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[1].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
-      {3'd3, 1'd0, 1'd0}, {3'd3, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[2].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
-      {3'd3, 1'd1, 1'd0}, {3'd3, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[2].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
-      {3'd4, 1'd0, 1'd0}, {3'd4, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[3].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
-      {3'd4, 1'd1, 1'd0}, {3'd4, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[3].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
-      {3'd5, 1'd0, 1'd0}, {3'd5, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[4].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
-      {3'd5, 1'd1, 1'd0}, {3'd5, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[4].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
-      {3'd6, 1'd0, 1'd0}, {3'd6, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[5].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
-      {3'd6, 1'd1, 1'd0}, {3'd6, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_tage.g_table[5].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
-      {3'd7, 1'd0, 1'd0}, {3'd7, 1'd0, 1'd1}: lth_tb_top.u_dut.u_bpu.u_ittage.u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(row, bit_index);
-      {3'd7, 1'd1, 1'd0}, {3'd7, 1'd1, 1'd1}: lth_tb_top.u_dut.u_bpu.u_ittage.u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(row, bit_index);
+    case ({
+      3'(table_index), 1'(bank), 1'(part)
+    })
+      {
+        3'd0, 1'd0, 1'd0
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.u_bimodal.g_bank[0].g_part[0].u_ram.backdoor_flip(row,
+                                                                                      bit_index);
+      {
+        3'd0, 1'd0, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.u_bimodal.g_bank[0].g_part[1].u_ram.backdoor_flip(row,
+                                                                                      bit_index);
+      {
+        3'd0, 1'd1, 1'd0
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.u_bimodal.g_bank[1].g_part[0].u_ram.backdoor_flip(row,
+                                                                                      bit_index);
+      {
+        3'd0, 1'd1, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.u_bimodal.g_bank[1].g_part[1].u_ram.backdoor_flip(row,
+                                                                                      bit_index);
+      {
+        3'd1, 1'd0, 1'd0
+      }, {
+        3'd1, 1'd0, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.g_table[0].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(
+          row, bit_index);
+      {
+        3'd1, 1'd1, 1'd0
+      }, {
+        3'd1, 1'd1, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.g_table[0].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(
+          row, bit_index);
+      {
+        3'd2, 1'd0, 1'd0
+      }, {
+        3'd2, 1'd0, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.g_table[1].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(
+          row, bit_index);
+      {
+        3'd2, 1'd1, 1'd0
+      }, {
+        3'd2, 1'd1, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.g_table[1].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(
+          row, bit_index);
+      {
+        3'd3, 1'd0, 1'd0
+      }, {
+        3'd3, 1'd0, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.g_table[2].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(
+          row, bit_index);
+      {
+        3'd3, 1'd1, 1'd0
+      }, {
+        3'd3, 1'd1, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.g_table[2].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(
+          row, bit_index);
+      {
+        3'd4, 1'd0, 1'd0
+      }, {
+        3'd4, 1'd0, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.g_table[3].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(
+          row, bit_index);
+      {
+        3'd4, 1'd1, 1'd0
+      }, {
+        3'd4, 1'd1, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.g_table[3].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(
+          row, bit_index);
+      {
+        3'd5, 1'd0, 1'd0
+      }, {
+        3'd5, 1'd0, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.g_table[4].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(
+          row, bit_index);
+      {
+        3'd5, 1'd1, 1'd0
+      }, {
+        3'd5, 1'd1, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.g_table[4].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(
+          row, bit_index);
+      {
+        3'd6, 1'd0, 1'd0
+      }, {
+        3'd6, 1'd0, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.g_table[5].u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(
+          row, bit_index);
+      {
+        3'd6, 1'd1, 1'd0
+      }, {
+        3'd6, 1'd1, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_tage.g_table[5].u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(
+          row, bit_index);
+      {
+        3'd7, 1'd0, 1'd0
+      }, {
+        3'd7, 1'd0, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_ittage.u_table.g_bank[0].g_part[0].u_ram.backdoor_flip(row,
+                                                                                      bit_index);
+      {
+        3'd7, 1'd1, 1'd0
+      }, {
+        3'd7, 1'd1, 1'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_ittage.u_table.g_bank[1].g_part[0].u_ram.backdoor_flip(row,
+                                                                                      bit_index);
       default: ;
     endcase
-    tb_info($sformatf("predictor table %0d bank %0d row %0d bit %0d flipped", table_index, bank, row,
-                      bit_index));
+    tb_info(
+        $sformatf(
+        "predictor table %0d bank %0d row %0d bit %0d flipped", table_index, bank, row, bit_index));
     return 1'b1;
   endfunction
   // A BTB word of either level; level-1 RAMs hold 256 rows a bank and way
@@ -568,31 +702,99 @@ module lth_tb_apb
     way = $urandom_range(level == 0 ? 3 : 5);
     row = $urandom_range(255);
     bit_index = $urandom_range(103);
-    case ({1'(level), 1'(bank), 3'(way)})
-      {1'd0, 1'd0, 3'd0}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l1[0].u_ram.backdoor_flip(row, bit_index);
-      {1'd0, 1'd0, 3'd1}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l1[1].u_ram.backdoor_flip(row, bit_index);
-      {1'd0, 1'd0, 3'd2}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l1[2].u_ram.backdoor_flip(row, bit_index);
-      {1'd0, 1'd0, 3'd3}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l1[3].u_ram.backdoor_flip(row, bit_index);
-      {1'd1, 1'd0, 3'd0}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[0].u_ram.backdoor_flip(row, bit_index);
-      {1'd1, 1'd0, 3'd1}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[1].u_ram.backdoor_flip(row, bit_index);
-      {1'd1, 1'd0, 3'd2}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[2].u_ram.backdoor_flip(row, bit_index);
-      {1'd1, 1'd0, 3'd3}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[3].u_ram.backdoor_flip(row, bit_index);
-      {1'd1, 1'd0, 3'd4}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[4].u_ram.backdoor_flip(row, bit_index);
-      {1'd1, 1'd0, 3'd5}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[5].u_ram.backdoor_flip(row, bit_index);
-      {1'd0, 1'd1, 3'd0}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l1[0].u_ram.backdoor_flip(row, bit_index);
-      {1'd0, 1'd1, 3'd1}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l1[1].u_ram.backdoor_flip(row, bit_index);
-      {1'd0, 1'd1, 3'd2}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l1[2].u_ram.backdoor_flip(row, bit_index);
-      {1'd0, 1'd1, 3'd3}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l1[3].u_ram.backdoor_flip(row, bit_index);
-      {1'd1, 1'd1, 3'd0}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[0].u_ram.backdoor_flip(row, bit_index);
-      {1'd1, 1'd1, 3'd1}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[1].u_ram.backdoor_flip(row, bit_index);
-      {1'd1, 1'd1, 3'd2}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[2].u_ram.backdoor_flip(row, bit_index);
-      {1'd1, 1'd1, 3'd3}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[3].u_ram.backdoor_flip(row, bit_index);
-      {1'd1, 1'd1, 3'd4}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[4].u_ram.backdoor_flip(row, bit_index);
-      {1'd1, 1'd1, 3'd5}: lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[5].u_ram.backdoor_flip(row, bit_index);
+    case ({
+      1'(level), 1'(bank), 3'(way)
+    })
+      {
+        1'd0, 1'd0, 3'd0
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l1[0].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd0, 1'd0, 3'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l1[1].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd0, 1'd0, 3'd2
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l1[2].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd0, 1'd0, 3'd3
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l1[3].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd1, 1'd0, 3'd0
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[0].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd1, 1'd0, 3'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[1].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd1, 1'd0, 3'd2
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[2].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd1, 1'd0, 3'd3
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[3].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd1, 1'd0, 3'd4
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[4].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd1, 1'd0, 3'd5
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[0].g_l2[5].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd0, 1'd1, 3'd0
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l1[0].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd0, 1'd1, 3'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l1[1].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd0, 1'd1, 3'd2
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l1[2].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd0, 1'd1, 3'd3
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l1[3].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd1, 1'd1, 3'd0
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[0].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd1, 1'd1, 3'd1
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[1].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd1, 1'd1, 3'd2
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[2].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd1, 1'd1, 3'd3
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[3].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd1, 1'd1, 3'd4
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[4].u_ram.backdoor_flip(row, bit_index);
+      {
+        1'd1, 1'd1, 3'd5
+      } :
+      lth_tb_top.u_dut.u_bpu.u_btb.g_bank[1].g_l2[5].u_ram.backdoor_flip(row, bit_index);
       default: ;
     endcase
-    tb_info($sformatf("BTB level %0d bank %0d way %0d row %0d bit %0d flipped", level + 1, bank, way,
-                      row, bit_index));
+    tb_info($sformatf(
+            "BTB level %0d bank %0d way %0d row %0d bit %0d flipped",
+            level + 1,
+            bank,
+            way,
+            row,
+            bit_index
+            ));
     return 1'b1;
   endfunction
 
@@ -604,8 +806,8 @@ module lth_tb_apb
     bit found;
     found = 1'b0;
     for (int attempt = 0; attempt < 32 && !found; attempt++) begin
-      set = $urandom_range(63);
-      way = $urandom_range(7);
+      set   = $urandom_range(63);
+      way   = $urandom_range(7);
       found = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way).valid;
     end
     if (!found) return 1'b0;
@@ -658,8 +860,8 @@ module lth_tb_apb
         // rewritten at its next allocation
         entry = $urandom_range(FTQ_DEPTH - 1);
         if (chance(50) && lth_tb_top.u_backend.blocks.size() != 0) begin
-          entry = int'(lth_tb_top.u_backend.blocks[$urandom_range(
-              lth_tb_top.u_backend.blocks.size() - 1)].idx);
+          entry = int'(lth_tb_top.u_backend.blocks[
+                       $urandom_range(lth_tb_top.u_backend.blocks.size()-1)].idx);
         end
         bit_index = $urandom_range(FTQ_ADDR_WORD_BITS - 1);
         lth_tb_top.u_dut.u_ftq.backdoor_flip(entry, bit_index);
@@ -679,7 +881,9 @@ module lth_tb_apb
 
   always @(negedge clk) begin
     if (rst_n && reset_seen_high && backdoor_permille != 0 && !recovery_open && !irq_handling &&
-        !latent_flip() && chance_permille(backdoor_permille)) begin
+        !latent_flip() && chance_permille(
+            backdoor_permille
+        )) begin
       if (backdoor_flip()) begin
         backdoor_flips++;
         last_done_at = tb_cycle;
@@ -713,15 +917,18 @@ module lth_tb_apb
         lth_tb_top.ifu_rename_valid[0]) begin
       int bit_index;
       s3_window = lth_tb_top.u_backend.idle_until;
-      s3_entry = lth_tb_top.ifu_rename_uop[0].ftq_idx + FTQ_IDX_W'(2);
+      s3_entry  = lth_tb_top.ifu_rename_uop[0].ftq_idx + FTQ_IDX_W'(2);
       bit_index = $urandom_range(FTQ_START_BITS - 1, 1);
       lth_tb_top.u_dut.u_ftq.backdoor_flip(int'(s3_entry), bit_index);
       s3_pending = 1'b1;
       s3_at = tb_cycle;
       backdoor_flips++;
       last_done_at = tb_cycle;
-      tb_info($sformatf("FTQ entry %0d start bit %0d flipped while its block waits in the queue",
-                        s3_entry, bit_index));
+      tb_info($sformatf(
+              "FTQ entry %0d start bit %0d flipped while its block waits in the queue",
+              s3_entry,
+              bit_index
+              ));
       cover_hit("ftq_start_flipped_while_queued");
     end
   end
@@ -731,7 +938,8 @@ module lth_tb_apb
 
   // Correct-path lanes as the back end will judge them at the coming edge
   bit correct_path_q;
-  always @(negedge clk) correct_path_q = !(lth_tb_top.u_backend.pend_valid ||
+  always @(negedge clk)
+    correct_path_q = !(lth_tb_top.u_backend.pend_valid ||
       lth_tb_top.u_backend.driving || lth_tb_top.u_backend.ending);
 
   // Recovery time: from the cycle the class's record is written (ras_irq
@@ -769,10 +977,11 @@ module lth_tb_apb
           uop.pc[VA_W-1:PAGE_OFFSET_W] == walk_vpn;
       ARRAY_IC_TAG, ARRAY_IC_DATA:
       return recovery_location_known && uop.pc[13:6] == recovery_location[9:2] &&
-          uop.line_ok && l2_request_at.exists(uop.line) &&
-          l2_request_at[uop.line] + DETECT_SLACK >= recovery_start &&
-          l2_fill_at.exists(uop.line) && l2_fill_at[uop.line] > l2_request_at[uop.line] &&
-          uop.cycle > l2_fill_at[uop.line];
+          uop.line_ok && l2_request_at.exists(
+          uop.line
+      ) && l2_request_at[uop.line] + DETECT_SLACK >= recovery_start && l2_fill_at.exists(
+          uop.line
+      ) && l2_fill_at[uop.line] > l2_request_at[uop.line] && uop.cycle > l2_fill_at[uop.line];
       ARRAY_UC_TAG, ARRAY_UC_DATA:
       return recovery_location_known &&
           6'((uop.pc - 64'(uop.offset)) >> LINE_OFFSET_W) == recovery_location[8:3];
@@ -893,7 +1102,8 @@ module lth_tb_apb
     detections++;
     tb_info($sformatf("%s error recorded (ras_irq)", label));
     cover_hit($sformatf("%s_parity_error", label));
-    cover_hit($sformatf("%s_error_%s", label, wrong_path_now() ? "on_wrong_path" : "on_correct_path"));
+    cover_hit($sformatf("%s_error_%s", label, wrong_path_now() ? "on_wrong_path" : "on_correct_path"
+              ));
     last_detection_at = tb_cycle;
     if (recovery_open) recovery_drop("another error before the recovery ended");
     if (measured_class && !idle_now() && !lth_tb_top.be_ifu_redirect_valid) recovery_begin();
@@ -926,7 +1136,8 @@ module lth_tb_apb
           recovery_location_known = 1'b1;
           recovery_location = data[15:0];
           // Checkpoint and metadata errors of the FTQ refetch nothing
-          if (inject_class == ARRAY_FTQ && data[9]) recovery_drop("FTQ checkpoint or metadata error");
+          if (inject_class == ARRAY_FTQ && data[9])
+            recovery_drop("FTQ checkpoint or metadata error");
         end
         if (inject_class == ARRAY_FTQ && s3_pending && data[FTQ_IDX_W-1:0] == s3_entry &&
             data[9:8] == 2'd0) begin
@@ -1019,7 +1230,8 @@ module lth_tb_apb
                                          logic [ARRAY_CLASSES-1:0] reports);
     int r;
     r = reg_of(addr);
-    if (r == 0 && (data[ARRAY_CLASSES-1:0] & reports) != 0) cover_hit("write_meets_report_irq_status");
+    if (r == 0 && (data[ARRAY_CLASSES-1:0] & reports) != 0)
+      cover_hit("write_meets_report_irq_status");
     if (r >= 16 && r < 16 + CLASSES && reports[r-16]) begin
       cover_hit(data[31] ? "write_meets_report_record_valid" : "write_meets_report_record");
     end
@@ -1044,7 +1256,7 @@ module lth_tb_apb
       model_status = '0;
       foreach (model_record[k]) model_record[k] = '0;
       foreach (model_count[k]) model_count[k] = '0;
-      model_irq = 1'b0;
+      model_irq   = 1'b0;
       model_valid = 1'b1;
       poison_first.delete();
       poison_last.delete();
@@ -1072,8 +1284,13 @@ module lth_tb_apb
 
       // Interrupt against the model, which changed at the previous edge
       if (checks && model_valid && ras_irq != model_irq) begin
-        tb_error($sformatf("APB: ras_irq %0b, model %0b (status %h enable %h)", ras_irq, model_irq,
-                           model_status, enable_value));
+        tb_error($sformatf(
+                 "APB: ras_irq %0b, model %0b (status %h enable %h)",
+                 ras_irq,
+                 model_irq,
+                 model_status,
+                 enable_value
+                 ));
       end
 
       // Poisoned fills and dropped updates as they happen
@@ -1178,12 +1395,13 @@ module lth_tb_apb
         polled_at = tb_cycle;
         queue_op(1'b0, INJECT, '0, DO_POLL);
       end else if (inject_permille != 0 && !inject_armed && !recovery_open && !irq_handling &&
-                   !latent_flip() && chance_permille(inject_permille)) begin
+                   !latent_flip() && chance_permille(
+              inject_permille
+          )) begin
         // One error at a time: no new injection while one is handled or timed
         note_injection_point();
-        queue_op(1'b1, INJECT,
-                 {6'd0, 10'($urandom_range(inject_bits - 1)), 8'd0, 4'(inject_class), 4'd1},
-                 DO_ARM);
+        queue_op(1'b1, INJECT, {
+                 6'd0, 10'($urandom_range(inject_bits - 1)), 8'd0, 4'(inject_class), 4'd1}, DO_ARM);
       end else if (chance_permille(access_permille)) begin
         start_access(random_op(), 1'b0);
       end
