@@ -1114,6 +1114,13 @@ module lth_tb_apb
     queue_op(1'b1, IRQ_STATUS, 32'h1 << inject_class, DO_IRQ_CLEAR);
   endfunction
 
+  // Half the FTQ injections go to the address word, the only one whose
+  // errors refetch
+  function automatic int unsigned inject_bit();
+    if (inject_class == ARRAY_FTQ && chance(50)) return $urandom_range(FTQ_ADDR_WORD_BITS - 1);
+    return $urandom_range(inject_bits - 1);
+  endfunction
+
   // The last flip has not been found yet; a second error during its
   // recovery would blur the measurement, so the next one waits a while
   localparam int unsigned LATENT_WAIT = 500;
@@ -1401,7 +1408,7 @@ module lth_tb_apb
         // One error at a time: no new injection while one is handled or timed
         note_injection_point();
         queue_op(1'b1, INJECT, {
-                 6'd0, 10'($urandom_range(inject_bits - 1)), 8'd0, 4'(inject_class), 4'd1}, DO_ARM);
+                 6'd0, 10'(inject_bit()), 8'd0, 4'(inject_class), 4'd1}, DO_ARM);
       end else if (chance_permille(access_permille)) begin
         start_access(random_op(), 1'b0);
       end
