@@ -955,6 +955,7 @@ module lth_tb_apb
   logic [ERR_LOCATION_W-1:0] recovery_location;
   longint unsigned recovery_start;
   taken_t recovery_taken[$];
+  bit [FTQ_IDX_W+BLOCK_OFFSET_W-1:0] offered_at_detection[$];
   int unsigned recovery_samples;
   int unsigned recovery_dropped;
   int unsigned recovery_max;
@@ -971,6 +972,11 @@ module lth_tb_apb
   bit [VPN_W-1:0] last_walk_vpn;
 
   function automatic bit recovery_match(taken_t uop);
+    // Micro-ops offered at rename when the error was recorded were fetched
+    // before it
+    foreach (offered_at_detection[i]) begin
+      if (offered_at_detection[i] == {uop.ftq_idx, uop.offset}) return 1'b0;
+    end
     case (inject_class)
       ARRAY_ITLB:
       return walk_answered && uop.cycle > walk_answer_at &&
@@ -1080,6 +1086,13 @@ module lth_tb_apb
     recovery_taken.delete();
     walk_seen = 1'b0;
     walk_answered = 1'b0;
+    offered_at_detection.delete();
+    for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+      if (lth_tb_top.ifu_rename_valid[lane]) begin
+        offered_at_detection.push_back(
+            {lth_tb_top.ifu_rename_uop[lane].ftq_idx, lth_tb_top.ifu_rename_uop[lane].offset});
+      end
+    end
     // The walk of the failing page may be requested before the record is
     // written
     if (last_walk_valid && last_walk_at + DETECT_SLACK >= tb_cycle) begin
@@ -1407,8 +1420,7 @@ module lth_tb_apb
           )) begin
         // One error at a time: no new injection while one is handled or timed
         note_injection_point();
-        queue_op(1'b1, INJECT, {
-                 6'd0, 10'(inject_bit()), 8'd0, 4'(inject_class), 4'd1}, DO_ARM);
+        queue_op(1'b1, INJECT, {6'd0, 10'(inject_bit()), 8'd0, 4'(inject_class), 4'd1}, DO_ARM);
       end else if (chance_permille(access_permille)) begin
         start_access(random_op(), 1'b0);
       end
