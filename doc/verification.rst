@@ -190,6 +190,8 @@ Which micro-op ends the sample depends on the class:
      - The next correct-path micro-op, since the queue delivers again from
        the failing point
 
+A micro-op that was already offered at rename when the record was written
+never ends a sample, because it was fetched before the error was found.
 A back-end redirect or an idle window during the sample drops it, because
 fetch then goes elsewhere or rename holds, so no spurious mispredict and no
 idle window starts while a sample is open. A sample with no such micro-op
