@@ -154,8 +154,10 @@ and its counter, which must have grown, clears both the record and the
 status bit, and checks that ``ras_irq`` falls unless another report came
 in the clearing cycle. The back-end model checks the committed stream
 against the trace as in every test, so an error that changes anything
-committed fails the test. One error is handled at a time, and a flip that
-nothing has found yet holds the next one back for 500 cycles.
+committed fails the test. One error is handled at a time. A flip that
+nothing reads stays in its array, so a later error can be found while an
+earlier one is still being timed, and the sample then starts again at the
+later one.
 
 Busy and idle code and wrong paths come from the same runs. The back end
 holds rename low for 150 cycles now and then (``+idle_permille``), so the

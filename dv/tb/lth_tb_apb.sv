@@ -357,7 +357,6 @@ module lth_tb_apb
           inject_armed = 0;
           if (!cancel_queued) begin
             injections_done++;
-            last_done_at = tb_cycle;
             tb_info($sformatf("%s injection done", label));
             cover_hit($sformatf("apb_%s_inject_done", label));
           end
@@ -881,12 +880,11 @@ module lth_tb_apb
 
   always @(negedge clk) begin
     if (rst_n && reset_seen_high && backdoor_permille != 0 && !recovery_open && !irq_handling &&
-        !latent_flip() && chance_permille(
+        chance_permille(
             backdoor_permille
         )) begin
       if (backdoor_flip()) begin
         backdoor_flips++;
-        last_done_at = tb_cycle;
         note_injection_point();
         cover_hit($sformatf("%s_backdoor_flip", label));
       end
@@ -923,7 +921,6 @@ module lth_tb_apb
       s3_pending = 1'b1;
       s3_at = tb_cycle;
       backdoor_flips++;
-      last_done_at = tb_cycle;
       tb_info($sformatf(
               "FTQ entry %0d start bit %0d flipped while its block waits in the queue",
               s3_entry,
@@ -1107,8 +1104,6 @@ module lth_tb_apb
   // so that later reports overflow them.
   bit irq_handling;
   bit irq_was_high;
-  longint unsigned last_detection_at;
-  longint unsigned last_done_at;
   bit expect_irq_low;
 
   function automatic void detection();
@@ -1117,7 +1112,6 @@ module lth_tb_apb
     cover_hit($sformatf("%s_parity_error", label));
     cover_hit($sformatf("%s_error_%s", label, wrong_path_now() ? "on_wrong_path" : "on_correct_path"
               ));
-    last_detection_at = tb_cycle;
     if (recovery_open) recovery_drop("another error before the recovery ended");
     if (measured_class && !idle_now() && !lth_tb_top.be_ifu_redirect_valid) recovery_begin();
     irq_handling = 1'b1;
@@ -1134,13 +1128,6 @@ module lth_tb_apb
     return $urandom_range(inject_bits - 1);
   endfunction
 
-  // The last flip has not been found yet; a second error during its
-  // recovery would blur the measurement, so the next one waits a while
-  localparam int unsigned LATENT_WAIT = 500;
-
-  function automatic bit latent_flip();
-    return campaign && last_done_at > last_detection_at && tb_cycle < last_done_at + LATENT_WAIT;
-  endfunction
 
   // Directed access finished
   function automatic void directed_done(apb_op_t op, logic [31:0] data);
@@ -1271,8 +1258,6 @@ module lth_tb_apb
       expect_irq_low = 1'b0;
       reset_reads_queued = 1'b0;
       s3_pending = 1'b0;
-      last_detection_at = 0;
-      last_done_at = 0;
       model_status = '0;
       foreach (model_record[k]) model_record[k] = '0;
       foreach (model_count[k]) model_count[k] = '0;
@@ -1415,7 +1400,7 @@ module lth_tb_apb
         polled_at = tb_cycle;
         queue_op(1'b0, INJECT, '0, DO_POLL);
       end else if (inject_permille != 0 && !inject_armed && !recovery_open && !irq_handling &&
-                   !latent_flip() && chance_permille(
+                   chance_permille(
               inject_permille
           )) begin
         // One error at a time: no new injection while one is handled or timed

@@ -142,9 +142,9 @@ committed traces).
 | Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.97 (kernel_alu), 1.98 (kernel_mixed), 3.30 (kernel_norvc), I-cache path only | `make top-delivery_upc` |
 | Back-end mispredicts per 1,000 instructions, whole run (after the second pass) | none after the second pass | 0.19 (0.00) kernel_alu, 6.64 (0.00) kernel_mixed, 2.50 (0.00) kernel_norvc | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
 | Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (10 updates dropped, 3.58 micro-ops a cycle) | `make top-bank_loop` |
-| Error recovery, ITLB (APB injection) | one L2 round trip + 60 cycles (80) | 58 cycles worst on seed 1 (63 over seeds 1 to 8) | `make top-itlb_inject_apb` |
-| Error recovery, ITLB (backdoor flips) | one L2 round trip + 60 cycles (80) | 48 cycles worst on seed 1 (66 over seeds 1 to 6) | `make top-itlb_inject_backdoor` |
-| Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
+| Error recovery, ITLB (APB injection), from the record update | one L2 round trip + 60 cycles (80) | 56 cycles worst on seed 1 (59 over seeds 1 to 8) | `make top-itlb_inject_apb` |
+| Error recovery, ITLB (backdoor flips), from the record update | one L2 round trip + 60 cycles (80) | 59 cycles worst on seed 1 (68 over seeds 1 to 8) | `make top-itlb_inject_backdoor` |
+| Error recovery, I-cache, micro-op cache, FTQ and micro-op queue | one L2 round trip + 60 cycles (80) | not measured on this tree (their parity checks are not built or not connected) | `make top-inject_<class>_apb`, `_backdoor` |
 | Top-level tests | all pass | 41 of 42 pass on seed 1; delivery_upc fails on the missed figure (listed below) | `make test-top` |
 | Mutants | all killed or proved equivalent | 26 of 28 killed, 2 waived | `make mutants` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
