@@ -800,6 +800,7 @@ module lth_tb_apb
 `ifdef LTH_TB_UC_BACKDOOR
   // A valid micro-op cache line's tag word or data row
   function automatic bit uop_cache_flip(bit tag);
+    lth_uc_line_view_t view;
     int set;
     int way;
     bit found;
@@ -807,7 +808,8 @@ module lth_tb_apb
     for (int attempt = 0; attempt < 32 && !found; attempt++) begin
       set   = $urandom_range(63);
       way   = $urandom_range(7);
-      found = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way).valid;
+      view  = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
+      found = view.valid;
     end
     if (!found) return 1'b0;
     if (tag) lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(set, way, $urandom_range(61));
