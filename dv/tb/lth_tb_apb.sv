@@ -800,7 +800,7 @@ module lth_tb_apb
 `ifdef LTH_TB_UC_BACKDOOR
   // A valid micro-op cache line's tag word or data row
   function automatic bit uop_cache_flip(bit tag);
-    lth_uc_line_view_t view;
+    lth_uop_cache_pkg::lth_uc_line_view_t view;
     int set;
     int way;
     bit found;
