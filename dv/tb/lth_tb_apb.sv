@@ -998,6 +998,27 @@ module lth_tb_apb
     endcase
   endfunction
 
+  // Trace steps ahead of the back end that can still be in the front end
+  localparam int unsigned LOOKAHEAD_STEPS = 160;
+
+  function automatic bit set_ahead(logic [ERR_LOCATION_W-1:0] location);
+    int unsigned last;
+    last = backend_cursor + LOOKAHEAD_STEPS;
+    if (last > trace_steps.size()) last = trace_steps.size();
+    for (int unsigned index = backend_cursor; index < last; index++) begin
+      case (inject_class)
+        ARRAY_IC_TAG, ARRAY_IC_DATA: if (trace_steps[index].pc[13:6] == location[9:2]) return 1'b1;
+        ARRAY_UC_TAG, ARRAY_UC_DATA:
+        if (trace_steps[index].pc[11:6] == location[8:3] ||
+            trace_steps[index].pc[11:6] == 6'(location[8:3] + 1)) begin
+          return 1'b1;
+        end
+        default: return 1'b1;
+      endcase
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void recovery_close(taken_t uop);
     int unsigned took;
     took = int'(uop.cycle - recovery_start);
@@ -1141,12 +1162,17 @@ module lth_tb_apb
           tb_error($sformatf("APB: ERR_RECORD[%0d] reads %h, not corrected", inject_class, data));
         end
         if (data[30]) cover_hit($sformatf("%s_record_overflow", label));
+        tb_info($sformatf("%s record %h", label, data));
         if (recovery_open && !recovery_location_known) begin
           recovery_location_known = 1'b1;
           recovery_location = data[15:0];
           // Checkpoint and metadata errors of the FTQ refetch nothing
           if (inject_class == ARRAY_FTQ && data[9])
             recovery_drop("FTQ checkpoint or metadata error");
+          // A failing set that the correct path does not reach soon was read
+          // for a block that a squash inside the front end removed, so
+          // nothing is refetched
+          if (!set_ahead(data[15:0])) recovery_drop("reported set not on the correct path ahead");
         end
         if (inject_class == ARRAY_FTQ && s3_pending && data[FTQ_IDX_W-1:0] == s3_entry &&
             data[9:8] == 2'd0) begin
