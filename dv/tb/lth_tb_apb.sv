@@ -449,6 +449,17 @@ module lth_tb_apb
     cover_hit($sformatf("%s_inject_%s", label, idle_now() ? "idle" : "busy"));
   endfunction
 
+  // Every flip goes to a word that holds no earlier flip, so each error is a
+  // single-bit one. Queue slots and FTQ rows are rewritten within a few
+  // hundred cycles, the arrays' words may stay for the whole run.
+  localparam longint unsigned REWRITE_CYCLES = 300;
+  longint unsigned flipped_at[string];
+
+  function automatic bit word_clean(string key, bit rewritten_soon);
+    if (!flipped_at.exists(key)) return 1'b1;
+    return rewritten_soon && tb_cycle > flipped_at[key] + REWRITE_CYCLES;
+  endfunction
+
 `ifdef LTH_TB_IC_BACKDOOR
   // I-cache tag word or half line of a valid way, the row being the set
   function automatic bit icache_flip(bit tag);
@@ -459,11 +470,13 @@ module lth_tb_apb
     bit found;
     found = 1'b0;
     for (int attempt = 0; attempt < 32 && !found; attempt++) begin
-      set   = $urandom_range(255);
-      way   = $urandom_range(3);
-      found = lth_tb_top.u_dut.u_icache.u_arrays.valid_q[set][way];
+      set = $urandom_range(255);
+      way = $urandom_range(3);
+      found = lth_tb_top.u_dut.u_icache.u_arrays.valid_q[set][way] &&
+          word_clean($sformatf("%0d.%0d", set, way), 1'b0);
     end
     if (!found) return 1'b0;
+    flipped_at[$sformatf("%0d.%0d", set, way)] = tb_cycle;
     half = $urandom_range(1);
     bit_index = tag ? $urandom_range(64) : $urandom_range(255);
     case ({
@@ -531,6 +544,8 @@ module lth_tb_apb
     occupancy = int'(7'(lth_tb_top.u_dut.u_uop_queue.tail_q - lth_tb_top.u_dut.u_uop_queue.head_q));
     if (occupancy <= UQ_REREAD_DISTANCE) return 1'b0;
     slot = (head + $urandom_range(occupancy - 1, UQ_REREAD_DISTANCE)) % 64;
+    if (!word_clean($sformatf("%0d", slot), 1'b1)) return 1'b0;
+    flipped_at[$sformatf("%0d", slot)] = tb_cycle;
     bit_index = $urandom_range(UQ_WORD_BITS - 1);
     case (slot % 8)
       0: lth_tb_top.u_dut.u_uop_queue.g_bank[0].u_bank.backdoor_flip(slot / 8, bit_index);
@@ -560,6 +575,8 @@ module lth_tb_apb
     bank = $urandom_range(1);
     part = $urandom_range(1);
     row = $urandom_range(255);
+    if (!word_clean($sformatf("t%0d.%0d.%0d.%0d", table_index, bank, part, row), 1'b0)) return 1'b0;
+    flipped_at[$sformatf("t%0d.%0d.%0d.%0d", table_index, bank, part, row)] = tb_cycle;
     bit_index = $urandom_range(table_index == 7 ? 58 : (table_index == 0 ? 4 : 17));
     case ({
       3'(table_index), 1'(bank), 1'(part)
@@ -697,9 +714,11 @@ module lth_tb_apb
     int row;
     int bit_index;
     level = $urandom_range(1);
-    bank = $urandom_range(1);
-    way = $urandom_range(level == 0 ? 3 : 5);
-    row = $urandom_range(255);
+    bank  = $urandom_range(1);
+    way   = $urandom_range(level == 0 ? 3 : 5);
+    row   = $urandom_range(255);
+    if (!word_clean($sformatf("b%0d.%0d.%0d.%0d", level, bank, way, row), 1'b0)) return 1'b0;
+    flipped_at[$sformatf("b%0d.%0d.%0d.%0d", level, bank, way, row)] = tb_cycle;
     bit_index = $urandom_range(103);
     case ({
       1'(level), 1'(bank), 3'(way)
@@ -809,9 +828,10 @@ module lth_tb_apb
       set   = $urandom_range(63);
       way   = $urandom_range(7);
       view  = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
-      found = view.valid;
+      found = view.valid && word_clean($sformatf("%0d.%0d", set, way), 1'b0);
     end
     if (!found) return 1'b0;
+    flipped_at[$sformatf("%0d.%0d", set, way)] = tb_cycle;
     if (tag) lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(set, way, $urandom_range(61));
     else lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(set, way, $urandom_range(927));
     tb_info($sformatf("micro-op cache set %0d way %0d %s flipped", set, way, tag ? "tag" : "data"));
@@ -865,6 +885,8 @@ module lth_tb_apb
                        $urandom_range(lth_tb_top.u_backend.blocks.size()-1)].idx);
         end
         bit_index = $urandom_range(FTQ_ADDR_WORD_BITS - 1);
+        if (!word_clean($sformatf("f%0d", entry), 1'b1)) return 1'b0;
+        flipped_at[$sformatf("f%0d", entry)] = tb_cycle;
         lth_tb_top.u_dut.u_ftq.backdoor_flip(entry, bit_index);
         tb_info($sformatf("FTQ entry %0d address bit %0d flipped", entry, bit_index));
         return 1'b1;
@@ -1177,6 +1199,7 @@ module lth_tb_apb
         if (inject_class == ARRAY_FTQ && s3_pending && data[FTQ_IDX_W-1:0] == s3_entry &&
             data[9:8] == 2'd0) begin
           s3_pending = 1'b0;
+          flipped_at.delete();
           cover_hit("ftq_queued_start_error_reported");
         end
       end
