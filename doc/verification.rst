@@ -141,7 +141,9 @@ the class. Both run the same testbench code (``lth_tb_apb``) with the class
 given by ``+inject_class``. The ``_apb`` test arms a one-shot injection at a
 random bit of the class's stored word through ``INJECT`` and polls until
 ``ARM`` clears. The ``_backdoor`` test flips a bit of a stored word in place
-through the backdoor paths that the unit documents give. The ITLB's pair
+through the backdoor paths that the unit documents give, and never flips a
+word that already holds a flip, so that every error stays a single-bit one
+(two flips in one parity group would cancel). The ITLB's pair
 keeps its older names, ``itlb_inject_apb`` and ``itlb_inject_backdoor``.
 The micro-BTB and the return stack are flops with no backdoor, so they are
 injected through ``INJECT`` only.
@@ -208,7 +210,8 @@ the entry two blocks behind it, whose micro-ops wait in the full queue. The
 FTQ must report that entry with field group 0, and no wrong PC or repeated
 micro-op may reach rename. ``uq_error_with_override`` flips queued micro-ops
 that will be read from their banks again, at a high rate on kernels full of
-p2 overrides, until a queue error report lands in the cycle after a p2
+p2 overrides and with rename ready in only 30% of the cycles, so the queue
+stays deep, until a queue error report lands in the cycle after a p2
 override, which is the cycle of the dequeue check.
 
 The register bank's unit testbench covers every register's reset value,
