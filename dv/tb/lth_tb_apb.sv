@@ -1020,6 +1020,25 @@ module lth_tb_apb
     endcase
   endfunction
 
+  // An error in a way that the read did not hit refetches nothing. The
+  // refetch of a hit way leaves within this many cycles even with every
+  // MSHR busy.
+  localparam int unsigned REFETCH_WAIT = 60;
+
+  function automatic bit ic_class();
+    return inject_class inside {ARRAY_IC_TAG, ARRAY_IC_DATA};
+  endfunction
+
+  // A line of the reported set was requested since the detection; the set
+  // bits above the page offset may differ between virtual and physical
+  function automatic bit set_requested();
+    foreach (l2_request_at[line]) begin
+      if (line[5:0] == recovery_location[7:2] && l2_request_at[line] + DETECT_SLACK >= recovery_start)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Trace steps ahead of the back end that can still be in the front end
   localparam int unsigned LOOKAHEAD_STEPS = 160;
 
@@ -1113,6 +1132,9 @@ module lth_tb_apb
         else if (idle_now()) recovery_drop("idle window");
         else if (tb_cycle - recovery_start > SAMPLE_GIVE_UP)
           recovery_drop("no micro-op of the refetched instruction");
+        else if (ic_class() && recovery_location_known && tb_cycle > recovery_start + REFETCH_WAIT &&
+                 !set_requested())
+          recovery_drop("no refetch of the reported set");
       end
       while (recovery_open && recovery_taken.size() != 0) begin
         if (recovery_match(recovery_taken[0])) recovery_close(recovery_taken[0]);
