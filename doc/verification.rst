@@ -184,9 +184,14 @@ Which micro-op ends the sample depends on the class:
        after it, taken after that walk's answer
    * - I-cache tag and data
      - A micro-op of the reported set whose line was requested from the L2
-       at the detection or after it, taken after that line's fill
+       at the detection or after it, taken after that line's fill. When no
+       line of the set is requested within 60 cycles, the error was in a
+       way the read did not hit, nothing is refetched and there is no
+       sample
    * - Micro-op cache tag and data
-     - A micro-op of a block that starts in the reported set
+     - A micro-op of a block that starts in the reported set. An older
+       block of the same set still waiting in the queue also ends the
+       sample, so these figures can be low
    * - FTQ
      - A micro-op of the reported entry or the one after it. Checkpoint
        and metadata errors refetch nothing and give no sample
@@ -199,7 +204,10 @@ never ends a sample, because it was fetched before the error was found.
 A back-end redirect or an idle window during the sample drops it, because
 fetch then goes elsewhere or rename holds, so no spurious mispredict and no
 idle window starts while a sample is open. A sample with no such micro-op
-within 1,000 cycles is dropped too. The test prints
+within 1,000 cycles is dropped too, and so is an I-cache or micro-op cache
+sample whose set the correct path does not reach in its next 160
+instructions, because the error was then found for a block that the front
+end had already cut. The test prints
 ``MEASURE recovery_<class> max <n> mean <m> limit <l>`` per program and
 fails on any sample above the limit or when a program gives no sample.
 
