@@ -441,8 +441,19 @@ module lth_tb_apb
     return tb_cycle < lth_tb_top.u_backend.idle_until;
   endfunction
 
+  // The record is written up to two cycles after the read that found the
+  // error, so the read counts as on a wrong path when the back end was
+  // waiting to correct one in any of the last four cycles
+  bit [3:0] wrong_path_history;
+
+  always @(posedge clk) begin
+    wrong_path_history <= {
+      wrong_path_history[2:0], lth_tb_top.u_backend.pend_valid || lth_tb_top.u_backend.driving
+    };
+  end
+
   function automatic bit wrong_path_now();
-    return lth_tb_top.u_backend.pend_valid || lth_tb_top.u_backend.driving;
+    return wrong_path_history != 0;
   endfunction
 
   function automatic void note_injection_point();
@@ -834,7 +845,8 @@ module lth_tb_apb
     flipped_at[$sformatf("%0d.%0d", set, way)] = tb_cycle;
     if (tag) lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(set, way, $urandom_range(61));
     else lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(set, way, $urandom_range(927));
-    tb_info($sformatf("micro-op cache set %0d way %0d %s flipped", set, way, tag ? "tag" : "data"));
+    tb_info($sformatf("micro-op cache set %0d way %0d %s flipped", set, way, tag ? "tag " : "data"
+            ));
     return 1'b1;
   endfunction
 `endif
@@ -1177,8 +1189,8 @@ module lth_tb_apb
     detections++;
     tb_info($sformatf("%s error recorded (ras_irq)", label));
     cover_hit($sformatf("%s_parity_error", label));
-    cover_hit($sformatf("%s_error_%s", label, wrong_path_now() ? "on_wrong_path" : "on_correct_path"
-              ));
+    if (wrong_path_now()) cover_hit($sformatf("%s_error_on_wrong_path", label));
+    else cover_hit($sformatf("%s_error_on_correct_path", label));
     if (recovery_open) recovery_drop("another error before the recovery ended");
     if (measured_class && !idle_now() && !lth_tb_top.be_ifu_redirect_valid) recovery_begin();
     irq_handling = 1'b1;
@@ -1313,7 +1325,8 @@ module lth_tb_apb
     if (r == 0 && (data[ARRAY_CLASSES-1:0] & reports) != 0)
       cover_hit("write_meets_report_irq_status");
     if (r >= 16 && r < 16 + CLASSES && reports[r-16]) begin
-      cover_hit(data[31] ? "write_meets_report_record_valid" : "write_meets_report_record");
+      if (data[31]) cover_hit("write_meets_report_record_valid");
+      else cover_hit("write_meets_report_record");
     end
     if (r >= 32 && r < 32 + CLASSES && reports[r-32]) cover_hit("write_meets_report_ce_count");
   endfunction
