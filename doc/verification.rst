@@ -166,7 +166,11 @@ holds rename low for 150 cycles now and then (``+idle_permille``), so the
 queue fills and the front end stands still, and sends one correct-path
 branch in ten the wrong way first. Cover points record injections made in
 busy and in idle windows and errors detected on the correct and on a wrong
-path.
+path. An error counts as found on a wrong path when the back end was
+waiting to correct one in any of the four cycles before the record update,
+since the read that found it came up to two cycles earlier. The predictor
+classes must see both kinds in every program. The other classes see few
+errors a run, so their tests require only errors on the correct path.
 
 For the classes that refetch, the recovery time runs from the detection to
 the first micro-op of the refetched instruction taken by rename, and must
