@@ -276,12 +276,12 @@ not show.
    * - ``inject_ftq_apb``, ``_backdoor``
      - FTQ
      - loops_calls, kernel_mixed
-     - 6
+     - 3 to 4
      - known failure
    * - ``inject_uq_apb``, ``_backdoor``
      - micro-op queue
      - loops_calls, kernel_mixed
-     - 5
+     - 3 to 7
      - known failure
    * - ``itlb_inject_apb``, ``itlb_inject_backdoor``
      - ITLB
@@ -291,7 +291,7 @@ not show.
    * - ``inject_btb_apb``, ``_backdoor``
      - BTB
      - loops_calls, kernel_mixed
-     - 5
+     - 4
      - pass
    * - ``inject_ubtb_apb``
      - micro-BTB
@@ -301,7 +301,7 @@ not show.
    * - ``inject_tage_apb``, ``_backdoor``
      - TAGE
      - loops_calls, kernel_mixed
-     - 5 to 7
+     - 4
      - pass
    * - ``inject_ittage_apb``, ``_backdoor``
      - indirect predictor
@@ -311,7 +311,7 @@ not show.
    * - ``inject_rstack_apb``
      - return stack
      - deep_recursion
-     - 5
+     - 3
      - pass
    * - ``ftq_queued_start``
      - FTQ
@@ -321,7 +321,7 @@ not show.
    * - ``uq_error_with_override``
      - micro-op queue
      - kernel_mixed, kernel_alu
-     - 6
+     - 4 to 7
      - known failure
    * - ``ras_regs_top``
      - all
@@ -329,8 +329,9 @@ not show.
      - 3
      - pass
 
-The known failures are the classes whose checks are not built or not
-connected yet, with their reasons in ``dv/tests/known_failures.txt``. The
+The seconds are wall time of one seed on a loaded 8-core host, the longer
+figure from a tree where the class's check is built. The known failures are
+the classes whose checks are not built or not connected yet, with their reasons in ``dv/tests/known_failures.txt``. The
 micro-op cache parity error in the same cycle as a redirect is left to the
 micro-op cache's top-level tests.
 
