@@ -145,7 +145,7 @@ committed traces).
 | Error recovery, ITLB (APB injection), from the record update | one L2 round trip + 60 cycles (80) | 56 cycles worst on seed 1 (59 over seeds 1 to 8) | `make top-itlb_inject_apb` |
 | Error recovery, ITLB (backdoor flips), from the record update | one L2 round trip + 60 cycles (80) | 59 cycles worst on seed 1 (68 over seeds 1 to 8) | `make top-itlb_inject_backdoor` |
 | Error recovery, I-cache, micro-op cache, FTQ and micro-op queue | one L2 round trip + 60 cycles (80) | not measured on this tree (their parity checks are not built or not connected) | `make top-inject_<class>_apb`, `_backdoor` |
-| Top-level tests | all pass | 41 of 42 pass on seed 1; delivery_upc fails on the missed figure (listed below) | `make test-top` |
+| Top-level tests | all pass | 50 of 65 pass on seed 1; delivery_upc fails on the missed figure, and 14 injection tests wait for the parity checks not built (listed below) | `make test-top` |
 | Mutants | all killed or proved equivalent | 26 of 28 killed, 2 waived | `make mutants` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros), measured before the micro-op queue's output lanes were registered and before the predictors were added | `make synth` |
@@ -175,7 +175,10 @@ committed traces).
   to the injection-done output, the correction output and the data-array
   address.
 - Not built yet: parity checking and recovery in the I-cache, FTQ and
-  micro-op queue. Their error records stay empty.
+  micro-op queue. Their error records stay empty, and their injection
+  tests (`inject_ic_*`, `inject_ftq_*`, `inject_uq_*`, `ftq_queued_start`,
+  `uq_error_with_override`) fail, as do the `inject_uc_*` tests of the
+  micro-op cache, which is not connected.
 - The I-cache, FTQ and micro-op queue do not report injection done, so an
   injection armed for their classes flips one word but `ARM` stays set
   until software clears it. The FTQ takes a new flip in every cycle that
