@@ -187,6 +187,7 @@ module lth_tb_apb
   int unsigned backdoor_flips;
   int unsigned detections;
   bit p2_override_q;
+  logic [31:0] campaign_count;
   int unsigned reports_seen;
 
   apb_op_t ops[$];
@@ -1233,14 +1234,20 @@ module lth_tb_apb
         if (inject_class == ARRAY_FTQ && s3_pending && data[FTQ_IDX_W-1:0] == s3_entry &&
             data[9:8] == 2'd0) begin
           s3_pending = 1'b0;
-          flipped_at.delete();
           cover_hit("ftq_queued_start_error_reported");
         end
       end
       DO_COUNT: begin
-        if (data == 0) begin
-          tb_error($sformatf("APB: CE_COUNT[%0d] is zero after an error", inject_class));
+        // Only the campaign writes this counter, and only by counting
+        if (data <= campaign_count && data != CE_MAX) begin
+          tb_error($sformatf(
+                   "APB: CE_COUNT[%0d] reads %h after an error, %h before it",
+                   inject_class,
+                   data,
+                   campaign_count
+                   ));
         end
+        campaign_count = data;
       end
       DO_EXPECT: begin
         if (data != op.expect_value) begin
@@ -1338,6 +1345,8 @@ module lth_tb_apb
       wait_cycles = 0;
       forget_registers();
       ops.delete();
+      campaign_count = '0;
+      flipped_at.delete();
       current_directed = 1'b0;
       irq_handling = 1'b0;
       irq_was_high = 1'b0;
