@@ -210,11 +210,20 @@ Every instruction has a position: its FTQ pointer (index plus a wrap bit,
 so age compares need no head pointer) and its byte offset in the block.
 Recovery control broadcasts one squash point a cycle. Every stage drops, in
 that cycle, each item at or after the point. The sources, oldest first, are
-the back-end redirect, the micro-op queue's parity restart, a fetch-side
+the back-end redirect, the micro-op queue's restart, a fetch-side
 correction, an FTQ parity restart, and the p3 and p2 overrides. An older
 source wins the cycle. The one exception is a queue restart meeting an
 override: the restart only delivers again and never predicts, so if it won
 the override would be lost, and both take effect.
+
+The queue raises one of two requests, never both in a cycle, and both name
+the same point, the first micro-op rename has not taken. The parity restart
+is delivery-only. The FTQ-field request is handled like a back-end refetch
+at that point: the entry is cut before it, its checkpoint is restored, and
+prediction restarts at the PC the queue sends. It predicts again, so an
+override in the same cycle is dropped (the override's block is younger and
+is squashed anyway). Both requests are dropped when the squash in effect
+already covers their point.
 
 A back-end mispredict, fence.i or SFENCE.VMA squashes just after its
 instruction, and an exception or refetch squashes at it. The entry is cut
@@ -274,6 +283,86 @@ them and forms each PC and predicted next PC on the way into the output
 lanes. A micro-op written into an empty queue is therefore at rename in the
 next cycle.
 
+Before rename can take a micro-op, the queue checks it in its output lane.
+The lane holds two flags loaded with it: the parity check of its stored
+word, and the FTQ's error flag for the start address and prediction that
+formed its PC. A lane whose flag is set is never offered, and neither is
+any lane behind it. In that cycle (the discard cycle) the lanes in front of
+it stay in place until rename takes them, because an offered micro-op may
+only be withdrawn by a back-end redirect. Everything else the queue holds is
+dropped, together with the micro-ops written in that cycle and the next. We
+take a failing lane as live whatever its position field says, because that
+field may be the bit that flipped.
+
+The restart point is kept in a register at the output: the FTQ position of
+the first micro-op behind those rename took, the number of instructions of
+its block before it with the halfword mask of their conditional branches,
+and its PC (the ``pred_next_pc`` of the micro-op before it). In a discard
+cycle the lanes kept in front of the failing one move the point as if
+rename had taken them, and each lane remembers that it has been counted.
+In the cycle after the discard the queue raises its request from the
+register. A squash that comes from the back end lands at or before the
+point. When the squash ends its entry there, the point moves to the start
+of the next entry and the PC to the redirect target. When it continues the
+entry (an extension), the point is the squash position itself.
+
+For example, rename holds its ready low while lanes 0 to 2 hold the first
+three instructions of block 7 and lane 3, the fourth, fails its parity
+check. Lanes 0 to 2 stay valid, the point becomes block 7 at the fourth
+instruction's offset with a count of 3, and the restart goes to recovery in
+the next cycle. When block 7 is fetched again from that offset, predecode
+lets it take at most five more instructions.
+
+.. list-table:: Queue signals to and from recovery
+   :header-rows: 1
+   :widths: 36 12 52
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``uq_recovery_restart_valid``
+     - out
+     - Parity restart, delivery only
+   * - ``uq_recovery_ftq_error_valid``
+     - out
+     - FTQ-field error, cut the entry and predict again
+   * - ``uq_recovery_restart_pos``
+     - out
+     - The point, for both requests
+   * - ``uq_recovery_restart_prior``
+     - out
+     - Instructions of the point's block before it, and the halfwords
+       where their conditional branches start
+   * - ``uq_recovery_ftq_error_pc``
+     - out
+     - PC to predict from
+   * - ``recovery_uq_restart_valid``, ``recovery_uq_restart_va``
+     - in
+     - Target of a squash that predicts again
+   * - ``recovery_uq_cut_end``
+     - in
+     - The squash ends its entry at its point
+   * - ``uq_ras_err_valid``, ``uq_ras_err``
+     - out
+     - Parity error report (``ARRAY_UQ``, the slot as location)
+   * - ``uq_ras_inject_done``
+     - out
+     - Injected flip written
+   * - ``recovery_predecode_rewind_prior``
+     - out of recovery
+     - The prior count and mask, with ``recovery_ftq_rewind_valid`` and
+       ``recovery_ftq_rewind_pos``
+
+Recovery passes the point's prior count and mask to predecode with the
+delivery-only squash. Predecode keeps this rewind record until the fetch
+that starts at the point arrives, and starts that block's count and
+conditional-branch mask from it instead of from zero, so the block ends
+where it would have ended without the rewind. The point always lies behind
+micro-ops that have left predecode, so no older access of the block is
+still there when the record arrives, and one record is enough. Any other
+fetch that starts inside a block still assumes the most instructions that
+fit before its offset.
+
 A squash is checked against the output lanes and the lanes being loaded,
 which withdraws squashed micro-ops in the squash cycle. Only the queue's
 tail waits for the full compare of every held slot. A squash inside a block
@@ -282,6 +371,22 @@ the new prediction on in the squash cycle. A block's end-of-block micro-op
 reaches the queue no earlier than the cycle of a squash that cuts the
 block, so it never sits in an output lane with the old prediction (the
 queue's checker asserts this).
+
+Testbench access
+----------------
+
+A testbench can flip a stored bit of the queue without going through the
+injection register. Queue slot ``s`` (0 to 63) lives in row ``s / 8`` of bank
+``s % 8``, and
+``lth_ifu.u_uop_queue.g_bank[b].u_bank.backdoor_flip(row, bit)`` inverts one
+bit of the 120-bit stored word, bit 119 being the parity bit
+(``backdoor_read(row)`` returns the word). A slot is held when
+``(s - head_q) mod 64`` is below ``tail_q - head_q``, with ``head_q`` and
+``tail_q`` the queue's 7-bit pointers in ``u_uop_queue``. A flip is only
+seen if the slot is read from its bank again. Slots 14 or more places from
+``head_q`` always are. The output lanes hold copies, and slots 6 to 13
+places from the head may already sit in the bank read registers, so a flip
+there may go unseen. A flip of a free slot is overwritten by the next write.
 
 Prediction
 ==========
@@ -325,6 +430,14 @@ compared with what p2 left and overrides the same way. The FTQ takes the
 final prediction through the override's cut, and the checkpoint and
 metadata through its second write port.
 
+An override at p2 throws away the lookups at p0 and p1 and restarts p0 in
+the next cycle, which costs 2 cycles. One at p3 costs 3 cycles (p0 to p2).
+At the top level the p3 overrides are the cycles with
+``fag_pred_override_p3``, and the p2 overrides are the cycles with
+``fag_recovery_override_valid`` without it. When both stages differ in one
+cycle, only p3 overrides. An override that loses arbitration to an older
+redirect is dropped and costs nothing of its own.
+
 An override corrects the entry in place and squashes only what lies at or
 after the new end (or the old end, when the block grew). A line access of
 the block that the I-cache has already started still carries the old
@@ -349,31 +462,147 @@ return pops. A block that a p3 override is about to cut changes nothing.
 The checkpoint written with the block is the history and the return
 stack's top pointer and top entry before the block's own effect.
 
-The return stack is 32 entries with a top pointer. A push past the last
-entry wraps and overwrites the oldest one. Each entry keeps a valid bit and
-a parity bit. An empty or failing top gives no prediction, and a pop of a
-failing top reports ``ARRAY_RSTACK``.
+The return stack (``lth_rstack``) is 32 entries in flops with a 5-bit top
+pointer, which holds the index of the last entry pushed. Each entry keeps a
+48-bit return address, a valid bit and an even parity bit over the address.
+After reset the pointer is 0 and every valid bit is clear. Its outputs come
+from flops and show the state before the operation or repair of the
+current cycle:
+
+* ``rstack_pred_top_valid`` is set when the top entry is valid and passes
+  parity, and ``rstack_pred_top_addr`` is its address.
+* ``rstack_pred_state`` is the checkpoint, the pointer and the top entry's
+  address as stored, whether or not that entry is valid.
+
+The stack changes as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Event
+     - Effect
+   * - Push
+     - The pointer goes up by one (32 wraps to 0), and the address is
+       written there with its parity and a set valid bit. Past the last
+       entry this overwrites the oldest one.
+   * - Pop
+     - The pointer goes down by one, even on an empty stack. A pop clears no
+       valid bit.
+   * - Push and pop together
+     - Taken as a push. The predictor top never sends both.
+   * - Repair
+     - The checkpoint's address is written into the entry the checkpoint's
+       pointer names, with fresh parity and a set valid bit, and the pointer
+       is loaded from the checkpoint. The repair's own push or pop then
+       follows as above. A p2 operation in the same cycle is ignored.
+   * - Repair with ``clear``
+     - Every valid bit is cleared and the pointer becomes 0, then the
+       repair's push or pop follows.
+
+Valid bits are cleared only by reset and by a repair with ``clear``. A p2
+pop of a valid entry that fails parity reports ``ARRAY_RSTACK`` in the next
+cycle, with the corrected flag set and the popped entry's index as the
+location, and the pointer still moves. A repair's pop is never reported.
+An armed injection of class ``ARRAY_RSTACK`` flips one address bit (bit
+index 0 to 47) of the next push, from p2 or from a repair, and done pulses
+in the cycle after that push. A bit index of 48 or more flips nothing, so
+the parity bit itself cannot be flipped, and the restore's write takes no
+injection. The stack has no backdoor function. A testbench can flip a
+stored bit by writing the flops below the ``lth_ifu`` instance directly,
+``u_bpu.u_rstack.addr_q[i]`` (address) and ``u_bpu.u_rstack.parity_q[i]``,
+and ``u_bpu.u_rstack.valid_q[i]`` tells whether entry i is in use.
+
+Note that the checkpoint carries no valid bit, so a repair marks the
+restored entry valid even when it was empty at the checkpoint, and the
+stack may then predict a return to a stale address. This costs a
+mispredict at most.
 
 Repair
 ------
 
-A back-end redirect or a fetch-side correction reads its entry's checkpoint
-from the FTQ in the arbitration cycle, and in the next cycle, together with
-the cut, ``lth_bpu`` restores it and applies the redirecting instruction's
-own effect. Each conditional slot of the entry that ends at or before the
-cut pushes a not-taken bit, the slot that ends exactly at the cut pushes
-the resolved direction instead, and a conditional branch the entry did not
-know pushes its direction last. A taken call pushes start plus the cut
-offset, and a taken return pops. The slots and the block start come from a
-small table per FTQ entry written at p2. A checkpoint that fails parity
-clears the history and empties the return stack before the effect is
-applied.
+A back-end redirect or a fetch-side correction wins arbitration in cycle t,
+and its entry's checkpoint is read from the FTQ in that cycle. In t+1 the
+checkpoint arrives together with the cut, and ``lth_bpu`` restores the
+history and the return stack and applies the cut block's own effect on top.
+The first lookup after the redirect is at p0 in the same cycle, so TAGE and
+the indirect predictor index it with the repaired history, which we pass
+straight to the p0 hashes, and not with the register. The register still
+holds the bits of the squashed blocks in t+1 and takes the repaired state at
+the end of that cycle. No stage is added to the redirect path.
 
-A p3 override repairs the same way from the checkpoint that p3 still holds,
-and pushes the bits and does the operation of the new answer. A redirect's
-restore in the same cycle wins, because that redirect has already cut the
-block in p3. A p2 override needs no repair, since nothing younger has
-touched the state yet.
+The cut block pushes the bits p2 would have pushed for it, had it been
+predicted exactly as it ran, with the BTB slots it was predicted with. These
+slots and the block start sit in a small table per FTQ entry, written at p2
+and rewritten by a p3 override. The predictor top reads it in cycle t with
+the index the FTQ reads the checkpoint with (``recovery_ftq_restore_idx``),
+so only a short compare is left for t+1.
+
+We call R the end of the cut block. It is the end offset of the cut's
+prediction when the redirect carries one (a mispredict or a fetch-side
+correction), and the cut offset otherwise (an exception, a refetch,
+fence.i or SFENCE.VMA). The bits are then found as follows:
+
+#. Slot 0 and then slot 1 are taken in turn. A slot that holds a
+   conditional branch ending at or before R gives one bit.
+#. The bit of the slot that ends exactly at R is the direction of the cut's
+   prediction when that prediction is a conditional branch. Every other
+   slot bit is 0, because the block ran past the branch.
+#. When the cut's prediction is a conditional branch and no slot ends at R,
+   the BTB did not know the branch, and its direction is pushed after the
+   slot bits.
+#. At most two bits are pushed, and a third one is dropped. A block that
+   obeys the block rule never has three.
+
+The bits go in oldest first, as at p2. A checkpoint that failed parity
+clears the history first, and the bits are pushed onto the cleared history.
+An exception at an instruction before a branch, or at the branch itself,
+pushes nothing for that branch, since the branch never ran.
+
+Some examples, for a block with a beq at offset 0 in slot 0 and a bne at
+offset 8 in slot 1, both 4 bytes long:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 12 40
+
+   * - Redirect
+     - R
+     - Bits pushed, oldest first
+   * - bne resolved taken, predicted not taken
+     - 12
+     - 0, 1
+   * - bne resolved not taken, predicted taken
+     - 12
+     - 0, 0
+   * - beq resolved taken, predicted not taken
+     - 4
+     - 1
+   * - Exception at the instruction at offset 4
+     - 4
+     - 0
+   * - Exception at the beq
+     - 0
+     - None
+   * - The same redirects after a level-1 BTB miss that p3 did not
+       override (no slots)
+     - as above
+     - Only the redirecting branch's own bit, if it is conditional
+   * - Predecode correction: a JAL at offset 12 the prediction missed
+     - 16
+     - 0, 0
+
+On the return stack, a taken call of the cut's prediction pushes the block
+start plus R, and a taken return pops.
+
+A p3 override repairs from the checkpoint that p3 still holds and pushes
+the bits and does the operation of the new answer. The register takes the
+result at the end of the override's cycle, so the restart lookup in the
+next cycle already sees it. A restore in the same cycle wins, because that
+redirect has already cut the block in p3. A p2 override needs no repair,
+since nothing younger has touched the state yet. In every cycle with a
+repair, the p0 lookup of that cycle indexes with the repaired history. For
+an override that lookup is squashed anyway.
 
 Commit-time update
 ------------------
@@ -441,6 +670,10 @@ signals, and ``lth_bpu`` takes the redirect's checkpoint and cut.
      - FTQ
      - The checkpoint of the redirect's entry, read in the arbitration
        cycle and valid together with the cut, and its parity result.
+   * - ``recovery_ftq_restore_valid``, ``recovery_ftq_restore_idx``
+     - recovery
+     - The entry whose checkpoint the FTQ reads in this cycle. The
+       predictor top reads the entry's slots in the same cycle.
    * - ``recovery_ftq_cut_pos``, ``recovery_ftq_cut_pred_valid``,
        ``recovery_ftq_cut_pred``
      - recovery
@@ -459,9 +692,10 @@ presents at most one ``lth_err_report_t`` a cycle. The top level collects
 the reports into one vector indexed by class and hands it to
 ``lth_ras_regs``, together with each unit's injection done pulse and the
 poisoned-fill and dropped-update pulses. The bank applies a report in the
-cycle it arrives. Units that do not check parity yet (the I-cache, the FTQ
-and the micro-op queue) and the units that are not built keep their slots
-at zero.
+cycle it arrives. The micro-op cache is not connected, and its slots stay
+at zero. The micro-op queue reports a stored-word error once per discard,
+with the slot of the oldest failing lane, and leaves errors in the FTQ
+fields it reads to the FTQ.
 
 The register bank is small and flat. Each class has a record (valid,
 overflow, corrected, location) and a 16-bit corrected-error counter, and
@@ -508,6 +742,194 @@ port skips a failing entry without reporting it, so the two ports never
 report in the same cycle. A fill can choose a failing entry as its victim
 in the cycle the error is found, and the fill then wins.
 
+I-cache recovery
+----------------
+
+Each way's tag RAM word holds the tag, the line's 16 data parity bits (one
+even-parity bit for every 32 bits of the line) and 12 spare bits, and the
+RAM wrapper adds one parity bit over the whole 64-bit word. The data halves
+have no parity of their own. ``lth_icache_parity`` checks the words of
+every array read in the cycle after it, which for a fetch is f1. It checks
+the tag word of each valid way on every read, whoever asked for it (a fetch,
+a prefetch tag probe or an invalidation probe), and on a fetch read also the
+data of each valid way over the halves the read brought in. At f1 we do not
+know the hit way yet, so checking every valid way is the cheap way to check
+the hit way. A way whose tag word fails counts as a tag error only, because
+its data parity bits cannot be trusted.
+
+The failing ways are cleared at the end of the check cycle. The clear goes
+through the same path as an invalidation probe's clear, so the micro-op
+cache purge sees one set and a mask of ways, and the lines built from a
+failing way go with it. A probe's own clear and the parity clear always
+name the same set, because both come from the one read. When the fetch gets
+to f2 a cycle later the failing way is no longer valid, so the access misses,
+takes an MSHR and refetches the line from the L2, and the line reaches
+predecode from the MSHR. Nothing from a failing way can reach predecode,
+because the only path from the arrays to predecode is a hit at f2. For
+example, a fetch of line 0x80001040 reads set 0x41 at cycle t, finds that
+way 2's tag word fails at t+1 and clears the way. At t+2 f2 misses and
+allocates an MSHR, and at t+2 the report ``ARRAY_IC_TAG`` with location
+0x106 reaches the register bank.
+
+A prefetch tag probe does not count a failing way as holding its line, so it
+may take an MSHR for the line in the cycle the way is cleared. A fill into
+the failing way in the check cycle wins, because the check saw the old word.
+The check ignores squashes, so an error found by a read that a redirect made
+useless is still cleared and reported, and the redirect decides where fetch
+goes.
+
+Reports leave from a two-slot queue per class, the lowest failing way first,
+one a cycle. A read that finds a single failing way reports it the cycle
+after the check, unless older reports wait. When one read finds two or more
+failing ways of a class, the array reads are held (fills are not) until at
+most one report of each class waits. One read may already be in the check stage when
+the hold starts, which is why each class has a second slot. A hold lasts
+at most 7 cycles (four failing ways in slot 0 and four in slot 1). An
+invalidation waits one more cycle for each held cycle, and a redirect whose
+first access meets a hold is late by as much. A read with a single failing
+way never causes a hold.
+
+Nothing covers a line while it sits in an MSHR line buffer, in the f2
+registers or in the output queue. These are flops without parity, and the
+L2 data is covered only by the poison bit of each beat.
+
+Injection into ``ARRAY_IC_TAG`` or ``ARRAY_IC_DATA`` flips the chosen bit of
+the next fill written into the arrays, in the way's tag word or in its line,
+and done pulses the cycle after that write. A rising edge of ``arm`` starts
+one injection and ``arm`` falling before the fill cancels it. The fetch that
+waits on the fill takes the clean line from the MSHR, and the next read of
+the set finds the flip.
+
+Recovery, from the check cycle to the first micro-op of the refetched line
+at rename, is the MSHR request, one L2 round trip, the line at the I-cache
+output and four stages (f3, f4, d1 and q). One MSHR is kept for demand
+misses, so only a demand miss still in flight can delay the request. The
+I-cache unit testbench measures 27 to 29 cycles from the check to the line
+at the output with the L2 at 20 cycles (seeds 1 to 3), and 43 to 46 cycles
+when three prefetches and a squashed demand miss hold all four MSHRs, so at
+most 50 cycles to rename against the limit of 80.
+
+The testbench reaches the words through the RAM wrappers' backdoor
+functions (``backdoor_flip(row, bit)`` and ``backdoor_read(row)``, the row
+being the set).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Instance under ``lth_icache``
+     - Stored word
+   * - ``u_arrays.g_way[w].u_tag_ram``
+     - Tag word of way ``w``, 65 bits as in the interface specification
+   * - ``u_arrays.g_way[w].g_half[h].u_data_ram``
+     - Half ``h`` of the line of way ``w``, 256 bits, line bit
+       ``256h + i`` in bit ``i``
+   * - ``u_arrays.valid_q[set][w]``
+     - Valid bit of way ``w`` (a flop array)
+
+FTQ recovery
+------------
+
+Every FTQ entry keeps its start address and fault code (``start_q``,
+``exc_q``) and its prediction (``pred_q``) in flops, each group with its own
+even-parity bit. Allocation at p0 writes both groups. A cut that carries a
+prediction (a mispredict, a fetch-side correction or an override, which is
+how the p2 and p3 answers reach the entry) replaces the prediction and its
+parity. A cut without one only moves the end, and we update the parity bit
+from the old and new end alone, so an error already in the other prediction
+bits stays visible. The checkpoint and the update metadata sit in their own
+register files with a parity bit per 45-bit slice, written at p2 and p3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - Read
+     - Groups checked
+     - Action on an error
+   * - f0, the entry at the fetch pointer
+     - start, prediction
+     - The entry is not handed to fetch. The FTQ raises a read parity
+       restart at (entry, begin offset) with the continue address.
+   * - Micro-op queue output stage, six ports
+     - start, prediction
+     - ``error`` is set in that port's ``lth_ftq_addr_t`` in the same cycle.
+       The queue cuts the block at its next undelivered instruction and
+       restarts prediction from the PC it keeps.
+   * - Checkpoint restore on a redirect
+     - checkpoint
+     - ``ftq_fag_restore_error`` goes with the checkpoint, and ``lth_bpu``
+       clears the history and empties the return stack.
+   * - Update read after commit
+     - start, prediction, metadata
+     - The predictor update of that entry is not sent.
+
+A block handed to fetch in the cycle it is allocated comes straight from
+p0 and is not read, so it needs no check there. The checkpoint and metadata
+of an entry are checked only once p2 or p3 has written them. A fault block
+never gets them, so a restore of one is not passed on and no error is
+reported for it.
+
+The continue address (``continue_va_q``) is the address of the first byte at
+the fetch pointer, as the block before it said. Each block handed to fetch
+loads its own next address, and a restart loads the restart address. When a
+rewind or an extension moves fetch back into a held entry, the register
+loads that entry's start plus the offset. A block handed to fetch straight
+from p0 was never read, so a flip in its stored start can first show up at
+such a move. We therefore keep the start and fault code of the last 8
+blocks handed to fetch (``fired_start_q``), which covers the reach of a p2,
+p3 or predecode extension. If the entry's start fails and the entry is in
+that history, the move takes the kept copy, rewrites the entry with it and
+reports the error, and fetch goes on with no restart. If it is not there,
+the register is marked unknown. A cut forgets the history entries it drops.
+
+A read parity restart squashes at (entry, begin offset). From offset 0 no
+micro-op of the entry has been delivered, so the entry is dropped and
+prediction restarts at the continue address. For example, if entry 7 fails
+when fetch reads it from offset 0, the squash is at (7, 0), entry 7 is
+dropped, and the next block is allocated into entry 7 at the next address
+of entry 6.
+
+Fetch reads an entry from inside only after a rewind or an extension, when
+its first micro-ops may already be at rename without an end-of-block mark.
+Cutting the entry there would leave it with no last micro-op, and the back
+end could never commit it. The entry therefore keeps its bytes and gets a
+not-taken guess that ends at the window end (offset 32, or 34 when fetch
+reads from 32 on), the rest of it is fetched again from the begin offset,
+and prediction restarts at start plus that end. Predecode then checks the
+rest of the block against the guess as usual. The start is trusted here,
+because a failing start found by the move was rewritten from the history or
+left the continue address unknown. The checkpoint of the entry is restored
+when p2 has written it. Otherwise the block had not reached p2, so the
+history and the return stack do not include it yet and need no repair.
+
+Recovery ranks the read parity restart below the fetch-side correction and
+above the overrides. An override whose own point is at or before the read
+error's point squashes the failing entry too, so it wins and the read error
+is dropped. The FTQ raises the restart again in every cycle in which the
+entry is presented and not yet squashed, so a restart that loses to an older
+source is not lost.
+
+The FTQ reports on its ``ARRAY_FTQ`` slot one cycle after the detection, at
+most one report a cycle and one per entry between its allocation and its
+reuse. When several reads fail in one cycle, the update read wins, then the
+restore, then f0, then the queue ports in port order. Injection follows the
+register bank protocol. The FTQ takes one flip for each rising edge of
+``arm`` with its class and flips either the next address word or the next
+checkpoint and metadata word, as ``BIT`` selects, and both register files
+take a checkpoint flip so that the two copies stay equal.
+
+Testbenches can flip stored FTQ bits directly. Inside ``lth_ifu``,
+``u_ftq.backdoor_flip(row, bit)`` flips bit ``bit`` (0 to 109, numbered as
+the injection's address word) of entry ``row``. The checkpoint and metadata
+word sits in ``u_ftq.u_meta_store.g_slice[S].u_regfile`` (S from 0 to 10)
+and its checkpoint copy in ``u_ftq.u_ckpt_store.g_slice[S].u_regfile`` (S
+from 0 to 3). The register-file backdoor ``backdoor_flip(row, bit)`` takes
+``bit`` from 0 to 45, where 45 is the slice's parity bit. A flip of the
+metadata copy alone is a single error too, and only the update is skipped.
+A flip in an entry that is not held has no effect, because allocation
+rewrites the address word and p2 the other.
+
 Rules for the parts not built yet
 =================================
 
@@ -522,11 +944,10 @@ These rules come from the design review and bind the planned units.
   only when the predicted end is at or before it, and on a micro-BTB miss
   the line's covered end sets the block end, so the first block after a
   redirect can still hit.
-* FTQ address parity. The start and next addresses are checked again when
-  the micro-op queue's output stage reads them, and the output keeps the PC
-  of the next undelivered instruction. On an error the entry is cut there
-  and prediction restarts from that PC, so a flipped address bit never
-  reaches rename and no micro-op is delivered twice.
+* FTQ read at the micro-op cache lookup. When the micro-op cache is
+  connected, its u0 read of the entry takes the same start and prediction
+  check as f0, and a failing entry raises the same read parity restart
+  instead of a lookup.
 
 Prediction units
 ================
@@ -553,8 +974,9 @@ taken from the return stack for a return, from the indirect predictor for an
 indirect jump or call when it hits, and from the BTB otherwise. With no slot
 taken the block ends at the entry's fall-through end.
 
-A lookup at p0 indexes with the global history as it stands in that cycle,
-which lacks the bits of the two blocks still in p1 and p2, while the
+A lookup at p0 indexes with the global history as it stands in that cycle
+(with a repair of the same cycle already applied), which lacks the bits of
+the two blocks still in p1 and p2, while the
 checkpoint taken at p2 holds the history from before the block itself. The
 two differ, so the predictor top carries the lookup's history in its own
 slice of the metadata (``HIST_META_LSB``, ``HIST_META_W``) and hands it back
@@ -606,8 +1028,10 @@ its update ready low. The predictor top queues updates that have to wait.
 
 The BTB adds ``btb_pred_resp_valid_p3`` and ``btb_pred_resp_p3``, the
 level-2 answer, which hits only when level 1 missed. TAGE adds the history
-ports: ``tage_pred_hist`` (``lth_ghist_state_t``), the current history for
-checkpoints and for the indirect predictor's lookup; ``pred_tage_hist_push_valid_p2``
+ports: ``tage_pred_hist`` (``lth_ghist_state_t``), the history register
+for checkpoints; ``tage_pred_lookup_hist_p0`` (``lth_ghist_state_t``), the
+history the lookup of this cycle indexes with, for the indirect
+predictor's lookup and the metadata; ``pred_tage_hist_push_valid_p2``
 with ``pred_tage_hist_push_p2`` (``lth_hist_push_t``), the final
 prediction's direction bits of the block at p2; and
 ``pred_tage_repair_valid`` with ``pred_tage_repair``

@@ -109,8 +109,11 @@ Plan review
      - High
      - The restart point is the FTQ index and offset after the last
        micro-op delivered, and nothing is predicted again.
-     - Queue unit test keeps the restart point. The parity check is not
-       built yet.
+     - Queue unit test: parity errors by injection and by backdoor flips
+       reach the output lanes, are never offered to rename and restart
+       delivery at the point after the last micro-op taken, with rename
+       stalled or taking part of the lanes. Predecode unit test: the
+       rewound fetch counts the instructions before the point.
    * - R10
      - A prefetch of line X is outstanding, an invalidation of X marks the
        MSHR, a fence.i redirects into X, and the new miss attaches to the
@@ -135,8 +138,9 @@ Plan review
      - High
      - The micro-BTB also holds blocks whose fall-through is not start+32,
        and the overrides may cost at most 0.18 cycles per taken branch.
-     - ``predict_kernel_*`` and ``delivery_upc`` top-level tests. The
-       override cost per taken branch is not measured on its own.
+     - ``predict_kernel_*``, ``delivery_upc`` and ``override_budget``
+       top-level tests. ``override_budget`` fails on kernel_alu and
+       kernel_mixed, whose blocks outnumber the micro-BTB's 64 entries.
    * - R13
      - I-cache data fills eight 256x256 macros with no room for parity, a
        37-bit tag does not fit a 34-bit macro, and micro-op cache tags
@@ -145,8 +149,10 @@ Plan review
      - Each way's 64-bit tag macro also holds the line's 16 data parity
        bits, and micro-op cache tags sit in one 64x64 register file per
        way.
-     - I-cache unit test, and ``make synth-uop_cache``, which maps the
-       micro-op cache tags onto eight ``fakeregfile_64x64``.
+     - I-cache unit test, whose backdoor flips and injections of tag and
+       data parity bits are found, reported and refetched, and ``make
+       synth-uop_cache``, which maps the micro-op cache tags onto eight
+       ``fakeregfile_64x64``.
    * - R14
      - The flop arrays exceed the layout flow: the queue alone is about
        100,000 cells and the block about 200,000.
@@ -183,8 +189,10 @@ Second reading
      - The queue restart is not arbitrated against the p2 and p3
        overrides. Both take effect in the same cycle.
      - FTQ unit test, directed case with a queue restart and a p2
-       override in one cycle (passes). The queue parity check and the
-       predictors that raise overrides are not built.
+       override in one cycle (passes). Queue unit test: a failing
+       micro-op meets a squash in its own cycle and in the cycle of its
+       request, the older point wins, and the error is reported either
+       way.
    * - S2
      - A completed micro-op cache build waits behind lookups across an
        SFENCE.VMA and is then written, so a later hit runs code of the old
@@ -202,7 +210,14 @@ Second reading
      - Check the start and next addresses at dequeue, keep the PC of the
        next undelivered instruction at the output, and on an error cut the
        entry there and restart prediction from that PC.
-     - Not built yet (FTQ parity).
+     - Both halves are built. FTQ half: the start and prediction of every
+       address port are checked and ``error`` is set in the same cycle (FTQ
+       unit test, random injections against the model). Queue half: queue
+       unit test, FTQ error flags on the address table read at the output,
+       the micro-op withheld, the request with the PC after the last
+       micro-op taken, and back-end redirects that move that PC to their
+       target. Recovery unit test: the request cuts the entry, predicts
+       from that PC and drops an override of the same cycle.
    * - S4
      - An exception in the middle of a block cuts the entry after
        instructions that already committed, so the back end has no event
@@ -311,8 +326,15 @@ stay open until it is connected again.
        before repair, because the checkpoint comes from the FTQ a cycle
        later.
      - Medium
-     - Open. It costs accuracy only.
-     - None.
+     - The repaired history (checkpoint and the cut block's bits) is passed
+       to the p0 hashes of TAGE and the indirect predictor in the restart
+       cycle, and the register takes it at the end of that cycle. The slot
+       note is read a cycle early, with the checkpoint, so the path fits
+       the cycle and no stage is added.
+     - TAGE unit test (a lookup in every repair cycle indexes with the
+       repaired history), ``a_lookup_hist_register`` and
+       ``a_lookup_hist_repaired`` in every TAGE simulation, and
+       ``make top-redirect_latency``.
    * - N9
      - With both blocks of a loop in one micro-op cache set, lookups take
        every cycle and a completed build is never written.
@@ -345,5 +367,9 @@ stay open until it is connected again.
      - A repair pushes only the redirecting branch's own bit, so a
        not-taken branch in slot 0 before it is lost from the history.
      - Low
-     - Open. It costs accuracy only.
-     - None.
+     - Each conditional slot that ends at or before the cut block's end
+       pushes a bit (0, or the resolved direction for the slot that ends
+       there), then a conditional branch the BTB did not know, as p2 would
+       have pushed them. An exception pushes nothing for a branch it
+       stopped before.
+     - ``dv/unit/bpu_repair``, which applies the architecture's examples.

@@ -426,9 +426,14 @@ after its fifth instruction, and the next block starts with the third
 ``bne``.
 
 A conditional branch counts toward the two when its first halfword could be
-fetched, even if its second half faults. After a restart inside a block
-(the refetch of an extended block, for instance) the count starts again at
-zero.
+fetched, even if its second half faults. When the micro-op queue delivers a
+block again from the middle after an error, the instructions before the
+restart point still count toward the 8 and the two, so the block ends
+exactly where it would have ended without the error. For example, if the
+third of five 32-bit instructions fails its queue check and the first
+instruction was a not-taken ``beq``, the refetch from offset 8 can add at
+most one more conditional branch and six more instructions. The refetch of an
+extended block continues its count in the same way.
 
 The back end sees the blocks through ``ftq_idx``, ``offset`` and
 ``end_of_block``. The FTQ has 32 entries and the index wraps. An index names
@@ -568,6 +573,19 @@ stands after every override. A block's micro-ops reach rename only after
 the block has left the last prediction stage (p3), so no later override can
 change them.
 
+No micro-op that failed a parity check reaches rename. The micro-op queue
+checks each micro-op in its output lanes, before rename can take it: its
+stored word must pass parity, and the FTQ start address and prediction it
+was given its PC from must have passed the FTQ's own check. A failing
+micro-op and every younger one are never offered. The micro-ops in front of
+it are offered as usual and stay valid until rename takes them, so the
+rename handshake is the same as without the error. Delivery then goes on
+with the failing micro-op, which is fetched again, and rename sees the same
+stream as without the error, with a gap of some cycles. A stored-word
+error keeps the FTQ entries and the predictions. An FTQ-field error cuts the
+entry before the failing micro-op and predicts again from its PC, which the
+queue keeps from the micro-op before it.
+
 L2 protocol
 ===========
 
@@ -597,7 +615,10 @@ taken until its acknowledge, so one invalidation is in progress at a time.
 The acknowledge comes at most 20 cycles after the cycle the invalidation is
 taken, plus two cycles for every squash in between (a back-end redirect, or
 a correction the front end makes itself), because the first line accesses
-after a squash go ahead of the probe's tag reads.
+after a squash go ahead of the probe's tag reads. It also waits one cycle
+for every cycle in which the I-cache holds its array reads for parity
+reports, which happens only when one read finds two or more failing ways of
+a class, for at most 7 cycles each time.
 
 An invalidation names a physical line. The front end removes every copy of
 it from the I-cache (a physical line can sit in four sets, because the cache
@@ -776,12 +797,17 @@ stores ``ARRAY`` and ``BIT`` and leaves ``ARM`` clear.
      - ``LOCATION``
    * - 0
      - ``ARRAY_IC_TAG``
-     - not reported in this release
-     -
+     - 65 bits of one way's tag word: spare bits (11:0, written as zero),
+       the line's 16 data parity bits (27:12), the tag PA[47:12] (63:28)
+       and even parity over bits 63:0 (64)
+     - Set in bits 9:2 and way in bits 1:0 (set times 4 plus way). Always
+       corrected.
    * - 1
      - ``ARRAY_IC_DATA``
-     - not reported in this release
-     -
+     - 512 bits of one way's line, bit ``i`` being bit ``i mod 8`` of line
+       byte ``i / 8``. Data parity bit ``g`` of the tag word is the even
+       parity of line bytes ``4g`` to ``4g + 3``
+     - Set in bits 9:2 and way in bits 1:0. Always corrected.
    * - 2, 3
      - ``ARRAY_UC_TAG``, ``ARRAY_UC_DATA``
      - not reported in this release (the micro-op cache is not connected)
@@ -792,10 +818,21 @@ stores ``ARRAY`` and ``BIT`` and leaves ``ARM`` clear.
        ``ppn`` (38:3), ``machine`` (39), ``global_map`` (40), ``asid``
        (56:41), ``mode`` (60:57), ``page_size`` (62:61) and ``vpn`` (98:63)
      - Entry number, 0 to 47. Always corrected.
-   * - 5, 6
-     - ``ARRAY_FTQ``, ``ARRAY_UQ``
-     - not reported in this release
-     -
+   * - 5
+     - ``ARRAY_FTQ``
+     - Two words, chosen by ``BIT`` (below)
+     - Entry index in bits 4:0 and the field group in bits 9:8: 0 start
+       address, 1 prediction, 2 checkpoint, 3 update metadata. Always
+       corrected.
+   * - 6
+     - ``ARRAY_UQ``
+     - 120 bits: the micro-op as ``lth_uq_entry_t`` packs it in 118:0
+       (``pos`` 118:107, ``rvc`` 106, ``raw`` 105:74, ``end_of_block`` 73,
+       ``dec`` 72:3, ``exc`` 2:1, ``exc_second_half`` 0) and even parity
+       over them in bit 119
+     - Queue slot of the oldest failing micro-op in the output lanes, 0 to
+       63. Always corrected. An error in the FTQ fields that the queue
+       reads is reported by the FTQ under ``ARRAY_FTQ``.
    * - 7 to 11
      - ``ARRAY_BTB``, ``ARRAY_UBTB``, ``ARRAY_TAGE``, ``ARRAY_ITTAGE``,
        ``ARRAY_RSTACK``
@@ -804,10 +841,65 @@ stores ``ARRAY`` and ``BIT`` and leaves ``ARM`` clear.
      - Always corrected, because a predictor error costs at most a
        misprediction.
 
+The FTQ keeps two words per entry. The address word is 110 bits and is
+written when a block is allocated: ``start_va`` (47:0), ``addr_exc``
+(49:48), the even parity of those two fields (50), the prediction
+``lth_block_pred_t`` (108:51, ``next_va`` in 98:51) and the even parity of
+the prediction (109). The checkpoint and metadata word is written when the
+block's final prediction is written, and is stored as 11 slices of 46 bits,
+each holding 45 bits of ``{meta, ckpt}`` (``ckpt`` from bit 0) and an even
+parity bit in its bit 45. An injection with ``BIT`` below 110 flips bit
+``BIT`` of the next address word. One with ``BIT`` from 110 to 615 flips bit
+``BIT - 110`` of the next checkpoint and metadata word, counted across the
+slices (slice ``(BIT - 110) / 46``, bit ``(BIT - 110) mod 46``). A larger
+``BIT`` flips nothing and completes with the next write of either word.
+
+Each FTQ entry reports at most one error between its allocation and its
+reuse, with the field group that failed first. The start address and the
+prediction are checked when fetch reads the entry, when the micro-op queue
+reads them to form PCs, and when the committed entry is read for its
+predictor update. The checkpoint is checked when a redirect restores it,
+and the update metadata when it is read for the update. Every FTQ error is
+recovered. A failing entry is never handed to fetch. Prediction restarts
+at the address the block before it gave. When fetch goes back into a block
+it already took, a failing start is rewritten from a copy kept when the
+block was taken, and a failing prediction is replaced by a not-taken guess
+to the end of the block's 32-byte window, so the block keeps the micro-ops
+already delivered and still ends with one marked end-of-block. A failing checkpoint restarts
+prediction with cleared history and an empty return stack, and a committed
+entry with a failing field sends no predictor update. For example, a flip
+of ``BIT`` 60 lands in the ``next_va`` of the next block allocated, and if
+that block sits in entry 9 its first read reports ``LOCATION`` 0x0109.
+
 An error is in the registers by the second cycle after the lookup that
 found it. An ITLB error is found by a fetch lookup of the entry. The
 prefetch lookup never uses a failing entry, but leaves it for the next fetch
 lookup to find and report.
+
+An I-cache error is found in the cycle after the array read that returns
+the failing word, and is in the registers by the second cycle after that.
+Every read checks the tag word of each valid way: fetch reads, prefetch tag
+reads and the four reads of an invalidation probe. A fetch read also checks the
+data of each valid way against the parity bits in its tag word, over the
+half lines that the read brings in (bytes 0 to 31 and 32 to 63 of the line
+are the two halves). A failing tag word is reported as ``ARRAY_IC_TAG``
+only, even when the data of the way fails too. The failing way is
+invalidated, together with the micro-op cache lines built from it, and the
+fetch that read it misses and refetches the line from the L2. Data on its
+way to predecode is never from a failing way. When one read finds several
+failing ways of a class, they are reported one a cycle in increasing way
+order, and array reads wait until at most one report of each class is left.
+Parity finds an odd number of flipped bits in a word (the tag word, or one
+32-bit group of the line). A word that takes a second flip before any read
+checks it passes, and its line stays valid with the wrong tag or data, so a
+test that flips stored bits flips only words whose parity is still good.
+
+For the I-cache classes the injected word is written by the next fill that
+installs a line in the arrays. Fills that are not installed (marked by an
+invalidation or a fence.i, or poisoned) write nothing and take no flip. The
+fetch that waits on that fill gets the line from its MSHR, which is not
+affected, and the flip is found by the next read of that set. The unit
+pulses its done in the cycle after the fill's write.
 
 Counters
 --------
@@ -887,7 +979,10 @@ Where requests meet
        fetch still needs it.
    * - Parity error and redirect in one cycle
      - The failing entry is invalidated and the error is recorded. The
-       redirect decides where fetch goes.
+       redirect decides where fetch goes. An I-cache read that the redirect
+       made useless is still checked.
+   * - I-cache parity error and a fill of the failing way in one cycle
+     - The fill wins: its line is valid, and the error is still reported.
    * - Invalidation and a micro-op cache build of the same line
      - The build is dropped. The micro-op cache is not connected in this
        release.
@@ -898,8 +993,18 @@ Where requests meet
        this release.
    * - Micro-op queue parity restart and a p2 or p3 override in one cycle
      - Both take effect. The restart delivers again from its point and the
-       override corrects its entry and squashes what is younger. The queue
-       parity check is not built in this release.
+       override corrects its entry and squashes what is younger.
+   * - Micro-op queue check failure and a redirect or override in the same
+       cycle
+     - The failing micro-op is not offered and the error is recorded
+       whatever the redirect squashes. The older of the two points wins. A back-end
+       redirect names a delivered instruction, so it is older and fetch goes
+       to its target. A fetch-side correction or an override is younger, so
+       delivery restarts at the queue's point first.
+   * - Micro-op queue FTQ-field error and a p2 or p3 override in one cycle
+     - The queue's request wins and the override is dropped, because the
+       request predicts again from the failing micro-op and so squashes
+       the overridden block.
 
 Targets and how they are measured
 =================================

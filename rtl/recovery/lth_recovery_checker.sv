@@ -18,6 +18,8 @@ module lth_recovery_checker
     input logic take_fix,
     input logic uq_alive,
     input logic fix_alive,
+    input logic take_uq_ftq_error,
+    input logic uq_ftq_error_alive,
     input lth_fetch_pos_t be_point,
     input lth_fetch_pos_t fix_pos,
     input lth_fetch_pos_t override_pos,
@@ -27,7 +29,9 @@ module lth_recovery_checker
     input logic recovery_itlb_sfence_valid,
     input logic recovery_fag_restart_valid,
     input logic recovery_ftq_cut_valid,
-    input logic recovery_ftq_rewind_valid
+    input logic recovery_ftq_rewind_valid,
+    input logic take_ftq,
+    input lth_fetch_pos_t ftq_pos
 );
 
   localparam logic [BLOCK_OFFSET_W-1:0] MAX_END = BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES + 2);
@@ -88,6 +92,25 @@ module lth_recovery_checker
       fix_pos, uq_recovery_restart_pos
   ));
 
+  a_uq_ftq_error_loses_to_be :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_be && uq_ftq_error_alive) || pos_squashed(
+      uq_recovery_restart_pos, be_point
+  ));
+
+  a_fix_loses_to_uq_ftq_error :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_uq_ftq_error && fix_alive) || pos_squashed(
+      fix_pos, uq_recovery_restart_pos
+  ));
+
+  a_override_loses_to_uq_ftq_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(take_uq_ftq_error && fag_recovery_override_valid) || pos_squashed(
+      override_pos, uq_recovery_restart_pos
+  ));
+
+  a_queue_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !(uq_alive && uq_ftq_error_alive));
+
   a_override_loses_to_be :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(take_be && fag_recovery_override_valid) || pos_squashed(
@@ -98,6 +121,12 @@ module lth_recovery_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     !(take_fix && fag_recovery_override_valid) || pos_squashed(
       override_pos, fix_pos
+  ));
+
+  a_override_loses_to_ftq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(take_ftq && fag_recovery_override_valid) || pos_squashed(
+      override_pos, ftq_pos
   ));
 
   // Broadcast consistency
@@ -153,6 +182,8 @@ bind lth_recovery lth_recovery_checker u_lth_recovery_checker (
     .take_fix                    (take_fix),
     .uq_alive                    (uq_alive),
     .fix_alive                   (fix_alive),
+    .take_uq_ftq_error           (take_uq_ftq_error),
+    .uq_ftq_error_alive          (uq_ftq_error_alive),
     .be_point                    (be_point),
     .fix_pos                     (fix_pos),
     .override_pos                (override_pos),
@@ -162,5 +193,7 @@ bind lth_recovery lth_recovery_checker u_lth_recovery_checker (
     .recovery_itlb_sfence_valid  (recovery_itlb_sfence_valid),
     .recovery_fag_restart_valid  (recovery_fag_restart_valid),
     .recovery_ftq_cut_valid      (recovery_ftq_cut_valid),
-    .recovery_ftq_rewind_valid   (recovery_ftq_rewind_valid)
+    .recovery_ftq_rewind_valid   (recovery_ftq_rewind_valid),
+    .take_ftq                    (take_ftq),
+    .ftq_pos                     (ftq_recovery_read_error_pos)
 );

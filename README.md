@@ -59,10 +59,15 @@ the I-cache path and the decoder.
   that change nothing and drops only droppable ones.
 - 32-entry fetch target queue with fetch, prefetch and commit pointers,
   checkpoints and update metadata in 1R1W RAMs, rewind at (entry, offset),
-  truncation by redirect cause.
+  truncation by redirect cause, and parity on the start address and
+  prediction checked at every read. A failing entry is never fetched and is
+  restarted from the previous block's next address, a failing checkpoint
+  restores cleared history, a failing entry sends no update, and every
+  error is reported under `ARRAY_FTQ`.
 - Recovery control: every back-end cause (mispredict, exception or
   interrupt, refetch, fence.i, SFENCE.VMA), fetch-side corrections, the
-  queue restart and override paths, the fetch context, in-order commit.
+  queue restart, the FTQ read parity restart and the override paths, the
+  fetch context, in-order commit.
 - 48-entry ITLB for Bare, Sv39 and Sv48 with 4 KiB to 512 GiB pages, Bare
   identity entries tagged M or S/U, SFENCE.VMA by the RISC-V rules, one
   outstanding L2 TLB walk, a prefetch lookup port, and parity checked on
@@ -77,7 +82,10 @@ the I-cache path and the decoder.
 - 4-wide decoder for RV64IMAFDC, Zicsr, Zifencei and the privileged
   instructions.
 - 64-entry micro-op queue in 8 banks, written in FTQ order, 6 micro-ops a
-  cycle to rename from registered output lanes with their PCs.
+  cycle to rename from registered output lanes with their PCs, and parity
+  and FTQ-field checks at dequeue: a failing micro-op never reaches rename,
+  delivery restarts after the last micro-op taken, and predecode counts the
+  instructions before that point.
 - Micro-op cache unit `lth_uop_cache` (not yet connected in the top
   level): 64 sets by 8 ways of 8-micro-op lines tagged with the block start
   and the fetch context, tags in per-way 1R1W register files, a hit rule
@@ -141,12 +149,13 @@ committed traces).
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured (the micro-op cache is not connected) | |
 | Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.97 (kernel_alu), 1.98 (kernel_mixed), 3.30 (kernel_norvc), I-cache path only | `make top-delivery_upc` |
 | Back-end mispredicts per 1,000 instructions, whole run (after the second pass) | none after the second pass | 0.19 (0.00) kernel_alu, 6.64 (0.00) kernel_mixed, 2.50 (0.00) kernel_norvc | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
+| Override cost per taken branch on loop kernels, steady state | at most 0.18 cycles | 4.08 (kernel_alu), 4.06 (kernel_mixed), 0.08 (kernel_norvc) | `make top-override_budget` |
 | Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (10 updates dropped, 3.58 micro-ops a cycle) | `make top-bank_loop` |
 | Error recovery, ITLB (APB injection), from the record update | one L2 round trip + 60 cycles (80) | 56 cycles worst on seed 1 (59 over seeds 1 to 8) | `make top-itlb_inject_apb` |
 | Error recovery, ITLB (backdoor flips), from the record update | one L2 round trip + 60 cycles (80) | 59 cycles worst on seed 1 (68 over seeds 1 to 8) | `make top-itlb_inject_backdoor` |
-| Error recovery, I-cache, micro-op cache, FTQ and micro-op queue | one L2 round trip + 60 cycles (80) | not measured on this tree (their parity checks are not built or not connected) | `make top-inject_<class>_apb`, `_backdoor` |
-| Top-level tests | all pass | 50 of 65 pass on seed 1; delivery_upc fails on the missed figure, and 14 injection tests wait for the parity checks not built (listed below) | `make test-top` |
-| Mutants | all killed or proved equivalent | 26 of 28 killed, 2 waived | `make mutants` |
+| Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
+| Top-level tests | all pass | 41 of 43 pass on seed 1; delivery_upc and override_budget fail on missed figures (listed below) | `make test-top` |
+| Mutants | all killed or proved equivalent | 28 of 30 killed, 2 waived | `make mutants` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros), measured before the micro-op queue's output lanes were registered and before the predictors were added | `make synth` |
 | Setup slack, fetch address generation with the micro-BTB alone, slow corner, before placement | no negative slack at 2,500 ps | +80.9 ps (41,463 cells) | `make synth-fag` |
@@ -174,16 +183,23 @@ committed traces).
   corner on its own (`make synth-uop_cache`), on paths from the squash input
   to the injection-done output, the correction output and the data-array
   address.
-- Not built yet: parity checking and recovery in the I-cache, FTQ and
-  micro-op queue. Their error records stay empty, and their injection
-  tests (`inject_ic_*`, `inject_ftq_*`, `inject_uq_*`, `ftq_queued_start`,
-  `uq_error_with_override`) fail, as do the `inject_uc_*` tests of the
-  micro-op cache, which is not connected.
-- The I-cache, FTQ and micro-op queue do not report injection done, so an
-  injection armed for their classes flips one word but `ARM` stays set
-  until software clears it. The FTQ takes a new flip in every cycle that
-  `arm` is high, so an injection armed for `ARRAY_FTQ` flips every
-  metadata word written until it is cancelled.
+- An FTQ-field error that the micro-op queue finds after earlier micro-ops
+  of the same entry were offered to rename cuts the entry there and
+  predicts again from the next PC. The entry's delivered micro-ops then end
+  without an end-of-block micro-op, which the back end (and the top-level
+  testbench's back-end model) does not accept. An injected flip lands on an
+  FTQ word written before the entry's first micro-op is read, so only an
+  upset (or a backdoor flip) while the entry is being delivered gets here.
+- An FTQ entry whose start address fails its check when a rewind or an
+  extension moves fetch back into it, and which is not among the last 8
+  blocks handed to fetch, leaves no trusted restart address. The entry is
+  held back from fetch and reported, and fetch waits there. A single
+  injected flip needs a block that went to fetch straight from p0 and was
+  rewound into, or extended, more than 8 fetches later.
+- The clear of history and return stack on a failing FTQ checkpoint is
+  checked in the FTQ unit test only up to the flagged restore.
+- The FTQ presents one error report a cycle. When two entries fail in one
+  cycle the second is reported only if a later read finds it again.
 - An ITLB error is found only by a fetch lookup that matches the failing
   entry's stored tag. A flip that changes the tag leaves an entry that no
   lookup uses and that is never reported, until it is replaced or removed
@@ -210,9 +226,10 @@ committed traces).
   of a slot-0 branch the prediction already held, so a conditional branch
   is entered in the BTB only once it has been taken or mispredicted.
 - kernel_alu and kernel_mixed need 160 and 256 micro-BTB entries a pass
-  (kernel_norvc 64), more than its 64, so most of their taken branches miss
-  in it and pay a p2 override. The overrides' cost per taken branch is not
-  measured on its own.
+  (kernel_norvc 64), more than its 64, so most of their blocks miss in it
+  and pay a p2 override. The overrides cost 4.08 (kernel_alu) and 4.06
+  (kernel_mixed) cycles per taken branch against a budget of 0.18, and
+  `override_budget` fails on both (listed in `dv/tests/known_failures.txt`).
 - A tight loop is predicted from the micro-BTB and level 2 for several
   iterations before its first commit-time update lands: `bank_loop` sees one
   back-end mispredict in the third iteration, which the kernels' two-pass
@@ -248,18 +265,14 @@ committed traces).
   arbitration register. The two unit runs time each side alone with the
   flow's port budgets, and the whole path has not been timed since the top
   was last synthesized, before the predictors. In `lth_bpu` alone the
-  worst path is the repair, from the cut position through the per-entry
-  table and the return-address add into the return stack.
-- `lth_bpu` and `lth_rstack` have no unit testbench and no mutant rows yet;
-  they are covered by the top-level tests.
+  worst path runs from the level-1 BTB read to the p2 answer port (122.0 ps
+  at the slow corner), and the repair keeps 186.1 ps into the return stack
+  and 540.8 ps into the TAGE and ITTAGE RAM addresses.
+- `lth_bpu` has no mutant rows, and of its parts only `lth_bpu_repair` has
+  a unit testbench. The rest is covered by the top-level tests.
 - The micro-op queue's order check tells a squash one whole FTQ length away
   from the expected block apart by the expected block's cut bit; it has no
   pointer to the FTQ head.
-- After a micro-op queue rewind predecode does not know how many
-  instructions came before the rewind offset and may end the block early,
-  and it counts the block's conditional branches from zero. The queue's
-  parity restart, the only source of rewinds other than an extend
-  correction, is not built.
 - Of the Murphi counterexamples in `doc/protocol_model.rst`, traces 2, 5 and
   7 have directed I-cache unit tests; traces 3 and 4 (a fence.i or an
   invalidation in a fill's install cycle) are reached only by random
