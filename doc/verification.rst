@@ -320,17 +320,17 @@ not show.
      - Class
      - Programs
      - Seconds
-     - Result on this tree
+     - pass
    * - ``inject_ic_tag_apb``, ``_backdoor``
      - I-cache tag
      - loops_calls, kernel_mixed
      - 5 to 8
-     - known failure
+     - pass
    * - ``inject_ic_data_apb``, ``_backdoor``
      - I-cache data
-     - loops_calls, kernel_mixed
+     - kernel_mixed, kernel_alu
      - 5 to 9
-     - known failure
+     - pass
    * - ``inject_uc_tag_apb``, ``_backdoor``
      - micro-op cache tag
      - loops_calls, kernel_mixed
@@ -345,12 +345,12 @@ not show.
      - FTQ
      - loops_calls, kernel_mixed
      - 3 to 4
-     - known failure
+     - apb passes, backdoor is a known failure
    * - ``inject_uq_apb``, ``_backdoor``
      - micro-op queue
      - loops_calls, kernel_mixed
      - 3 to 7
-     - known failure
+     - pass
    * - ``itlb_inject_apb``, ``itlb_inject_backdoor``
      - ITLB
      - priv_sv39, priv_sv48, straddle
@@ -390,7 +390,7 @@ not show.
      - micro-op queue
      - kernel_mixed, kernel_alu
      - 4 to 7
-     - known failure
+     - pass
    * - ``ras_regs_top``
      - all
      - priv_sv39, priv_sv48
@@ -398,10 +398,13 @@ not show.
      - pass
 
 The seconds are wall time of one seed on a loaded 8-core host, the longer
-figure from a tree where the class's check is built. The known failures are
-the classes whose checks are not built or not connected yet, with their reasons in ``dv/tests/known_failures.txt``. The
-micro-op cache parity error in the same cycle as a redirect is left to the
-micro-op cache's top-level tests.
+figure from a tree where the class's check is built. The known failures, with their reasons in ``dv/tests/known_failures.txt``,
+are the micro-op cache classes, which are not connected yet, and two FTQ
+cases. When the queue's output read finds a flipped FTQ address after
+earlier micro-ops of the entry went to rename, the entry is cut there with
+no end-of-block micro-op, which the back-end model refuses. The micro-op
+cache parity error in the same cycle as a redirect is left to the micro-op
+cache's top-level tests.
 
 Planned tests
 =============

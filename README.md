@@ -153,8 +153,12 @@ committed traces).
 | Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (10 updates dropped, 3.58 micro-ops a cycle) | `make top-bank_loop` |
 | Error recovery, ITLB (APB injection), from the record update | one L2 round trip + 60 cycles (80) | 56 cycles worst on seed 1 (59 over seeds 1 to 8) | `make top-itlb_inject_apb` |
 | Error recovery, ITLB (backdoor flips), from the record update | one L2 round trip + 60 cycles (80) | 59 cycles worst on seed 1 (68 over seeds 1 to 8) | `make top-itlb_inject_backdoor` |
-| Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
-| Top-level tests | all pass | 41 of 43 pass on seed 1; delivery_upc and override_budget fail on missed figures (listed below) | `make test-top` |
+| Error recovery, I-cache tag, from the record update | one L2 round trip + 60 cycles (80) | 35 cycles worst on seed 1 (APB), 43 (backdoor) | `make top-inject_ic_tag_apb`, `_backdoor` |
+| Error recovery, I-cache data, from the record update | one L2 round trip + 60 cycles (80) | 47 cycles worst on seed 1 (APB), 64 (backdoor) | `make top-inject_ic_data_apb`, `_backdoor` |
+| Error recovery, FTQ address word, from the record update | one L2 round trip + 60 cycles (80) | 65 cycles worst on seed 1 (APB); the backdoor test fails (listed below) | `make top-inject_ftq_apb` |
+| Error recovery, micro-op queue, from the record update | one L2 round trip + 60 cycles (80) | 18 cycles worst on seed 1 (APB), 9 (backdoor) | `make top-inject_uq_apb`, `_backdoor` |
+| Error recovery, micro-op cache | one L2 round trip + 60 cycles (80) | not measured (the micro-op cache is not connected) | |
+| Top-level tests | all pass | 58 of 66 pass on seed 1; delivery_upc and override_budget fail on missed figures, and six injection tests fail (listed below) | `make test-top` |
 | Mutants | all killed or proved equivalent | 28 of 30 killed, 2 waived | `make mutants` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
 | Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros), measured before the micro-op queue's output lanes were registered and before the predictors were added | `make synth` |
@@ -168,6 +172,15 @@ committed traces).
 
 ## Known issues
 
+- The injection tests of the micro-op cache classes (`inject_uc_*`) fail
+  because the micro-op cache is not connected.
+- `inject_ftq_backdoor` and `ftq_queued_start` fail: an FTQ address flip
+  that the queue's output read finds after earlier micro-ops of the entry
+  went to rename leaves the entry with no end-of-block micro-op, which the
+  back-end model refuses, and one such recovery took 105 cycles.
+- The recovery samples of the micro-op cache classes can end on an older
+  block of the same set still waiting in the queue, so those figures can be
+  low.
 - The micro-op cache is not connected in the top level. Wired beside the
   I-cache it passed the top-level tests without the predictors and failed
   most of them with the micro-BTB and overrides in (the queue's FTQ-order
