@@ -25,6 +25,15 @@ sources() {
   done
 }
 
+# Backdoor paths that the documents give; a test that needs a missing one fails
+tb_defines() {
+  grep -qs "u_ftq.backdoor_flip\|u_ftq\.backdoor_flip" doc/*.rst && echo "+define+LTH_TB_FTQ_BACKDOOR"
+  grep -qs "u_arrays.g_way\[w\].u_tag_ram" doc/*.rst && echo "+define+LTH_TB_IC_BACKDOOR"
+  grep -qs "u_uop_queue.g_bank" doc/*.rst && echo "+define+LTH_TB_UQ_BACKDOOR"
+  grep -qs "u_uop_cache" doc/uop_cache.rst && echo "+define+LTH_TB_UC_BACKDOOR"
+  return 0
+}
+
 build() {
   command -v verilator >/dev/null || { echo "top: verilator not found"; exit 1; }
   # The design, its bound checkers, the reference model and the block
@@ -34,7 +43,7 @@ build() {
   done
   if [ -x "$SIM" ]; then
     stale=0
-    for file in $(sources); do
+    for file in $(sources) doc/*.rst; do
       [ "$file" -nt "$SIM" ] && stale=1
     done
     [ "$stale" -eq 0 ] && { echo "top: $SIM is up to date"; return 0; }
@@ -43,7 +52,7 @@ build() {
   # RTL warnings belong to make lint, so they do not stop the testbench build
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique --top-module lth_tb_top \
-    --build-jobs "$JOBS" -Mdir "$TOP_BUILD/obj" -o lth_tb_top \
+    --build-jobs "$JOBS" -Mdir "$TOP_BUILD/obj" -o lth_tb_top $(tb_defines) \
     -f "$RTL_F" -f "$SVA_F" -f "$TB_F" >"$TOP_BUILD/build.log" 2>&1; then
     echo "top: build failed (log $TOP_BUILD/build.log)"
     grep -m 20 '%Error' "$TOP_BUILD/build.log"
