@@ -62,6 +62,15 @@ module lth_icache_arrays
   logic [IC_SETS-1:0][IC_PLRU_W-1:0] plru_q;
   logic [IC_SETS-1:0][IC_PLRU_W-1:0] plru_d;
 
+  // Replacement touches of the previous cycle, not yet in plru_q
+  logic fill_touch_q;
+  logic [IC_SET_W-1:0] fill_touch_set_q;
+  logic [IC_WAY_W-1:0] fill_touch_way_q;
+  logic hit_touch_q;
+  logic [IC_SET_W-1:0] hit_touch_set_q;
+  logic [IC_WAY_W-1:0] hit_touch_way_q;
+  logic [IC_PLRU_W-1:0] install_plru;
+
   // Victim choice
   logic [IC_WAYS-1:0] install_row_valid;
   logic [IC_WAY_W-1:0] install_way;
@@ -96,11 +105,23 @@ module lth_icache_arrays
   logic [IC_HALVES-1:0] data_inject_half;
   logic [DATA_BIT_W-1:0] data_inject_bit;
 
-  // Victim: the lowest invalid way, else the pseudo-LRU way
+  // Victim: the lowest invalid way, else the pseudo-LRU way. The touches
+  // still waiting in registers are applied on the way in, so the choice is
+  // the one an up-to-date state would give.
   assign install_row_valid = valid_q[mshr_all_install_set];
   always_comb begin
+    install_plru = plru_q[mshr_all_install_set];
+    if (fill_touch_q && (fill_touch_set_q == mshr_all_install_set)) begin
+      install_plru = plru_touch(install_plru, fill_touch_way_q);
+    end
+    if (hit_touch_q && (hit_touch_set_q == mshr_all_install_set)) begin
+      install_plru = plru_touch(install_plru, hit_touch_way_q);
+    end
+  end
+
+  always_comb begin
     install_has_invalid = 1'b0;
-    install_way = plru_victim(plru_q[mshr_all_install_set]);
+    install_way = plru_victim(install_plru);
     for (int w = IC_WAYS - 1; w >= 0; w--) begin
       if (!install_row_valid[w]) begin
         install_has_invalid = 1'b1;
@@ -211,23 +232,39 @@ module lth_icache_arrays
     end
   end
 
-  // Replacement: the fill's touch first, then the hit's
+  // Replacement: touches are registered and written a cycle later, the
+  // fill's first, then the hit's. This keeps the fill grant, which arrives
+  // late from the f0 arbitration, off the 256 rows of next-state logic.
   always_comb begin
     plru_d = plru_q;
-    if (mshr_all_install_valid) begin
-      plru_d[mshr_all_install_set] = plru_touch(plru_q[mshr_all_install_set], install_way);
+    if (fill_touch_q) begin
+      plru_d[fill_touch_set_q] = plru_touch(plru_q[fill_touch_set_q], fill_touch_way_q);
     end
-    if (lookup_arrays_touch_f2) begin
-      plru_d[lookup_arrays_set_f2] =
-          plru_touch(plru_d[lookup_arrays_set_f2], lookup_arrays_touch_way_f2);
+    if (hit_touch_q) begin
+      plru_d[hit_touch_set_q] = plru_touch(plru_d[hit_touch_set_q], hit_touch_way_q);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       plru_q <= '0;
+      fill_touch_q <= 1'b0;
+      hit_touch_q <= 1'b0;
     end else begin
       plru_q <= plru_d;
+      fill_touch_q <= mshr_all_install_valid;
+      hit_touch_q <= lookup_arrays_touch_f2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mshr_all_install_valid) begin
+      fill_touch_set_q <= mshr_all_install_set;
+      fill_touch_way_q <= install_way;
+    end
+    if (lookup_arrays_touch_f2) begin
+      hit_touch_set_q <= lookup_arrays_set_f2;
+      hit_touch_way_q <= lookup_arrays_touch_way_f2;
     end
   end
 
