@@ -231,7 +231,10 @@ L1 I-cache, ITLB and L2
 =======================
 
 The cache is indexed by VA[13:6] and tagged with PA[47:12], with valid bits
-and tree pseudo-LRU in flops. Each way's 256x64 tag RAM also holds that
+and tree pseudo-LRU in flops. The pseudo-LRU takes the touches of fills and
+hits a cycle late, because the fill grant is decided late in the f0 cycle,
+and a fill's victim choice applies the touches still waiting, so it picks
+the same way as an immediate update would. Each way's 256x64 tag RAM also holds that
 line's 16 data parity bits, and the data sits in eight 256x256 RAMs, one per
 way and half line, so a lookup reads the whole line of all four ways. A block
 that crosses a line takes a second access.
