@@ -218,9 +218,13 @@ the override would be lost, and both take effect.
 
 The queue raises one of two requests, never both in a cycle, and both name
 the same point, the first micro-op rename has not taken. The parity restart
-is delivery-only. The FTQ-field request is handled like a back-end refetch
-at that point: the entry is cut before it, its checkpoint is restored, and
-prediction restarts at the PC the queue sends. It predicts again, so an
+is delivery-only. An FTQ-field error raises it too when the point is inside
+its entry, because micro-ops of that entry were already offered and the
+entry must keep its own end of block. The FTQ then checks the entry when
+fetch reads it again and repairs it. At the start of an entry the
+FTQ-field request is raised instead, and it is handled like a back-end
+refetch at that point: the entry is cut before it (and so dropped), its
+checkpoint is restored, and prediction restarts at the PC the queue sends. It predicts again, so an
 override in the same cycle is dropped (the override's block is younger and
 is squashed anyway). Both requests are dropped when the squash in effect
 already covers their point.

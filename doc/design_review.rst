@@ -210,9 +210,11 @@ Second reading
      - Queue half: queue unit test, FTQ error flags on the address table
        read at the output, the micro-op withheld, the request with the
        PC after the last micro-op taken, and back-end redirects that move
-       that PC to their target. Recovery unit test: the request cuts the
-       entry, predicts from that PC and drops an override of the same
-       cycle. The FTQ's flag is not built yet.
+       that PC to their target. An error inside an entry whose earlier
+       micro-ops were offered only delivers again, so the entry keeps its
+       end of block. Recovery unit test: the request cuts the entry,
+       predicts from that PC and drops an override of the same cycle. The
+       FTQ's flag is not built yet.
    * - S4
      - An exception in the middle of a block cuts the entry after
        instructions that already committed, so the back end has no event

@@ -582,9 +582,13 @@ it are offered as usual and stay valid until rename takes them, so the
 rename handshake is the same as without the error. Delivery then goes on
 with the failing micro-op, which is fetched again, and rename sees the same
 stream as without the error, with a gap of some cycles. A stored-word
-error keeps the FTQ entries and the predictions. An FTQ-field error cuts the
-entry before the failing micro-op and predicts again from its PC, which the
-queue keeps from the micro-op before it.
+error keeps the FTQ entries and the predictions. So does an FTQ-field error
+on a micro-op that follows offered micro-ops of the same entry, and the FTQ
+checks and repairs the entry when fetch reads it again, so the entry still
+ends with its own end-of-block micro-op. An FTQ-field error on the first
+micro-op of an entry cuts the entry there (it is dropped) and predicts
+again from that micro-op's PC, which the queue keeps from the micro-op
+before it.
 
 L2 protocol
 ===========

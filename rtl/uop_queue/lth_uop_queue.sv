@@ -106,6 +106,7 @@ module lth_uop_queue
   logic discard;
   logic discard_ftq;
   logic write_drop;
+  logic ftq_error_cut;
   logic [RENAME_WIDTH-1:0] out_cond;
   logic [RENAME_WIDTH-1:0] out_advance;
   logic [RENAME_WIDTH-1:0] out_counted_q;
@@ -702,10 +703,16 @@ module lth_uop_queue
       restart_pos_q <= restart_candidate;
       restart_prior_q <= prior_candidate;
       next_pc_q <= next_pc_candidate;
-      restart_raise_q <= discard && !discard_ftq;
-      ftq_error_raise_q <= discard && discard_ftq;
+      restart_raise_q <= discard && !ftq_error_cut;
+      ftq_error_raise_q <= discard && ftq_error_cut;
     end
   end
+
+  // An FTQ-field error cuts the entry only when none of its micro-ops was
+  // offered yet. Otherwise the offered part needs the entry's own end of
+  // block, so we only deliver again, and the FTQ repairs the entry when fetch
+  // reads it.
+  assign ftq_error_cut = discard_ftq && (restart_candidate.offset == '0);
 
   // The request leaves a cycle after the discard, when the restart point
   // already counts what rename took in the discard cycle

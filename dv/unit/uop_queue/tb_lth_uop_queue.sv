@@ -65,6 +65,7 @@ module tb_lth_uop_queue;
     COV_RESTART_LOSES,
     COV_RESTART_COVERED,
     COV_FTQ_ERROR_TAKEN,
+    COV_FTQ_ERROR_REWIND,
     COV_RESTART_MID_BLOCK,
     COV_RESTART_PRIOR_COND,
     COV_BACK_END_DELIVERED,
@@ -135,35 +136,35 @@ module tb_lth_uop_queue;
   int idle_cycles;
 
   lth_uop_queue u_dut (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .recovery_uq_ctx          (ctx),
-      .recovery_uq_squash_valid (squash_valid),
-      .recovery_uq_squash       (squash),
-      .decode_uq_valid_d1       (decode_valid),
-      .decode_uq_entry_d1       (decode_entry),
-      .uq_decode_ready_d1       (decode_ready),
-      .uc_uq_valid_u2           (uc_valid),
-      .uc_uq_entry_u2           (uc_entry),
-      .uq_uc_ready_u2           (uc_ready),
-      .uq_ftq_addr_idx_q        (addr_idx),
-      .ftq_uq_addr_q            (addr),
-      .ftq_uq_fault_pc          (fault_pc),
-      .recovery_uq_restart_valid(restart_va_valid),
-      .recovery_uq_restart_va   (restart_va),
-      .recovery_uq_cut_end      (cut_end),
-      .uq_recovery_restart_valid(restart_valid),
-      .uq_recovery_restart_pos  (restart_pos),
-      .uq_recovery_restart_prior(restart_prior),
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .recovery_uq_ctx            (ctx),
+      .recovery_uq_squash_valid   (squash_valid),
+      .recovery_uq_squash         (squash),
+      .decode_uq_valid_d1         (decode_valid),
+      .decode_uq_entry_d1         (decode_entry),
+      .uq_decode_ready_d1         (decode_ready),
+      .uc_uq_valid_u2             (uc_valid),
+      .uc_uq_entry_u2             (uc_entry),
+      .uq_uc_ready_u2             (uc_ready),
+      .uq_ftq_addr_idx_q          (addr_idx),
+      .ftq_uq_addr_q              (addr),
+      .ftq_uq_fault_pc            (fault_pc),
+      .recovery_uq_restart_valid  (restart_va_valid),
+      .recovery_uq_restart_va     (restart_va),
+      .recovery_uq_cut_end        (cut_end),
+      .uq_recovery_restart_valid  (restart_valid),
+      .uq_recovery_restart_pos    (restart_pos),
+      .uq_recovery_restart_prior  (restart_prior),
       .uq_recovery_ftq_error_valid(ftq_error_valid),
-      .uq_recovery_ftq_error_pc (ftq_error_pc),
-      .uq_rename_valid          (rename_valid),
-      .uq_rename_uop            (rename_uop),
-      .rename_uq_ready          (rename_ready),
-      .ras_uq_inject            (inject),
-      .uq_ras_err_valid         (err_valid),
-      .uq_ras_err               (err),
-      .uq_ras_inject_done       (inject_done)
+      .uq_recovery_ftq_error_pc   (ftq_error_pc),
+      .uq_rename_valid            (rename_valid),
+      .uq_rename_uop              (rename_uop),
+      .rename_uq_ready            (rename_ready),
+      .ras_uq_inject              (inject),
+      .uq_ras_err_valid           (err_valid),
+      .uq_ras_err                 (err),
+      .uq_ras_inject_done         (inject_done)
   );
 
   initial clk = 1'b0;
@@ -175,9 +176,16 @@ module tb_lth_uop_queue;
 
   lth_ftq_addr_t ftq_table[FTQ_DEPTH];
 
+  // The table is written from tasks, so every write also bumps a version
+  // number that this block reads, which makes it evaluate again
+  int table_version;
+  bit repair_valid;
+  logic [FTQ_IDX_W-1:0] repair_idx;
+
   always_comb begin
     for (int k = 0; k < RENAME_WIDTH; k++) begin
       addr[k] = ftq_table[addr_idx[k]];
+      if (table_version < 0) addr[k] = '0;
     end
   end
 
@@ -227,6 +235,7 @@ module tb_lth_uop_queue;
     ftq_table[gen_ptr.idx].next_va = random_va();
     ftq_table[gen_ptr.idx].addr_fault = fault_block;
     ftq_table[gen_ptr.idx].error = ($urandom_range(149) == 0);
+    table_version++;
     gen_offset = '0;
     gen_left = fault_block ? 1 : (($urandom_range(3) == 0) ? 8 : $urandom_range(8, 1));
     gen_in_block = 1;
@@ -467,6 +476,11 @@ module tb_lth_uop_queue;
 
   task automatic drive_cycle();
     drive_idle();
+    if (repair_valid) begin
+      ftq_table[repair_idx].error = 1'b0;
+      table_version++;
+      repair_valid = 0;
+    end
 
     // Recovery. A micro-op that fails at the output often meets a redirect
     // in the same cycle.
@@ -474,9 +488,13 @@ module tb_lth_uop_queue;
             59
         ) == 0 || (gen_stopped && ref_queue.size() == 0 && source.size() == 0 && $urandom_range(
             7
-        ) == 0) || (bad_at_output() && $urandom_range(2) == 0) ||
-        ((ref_request != REQ_NONE) && $urandom_range(2) == 0) ||
-        ((pending_request != REQ_NONE) && $urandom_range(3) == 0)) begin
+        ) == 0) || (bad_at_output() && $urandom_range(
+            2
+        ) == 0) || ((ref_request != REQ_NONE) && $urandom_range(
+            2
+        ) == 0) || ((pending_request != REQ_NONE) && $urandom_range(
+            3
+        ) == 0)) begin
       choose_squash();
     end
     apply_request();
@@ -502,7 +520,8 @@ module tb_lth_uop_queue;
     // FTQ fields of a block in flight fail their check from now on. The
     // micro-ops already in the output lanes keep the flag they were read with.
     if ($urandom_range(399) == 0 && ref_queue.size() != 0) begin
-      ftq_table[ref_queue[$urandom_range(ref_queue.size() - 1)].entry.pos.ptr.idx].error = 1'b1;
+      ftq_table[ref_queue[$urandom_range(ref_queue.size()-1)].entry.pos.ptr.idx].error = 1'b1;
+      table_version++;
     end
 
     // Backdoor flip of a stored micro-op that has not reached the bank read
@@ -528,7 +547,8 @@ module tb_lth_uop_queue;
       inject_armed = 1;
       inject_array = ($urandom_range(3) == 0) ? ARRAY_ITLB : ARRAY_UQ;
       pick = $urandom_range(5);
-      inject_bit = (pick == 0) ? 1000 : ((pick == 1) ? $urandom_range(ENTRY_W - POS_W - 1) : ENTRY_W);
+      inject_bit = (pick == 0) ?
+          1000 : ((pick == 1) ? $urandom_range(ENTRY_W - POS_W - 1) : ENTRY_W);
       inject_cancel_cycle = ($urandom_range(7) == 0) ? cycle + $urandom_range(2) : -1;
     end else if (inject_armed && (cycle == inject_cancel_cycle || inject_array != ARRAY_UQ)) begin
       inject_armed = 0;
@@ -585,8 +605,7 @@ module tb_lth_uop_queue;
       bit want;
       // Lanes at or after a squash point are withdrawn in the squash cycle,
       // and lanes from the first failing one on are never offered
-      want = (k < first_bad) &&
-          !(squash_valid && pos_squashed(ref_queue[k].entry.pos, squash.pos));
+      want = (k < first_bad) && !(squash_valid && pos_squashed(ref_queue[k].entry.pos, squash.pos));
       if (rename_valid[k] !== want) begin
         fail($sformatf(
              "lane %0d valid %b, expected %b (%0d queued)",
@@ -701,6 +720,7 @@ module tb_lth_uop_queue;
     bit inject_request;
     bit wrote;
     bit drop_writes;
+    bit first_bad_ftq;
 
     // Writes are dropped from a discard until its request has been raised
     drop_writes = (ref_request != REQ_NONE);
@@ -727,7 +747,7 @@ module tb_lth_uop_queue;
     end
     ref_err_valid = (first_parity >= 0);
     if (first_parity >= 0) ref_err_location = (ref_head + first_parity) % 64;
-    ref_request = !discard ? REQ_NONE : (ref_queue[first_bad].addr_bad ? REQ_FTQ_ERROR : REQ_RESTART);
+    first_bad_ftq = discard && ref_queue[first_bad].addr_bad;
 
     // Rename takes the lanes before the first failing one that survive the
     // squash. In a discard cycle without ready they stay offered instead. The
@@ -759,7 +779,7 @@ module tb_lth_uop_queue;
         end
         if (rename_ready) begin
           delivered_valid = 1;
-          delivered_last = e;
+          delivered_last  = e;
           void'(ref_queue.pop_front());
           taken++;
         end else begin
@@ -809,11 +829,9 @@ module tb_lth_uop_queue;
       end
     end
     if (squash_valid && !discard) begin
-      while (ref_queue.size() != 0 && pos_squashed(
-          ref_queue[ref_queue.size()-1].entry.pos, squash.pos
-      )) begin
-        void'(ref_queue.pop_back());
-      end
+      while (ref_queue.size() != 0 && pos_squashed(ref_queue[ref_queue.size()-1].entry.pos,
+                                                   squash.pos)) begin void'(ref_queue.pop_back());
+          end
     end
 
     // Restart point after a squash at or before it
@@ -831,8 +849,15 @@ module tb_lth_uop_queue;
       end
     end
     ref_restart = candidate;
-    ref_prior = prior;
+    ref_prior   = prior;
     ref_next_pc = next_pc;
+
+    // An FTQ-field error cuts its entry only when none of the entry was
+    // offered, otherwise the queue only delivers again
+    if (!discard) ref_request = REQ_NONE;
+    else if (first_bad_ftq && candidate.offset == 0) ref_request = REQ_FTQ_ERROR;
+    else ref_request = REQ_RESTART;
+    if (discard && first_bad_ftq && candidate.offset != 0) cov[COV_FTQ_ERROR_REWIND]++;
     ref_ready = (64 - ref_queue.size()) >= BLOCK_MAX_INSTS;
 
     // Injection: one flip for each arm, done with the write that took it.
@@ -845,7 +870,7 @@ module tb_lth_uop_queue;
       else cov[COV_INJECT]++;
     end
     if (inject_request && !ref_inject_seen) begin
-      ref_inject_pending = 1;
+      ref_inject_pending  = 1;
       ref_inject_in_range = (inject.bit_index <= ENTRY_W);
     end else if (wrote || !inject_request) begin
       ref_inject_pending = 0;
@@ -855,10 +880,16 @@ module tb_lth_uop_queue;
     // Micro-ops that enter the output lanes take the address table's flag
     for (int k = 0; k < lanes_held(); k++) begin
       if (!ref_queue[k].loaded) begin
-        ref_queue[k].loaded = 1;
+        ref_queue[k].loaded   = 1;
         ref_queue[k].addr_bad = ftq_table[ref_queue[k].entry.pos.ptr.idx].error;
       end
     end
+
+    // A rewind into the middle of an entry has the FTQ check and repair the
+    // entry's fields before they are read again. The repair is applied with
+    // the next cycle's inputs, away from the clock edge.
+    repair_valid = squash_valid && squash.delivery_only && squash.pos.offset != 0;
+    repair_idx   = squash.pos.ptr.idx;
 
     // Source after a squash: drop what is squashed, then refetch the block
     // from the squash offset or start a block after it. An entry cut at its
@@ -880,8 +911,9 @@ module tb_lth_uop_queue;
         gen_ptr = (squash.pos.offset == 0) ? squash.pos.ptr : squash.pos.ptr + 1'b1;
         gen_in_block = 0;
         if (squash.pos.offset != 0) begin
-          ftq_table[squash.pos.ptr.idx].taken = ($urandom_range(1) == 1);
+          ftq_table[squash.pos.ptr.idx].taken   = ($urandom_range(1) == 1);
           ftq_table[squash.pos.ptr.idx].next_va = random_va();
+          table_version++;
         end
         if (no_fault_in_flight() && $urandom_range(9) == 0) begin
           gen_fault_next = 1;
@@ -918,6 +950,7 @@ module tb_lth_uop_queue;
     ref_inject_in_range = 0;
     inject_armed = 0;
     pending_request = REQ_NONE;
+    repair_valid = 0;
     delivered_valid = 0;
     gen_ptr = '0;
     gen_in_block = 0;
@@ -947,7 +980,7 @@ module tb_lth_uop_queue;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    inject_bit = 0;
+    inject_bit   = 0;
     inject_array = ARRAY_IC_TAG;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 100000;
     trace = $test$plusargs("trace");
@@ -958,6 +991,8 @@ module tb_lth_uop_queue;
     cycle  = 0;
     foreach (cov[i]) cov[i] = 0;
     foreach (ftq_table[i]) ftq_table[i] = '0;
+    table_version = 0;
+    repair_valid = 0;
     ctx.priv = PRIV_S;
     ctx.mode = SATP_SV39;
     ctx.asid = 16'd1;

@@ -185,14 +185,10 @@ committed traces).
   `arm` is high, so an injection armed for `ARRAY_FTQ` flips every
   metadata word written until it is cancelled.
 - An FTQ-field error that the micro-op queue finds after earlier micro-ops
-  of the same entry were offered to rename cuts the entry there and
-  predicts again from the next PC. The entry's delivered micro-ops then end
-  without an end-of-block micro-op, which the back end (and the top-level
-  testbench's back-end model) does not accept. An injected flip lands on an
-  FTQ word written before the entry's first micro-op is read, so only an
-  upset (or a backdoor flip) while the entry is being delivered gets here.
-  The FTQ does not drive its error flag yet, so only the queue's unit test
-  reaches this path.
+  of the same entry were offered to rename only delivers again, and relies
+  on the FTQ to check and repair the entry when fetch reads it again. The
+  FTQ does not drive its error flag or do that repair yet, so only the
+  queue's unit test (with a model of the repair) reaches this path.
 - Micro-op queue errors have no top-level test in the list and their
   recovery time is not measured.
 - An ITLB error is found only by a fetch lookup that matches the failing
