@@ -34,24 +34,51 @@ module lth_predecode_cut
   logic [CUT_DEPTH-1:0] cut_load;
   logic [CUT_DEPTH-1:0] cut_free;
   logic cut_record;
+  logic [CUT_DEPTH-1:0] cut_applies;
+  logic [CUT_DEPTH-1:0] cut_earliest;
 
   // A block that was never handed to the I-cache leaves no access behind
   assign cut_record = recovery_cut_squash_valid && (recovery_cut_squash_pos.offset != '0) &&
       recovery_cut_fetched;
 
   // Points that apply to the access. The earliest point is the latest cut,
-  // and its prediction is the one the FTQ entry holds now.
+  // and its prediction is the one the FTQ entry holds now. We compare every
+  // pair of points at once and select the earliest one-hot, because a running
+  // minimum over the eight points sat on the f3 critical path. Of two points
+  // at the same offset the lower slot wins.
+  always_comb begin
+    for (int c = 0; c < CUT_DEPTH; c++) begin
+      cut_applies[c] = cut_valid_q[c] && (cut_pos_q[c].ptr == bound_cut_first_f3.ptr) &&
+          (bound_cut_first_f3.offset < cut_pos_q[c].offset);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CUT_DEPTH; c++) begin
+      cut_earliest[c] = cut_applies[c];
+      for (int d = 0; d < CUT_DEPTH; d++) begin
+        if ((d != c) && cut_applies[d]) begin
+          if ((d < c) ? (cut_pos_q[d].offset <= cut_pos_q[c].offset) :
+                        (cut_pos_q[d].offset < cut_pos_q[c].offset)) begin
+            cut_earliest[c] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     cut_bound_keep_offset_f3 = '1;
     cut_bound_pred_valid_f3 = 1'b0;
     cut_bound_pred_f3 = '0;
+    if (|cut_applies) begin
+      cut_bound_keep_offset_f3 = '0;
+    end
     for (int c = 0; c < CUT_DEPTH; c++) begin
-      if (cut_valid_q[c] && (cut_pos_q[c].ptr == bound_cut_first_f3.ptr) &&
-          (bound_cut_first_f3.offset < cut_pos_q[c].offset) &&
-          ({1'b0, cut_pos_q[c].offset} < cut_bound_keep_offset_f3)) begin
-        cut_bound_keep_offset_f3 = {1'b0, cut_pos_q[c].offset};
-        cut_bound_pred_valid_f3 = cut_pred_valid_q[c];
-        cut_bound_pred_f3 = cut_pred_q[c];
+      if (cut_earliest[c]) begin
+        cut_bound_keep_offset_f3 = cut_bound_keep_offset_f3 | {1'b0, cut_pos_q[c].offset};
+        cut_bound_pred_valid_f3 = cut_bound_pred_valid_f3 | cut_pred_valid_q[c];
+        cut_bound_pred_f3 = cut_bound_pred_f3 | cut_pred_q[c];
       end
     end
   end
