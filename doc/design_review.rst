@@ -216,8 +216,12 @@ Second reading
        unit test, FTQ error flags on the address table read at the output,
        the micro-op withheld, the request with the PC after the last
        micro-op taken, and back-end redirects that move that PC to their
-       target. Recovery unit test: the request cuts the entry, predicts
-       from that PC and drops an override of the same cycle.
+       target. An error inside an entry whose earlier micro-ops were
+       offered only delivers again, so the entry keeps its end of block,
+       and the FTQ checks and repairs the entry when fetch reads it again.
+       Recovery unit test: the request cuts the entry, predicts from that
+       PC and drops an override of the same cycle. Top level:
+       ``ftq_queued_start`` and ``inject_ftq_backdoor``.
    * - S4
      - An exception in the middle of a block cuts the entry after
        instructions that already committed, so the back end has no event

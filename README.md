@@ -196,13 +196,6 @@ committed traces).
   corner on its own (`make synth-uop_cache`), on paths from the squash input
   to the injection-done output, the correction output and the data-array
   address.
-- An FTQ-field error that the micro-op queue finds after earlier micro-ops
-  of the same entry were offered to rename cuts the entry there and
-  predicts again from the next PC. The entry's delivered micro-ops then end
-  without an end-of-block micro-op, which the back end (and the top-level
-  testbench's back-end model) does not accept. An injected flip lands on an
-  FTQ word written before the entry's first micro-op is read, so only an
-  upset (or a backdoor flip) while the entry is being delivered gets here.
 - An FTQ entry whose start address fails its check when a rewind or an
   extension moves fetch back into it, and which is not among the last 8
   blocks handed to fetch, leaves no trusted restart address. The entry is
