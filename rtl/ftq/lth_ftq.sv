@@ -7,7 +7,7 @@
 // entries. Recovery cuts the queue at a squash point (the cut entry keeps the
 // bytes before the squash offset) or rewinds only the fetch pointer.
 // Start address and prediction carry parity in the entry flops, checked on
-// every read, and a failing entry is never fetched: recovery restarts it from
+// every read. A failing entry is never fetched, and recovery restarts it from
 // the address the block before it gave.
 module lth_ftq
   import lth_pkg::*;
@@ -374,7 +374,7 @@ module lth_ftq
 
   // From offset 0 the entry is dropped and prediction restarts at the continue
   // address. Part of a block already went to rename when fetch reads it from
-  // inside, so the entry must end where predecode will mark its end: it gets a
+  // inside, so the entry must end where predecode will mark its end. It gets a
   // not-taken guess to the window end and the rest of it is fetched again.
   always_comb begin
     ftq_recovery_read_error_pred.end_offset = '0;
@@ -777,8 +777,8 @@ module lth_ftq
   assign ftq_pred_update_valid = update_valid_q && !update_skip;
 
 `ifndef SYNTHESIS
-  // Testbench backdoor: flip one bit of an entry's address word, numbered as
-  // for injection
+  // Testbench backdoor that flips one bit of an entry's address word,
+  // numbered as for injection
   function automatic void backdoor_flip(input int unsigned row, input int unsigned bit_index);
     lth_ftq_addr_word_t word;
     if ((row >= DEPTH) || (bit_index >= FTQ_ADDR_WORD_W)) begin

@@ -21,7 +21,7 @@ package lth_ftq_pkg;
 
   localparam int unsigned FTQ_ADDR_WORD_W = $bits(lth_ftq_addr_word_t);
 
-  // Checkpoint and metadata word: 45 data bits and a parity bit per slice
+  // Checkpoint and metadata word, 45 data bits and a parity bit per slice
   localparam int unsigned FTQ_META_SLICE_W = 45;
   localparam int unsigned FTQ_META_W = $bits(lth_ckpt_t) + PRED_META_W;
   localparam int unsigned FTQ_META_SLICES = (FTQ_META_W + FTQ_META_SLICE_W - 1) / FTQ_META_SLICE_W;
