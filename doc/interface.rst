@@ -795,9 +795,9 @@ stores ``ARRAY`` and ``BIT`` and leaves ``ARM`` clear.
    * - 5
      - ``ARRAY_FTQ``
      - Two words, chosen by ``BIT`` (below)
-     - Entry index in bits 4:0 and the field group in bits 9:8: 0 start
-       address, 1 prediction, 2 checkpoint, 3 update metadata. Always
-       corrected.
+     - Entry index in bits 4:0 and the field group in bits 9:8 (0 start
+       address, 1 prediction, 2 checkpoint, 3 update metadata), other bits
+       zero. Always corrected.
    * - 6
      - ``ARRAY_UQ``
      - not reported in this release
@@ -831,14 +831,19 @@ predictor update. The checkpoint is checked when a redirect restores it,
 and the update metadata when it is read for the update. Every FTQ error is
 recovered. A failing entry is never handed to fetch. Prediction restarts
 at the address the block before it gave. When fetch goes back into a block
-it already took, a failing start is rewritten from a copy kept when the
-block was taken, and a failing prediction is replaced by a not-taken guess
+it already took, a failing start is rewritten from a copy kept for the last
+8 blocks taken, and a failing prediction is replaced by a not-taken guess
 to the end of the block's 32-byte window, so the block keeps the micro-ops
-already delivered and still ends with one marked end-of-block. A failing checkpoint restarts
-prediction with cleared history and an empty return stack, and a committed
-entry with a failing field sends no predictor update. For example, a flip
-of ``BIT`` 60 lands in the ``next_va`` of the next block allocated, and if
-that block sits in entry 9 its first read reports ``LOCATION`` 0x0109.
+already delivered and still ends with one marked end-of-block. A failing
+checkpoint restarts prediction with cleared history and an empty return
+stack, and a committed entry with a failing field sends no predictor
+update. For example, a flip of ``BIT`` 60 lands in the ``next_va`` of the
+next block allocated, and if that block sits in entry 9 its first read
+reports ``LOCATION`` 0x0109.
+
+In this release one case is reported but not recovered: fetch going back
+into a block whose start fails and which is not among the last 8 blocks
+taken. Fetch then waits at that block.
 
 An error is in the registers by the second cycle after the lookup that
 found it. An ITLB error is found by a fetch lookup of the entry. The
