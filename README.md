@@ -149,7 +149,7 @@ committed traces).
 | Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (10 updates dropped, 3.58 micro-ops a cycle) | `make top-bank_loop` |
 | Error recovery, ITLB (APB injection) | one L2 round trip + 60 cycles (80) | 58 cycles worst on seed 1 (63 over seeds 1 to 8) | `make top-itlb_inject_apb` |
 | Error recovery, ITLB (backdoor flips) | one L2 round trip + 60 cycles (80) | 48 cycles worst on seed 1 (66 over seeds 1 to 6) | `make top-itlb_inject_backdoor` |
-| Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (their parity checks are not built) | |
+| Error recovery, other arrays | one L2 round trip + 60 cycles (80) | not measured (the I-cache and queue checks are not built, and no top-level test injects into the FTQ yet) | |
 | Top-level tests | all pass | 41 of 42 pass on seed 1; delivery_upc fails on the missed figure (listed below) | `make test-top` |
 | Mutants | all killed or proved equivalent | 26 of 28 killed, 2 waived | `make mutants` |
 | Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
@@ -192,7 +192,9 @@ committed traces).
   blocks handed to fetch, leaves no trusted restart address. The entry is
   held back from fetch and reported, and fetch waits there. A single
   injected flip needs a block that went to fetch straight from p0 and was
-  rewound into, or extended, more than 8 fetches later.
+  rewound into, or extended, more than 8 fetches later. The queue's PC of
+  the next undelivered micro-op, carried with its rewind, would give the
+  start back.
 - The FTQ's parity checks (the f0 read, which now gates the fetch valid,
   the six address ports and the update read) have not been through
   synthesis.
