@@ -32,8 +32,10 @@ What is run
        on the queue's address ports, the flagged checkpoint restores, the
        skipped updates and the reports. Directed cases cover a fetch read
        error in the start address and in the prediction, one in the middle
-       of a block after a queue restart, a checkpoint error on a mispredict,
-       a metadata error at commit and one flip per arm edge. I-cache (own L2 model,
+       of a block after a queue restart, a start error found when p2
+       extends a block already fetched, a read error in the cycle of an
+       older back-end redirect, a checkpoint error on a mispredict, a
+       metadata error at commit and one flip per arm edge. I-cache (own L2 model,
        misses, MSHR reuse, invalidation races, alias probes, fence.i with a
        fill in flight, poison and its RAS count, squashes), ITLB (with
        parity errors from injection and from backdoor flips at every bit),

@@ -354,6 +354,8 @@ module tb_lth_ftq;
   int cover_restore_error;
   int cover_queue_error;
   int cover_inject_done;
+  int cover_read_with_redirect;
+  int cover_read_with_override;
   int max_occupancy;
 
   initial clk = 1'b0;
@@ -1411,6 +1413,8 @@ module tb_lth_ftq;
                predecode_recovery_fix_f4, ovr_valid, ovr, recovery_all_squash_valid,
                recovery_all_squash, recovery_ftq_cut_valid, recovery_ftq_cut_pos);
     end
+    if (ftq_recovery_read_error_valid && redirect_accepted) cover_read_with_redirect++;
+    if (ftq_recovery_read_error_valid && ovr_valid) cover_read_with_override++;
     model.arbitrate(redirect_accepted, be_ifu_redirect, uq_recovery_restart_valid,
                     uq_recovery_restart_pos, uq_seq, predecode_recovery_fix_valid_f4,
                     predecode_recovery_fix_f4, fix_seq, ovr_valid, ovr, ovr_seq,
@@ -1531,7 +1535,7 @@ module tb_lth_ftq;
      cover_bypass, cover_prefetch, cover_resets, cover_empty_redirect, cover_stale,
      cover_rewind_redirect, cover_same_instruction, cover_restore,
      cover_read_restart, cover_read_restart_mid, cover_update_skip, cover_restore_error,
-     cover_queue_error, cover_inject_done} = '0;
+     cover_queue_error, cover_inject_done, cover_read_with_redirect, cover_read_with_override} = '0;
     inject_pending = 0;
     inject_arm_prev = 0;
     inject_cmd = '0;
@@ -1625,7 +1629,8 @@ module tb_lth_ftq;
              cover_inject_done, reports_seen, cover_restore);
     $display("COVER read_restarts %0d mid_block %0d skipped_updates %0d restore_errors %0d",
              cover_read_restart, cover_read_restart_mid, cover_update_skip, cover_restore_error);
-    $display("COVER queue_port_errors %0d", cover_queue_error);
+    $display("COVER queue_port_errors %0d read_restart_with_redirect %0d with_override %0d",
+             cover_queue_error, cover_read_with_redirect, cover_read_with_override);
     $display("COVER stale_outputs %0d redirect_at_rewind %0d same_instruction %0d", cover_stale,
              cover_rewind_redirect, cover_same_instruction);
     $display("COVER updates %0d near_full %0d max_occupancy %0d bypass %0d prefetch %0d resets %0d",

@@ -982,6 +982,7 @@ task automatic run_parity_cases();
   case_checkpoint_error();
   case_metadata_error();
   case_inject_once();
+  case_read_error_with_redirect();
   inject_cmd = '0;
 endtask
 
@@ -1052,5 +1053,72 @@ task automatic case_extend_after_start_error();
   expect_that(refetched, "the extended block was not fetched again from its old end");
   expect_that(cover_read_restart == restarts_before, "a read restart was raised");
   expect_that(uid_reported(victim_uid, 0), "the error was not reported");
+  case_end();
+endtask
+
+// A fetch read error in the same cycle as a back-end redirect of an older
+// instruction. The redirect wins and squashes the failing entry with
+// everything younger, no read restart follows, the failing entry is never
+// handed to fetch, and the error is still reported.
+task automatic case_read_error_with_redirect();
+  logic [XLEN-1:0] target;
+  lth_redirect_t redirect;
+  int victim;
+  int victim_uid;
+  int restarts_before;
+  int together_before;
+  bit done;
+  bit reached;
+
+  case_start("read_error_with_redirect");
+  directed_reset(bare_target(), 0);
+  idle(10);
+  directed_ready = 0;
+  idle(2);
+  arm_injection(60);
+  wait_injection_done(done);
+  if (!done) begin
+    case_end();
+    return;
+  end
+  victim = inject_last_seq;
+  victim_uid = model.ent[victim].uid;
+  expect_that((model.fetch_seq < victim) && model.held(model.head) &&
+              (model.ent[model.head].delivered_end >= 8),
+              "setup: the failing block is not waiting behind a delivered head");
+  restarts_before = cover_read_restart;
+  together_before = cover_read_with_redirect;
+  fetch_log.delete();
+  alloc_log.delete();
+  target = bare_target();
+
+  reached = 0;
+  for (int i = 0; (i < CASE_TIMEOUT) && !reached; i++) begin
+    step_begin();
+    icache_ftq_req_ready_f0 = 1'b1;
+    if ((model.fetch_seq == victim) && !model.squash_now.valid) begin
+      reached = 1;
+      redirect = make_redirect(CAUSE_MISPREDICT, model.head, INST_BYTES, 1'b0, target);
+      redirect.br_taken = 1'b1;
+      redirect.br_type = BR_JAL;
+      be_ifu_redirect_valid = 1'b1;
+      be_ifu_redirect = redirect;
+    end
+    step_end();
+  end
+  expect_that(reached, "setup: fetch never reached the failing block");
+  directed_ready = 1;
+  alloc_log.delete();
+  idle(6);
+  expect_that(cover_read_with_redirect == together_before + 1,
+              "the read error and the redirect did not meet in one cycle");
+  expect_that(cover_read_restart == restarts_before, "a read restart followed the redirect");
+  foreach (fetch_log[f]) begin
+    expect_that(!(fetch_log[f].req.ptr == model.ptr_of(victim) && fetch_log[f].req.start_va !=
+                  target[VA_W-1:0]), "the failing block was handed to fetch");
+  end
+  expect_that((alloc_log.size() > 0) && (alloc_log[0].start_va == target[VA_W-1:0]),
+              "prediction did not restart at the redirect target");
+  expect_that(uid_reported(victim_uid, 1), "the error was not reported");
   case_end();
 endtask
