@@ -560,8 +560,16 @@ such a move. We therefore keep the start and fault code of the last 8
 blocks handed to fetch (``fired_start_q``), which covers the reach of a p2,
 p3 or predecode extension. If the entry's start fails and the entry is in
 that history, the move takes the kept copy, rewrites the entry with it and
-reports the error, and fetch goes on with no restart. If it is not there,
-the register is marked unknown. A cut forgets the history entries it drops.
+reports the error, and fetch goes on with no restart. A queue rewind can
+come much later, so we also mark at allocation each entry whose start is
+the next address of the held block before it (``linked_q``). Any later
+change of that prediction is a cut that drops the entry too, so while both
+are held the block before still says where the entry starts. A move from
+inside a linked entry whose start fails takes that address, with no fault
+code, because a block left from inside has more than one instruction. If
+neither copy is there (a block that is the first after a restart, or whose
+predecessor was released), the register is marked unknown. A cut forgets
+the history entries it drops.
 
 A read parity restart squashes at (entry, begin offset). From offset 0 no
 micro-op of the entry has been delivered, so the entry is dropped and

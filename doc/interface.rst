@@ -832,7 +832,8 @@ and the update metadata when it is read for the update. Every FTQ error is
 recovered. A failing entry is never handed to fetch. Prediction restarts
 at the address the block before it gave. When fetch goes back into a block
 it already took, a failing start is rewritten from a copy kept for the last
-8 blocks taken, and a failing prediction is replaced by a not-taken guess
+8 blocks taken or from the next address of the block before it, and a
+failing prediction is replaced by a not-taken guess
 to the end of the block's 32-byte window, so the block keeps the micro-ops
 already delivered and still ends with one marked end-of-block. A failing
 checkpoint restarts prediction with cleared history and an empty return
@@ -842,8 +843,9 @@ next block allocated, and if that block sits in entry 9 its first read
 reports ``LOCATION`` 0x0109.
 
 In this release one case is reported but not recovered: fetch going back
-into a block whose start fails and which is not among the last 8 blocks
-taken. Fetch then waits at that block.
+into a block whose start fails, which is not among the last 8 blocks taken,
+and whose predecessor is no longer held or did not lead to it (the first
+block after a redirect). Fetch then waits at that block.
 
 An error is in the registers by the second cycle after the lookup that
 found it. An ITLB error is found by a fetch lookup of the entry. The

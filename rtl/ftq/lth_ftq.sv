@@ -231,6 +231,11 @@ module lth_ftq
   logic [DEPTH-1:0] start_parity_q;
   logic [DEPTH-1:0] pred_parity_q;
   logic [DEPTH-1:0] final_written_q;
+  logic [DEPTH-1:0] linked_q;
+  logic [IDX_W-1:0] alloc_prev_idx;
+  logic [VA_W-1:0] alloc_prev_next_va;
+  logic alloc_prev_pass;
+  logic alloc_linked;
   lth_ftq_addr_word_t alloc_word;
   logic fetch_start_fail;
   logic fetch_pred_fail;
@@ -257,6 +262,8 @@ module lth_ftq
   logic [IDX_W-1:0] move_idx;
   logic [BLOCK_OFFSET_W-1:0] move_offset;
   logic move_start_fail;
+  logic [IDX_W-1:0] move_prev_idx;
+  logic move_link_valid;
   logic move_scrub;
   logic [VA_W-1:0] move_start;
   lth_exc_e move_exc;
@@ -448,6 +455,13 @@ module lth_ftq
       start_q[move_idx], exc_q[move_idx]
   );
 
+  // The block before a linked entry says where it starts while it is held
+  assign move_prev_idx = move_idx - 1'b1;
+  assign move_link_valid = linked_q[move_idx] && (move_ptr != release_q) &&
+      (move_offset != '0) && (pred_parity_q[move_prev_idx] == pred_parity(
+      pred_q[move_prev_idx]
+  ));
+
   lth_ftq_continue #(
       .DEPTH  (DEPTH),
       .HISTORY(FETCH_HISTORY)
@@ -470,6 +484,8 @@ module lth_ftq
       .stored_start      (start_q[move_idx]),
       .stored_exc        (exc_q[move_idx]),
       .stored_start_fail (move_start_fail),
+      .link_valid        (move_link_valid),
+      .link_start        (pred_q[move_prev_idx].next_va),
       .cut_live          (cut_live),
       .release_q         (release_q),
       .tail_cut_age      (tail_cut_age),
@@ -579,6 +595,29 @@ module lth_ftq
           pred_parity_q[e] <= pred_parity_q[e] ^ (^pred_q[e].end_offset) ^ (^cut_offset);
         end
       end
+    end
+  end
+
+  // An allocation is linked when the held block before it, passing its check,
+  // says it continues at this start. Any later change of that prediction is a
+  // cut that drops this entry too.
+  assign alloc_prev_idx = alloc_idx - 1'b1;
+
+  always_comb begin
+    alloc_prev_next_va = pred_q[alloc_prev_idx].next_va;
+    alloc_prev_pass = pred_parity_q[alloc_prev_idx] == pred_parity(pred_q[alloc_prev_idx]);
+    if (cut_live && (cut_idx == alloc_prev_idx) && recovery_ftq_cut_pred_valid) begin
+      alloc_prev_next_va = recovery_ftq_cut_pred.next_va;
+      alloc_prev_pass = 1'b1;
+    end
+  end
+
+  assign alloc_linked = (tail_cut_age != '0) && alloc_prev_pass &&
+      (alloc_prev_next_va == fag_ftq_alloc_p0.start_va);
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      linked_q[alloc_idx] <= alloc_linked;
     end
   end
 

@@ -4,7 +4,8 @@
 // block before it said, and a read parity restart restarts prediction there.
 // A move back into a held entry loads that entry's start plus the offset. A
 // failing stored start is replaced by the copy kept for the last blocks handed
-// to fetch, and without one the address is unknown.
+// to fetch, or by the next address of the block before, and without either the
+// address is unknown.
 module lth_ftq_continue
   import lth_pkg::*;
 #(
@@ -34,6 +35,9 @@ module lth_ftq_continue
     input logic [VA_W-1:0] stored_start,
     input lth_exc_e stored_exc,
     input logic stored_start_fail,
+    // Start as the block before said, usable for a move from inside the block
+    input logic link_valid,
+    input logic [VA_W-1:0] link_start,
 
     // A cut drops the history entries at or after the new tail
     input logic cut_live,
@@ -60,11 +64,17 @@ module lth_ftq_continue
   logic [VA_W-1:0] continue_va_next;
   logic continue_known_next;
 
-  // Kept copy of a failing start
+  // Kept copy of a failing start. A block that is left from inside has more
+  // than one instruction, so it is no fault block and its fault code is none.
   always_comb begin
     move_start = stored_start;
     move_exc = stored_exc;
     move_start_known = !stored_start_fail;
+    if (stored_start_fail && link_valid) begin
+      move_start = link_start;
+      move_exc = EXC_NONE;
+      move_start_known = 1'b1;
+    end
     for (int h = 0; h < HISTORY; h++) begin
       if (stored_start_fail && fired_valid_q[h] && (fired_ptr_q[h] == move_ptr)) begin
         move_start = fired_start_q[h];

@@ -28,6 +28,8 @@ package ftq_ref_pkg;
     bit ckpt_fail;
     bit meta_fail;
     int final_cycle;
+    // The block before said this block starts here, when it was written
+    bit linked;
     // Checkpoint as it stood at the start of the current cycle
     lth_ckpt_t ckpt_before;
     bit ckpt_fail_before;
@@ -148,6 +150,8 @@ package ftq_ref_pkg;
     logic [VA_W-1:0] continue_va;
     bit continue_known;
     int fired[$];
+    // Entries below this one have been read out for their update
+    int release_seq;
 
     int errors;
 
@@ -175,6 +179,7 @@ package ftq_ref_pkg;
       continue_va = '0;
       continue_known = 0;
       fired.delete();
+      release_seq = 0;
     endfunction
 
     function void fail(string msg);
@@ -226,9 +231,18 @@ package ftq_ref_pkg;
 
     // Fetch moves back into a held entry: the continue address is its start
     // plus the offset, known only if the start passes its check
+    function bit prev_says_start(int seq);
+      return held(seq - 1) && (seq - 1 >= release_seq) && !ent[seq-1].pred_fail;
+    endfunction
+
     function void continue_from_entry(int seq, int offset);
       continue_va = ent[seq].start_va + VA_W'(offset);
       continue_known = !ent[seq].start_fail;
+      // From inside a linked block, the next address of the block before
+      if (ent[seq].start_fail && (offset != 0) && ent[seq].linked && prev_says_start(seq)) begin
+        continue_known = 1;
+        ent[seq].start_fail = 0;
+      end
       // The copy kept at fetch also rewrites the failing start
       foreach (fired[f]) begin
         if (fired[f] == seq) begin
@@ -419,6 +433,7 @@ package ftq_ref_pkg;
       e.ckpt_fail = 0;
       e.meta_fail = 0;
       e.final_cycle = -1;
+      e.linked = prev_says_start(tail) && (ent[tail-1].pred.next_va == exp_blk.start_va);
       e.ckpt_before = '0;
       e.ckpt_fail_before = 0;
       e.final_cycle_before = -1;

@@ -1182,6 +1182,13 @@ module tb_lth_ftq;
     model_action_t act;
 
     cycle++;
+    // Entries whose update slot is this cycle were read out the cycle before
+    foreach (updates[u]) begin
+      if (((cycle - updates[u].cycle) >= UPDATE_DEADLINE) && (updates[u].seq + 1 > model.release_seq))
+      begin
+        model.release_seq = updates[u].seq + 1;
+      end
+    end
 
     // State of the previous cycle
     check_address_table();

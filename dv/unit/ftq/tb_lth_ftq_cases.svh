@@ -979,6 +979,7 @@ task automatic run_parity_cases();
   case_fetch_read_error(1);
   case_fetch_read_error_mid_block();
   case_extend_after_start_error();
+  case_rewind_after_start_error();
   case_checkpoint_error();
   case_metadata_error();
   case_inject_once();
@@ -1120,5 +1121,59 @@ task automatic case_read_error_with_redirect();
   expect_that((alloc_log.size() > 0) && (alloc_log[0].start_va == target[VA_W-1:0]),
               "prediction did not restart at the redirect target");
   expect_that(uid_reported(victim_uid, 1), "the error was not reported");
+  case_end();
+endtask
+
+// A flip in the start of a block handed to fetch straight from p0, found
+// only when a queue restart rewinds into it long after its fetch, beyond the
+// kept copies. The block before it still says where it starts, so the entry
+// is rewritten from that and fetched again from offset 12 with no restart.
+task automatic case_rewind_after_start_error();
+  logic [VA_W-1:0] victim_start;
+  int victim;
+  int victim_uid;
+  int restarts_before;
+  bit done;
+  bit refetched;
+
+  case_start("rewind_after_start_error");
+  directed_reset(bare_target(), 0);
+  idle(6);
+  arm_injection(7);
+  wait_injection_done(done);
+  if (!done) begin
+    case_end();
+    return;
+  end
+  victim = inject_last_seq;
+  victim_uid = model.ent[victim].uid;
+  victim_start = model.ent[victim].start_va;
+  idle(14);
+  expect_that(model.ent[victim].start_fail && (model.fetch_seq > victim + 10),
+              "setup: the failing block is not 10 fetches behind");
+  restarts_before = cover_read_restart;
+  fetch_log.delete();
+
+  step_begin();
+  uq_recovery_restart_valid = 1'b1;
+  uq_recovery_restart_pos.ptr = model.ptr_of(victim);
+  uq_recovery_restart_pos.offset = BLOCK_OFFSET_W'(12);
+  uq_seq = victim;
+  step_end();
+  idle(6);
+
+  refetched = 0;
+  foreach (fetch_log[f]) begin
+    if (fetch_log[f].fired && (fetch_log[f].req.ptr == model.ptr_of(victim)) &&
+        (fetch_log[f].req.begin_offset == BLOCK_OFFSET_W'(12))) begin
+      refetched = 1;
+      expect_that(fetch_log[f].req.start_va == victim_start, $sformatf(
+                  "refetch with start %0h, expected %0h", fetch_log[f].req.start_va,
+                  victim_start));
+    end
+  end
+  expect_that(refetched, "the block was not fetched again from offset 12");
+  expect_that(cover_read_restart == restarts_before, "a read restart was raised");
+  expect_that(uid_reported(victim_uid, 0), "the error was not reported");
   case_end();
 endtask

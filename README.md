@@ -188,13 +188,14 @@ committed traces).
   injection armed for their classes flips one word but `ARM` stays set
   until software clears it.
 - An FTQ entry whose start address fails its check when a rewind or an
-  extension moves fetch back into it, and which is not among the last 8
-  blocks handed to fetch, leaves no trusted restart address. The entry is
-  held back from fetch and reported, and fetch waits there. A single
-  injected flip needs a block that went to fetch straight from p0 and was
-  rewound into, or extended, more than 8 fetches later. The queue's PC of
-  the next undelivered micro-op, carried with its rewind, would give the
-  start back.
+  extension moves fetch back into it, which is not among the last 8 blocks
+  handed to fetch, and whose predecessor is released or is not the block
+  that led to it (the first block after a redirect), leaves no trusted
+  restart address. The entry is held back from fetch and reported, and
+  fetch waits there. A single injected flip needs a block that went to
+  fetch straight from p0 in this position. The queue's PC of the next
+  undelivered micro-op, carried with its rewind, would give the start
+  back.
 - The FTQ's parity checks (the f0 read, which now gates the fetch valid,
   the six address ports and the update read) have not been through
   synthesis.
