@@ -197,11 +197,17 @@ committed traces).
   to the injection-done output, the correction output and the data-array
   address.
 - An FTQ entry whose start address fails its check when a rewind or an
-  extension moves fetch back into it, and which is not among the last 8
-  blocks handed to fetch, leaves no trusted restart address. The entry is
-  held back from fetch and reported, and fetch waits there. A single
-  injected flip needs a block that went to fetch straight from p0 and was
-  rewound into, or extended, more than 8 fetches later.
+  extension moves fetch back into it, which is not among the last 8 blocks
+  handed to fetch, and whose predecessor is released or is not the block
+  that led to it (the first block after a redirect), leaves no trusted
+  restart address. The entry is held back from fetch and reported, and
+  fetch waits there. A single injected flip needs a block that went to
+  fetch straight from p0 in this position. The queue's PC of the next
+  undelivered micro-op, carried with its rewind, would give the start
+  back.
+- The FTQ's parity checks (the f0 read, which now gates the fetch valid,
+  the six address ports and the update read) have not been through
+  synthesis.
 - The clear of history and return stack on a failing FTQ checkpoint is
   checked in the FTQ unit test only up to the flagged restore.
 - The FTQ presents one error report a cycle. When two entries fail in one
