@@ -20,7 +20,7 @@ SVA_F := rtl/lth_ifu_sva.f
 
 all: ci
 
-ci: lint elab test mutants
+ci: lint elab test coverage formal mutants
 
 lint:
 	dv/scripts/lint.sh
