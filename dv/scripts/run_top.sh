@@ -168,14 +168,19 @@ case "${1:-}" in
     [ -f "$1" ] || { echo "coverage: no coverage data in $TOP_BUILD/coverage (run test-top first)"; exit 1; }
     verilator_coverage --write-info "$TOP_BUILD/all.info" "$@" >"$TOP_BUILD/coverage.log" 2>&1 ||
       { echo "coverage: verilator_coverage failed (log $TOP_BUILD/coverage.log)"; exit 1; }
-    lcov --extract "$TOP_BUILD/all.info" "$(pwd)/rtl/*" --exclude "*_checker.sv" \
-      --ignore-errors unused,empty -o "$TOP_BUILD/rtl.info" >>"$TOP_BUILD/coverage.log" 2>&1 ||
+    lcov --extract "$TOP_BUILD/all.info" "rtl/*" --exclude "*_checker.sv" --rc branch_coverage=1 \
+      -o "$TOP_BUILD/rtl.info" >>"$TOP_BUILD/coverage.log" 2>&1 ||
       { echo "coverage: lcov failed (log $TOP_BUILD/coverage.log)"; exit 1; }
-    lcov --summary "$TOP_BUILD/rtl.info" >"$TOP_BUILD/summary.txt" 2>&1
+    lcov --summary "$TOP_BUILD/rtl.info" --rc branch_coverage=1 >"$TOP_BUILD/summary.txt" 2>&1
     lines=$(awk '/lines\.*:/ { sub("%", "", $2); print $2 }' "$TOP_BUILD/summary.txt")
-    [ -n "$lines" ] || { echo "coverage: no line figure in $TOP_BUILD/summary.txt"; cat "$TOP_BUILD/summary.txt"; exit 1; }
-    echo "MEASURE coverage_lines $lines (target $COVERAGE_TARGET, $# runs)"
-    if awk -v got="$lines" -v want="$COVERAGE_TARGET" 'BEGIN { exit !(got >= want) }'; then
+    branches=$(awk '/branches\.*:/ { sub("%", "", $2); print $2 }' "$TOP_BUILD/summary.txt")
+    if [ -z "$lines" ] || [ -z "$branches" ]; then
+      echo "coverage: no line or branch figure in $TOP_BUILD/summary.txt"
+      cat "$TOP_BUILD/summary.txt"
+      exit 1
+    fi
+    echo "MEASURE coverage_lines $lines coverage_branches $branches (target $COVERAGE_TARGET, $# runs)"
+    if awk -v l="$lines" -v b="$branches" -v want="$COVERAGE_TARGET" 'BEGIN { exit !(l >= want && b >= want) }'; then
       echo "coverage: PASS"
     elif grep -Eq "^coverage(:|\$)" "$KNOWN" 2>/dev/null; then
       echo "coverage: below target, known issue, listed in $KNOWN"
