@@ -83,6 +83,17 @@ What is run
        overrides must stay within their budget on the kernels, and
        single-bit errors injected into every predictor array must leave the
        committed stream unchanged.
+   * - ``make coverage``
+     - Line and branch coverage of the RTL over every run of the last
+       ``make test-top``, whose testbench is built with Verilator's line
+       coverage. ``verilator_coverage`` merges the runs and ``lcov`` sums
+       the files under ``rtl/``. The bound checker modules
+       (``*_checker.sv``) are left out, because they hold assertions and
+       cover points rather than design logic. The target is 90% of lines
+       and of branches. The figure leaves out the unit testbenches.
+   * - ``make formal``
+     - The SymbiYosys proofs, reachability checks and seeded faults of
+       ``dv/formal`` (see ``dv/formal/README.rst``).
    * - ``make mutants``
      - The rows of ``dv/mutants/mutants.tsv`` for the units built so far,
        each a deliberate test bug applied to a copy and run against its
