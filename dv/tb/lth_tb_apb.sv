@@ -472,7 +472,6 @@ module lth_tb_apb
     return rewritten_soon && tb_cycle > flipped_at[key] + REWRITE_CYCLES;
   endfunction
 
-`ifdef LTH_TB_IC_BACKDOOR
   // I-cache tag word or half line of a valid way, the row being the set
   function automatic bit icache_flip(bit tag);
     int set;
@@ -539,9 +538,7 @@ module lth_tb_apb
             ));
     return 1'b1;
   endfunction
-`endif
 
-`ifdef LTH_TB_UQ_BACKDOOR
   // A queued micro-op that will be read from its bank again: slots at 14
   // or more from the head always are
   localparam int unsigned UQ_REREAD_DISTANCE = 14;
@@ -573,7 +570,6 @@ module lth_tb_apb
     tb_info($sformatf("queue slot %0d bit %0d flipped", slot, bit_index));
     return 1'b1;
   endfunction
-`endif
 
   // A TAGE or indirect predictor row; every RAM has at least 256 rows a
   // bank, and an unused row fails parity too when it is looked up
@@ -828,7 +824,6 @@ module lth_tb_apb
     return 1'b1;
   endfunction
 
-`ifdef LTH_TB_UC_BACKDOOR
   // A valid micro-op cache line's tag word or data row
   function automatic bit uop_cache_flip(bit tag);
     lth_uop_cache_pkg::lth_uc_line_view_t view;
@@ -850,7 +845,6 @@ module lth_tb_apb
             ));
     return 1'b1;
   endfunction
-`endif
   // Backdoor: one stored bit of the class flipped in place
   bit backdoor_missing_reported;
 
@@ -874,21 +868,14 @@ module lth_tb_apb
         tb_info($sformatf("ITLB entry %0d bit %0d flipped", entry, bit_index));
         return 1'b1;
       end
-`ifdef LTH_TB_IC_BACKDOOR
       ARRAY_IC_TAG: return icache_flip(1'b1);
       ARRAY_IC_DATA: return icache_flip(1'b0);
-`endif
-`ifdef LTH_TB_UQ_BACKDOOR
       ARRAY_UQ: return queue_flip();
-`endif
       ARRAY_TAGE: return predictor_flip(1'b0);
       ARRAY_ITTAGE: return predictor_flip(1'b1);
       ARRAY_BTB: return btb_flip();
-`ifdef LTH_TB_UC_BACKDOOR
       ARRAY_UC_TAG: return uop_cache_flip(1'b1);
       ARRAY_UC_DATA: return uop_cache_flip(1'b0);
-`endif
-`ifdef LTH_TB_FTQ_BACKDOOR
       ARRAY_FTQ: begin
         // The address word of a live block, or of any row; a free row is
         // rewritten at its next allocation
@@ -904,7 +891,6 @@ module lth_tb_apb
         tb_info($sformatf("FTQ entry %0d address bit %0d flipped", entry, bit_index));
         return 1'b1;
       end
-`endif
       default: begin
         if (!backdoor_missing_reported) begin
           tb_error($sformatf("APB: no backdoor path to the %s arrays is documented", label));
@@ -941,7 +927,6 @@ module lth_tb_apb
 
   initial s3_mode = arg_int("ftq_queued_flips", 0) != 0;
 
-`ifdef LTH_TB_FTQ_BACKDOOR
   always @(negedge clk) begin
     if (rst_n && s3_mode && (!s3_pending || tb_cycle > s3_at + S3_WAIT) && !recovery_open &&
         !irq_handling &&
@@ -966,9 +951,6 @@ module lth_tb_apb
       cover_hit("ftq_start_flipped_while_queued");
     end
   end
-`else
-  initial if (s3_mode) tb_error("APB: the FTQ backdoor is not in this design");
-`endif
 
   // Correct-path lanes as the back end will judge them at the coming edge
   bit correct_path_q;
