@@ -114,9 +114,10 @@ Units
 
 The micro-op cache (``lth_uop_cache``) is built and described in its own
 document, and so are the main BTB (``lth_btb``) and TAGE with the indirect
-predictor (``lth_tage``, ``lth_ittage``). The micro-op cache is not yet
-connected in the top level, so its path into the micro-op queue is in place
-and idle.
+predictor (``lth_tage``, ``lth_ittage``). In the top level the micro-op
+cache sits beside the I-cache with three small modules of its own: a filter
+in front of predecode, a join of its corrections and refetches with the
+fetch path's, and an order stage in front of the queue.
 
 Shared types sit in ``lth_pkg``. RAMs sit behind ``lth_sram_1p`` (one port,
 no write mask, like the platform macros) and ``lth_regfile_1r1w``. Both
@@ -174,7 +175,7 @@ instruction whose prediction changed, then restarts p0.
 
    * - Cycle
      - I-cache path
-     - Micro-op cache path (planned)
+     - Micro-op cache path
    * - t+1
      - p0 and f0: PC, FTQ write with bypass, I-cache tag and data address
      - p0 and u0: PC, micro-op cache tag address
@@ -282,6 +283,26 @@ the new prediction on in the squash cycle. A block's end-of-block micro-op
 reaches the queue no earlier than the cycle of a squash that cuts the
 block, so it never sits in an output lane with the old prediction (the
 queue's checker asserts this).
+
+Both delivery paths write the queue, so the queue tracks which entry it
+expects next and how far that entry has been written. An entry is complete
+once its end-of-block micro-op is written. A squash inside an entry either
+cuts it or lets it continue, and recovery tells the queue which
+(``recovery_uq_continue``). A back-end redirect, a fetch-side correction
+that shortens the block and an override that shortens it cut the entry at
+the point. Lanes of a cut entry below the point that are still on their way
+carry the end mark on their last lane, so the next entry may start once
+they are written, or at once when none are left. A queue restart, a
+micro-op cache refetch and a correction that moves the end past the point
+let the entry continue, and its lanes from the point must then be written
+before the next entry.
+
+The queue forms ``end_of_block`` and the predicted next PC at its output
+from the FTQ entry's end offset, not from the mark the lane was written
+with. An override at p2 or p3 can move the end of a block that the
+micro-op cache has already handed over, and the entry then still gets
+exactly one last micro-op. A faulting micro-op keeps the mark it was
+written with.
 
 Prediction
 ==========
@@ -451,6 +472,37 @@ signals, and ``lth_bpu`` takes the redirect's checkpoint and cut.
      - bpu
      - Pulses once for every dropped update record.
 
+Micro-op cache
+==============
+
+Every FTQ entry is looked up in the micro-op cache and the I-cache in the
+same cycle. A line holds one block and records the end it covers, and a
+lookup hits only when the predicted end is at or before that end. A hit is
+decided at u1, and its micro-ops leave u2 for the queue a cycle later. The
+I-cache path still reads the block, and a filter in front of predecode drops
+the line accesses of a block the micro-op cache took. A miss goes down the
+I-cache path, and the decoder's micro-ops of that block are built into a new
+line.
+
+The queue writes the two paths in FTQ order. A hit waits in the micro-op
+cache's output register while the decoder writes older blocks. The block
+check of a hit runs in u2 like predecode's, and its correction reaches
+recovery in the same cycle as the block is loaded for the queue. It is
+ranked there against every other source by position, and the micro-op cache
+never writes the FTQ itself. A parity error in a hit line sends the block
+back through the I-cache path as a delivery restart.
+
+A fence.i or SFENCE.VMA cancels every build that is being collected or
+waiting to be written, including a write in the same cycle, so only blocks
+fetched after the redirect can build. An eviction or invalidation of an
+I-cache line purges the lines built from it, drops a build that used it,
+cancels a build write of it in the same cycle, and clears the installed flag
+of an access of that line that is still on its way to predecode.
+
+The micro-BTB's miss is not passed on as a guess. A guessed end taken from
+the line would race the p2 and p3 answers for the same entry, so the first
+block after a redirect hits only when its predicted end is covered.
+
 Parity errors and the RAS registers
 ===================================
 
@@ -513,15 +565,6 @@ Rules for the parts not built yet
 
 These rules come from the design review and bind the planned units.
 
-* Micro-op cache builds. A fence.i or SFENCE.VMA cancels every build that is
-  being collected or waiting to be written, including a write in the same
-  cycle, so only blocks fetched after the redirect can build. An eviction or
-  invalidation of an I-cache line purges the lines built from it and drops a
-  build in progress that used it.
-* Micro-op cache lookups. Each line records the end it covers. A lookup hits
-  only when the predicted end is at or before it, and on a micro-BTB miss
-  the line's covered end sets the block end, so the first block after a
-  redirect can still hit.
 * FTQ address parity. The start and next addresses are checked again when
   the micro-op queue's output stage reads them, and the output keeps the PC
   of the next undelivered instruction. On an error the entry is cut there

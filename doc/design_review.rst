@@ -41,8 +41,9 @@ Plan review
      - High
      - Each line records the end it covers, and a lookup hits only when the
        predicted end is at or before it.
-     - Micro-op cache unit test (hits and misses against the covered end).
-       The micro-op cache is not connected in the top level yet.
+     - Micro-op cache unit test (hits and misses against the covered end),
+       and every top-level test, whose trace check would see the missing
+       instructions.
    * - R3
      - Checkpoints written at p0 miss the p2 effects of the two blocks
        ahead, so an override or mispredict in them loses a return address
@@ -81,8 +82,11 @@ Plan review
      - Medium
      - A micro-op cache hit updates the I-cache pseudo-LRU of the lines it
        was built from.
-     - The micro-op cache unit gives the touch outputs. Not covered while
-       it is not connected in the top level.
+     - Partly. The I-cache still reads the first line of every block, which
+       keeps that line young, and the touch outputs are left open. A spill
+       line in which no block of the loop starts is not read and can age
+       out, which costs a rebuild. ``delivery_upc`` streams its kernels with
+       fills and prefetches going on. No test counts the purges.
    * - R7
      - The first block after a redirect is delivered with the micro-BTB's
        prediction before p3 changes it, and the back end follows a stale
@@ -193,7 +197,9 @@ Second reading
      - Fence.i and SFENCE.VMA cancel every build being collected or
        waiting, including a write in the same cycle.
      - Micro-op cache unit test (clears aimed at a waiting build and at a
-       build write in the same cycle).
+       build write in the same cycle), and the ``fence_i_fill`` and
+       ``sfence_pending_miss_*`` top-level tests with the micro-op cache
+       connected, whose line sweep compares every valid line with memory.
    * - S3
      - A bit of an FTQ start address flips after the fetch read, so the
        queue's output stage forms wrong PCs for the rest of the block and
@@ -262,50 +268,69 @@ stay open until it is connected again.
        an override at p2 or p3 then cuts or extends the block, so the entry
        reaches rename with no end mark or with two.
      - High
-     - Open. Form the end mark from the FTQ entry's end, or move it when an
-       override changes the end.
-     - None yet. The micro-op cache is not connected.
+     - The queue forms the end mark and the predicted next PC at its output
+       from the FTQ entry's end offset, and the FTQ's address table passes a
+       cut's new end in the squash cycle. A faulting micro-op keeps its own
+       mark. A cut micro-op cache block still reports no block facts.
+     - Micro-op queue unit test, whose cuts move the end onto lanes already
+       written (it fails with the mark taken from the lane), and the block
+       check of every top-level test.
    * - N2
      - The micro-op cache writes its correction into the FTQ a cycle before
        recovery takes it, and an older queue restart in that cycle drops the
        squash, so blocks from the old fall-through path commit.
      - High
-     - Open. Keep the correction pending across a delivery-only restart.
-     - None yet. The micro-op cache is not connected.
+     - The micro-op cache no longer writes the FTQ. Its correction reaches
+       recovery in the load cycle and goes into the FTQ only through
+       recovery's cut. A source that wins the cycle instead squashes the
+       block, whose next delivery raises the correction again.
+     - ``uc_parity_redirect`` and every top-level test with the predictors
+       on. No test was run with the old direct write.
    * - N3
      - A micro-op cache refetch is ranked as a queue restart above an older
        fetch-side correction of the block before it, and eight
        instructions are skipped.
      - High
-     - Open. Rank the two by position. Recovery already lets an older
-       override win over a younger fetch-side correction.
-     - None yet. The micro-op cache is not connected.
+     - Recovery ranks a queue restart or refetch against a fetch-side
+       correction by position, and an older correction squashes the
+       refetched block too.
+     - ``uc_parity_redirect``. No test was run with the old ranking.
    * - N4
      - A build records its I-cache set and way only when the access leaves
        f2, so an invalidation of that line while the access is held at f2
        is missed and a stale line becomes valid.
      - High
-     - Open. Match purges against accesses between the array read and the
-       build.
-     - None yet.
+     - The filter in front of predecode matches purges against the access
+       it presents, and against purges of the cycle before, and clears the
+       access's installed flag on the micro-op cache's copy, so the build is
+       dropped.
+     - The line sweep of ``inv_random``, ``inv_self_modify`` and
+       ``inv_cross_modify``. No run was shown to fail without the fix.
    * - N5
      - A purge in the cycle of a build write does not cancel the write.
      - High
-     - Open. A purge that names a slot's line cancels its write.
-     - None yet.
+     - A purge that names the start or spill line of the build being
+       written cancels the write, and the slot is dropped.
+     - The checker's ``a_purge_cancels_write`` in the micro-op cache unit
+       test and every top-level test.
    * - N6
      - The guess flag set from p0's default prediction pins a loop into
        three blocks when a line was built with a taken branch.
      - Medium
-     - Open. Set the guess flag only when no predictor has an entry.
-     - None yet. The micro-op cache is not connected.
+     - The guess flag is held low, so a lookup hits only when the predicted
+       end is covered. The cost is that a block the micro-BTB misses never
+       hits.
+     - Every top-level test (the flag is tied low in ``lth_ifu``).
    * - N7
      - On a micro-BTB miss the micro-op cache's not-taken correction undoes
        p2's correct taken prediction, and its FTQ write meets p2's in one
        cycle.
      - Medium
-     - Open. The correction should carry only the end.
-     - None yet. The micro-op cache is not connected.
+     - With the guess flag low the correction never replaces a predictor's
+       answer with a guess. The micro-op cache does not write the FTQ, and
+       recovery takes its correction and a p2 or p3 override of the same
+       cycle by position, the older point first.
+     - Every top-level test with the predictors on.
    * - N8
      - The first TAGE lookup after a redirect indexes with the history
        before repair, because the checkpoint comes from the FTQ a cycle
@@ -317,15 +342,19 @@ stay open until it is connected again.
      - With both blocks of a loop in one micro-op cache set, lookups take
        every cycle and a completed build is never written.
      - Medium
-     - Open. Bound the wait and hold lookups for the write.
-     - None yet.
+     - After 4 cycles of waiting, the micro-op cache holds its lookup ready
+       low until the write is done.
+     - The checker's ``a_write_wait_bounded`` in every top-level test.
    * - N10
      - The I-cache still looks up every block the micro-op cache takes, so
        a block that crosses a line holds both paths for two cycles and
        delivery falls to 4.0 a cycle.
      - Medium
-     - Open. Skip the I-cache lookup of a block the micro-op cache takes.
-     - None yet. The micro-op cache is not connected.
+     - The take pulse drops a taken block's second I-cache access when it
+       has not left the fetch queue, so the block costs the I-cache one
+       cycle. The first access is still made, because the micro-op cache
+       decides a cycle after it starts.
+     - ``delivery_upc`` on ``kernel_norvc``.
    * - N11
      - The block rule was stated three ways that disagreed, among them
        that a valid slot 1 is always the block's last instruction.

@@ -782,10 +782,16 @@ stores ``ARRAY`` and ``BIT`` and leaves ``ARM`` clear.
      - ``ARRAY_IC_DATA``
      - not reported in this release
      -
-   * - 2, 3
-     - ``ARRAY_UC_TAG``, ``ARRAY_UC_DATA``
-     - not reported in this release (the micro-op cache is not connected)
-     -
+   * - 2
+     - ``ARRAY_UC_TAG``
+     - 62 bits: the 61-bit tag (``lth_uc_tag_t``) and its even parity in
+       bit 61
+     - ``set * 8 + way``, 0 to 511. Always corrected.
+   * - 3
+     - ``ARRAY_UC_DATA``
+     - 928 bits: eight 115-bit slots in bits 0 to 919 and one parity bit
+       per slot in bits 920 to 927
+     - ``set * 8 + way``, 0 to 511. Always corrected.
    * - 4
      - ``ARRAY_ITLB``
      - 99 bits: even parity in bit 0, then ``perm_u`` (1), ``perm_x`` (2),
@@ -889,13 +895,13 @@ Where requests meet
      - The failing entry is invalidated and the error is recorded. The
        redirect decides where fetch goes.
    * - Invalidation and a micro-op cache build of the same line
-     - The build is dropped. The micro-op cache is not connected in this
-       release.
+     - The build is dropped, also when the invalidation meets the build's
+       write or an access of the line held between the I-cache read and
+       predecode.
    * - Fence.i or SFENCE.VMA and a micro-op cache build
      - Every build that is being collected or waiting to be written is
        cancelled, including a write in the same cycle. Only blocks fetched
-       after the redirect build. The micro-op cache is not connected in
-       this release.
+       after the redirect build.
    * - Micro-op queue parity restart and a p2 or p3 override in one cycle
      - Both take effect. The restart delivers again from its point and the
        override corrects its entry and squashes what is younger. The queue

@@ -374,12 +374,11 @@ distance`` for ``BR_COND``, ``BR_JAL`` and ``BR_CALL``, zero otherwise).
 
 The fix and the info are registered with the output. Both are valid for
 exactly one cycle, the first cycle the block is presented on
-``uc_uq_valid_u2``. The same correction is also given to the FTQ one cycle
-earlier, on ``uc_ftq_fix_valid``, in the cycle the block is loaded. The FTQ
-writes it into the entry's prediction at once, so the micro-op queue already
-reads the corrected taken bit and target when the block's last micro-op
-reaches rename. Recovery applies the correction a cycle later, as it does for
-predecode.
+``uc_uq_valid_u2``. The same correction is also given one cycle earlier, on
+``uc_ftq_fix_valid``, in the cycle the block is loaded. In the top level that
+earlier copy goes to recovery, whose squash and cut then land while the
+block is written into the queue, so the queue reads the corrected end, taken
+bit and target from the FTQ when the block's last micro-op reaches rename.
 
 A squash point in the block's entry while the block is in u1 or u2 cuts the
 block when it lies below the block end ``E``. A cut block delivers only its
@@ -470,8 +469,13 @@ Write
 -----
 
 One completed slot is written a cycle, the lowest-numbered first. The write
-gives way to lookups: it waits while a hit reads the data array, and while
-the slot's set is being read in u0 or held in u1. The written way is the
+gives way to lookups: it waits while a hit in u1 reads the data array,
+while a lookup of the slot's set is presented in u0, accepted or not, and
+while that set is held in u1. A loop whose blocks share
+a set can keep that up every cycle, so once a completed slot has waited
+``UC_WRITE_WAIT`` cycles (4), ``uc_ftq_req_ready_u0`` is held low until the
+write is done. A purge that names the slot's start or spill line in the
+write cycle cancels the write, and the line stays invalid. The written way is the
 recorded way when there is one, otherwise the lowest-numbered invalid way of
 the set, otherwise the pseudo-LRU victim. The write fills the tag, the data
 row (unused slots with ``valid`` clear), the valid bit, the covered end and
@@ -578,17 +582,96 @@ each valid line with the decode of memory at its start address.
 In the top level
 ================
 
-The unit is built and verified on its own testbench, and it is not yet
-connected in ``lth_ifu``, so every block still reaches the queue through the
-I-cache path. We wired it beside the I-cache with the FTQ handing every
-entry to both sides in the same cycle, a filter dropping the I-cache
-accesses of blocks the UC took, and an order stage in front of the queue.
-That wiring passed the top-level tests without the predictors and failed
-most of them once the micro-BTB and the p2 and p3 overrides were in. The
-faults found so far are an ``end_of_block`` set by the UC before an override
-moves the block end, a UC correction written into the FTQ a cycle before
-recovery takes it, and UC refetches ranked above older fetch-side
-corrections. The integration waits for those to be fixed.
+``lth_ifu`` instantiates the unit as ``u_uop_cache`` beside the I-cache.
+The FTQ hands each entry to both in the same cycle, and the handshake
+completes only when both are ready. The I-cache still reads the first line
+of every block, because the UC decides a cycle after that access has
+started. The take pulse reaches the I-cache's fetch queue in the decision
+cycle and drops the block's second access when it has not left the queue,
+so a block that crosses a line costs the I-cache one cycle, not two. A
+filter (``lth_uop_cache_filter``) between the I-cache and predecode holds
+each line access until the UC has decided its entry, and drops the
+accesses of a block the UC took. Because the I-cache reads the first line
+of every block, its own lookups keep the lines of a streaming loop young,
+and the ``uc_icache_touch`` outputs are left unconnected.
+
+The queue writes whichever path holds the next block in FTQ order. A UC block
+goes first when it is next, and otherwise waits in the output register while
+the decoder writes the older blocks. The queue forms ``end_of_block`` and the
+predicted next PC from the FTQ entry at its output, so an override that moves
+the end of a block the UC has already handed over still leaves the entry
+with exactly one last micro-op.
+
+The guess flag ``ftq_uc_req_guess_u0`` is held low. The micro-BTB does not
+say whether a later predictor knows the block, and a guessed line end would
+fight the p2 and p3 answers for the same entry. A lookup therefore hits only
+when the predicted end is at or before the line's covered end.
+
+Corrections and refetches go through ``lth_uop_cache_join`` to recovery:
+
+* The block check's correction (``uc_ftq_fix``) reaches recovery in the
+  cycle the block is loaded, as a fetch-side correction. The UC never writes
+  the FTQ itself. Recovery writes the corrected prediction through its cut
+  and broadcasts the squash while the block is written, so the queue reads
+  the new end and target. When an older source wins that cycle, it squashes
+  the block too, and the block's next delivery raises the correction again,
+  so a correction is never lost. The registered copy
+  ``uc_recovery_fix`` is not used.
+* A predecode correction and a UC correction in the same cycle are ranked by
+  FTQ position, and recovery then ranks the winner against overrides by
+  position as well.
+* A refetch is joined with the queue's parity restart, the older of the two
+  is passed on, and recovery ranks it against a fetch-side correction by
+  position. An older correction squashes the refetched block as well.
+* After a refetch, ``lth_uop_cache_order`` keeps younger UC blocks out of the
+  queue until the decoder has written the refetched entry's last micro-op.
+
+Block facts share predecode's FTQ port. Predecode's go first, and the UC's
+wait in a queue of 4 from which a squash removes its blocks. When that queue
+is full the oldest facts are dropped.
+
+The I-cache's eviction and invalidation ports drive the purge ports. An
+access that is held at f2 when a purge names its line, or that is presented
+in the cycle after such a purge, reaches the UC with ``installed`` clear, so
+the build of that block is dropped. A fence.i or SFENCE.VMA redirect drives
+``recovery_uc_clear_valid``. Tag and data errors and the injection done are
+reported in the ``ARRAY_UC_TAG`` and ``ARRAY_UC_DATA`` slots of the RAS bank.
+
+Testbench access
+================
+
+A top-level testbench reaches the unit at ``lth_tb_top.u_dut.u_uop_cache``
+and may read, never drive, its ports under the names of the port table
+(``uc_uq_valid_u2``, ``uq_uc_ready_u2``, ``uc_icache_take_valid_u1``,
+``uc_recovery_refetch_valid`` and so on). The three backdoor functions keep
+the signatures given above. ``backdoor_read_line`` returns
+``lth_uc_line_view_t`` with these fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Contents
+   * - ``valid``
+     - The line may hit
+   * - ``start_va``
+     - Block start address, 48 bits
+   * - ``priv``, ``mode``, ``asid``
+     - Context of the tag
+   * - ``covered_end``
+     - Covered end of the line
+   * - ``start_key``, ``spill_key``
+     - Purge keys
+   * - ``tag_parity_ok``, ``data_parity_ok``
+     - The stored tag word and data row pass their parity checks
+   * - ``slot[k]``
+     - Slot k with ``valid``, ``offset``, ``rvc``, ``raw``, ``dec``, ``exc``
+       and ``br_type``
+
+The tag word is 62 bits with the parity bit at index 61, and the data row is
+928 bits with the slot parity bits at 920 to 927. Both flips take an index
+that includes the parity bits.
 
 Reset
 =====

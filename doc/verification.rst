@@ -147,10 +147,11 @@ back-end redirect comes first.
 Planned tests
 =============
 
-These cases wait for the micro-op cache in the top level and for the
+These cases wait for top-level tests of the micro-op cache and for the
 parity paths not built yet. The micro-op cache's own unit test already
 covers a build waiting behind lookups when an SFENCE.VMA or fence.i is
-taken.
+taken, and ``uc_parity_redirect`` flips stored micro-op cache bits while a
+kernel streams with refetch redirects.
 
 * The top-level sweep of every valid micro-op cache line against the
   decode of current memory, self- and cross-modifying code while a loop

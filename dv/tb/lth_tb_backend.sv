@@ -211,6 +211,9 @@ module lth_tb_backend
   int unsigned latency_samples;
   int unsigned latency_max;
   int unsigned latency_sum;
+  int unsigned uc_latency_samples;
+  int unsigned uc_latency_max;
+  int unsigned uc_latency_sum;
 
   // Delivery measurement over the kernel's steady state
   bit steady_known;
@@ -1044,12 +1047,23 @@ module lth_tb_backend
     return ok && line_resident(paddr[PA_W-1:LINE_OFFSET_W], measure_from);
   endfunction
 
-  // Redirect latency sample: the first micro-op after a quiet redirect
+  // Redirect latency sample: the first micro-op after a quiet redirect, from
+  // the micro-op cache when it wrote the block after the redirect
   function automatic void latency_sample(lth_uop_t uop);
     int unsigned latency;
     int unsigned limit;
     bit crosses;
     latency = int'(tb_cycle - measure_from);
+    if (uc_block_written_cycle[uop.ftq_idx] > measure_from) begin
+      uc_latency_samples++;
+      uc_latency_sum += latency;
+      if (latency > uc_latency_max) uc_latency_max = latency;
+      if (measure_latency && latency > REDIRECT_LIMIT_UC_HIT) begin
+        tb_error($sformatf("back end: redirect to %h took %0d cycles on a micro-op cache hit (limit %0d)",
+                           uop.pc, latency, REDIRECT_LIMIT_UC_HIT));
+      end
+      return;
+    end
     crosses = !uop.rvc && uop.pc[5:0] == 6'd62;
     limit   = crosses ? REDIRECT_BUDGET_CROSSING : REDIRECT_BUDGET;
     latency_samples++;

@@ -25,6 +25,11 @@ package lth_tb_pkg;
   // Error recovery: one L2 round trip, with the L2 models at 20 cycles, plus 60
   localparam int unsigned RECOVERY_LIMIT = 20 + 60;
 
+  // Redirect latency on a micro-op cache hit, and the cycle in which the
+  // micro-op cache last wrote a block of each FTQ index into the queue
+  localparam int unsigned REDIRECT_LIMIT_UC_HIT = 5;
+  longint unsigned uc_block_written_cycle[FTQ_DEPTH];
+
   // Micro-ops a cycle that must reach rename on the loop kernels
   localparam real DELIVERY_TARGET_UPC = 5.5;
 
@@ -76,9 +81,15 @@ package lth_tb_pkg;
     return word[8*paddr[2:0]+:8];
   endfunction
 
+  // Cycle in which a line's memory last changed, and in which an invalidation
+  // of it was last acknowledged
+  longint unsigned line_written_at[bit [LINE_ADDR_W-1:0]];
+  longint unsigned line_acked_at[bit [LINE_ADDR_W-1:0]];
+
   function automatic void mem_write_byte(bit [PA_W-1:0] paddr, bit [7:0] data);
     bit [WORD_KEY_W-1:0] key;
     bit [63:0] word;
+    line_written_at[paddr[PA_W-1:LINE_OFFSET_W]] = tb_cycle;
     key = paddr[PA_W-1:3];
     word = mem_read_word(paddr);
     word[8*paddr[2:0]+:8] = data;

@@ -224,6 +224,11 @@ module lth_tb_top;
       .sfence_taken(sfence_taken)
   );
 
+  lth_tb_uc_sweep u_uc_sweep (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   lth_tb_apb u_apb (
       .clk(clk),
       .rst_n(rst_n),
@@ -267,6 +272,14 @@ module lth_tb_top;
                u_backend.latency_max);
     end
     if (u_backend.measure_latency) begin
+      if (u_backend.uc_latency_samples == 0) begin
+        $display("MEASURE redirect_latency_uc_hit none");
+      end else begin
+        $display("MEASURE redirect_latency_uc_hit max %0d mean %0.2f samples %0d",
+                 u_backend.uc_latency_max,
+                 real'(u_backend.uc_latency_sum) / real'(u_backend.uc_latency_samples),
+                 u_backend.uc_latency_samples);
+      end
       if (u_backend.latency_samples == 0) begin
         tb_error("no redirect latency sample on a hit");
       end else begin

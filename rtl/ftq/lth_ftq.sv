@@ -456,11 +456,13 @@ module lth_ftq
       logic [IDX_W-1:0] idx;
       idx = uq_ftq_addr_idx_q[k][IDX_W-1:0];
       ftq_uq_addr_q[k].start_va = start_q[idx];
+      ftq_uq_addr_q[k].end_offset = pred_q[idx].end_offset;
       ftq_uq_addr_q[k].taken = pred_q[idx].taken;
       ftq_uq_addr_q[k].next_va = pred_q[idx].next_va;
       ftq_uq_addr_q[k].addr_fault = exc_q[idx] != EXC_NONE;
       ftq_uq_addr_q[k].error = 1'b0;
       if (recovery_ftq_cut_valid && recovery_ftq_cut_pred_valid && (cut_idx == idx)) begin
+        ftq_uq_addr_q[k].end_offset = recovery_ftq_cut_pred.end_offset;
         ftq_uq_addr_q[k].taken   = recovery_ftq_cut_pred.taken;
         ftq_uq_addr_q[k].next_va = recovery_ftq_cut_pred.next_va;
       end

@@ -55,6 +55,14 @@ module lth_icache
     output logic icache_l2_inv_ready,
     output logic icache_l2_inv_ack,
 
+    // Lines lost by a fill's eviction (port 0) or an invalidation probe (port 1)
+    output logic [1:0] icache_uc_purge_valid,
+    output logic [1:0][IC_SET_W-1:0] icache_uc_purge_set,
+    output logic [1:0][IC_WAYS-1:0] icache_uc_purge_ways,
+    // Blocks the micro-op cache took, in its decision cycle
+    input logic uc_icache_take_valid_u1,
+    input lth_ftq_ptr_t uc_icache_take_ptr_u1,
+
     input lth_inject_t ras_icache_inject,
     output logic icache_ras_poison_fill
 );
@@ -143,18 +151,6 @@ module lth_icache
   logic prefetch_mshr_allocate;
   logic [IC_SET_W-1:0] prefetch_mshr_set;
 
-  // Micro-op cache purge hook: every way that loses its line, by a fill's
-  // eviction or an invalidation probe. The micro-op cache will purge the
-  // lines built from it once that cache exists.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic icache_uc_purge_evict_valid;
-  logic [IC_SET_W-1:0] icache_uc_purge_evict_set;
-  logic [IC_WAY_W-1:0] icache_uc_purge_evict_way;
-  logic icache_uc_purge_inv_valid;
-  logic [IC_SET_W-1:0] icache_uc_purge_inv_set;
-  logic [IC_WAYS-1:0] icache_uc_purge_inv_ways;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   lth_icache_fetch_queue u_fetch_queue (
       .clk                         (clk),
       .rst_n                       (rst_n),
@@ -171,7 +167,9 @@ module lth_icache
       .lookup_queue_rewind_second  (lookup_queue_rewind_second),
       .lookup_queue_done_valid     (lookup_queue_done_valid),
       .lookup_queue_done_slot      (lookup_queue_done_slot),
-      .lookup_queue_done_second    (lookup_queue_done_second)
+      .lookup_queue_done_second    (lookup_queue_done_second),
+      .uc_queue_take_valid         (uc_icache_take_valid_u1),
+      .uc_queue_take_ptr           (uc_icache_take_ptr_u1)
   );
 
   // RAM port: fill, then invalidation probe, then fetch, then prefetch. A
@@ -394,13 +392,10 @@ module lth_icache
       .mshr_all_install_set        (mshr_all_install_set)
   );
 
-  // Micro-op cache purge hook
-  assign icache_uc_purge_evict_valid = arrays_all_evict_valid;
-  assign icache_uc_purge_evict_set = mshr_all_install_set;
-  assign icache_uc_purge_evict_way = arrays_mshr_install_way;
-  assign icache_uc_purge_inv_valid = probe_all_clear_valid;
-  assign icache_uc_purge_inv_set = probe_all_clear_set;
-  assign icache_uc_purge_inv_ways = probe_all_clear_ways;
+  // Micro-op cache purges
+  assign icache_uc_purge_valid = {probe_all_clear_valid, arrays_all_evict_valid};
+  assign icache_uc_purge_set   = {probe_all_clear_set, mshr_all_install_set};
+  assign icache_uc_purge_ways  = {probe_all_clear_ways, IC_WAYS'(1) << arrays_mshr_install_way};
 
   // Poisoned fills for the RAS counter. Beat 0 always comes first, so its
   // poison bit waits per MSHR for beat 1 to end the fill.

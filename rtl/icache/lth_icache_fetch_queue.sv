@@ -37,7 +37,11 @@ module lth_icache_fetch_queue
     /* verilator lint_off UNUSEDSIGNAL */
     input lth_icache_bq_ptr_t lookup_queue_done_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic lookup_queue_done_second
+    input logic lookup_queue_done_second,
+
+    // A block the micro-op cache delivers needs no second access
+    input logic uc_queue_take_valid,
+    input lth_ftq_ptr_t uc_queue_take_ptr
 );
 
   typedef struct packed {
@@ -122,6 +126,11 @@ module lth_icache_fetch_queue
   lth_icache_bq_ptr_t survivors;
   lth_icache_bq_ptr_t tail_survivors;
 
+  // Second accesses dropped for the micro-op cache
+  logic [IC_BQ_DEPTH-1:0] entry_taken;
+  logic taken_at_issue;
+  logic issue_blocked;
+
   // Next pointers
   lth_icache_bq_ptr_t issue_target;
   logic issue_target_second;
@@ -151,12 +160,12 @@ module lth_icache_fetch_queue
   // access that the squash removes in this cycle is not issued, so the FTQ
   // request can go to f0 in the squash cycle.
   assign issue_pending = ((issue_q - head_q) < survivors) &&
-      !(issue_second_q && entry_kill_second[issue_index]);
+      !(issue_second_q && (entry_kill_second[issue_index] || entry_taken[issue_index]));
   assign issue_req = issue_pending ? block_req_q[issue_index] : ftq_icache_req_f0;
   assign issue_geometry = block_geometry(issue_req);
   assign issue_second = issue_pending && issue_second_q;
-  assign issue_second_needed = issue_pending ? block_second_q[issue_index]
-                                             : incoming_geometry.crosses;
+  assign issue_second_needed = issue_pending ?
+      (block_second_q[issue_index] && !entry_taken[issue_index]) : incoming_geometry.crosses;
   assign issue_slot = issue_pending ? issue_q : tail_survivors;
   assign incoming_issue = !issue_pending && lookup_queue_issue_f0;
 
@@ -179,7 +188,12 @@ module lth_icache_fetch_queue
     queue_lookup_access_f0.second = issue_second;
   end
 
-  assign queue_lookup_valid_f0 = issue_pending || (ftq_icache_req_valid_f0 && incoming_ready);
+  // A dropped second access with older blocks still waiting behind it costs
+  // the cycle, so the FTQ request never passes them
+  assign taken_at_issue = issue_second_q && entry_taken[issue_index];
+  assign issue_blocked = taken_at_issue && ((issue_q + 1'b1 - head_q) < survivors);
+  assign queue_lookup_valid_f0 = issue_pending ||
+      (ftq_icache_req_valid_f0 && incoming_ready && !issue_blocked);
 
   // Squash: the killed blocks are always the youngest ones
   always_comb begin
@@ -207,6 +221,18 @@ module lth_icache_fetch_queue
 
   assign tail_survivors = head_q + survivors;
 
+  // The micro-op cache decides a block a cycle after its first access, so
+  // only a second access that has not left the queue yet is dropped
+  always_comb begin
+    for (int i = 0; i < IC_BQ_DEPTH; i++) begin
+      lth_icache_bq_ptr_t relative;
+      relative = IC_BQ_PTR_W'(IC_BQ_IDX_W'(IC_BQ_IDX_W'(i) - head_index));
+      entry_taken[i] = uc_queue_take_valid && block_second_q[i] &&
+          (block_req_q[i].ptr == uc_queue_take_ptr) && (block_req_q[i].begin_offset == '0) &&
+          (relative >= (issue_q - head_q)) && (relative < survivors);
+    end
+  end
+
   // Issue pointer: rewind, advance, then clamp to what the squash left
   always_comb begin
     if (lookup_queue_rewind_valid) begin
@@ -217,6 +243,9 @@ module lth_icache_fetch_queue
       issue_target_second = 1'b1;
     end else if (lookup_queue_issue_f0) begin
       issue_target = issue_slot + 1'b1;
+      issue_target_second = 1'b0;
+    end else if (taken_at_issue) begin
+      issue_target = issue_q + 1'b1;
       issue_target_second = 1'b0;
     end else begin
       issue_target = issue_q;
@@ -264,7 +293,7 @@ module lth_icache_fetch_queue
       issue_q <= issue_d;
       issue_second_q <= issue_second_d;
       for (int i = 0; i < IC_BQ_DEPTH; i++) begin
-        if (entry_kill_second[i]) begin
+        if (entry_kill_second[i] || entry_taken[i]) begin
           block_second_q[i] <= 1'b0;
         end
         if (lookup_queue_done_valid && (lookup_queue_done_slot[IC_BQ_IDX_W-1:0] ==

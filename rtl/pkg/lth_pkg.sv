@@ -686,6 +686,7 @@ package lth_pkg;
   // read, and the other fields are then not to be used.
   typedef struct packed {
     logic [VA_W-1:0] start_va;
+    logic [BLOCK_OFFSET_W-1:0] end_offset;
     logic taken;
     logic [VA_W-1:0] next_va;
     logic addr_fault;

@@ -17,6 +17,8 @@ module lth_predecode
     /* verilator lint_off UNUSEDSIGNAL */
     input lth_squash_t recovery_predecode_squash,
     /* verilator lint_on UNUSEDSIGNAL */
+    // The squash needs no cut point: the micro-op cache owns its entry
+    input logic uc_predecode_cut_skip,
     input logic recovery_predecode_cut_fetched,
     input logic recovery_predecode_cut_valid,
     input lth_block_pred_t recovery_predecode_cut_pred,
@@ -216,6 +218,7 @@ module lth_predecode
       .rst_n                    (rst_n),
       .recovery_cut_squash_valid(squash_valid),
       .recovery_cut_squash_pos  (squash_pos),
+      .recovery_cut_skip        (uc_predecode_cut_skip),
       .recovery_cut_fetched     (recovery_predecode_cut_fetched),
       .recovery_cut_pred_valid  (cut_valid),
       .recovery_cut_pred        (recovery_predecode_cut_pred),

@@ -15,6 +15,7 @@ module lth_predecode_cut
     input logic rst_n,
     input logic recovery_cut_squash_valid,
     input lth_fetch_pos_t recovery_cut_squash_pos,
+    input logic recovery_cut_skip,
     input logic recovery_cut_fetched,
     input logic recovery_cut_pred_valid,
     input lth_block_pred_t recovery_cut_pred,
@@ -35,9 +36,10 @@ module lth_predecode_cut
   logic [CUT_DEPTH-1:0] cut_free;
   logic cut_record;
 
-  // A block that was never handed to the I-cache leaves no access behind
+  // A block the micro-op cache took, or one never handed to the I-cache,
+  // leaves no access behind
   assign cut_record = recovery_cut_squash_valid && (recovery_cut_squash_pos.offset != '0) &&
-      recovery_cut_fetched;
+      !recovery_cut_skip && recovery_cut_fetched;
 
   // Points that apply to the access. The earliest point is the latest cut,
   // and its prediction is the one the FTQ entry holds now.

@@ -38,6 +38,9 @@ module lth_recovery
     output logic recovery_icache_fencei_valid,
     output logic recovery_itlb_sfence_valid,
     output lth_sfence_t recovery_itlb_sfence,
+    output logic recovery_uq_hold_valid,
+    output logic recovery_uq_continue,
+    output lth_ftq_ptr_t recovery_uq_hold_ptr,
 
     // FTQ
     input lth_ftq_ptr_t ftq_recovery_head,
@@ -76,6 +79,7 @@ module lth_recovery
   lth_ctx_t ctx_q;
   logic squash_valid_q;
   lth_squash_t squash_q;
+  logic continue_q;
   logic cut_valid_q;
   lth_fetch_pos_t cut_pos_q;
   logic cut_pred_valid_q;
@@ -102,6 +106,8 @@ module lth_recovery
   logic fix_covered;
   logic uq_alive;
   logic fix_alive;
+  logic fix_beaten;
+  logic fix_before_uq;
   logic take_be;
   logic take_uq;
   logic take_fix;
@@ -165,15 +171,29 @@ module lth_recovery
   assign uq_alive = uq_recovery_restart_valid && !uq_covered;
   assign fix_alive = predecode_recovery_fix_valid_f4 && !fix_covered;
 
-  // Arbitration. A queue restart never predicts again, so an override in the
-  // same cycle still takes effect alongside it.
+  // Arbitration by position between the fetch-side sources. A queue restart
+  // never predicts again, so an override in the same cycle still takes effect
+  // alongside it.
   assign take_be = be_valid;
-  assign take_uq = !take_be && uq_alive;
-  assign take_fix = !take_be && !take_uq && fix_alive;
+  // A fix older than the restart point squashes the restart's block too
+  assign fix_before_uq = fix_alive && !pos_squashed(fix_pos, uq_recovery_restart_pos);
+  assign take_uq = !take_be && uq_alive && !fix_before_uq;
+  // An override older than the fix squashes the fix's block as well, so the
+  // older of the two points wins
+  assign fix_beaten = fag_recovery_override_valid && !pos_squashed(override_pos, fix_pos);
+  assign take_fix = !take_be && !take_uq && fix_alive && !fix_beaten;
   assign take_override = !take_be && !take_fix && fag_recovery_override_valid;
 
   assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : fag_recovery_override.pred;
   assign correction_pos = take_fix ? fix_pos : override_pos;
+
+  // The queue keeps an overridden entry out of its output lanes for this
+  // cycle. Lanes loaded now are at rename with the squash, and their end
+  // mark and next PC would still be the old prediction's. A fetch-side fix
+  // needs no hold, since its block reaches the queue after the fix or the
+  // FTQ already holds the fix.
+  assign recovery_uq_hold_valid = take_override;
+  assign recovery_uq_hold_ptr = override_pos.ptr;
 
   // Checkpoint read for the winner that restarts prediction from an entry
   assign recovery_ftq_restore_valid = take_be || take_fix;
@@ -211,6 +231,7 @@ module lth_recovery
   // Squash, cut and restart payloads
   always_ff @(posedge clk) begin
     if (take_be) begin
+      continue_q <= 1'b0;
       squash_q.pos <= be_point;
       squash_q.delivery_only <= 1'b0;
       cut_pos_q <= be_point;
@@ -229,6 +250,8 @@ module lth_recovery
         squash_q.pos <= correction_pos;
         squash_q.delivery_only <= 1'b0;
       end
+      continue_q <= take_uq || ((take_fix || take_override) &&
+          (correction_pred.end_offset > correction_pos.offset));
       if (take_fix || take_override) begin
         cut_pos_q <= correction_pos;
         cut_pred_q <= correction_pred;
@@ -243,6 +266,10 @@ module lth_recovery
   assign recovery_all_ctx = ctx_q;
   assign recovery_all_squash_valid = squash_valid_q;
   assign recovery_all_squash = squash_q;
+
+  // The squashed entry keeps bytes from the squash point on, as after a
+  // restart or an extending correction
+  assign recovery_uq_continue = continue_q;
   assign recovery_icache_fencei_valid = fencei_valid_q;
   assign recovery_itlb_sfence_valid = sfence_valid_q;
   assign recovery_itlb_sfence = sfence_q;

@@ -102,13 +102,65 @@ module lth_ifu
   logic [DECODE_WIDTH-1:0] decode_uq_valid_d1;
   lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1;
   logic uq_decode_ready_d1;
+  logic queue_decode_ready_d1;
+  logic order_decode_hold_d1;
 
-  // Micro-op cache path into the queue, idle until the micro-op cache lands
+  // Micro-op cache path into the queue
   logic [UC_WIDTH-1:0] uc_uq_valid_u2;
+  logic [UC_WIDTH-1:0] order_uq_valid_u2;
+  lth_ftq_ptr_t [DECODE_WIDTH-1:0] decode_order_ptr_d1;
+  logic [DECODE_WIDTH-1:0] decode_order_end_d1;
   lth_uq_entry_t [UC_WIDTH-1:0] uc_uq_entry_u2;
-  // verilator lint_off UNUSEDSIGNAL
   logic uq_uc_ready_u2;
+
+  // Micro-op cache lookups beside the I-cache, and its share of the fetch path
+  logic fetch_req_ready_f0;
+  logic ftq_uc_req_guess_u0;
+  logic uc_ftq_req_ready_u0;
+  logic uc_icache_decide_valid_u1;
+  lth_ftq_ptr_t uc_icache_decide_ptr_u1;
+  logic [BLOCK_OFFSET_W-1:0] uc_icache_decide_begin_u1;
+  logic uc_icache_take_valid_u1;
+  lth_ftq_ptr_t uc_icache_take_ptr_u1;
+  // The I-cache path still reads the first line of every block, so its own
+  // touch keeps the lines of a hit young
+  // verilator lint_off UNUSEDSIGNAL
+  logic [1:0] uc_icache_touch_valid;
+  logic [IC_SET_W-1:0] uc_icache_touch_set[2];
+  logic [IC_WAY_W-1:0] uc_icache_touch_way[2];
   // verilator lint_on UNUSEDSIGNAL
+  logic [1:0] icache_uc_purge_valid;
+  logic [1:0][IC_SET_W-1:0] icache_uc_purge_set;
+  logic [1:0][IC_WAYS-1:0] icache_uc_purge_ways;
+  logic filter_predecode_cut_skip;
+  logic filter_predecode_valid_f2;
+  lth_fetch_line_t filter_predecode_line_f2;
+  lth_fetch_line_t filter_uc_line_f2;
+  logic filter_icache_ready_f2;
+  logic uc_ftq_fix_valid;
+  lth_fetch_fix_t uc_ftq_fix;
+  logic uc_ftq_info_valid;
+  lth_block_info_t uc_ftq_info;
+  // Recovery takes the correction from the load cycle instead
+  // verilator lint_off UNUSEDSIGNAL
+  logic uc_recovery_fix_valid;
+  lth_fetch_fix_t uc_recovery_fix;
+  // verilator lint_on UNUSEDSIGNAL
+  logic uc_recovery_refetch_valid;
+  lth_fetch_pos_t uc_recovery_refetch_pos;
+  logic join_recovery_fix_valid;
+  lth_fetch_fix_t join_recovery_fix;
+  logic join_recovery_restart_valid;
+  lth_fetch_pos_t join_recovery_restart_pos;
+  logic join_ftq_info_valid;
+  lth_block_info_t join_ftq_info;
+
+  // Micro-op cache parity reports
+  logic uc_ras_tag_err_valid;
+  lth_err_report_t uc_ras_tag_err;
+  logic uc_ras_data_err_valid;
+  lth_err_report_t uc_ras_data_err;
+  logic uc_ras_inject_done;
 
   // Queue output stage and the FTQ address table
   logic [FTQ_IDX_W-1:0] uq_ftq_addr_idx_q[RENAME_WIDTH];
@@ -190,6 +242,9 @@ module lth_ifu
   logic recovery_fag_cut_valid;
   lth_fetch_pos_t recovery_fag_cut_pos;
   logic fag_recovery_override_valid;
+  logic recovery_uq_hold_valid;
+  logic recovery_uq_continue;
+  lth_ftq_ptr_t recovery_uq_hold_ptr;
   lth_fetch_fix_t fag_recovery_override;
 
   // Fetch address generation to the FTQ
@@ -215,10 +270,10 @@ module lth_ifu
       .be_ifu_commit_valid            (be_ifu_commit_valid),
       .be_ifu_commit_ftq_idx          (be_ifu_commit_ftq_idx),
       .ifu_be_commit_ready            (ifu_be_commit_ready),
-      .uq_recovery_restart_valid      (uq_recovery_restart_valid),
-      .uq_recovery_restart_pos        (uq_recovery_restart_pos),
-      .predecode_recovery_fix_valid_f4(predecode_recovery_fix_valid_f4),
-      .predecode_recovery_fix_f4      (predecode_recovery_fix_f4),
+      .uq_recovery_restart_valid      (join_recovery_restart_valid),
+      .uq_recovery_restart_pos        (join_recovery_restart_pos),
+      .predecode_recovery_fix_valid_f4(join_recovery_fix_valid),
+      .predecode_recovery_fix_f4      (join_recovery_fix),
       .fag_recovery_override_valid    (fag_recovery_override_valid),
       .fag_recovery_override          (fag_recovery_override),
       .recovery_all_ctx               (recovery_all_ctx),
@@ -227,6 +282,9 @@ module lth_ifu
       .recovery_icache_fencei_valid   (recovery_icache_fencei_valid),
       .recovery_itlb_sfence_valid     (recovery_itlb_sfence_valid),
       .recovery_itlb_sfence           (recovery_itlb_sfence),
+      .recovery_uq_hold_valid         (recovery_uq_hold_valid),
+      .recovery_uq_continue           (recovery_uq_continue),
+      .recovery_uq_hold_ptr           (recovery_uq_hold_ptr),
       .ftq_recovery_head              (ftq_recovery_head),
       .recovery_ftq_commit_valid      (recovery_ftq_commit_valid),
       .recovery_ftq_restore_valid     (recovery_ftq_restore_valid),
@@ -346,12 +404,12 @@ module lth_ifu
       .ftq_predecode_cut_fetched     (ftq_predecode_cut_fetched),
       .ftq_icache_req_valid_f0       (ftq_icache_req_valid_f0),
       .ftq_icache_req_f0             (ftq_icache_req_f0),
-      .icache_ftq_req_ready_f0       (icache_ftq_req_ready_f0),
+      .icache_ftq_req_ready_f0       (fetch_req_ready_f0),
       .ftq_icache_prefetch_valid     (ftq_icache_prefetch_valid),
       .ftq_icache_prefetch_va        (ftq_icache_prefetch_va),
       .icache_ftq_prefetch_ready     (icache_ftq_prefetch_ready),
-      .predecode_ftq_info_valid_f4   (predecode_ftq_info_valid_f4),
-      .predecode_ftq_info_f4         (predecode_ftq_info_f4),
+      .predecode_ftq_info_valid_f4   (join_ftq_info_valid),
+      .predecode_ftq_info_f4         (join_ftq_info),
       .uq_ftq_addr_idx_q             (uq_ftq_addr_idx_q),
       .ftq_uq_addr_q                 (ftq_uq_addr_q),
       .ftq_uq_fault_pc               (ftq_uq_fault_pc),
@@ -392,7 +450,7 @@ module lth_ifu
       .recovery_icache_squash_valid(recovery_all_squash_valid),
       .recovery_icache_squash      (recovery_all_squash),
       .recovery_icache_fencei_valid(recovery_icache_fencei_valid),
-      .ftq_icache_req_valid_f0     (ftq_icache_req_valid_f0),
+      .ftq_icache_req_valid_f0     (ftq_icache_req_valid_f0 && uc_ftq_req_ready_u0),
       .ftq_icache_req_f0           (ftq_icache_req_f0),
       .icache_ftq_req_ready_f0     (icache_ftq_req_ready_f0),
       .ftq_icache_prefetch_valid   (ftq_icache_prefetch_valid),
@@ -406,7 +464,7 @@ module lth_ifu
       .itlb_icache_pf_resp         (itlb_icache_pf_resp),
       .icache_predecode_valid_f2   (icache_predecode_valid_f2),
       .icache_predecode_line_f2    (icache_predecode_line_f2),
-      .predecode_icache_ready_f2   (predecode_icache_ready_f2),
+      .predecode_icache_ready_f2   (filter_icache_ready_f2),
       .icache_l2_req_valid         (ifu_l2_req_valid),
       .icache_l2_req               (ifu_l2_req),
       .l2_icache_req_ready         (l2_ifu_req_ready),
@@ -417,6 +475,11 @@ module lth_ifu
       .l2_icache_inv_line          (l2_ifu_inv_line),
       .icache_l2_inv_ready         (ifu_l2_inv_ready),
       .icache_l2_inv_ack           (ifu_l2_inv_ack),
+      .icache_uc_purge_valid       (icache_uc_purge_valid),
+      .icache_uc_purge_set         (icache_uc_purge_set),
+      .icache_uc_purge_ways        (icache_uc_purge_ways),
+      .uc_icache_take_valid_u1     (uc_icache_take_valid_u1),
+      .uc_icache_take_ptr_u1       (uc_icache_take_ptr_u1),
       .ras_icache_inject           (ras_all_inject),
       .icache_ras_poison_fill      (icache_ras_poison_fill)
   );
@@ -429,11 +492,12 @@ module lth_ifu
       .rst_n                          (rst_sync_n),
       .recovery_predecode_squash_valid(recovery_all_squash_valid),
       .recovery_predecode_squash      (recovery_all_squash),
+      .uc_predecode_cut_skip          (filter_predecode_cut_skip),
+      .icache_predecode_valid_f2      (filter_predecode_valid_f2),
+      .icache_predecode_line_f2       (filter_predecode_line_f2),
       .recovery_predecode_cut_fetched (ftq_predecode_cut_fetched),
       .recovery_predecode_cut_valid   (recovery_predecode_cut_valid),
       .recovery_predecode_cut_pred    (recovery_ftq_cut_pred),
-      .icache_predecode_valid_f2      (icache_predecode_valid_f2),
-      .icache_predecode_line_f2       (icache_predecode_line_f2),
       .predecode_icache_ready_f2      (predecode_icache_ready_f2),
       .predecode_recovery_fix_valid_f4(predecode_recovery_fix_valid_f4),
       .predecode_recovery_fix_f4      (predecode_recovery_fix_f4),
@@ -457,20 +521,150 @@ module lth_ifu
       .uq_decode_ready_d1          (uq_decode_ready_d1)
   );
 
-  // Micro-op cache path, idle until the micro-op cache lands
-  assign uc_uq_valid_u2 = '0;
-  assign uc_uq_entry_u2 = '0;
+  // Micro-op cache. Every FTQ entry goes to the I-cache and the micro-op
+  // cache together.
+  assign fetch_req_ready_f0 = icache_ftq_req_ready_f0 && uc_ftq_req_ready_u0;
+
+  // The decoder writes only when the queue takes it and the order stage does
+  // not hold a younger decoded block behind a held micro-op cache block
+  assign uq_decode_ready_d1 = queue_decode_ready_d1 && !order_decode_hold_d1;
+  // The micro-BTB does not report its misses yet, and a final prediction can
+  // equal p0's default, so no block is treated as a guess
+  assign ftq_uc_req_guess_u0 = 1'b0;
+
+  lth_uop_cache u_uop_cache (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .recovery_uc_ctx          (recovery_all_ctx),
+      .recovery_uc_squash_valid (recovery_all_squash_valid),
+      .recovery_uc_squash       (recovery_all_squash),
+      .recovery_uc_clear_valid  (recovery_icache_fencei_valid || recovery_itlb_sfence_valid),
+      .ftq_uc_req_valid_u0      (ftq_icache_req_valid_f0 && icache_ftq_req_ready_f0),
+      .ftq_uc_req_u0            (ftq_icache_req_f0),
+      .ftq_uc_req_guess_u0      (ftq_uc_req_guess_u0),
+      .uc_ftq_req_ready_u0      (uc_ftq_req_ready_u0),
+      .uc_icache_decide_valid_u1(uc_icache_decide_valid_u1),
+      .uc_icache_decide_ptr_u1  (uc_icache_decide_ptr_u1),
+      .uc_icache_decide_begin_u1(uc_icache_decide_begin_u1),
+      .uc_icache_take_valid_u1  (uc_icache_take_valid_u1),
+      .uc_icache_take_ptr_u1    (uc_icache_take_ptr_u1),
+      .uc_icache_touch_valid    (uc_icache_touch_valid),
+      .uc_icache_touch_set      (uc_icache_touch_set),
+      .uc_icache_touch_way      (uc_icache_touch_way),
+      .icache_uc_purge_valid    (icache_uc_purge_valid),
+      .icache_uc_purge_set      (icache_uc_purge_set),
+      .icache_uc_purge_ways     (icache_uc_purge_ways),
+      .icache_uc_line_valid_f2  (filter_predecode_valid_f2 && predecode_icache_ready_f2),
+      .icache_uc_line_f2        (filter_uc_line_f2),
+      .decode_uc_valid_d1       (decode_uq_valid_d1 & {DECODE_WIDTH{uq_decode_ready_d1}}),
+      .decode_uc_entry_d1       (decode_uq_entry_d1),
+      .uc_uq_valid_u2           (uc_uq_valid_u2),
+      .uc_uq_entry_u2           (uc_uq_entry_u2),
+      .uq_uc_ready_u2           (uq_uc_ready_u2),
+      .uc_ftq_fix_valid         (uc_ftq_fix_valid),
+      .uc_ftq_fix               (uc_ftq_fix),
+      .uc_ftq_info_valid        (uc_ftq_info_valid),
+      .uc_ftq_info              (uc_ftq_info),
+      .uc_recovery_fix_valid    (uc_recovery_fix_valid),
+      .uc_recovery_fix          (uc_recovery_fix),
+      .uc_recovery_refetch_valid(uc_recovery_refetch_valid),
+      .uc_recovery_refetch_pos  (uc_recovery_refetch_pos),
+      .uc_ras_tag_err_valid     (uc_ras_tag_err_valid),
+      .uc_ras_tag_err           (uc_ras_tag_err),
+      .uc_ras_data_err_valid    (uc_ras_data_err_valid),
+      .uc_ras_data_err          (uc_ras_data_err),
+      .ras_uc_inject            (ras_all_inject),
+      .uc_ras_inject_done       (uc_ras_inject_done)
+  );
+
+  lth_uop_cache_filter u_uop_cache_filter (
+      .clk                         (clk),
+      .rst_n                       (rst_sync_n),
+      .recovery_filter_squash_valid(recovery_all_squash_valid),
+      .recovery_filter_squash      (recovery_all_squash),
+      .uc_filter_decide_valid_u1   (uc_icache_decide_valid_u1),
+      .uc_filter_decide_ptr_u1     (uc_icache_decide_ptr_u1),
+      .uc_filter_decide_begin_u1   (uc_icache_decide_begin_u1),
+      .uc_filter_take_valid_u1     (uc_icache_take_valid_u1),
+      .icache_filter_valid_f2      (icache_predecode_valid_f2),
+      .icache_filter_line_f2       (icache_predecode_line_f2),
+      .filter_icache_ready_f2      (filter_icache_ready_f2),
+      .filter_predecode_cut_skip   (filter_predecode_cut_skip),
+      .filter_predecode_valid_f2   (filter_predecode_valid_f2),
+      .filter_predecode_line_f2    (filter_predecode_line_f2),
+      .predecode_filter_ready_f2   (predecode_icache_ready_f2),
+      .icache_filter_purge_valid   (icache_uc_purge_valid),
+      .icache_filter_purge_set     (icache_uc_purge_set),
+      .icache_filter_purge_ways    (icache_uc_purge_ways),
+      .filter_uc_line_f2           (filter_uc_line_f2)
+  );
+
+  always_comb begin
+    for (int k = 0; k < DECODE_WIDTH; k++) begin
+      decode_order_ptr_d1[k] = decode_uq_entry_d1[k].pos.ptr;
+      decode_order_end_d1[k] = decode_uq_entry_d1[k].end_of_block;
+    end
+  end
+
+  lth_uop_cache_order u_uop_cache_order (
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .recovery_order_squash_valid(recovery_all_squash_valid),
+      .recovery_order_squash      (recovery_all_squash),
+      .uc_order_refetch_valid     (uc_recovery_refetch_valid),
+      .uc_order_refetch_ptr       (uc_recovery_refetch_pos.ptr),
+      .decode_order_written_d1    (decode_uq_valid_d1 & {DECODE_WIDTH{uq_decode_ready_d1}}),
+      .decode_order_ptr_d1        (decode_order_ptr_d1),
+      .decode_order_end_d1        (decode_order_end_d1),
+      .uc_order_fix_valid         (1'b0),
+      .uc_order_valid_u2          (uc_uq_valid_u2),
+      .decode_order_ptr0_d1       (decode_uq_entry_d1[0].pos.ptr),
+      .order_decode_hold_d1       (order_decode_hold_d1),
+      .uc_order_ptr_u2            (uc_uq_entry_u2[0].pos.ptr),
+      .order_uq_valid_u2          (order_uq_valid_u2)
+  );
+
+  // The micro-op cache's correction goes to recovery in its load cycle,
+  // with the FTQ write. Its squash then lands while the block is written,
+  // before any of the block's micro-ops can sit in the rename lanes.
+  lth_uop_cache_join u_uop_cache_join (
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .recovery_join_squash_valid (recovery_all_squash_valid),
+      .recovery_join_squash       (recovery_all_squash),
+      .predecode_join_fix_valid   (predecode_recovery_fix_valid_f4),
+      .predecode_join_fix         (predecode_recovery_fix_f4),
+      .uc_join_fix_valid          (uc_ftq_fix_valid),
+      .uc_join_fix                (uc_ftq_fix),
+      .join_recovery_fix_valid    (join_recovery_fix_valid),
+      .join_recovery_fix          (join_recovery_fix),
+      .uq_join_restart_valid      (uq_recovery_restart_valid),
+      .uq_join_restart_pos        (uq_recovery_restart_pos),
+      .uc_join_refetch_valid      (uc_recovery_refetch_valid),
+      .uc_join_refetch_pos        (uc_recovery_refetch_pos),
+      .join_recovery_restart_valid(join_recovery_restart_valid),
+      .join_recovery_restart_pos  (join_recovery_restart_pos),
+      .predecode_join_info_valid  (predecode_ftq_info_valid_f4),
+      .predecode_join_info        (predecode_ftq_info_f4),
+      .uc_join_info_valid         (uc_ftq_info_valid),
+      .uc_join_info               (uc_ftq_info),
+      .join_ftq_info_valid        (join_ftq_info_valid),
+      .join_ftq_info              (join_ftq_info)
+  );
 
   lth_uop_queue u_uop_queue (
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
       .recovery_uq_ctx          (recovery_all_ctx),
       .recovery_uq_squash_valid (recovery_all_squash_valid),
+      .recovery_uq_hold_valid   (recovery_uq_hold_valid),
+      .recovery_uq_continue     (recovery_uq_continue),
+      .recovery_uq_hold_ptr     (recovery_uq_hold_ptr),
       .recovery_uq_squash       (recovery_all_squash),
-      .decode_uq_valid_d1       (decode_uq_valid_d1),
+      .decode_uq_valid_d1       (decode_uq_valid_d1 & {DECODE_WIDTH{!order_decode_hold_d1}}),
       .decode_uq_entry_d1       (decode_uq_entry_d1),
-      .uq_decode_ready_d1       (uq_decode_ready_d1),
-      .uc_uq_valid_u2           (uc_uq_valid_u2),
+      .uq_decode_ready_d1       (queue_decode_ready_d1),
+      .uc_uq_valid_u2           (order_uq_valid_u2),
       .uc_uq_entry_u2           (uc_uq_entry_u2),
       .uq_uc_ready_u2           (uq_uc_ready_u2),
       .uq_ftq_addr_idx_q        (uq_ftq_addr_idx_q),
@@ -493,8 +687,8 @@ module lth_ifu
 
   // Error reports and injection completions by array class. The I-cache,
   // FTQ and micro-op queue store parity but do not check it or report their
-  // injections yet, and the micro-op cache is not in the design, so their
-  // slots stay quiet and software cancels an injection armed for them.
+  // injections yet, so their slots stay quiet and software cancels an
+  // injection armed for them.
   always_comb begin
     all_ras_err_valid = '0;
     all_ras_err = '0;
@@ -505,6 +699,14 @@ module lth_ifu
     all_ras_err_valid[ARRAY_ITLB] = itlb_ras_err_valid;
     all_ras_err[ARRAY_ITLB] = itlb_ras_err;
     all_ras_inject_done[ARRAY_ITLB] = itlb_ras_inject_done;
+    all_ras_err_valid[ARRAY_UC_TAG] = uc_ras_tag_err_valid;
+    all_ras_err[ARRAY_UC_TAG] = uc_ras_tag_err;
+    all_ras_err_valid[ARRAY_UC_DATA] = uc_ras_data_err_valid;
+    all_ras_err[ARRAY_UC_DATA] = uc_ras_data_err;
+    all_ras_inject_done[ARRAY_UC_TAG] = uc_ras_inject_done &&
+        (ras_all_inject.array == ARRAY_UC_TAG);
+    all_ras_inject_done[ARRAY_UC_DATA] = uc_ras_inject_done &&
+        (ras_all_inject.array == ARRAY_UC_DATA);
     all_ras_err_valid[ARRAY_UBTB] = fag_ras_err_valid;
     all_ras_err[ARRAY_UBTB] = fag_ras_err;
     all_ras_inject_done[ARRAY_UBTB] = fag_ras_inject_done;

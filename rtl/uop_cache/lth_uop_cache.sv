@@ -175,6 +175,10 @@ module lth_uop_cache
   lth_uc_spill_key_t write_spill_key;
   lth_uc_slot_t [UC_SLOTS-1:0] write_row;
   logic write_fire;
+  logic write_purged;
+  logic data_read;
+  logic [UC_WRITE_WAIT_W-1:0] write_wait_q;
+  logic write_urgent;
   logic [UC_WAY_W-1:0] write_way;
   logic [UC_WAYS-1:0] write_set_valid;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -205,7 +209,7 @@ module lth_uop_cache
 
   // u0: tag read of the set
   assign set_u0 = uc_set_of(ftq_uc_req_u0.start_va);
-  assign uc_ftq_req_ready_u0 = live_q && (!u1_valid_q || u1_kill || u2_free);
+  assign uc_ftq_req_ready_u0 = live_q && !write_urgent && (!u1_valid_q || u1_kill || u2_free);
   assign accept_u0 = ftq_uc_req_valid_u0 && uc_ftq_req_ready_u0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -343,7 +347,10 @@ module lth_uop_cache
 
   // Only a squash point below the block end cuts the block
   assign u2_block_end = u2_guess_q ? u2_covered_q : u2_pred_q.end_offset;
-  assign u2_cut = u2_cut_valid && (u2_cut_offset < u2_block_end);
+  // Written as two compares side by side, so the squash does not wait for
+  // the earlier cut point to be chosen
+  assign u2_cut = (u2_cut_valid_q && (u2_cut_offset_q < u2_block_end)) ||
+      (u2_cut_now && (recovery_uc_squash.pos.offset < u2_block_end));
 
   assign data_error = row_parity_error != '0;
 
@@ -380,7 +387,8 @@ module lth_uop_cache
   // The FTQ entry takes the corrected prediction as the block enters the
   // output register, a cycle before recovery applies the same correction,
   // so the block's micro-ops never reach rename with the old one
-  assign uc_ftq_fix_valid = load_out && !u2_cut && fix_valid;
+  assign uc_ftq_fix_valid = u2_valid_q && out_free && !data_error && !refuse && fix_valid &&
+      !u2_kill && !u2_cut;
   assign uc_ftq_fix = fix;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -457,8 +465,48 @@ module lth_uop_cache
   );
 
   // The write waits for the data port and for sets being looked up
-  assign write_fire = write_valid && live_q && !take && !recovery_uc_clear_valid &&
-      !(accept_u0 && (set_u0 == write_set)) && !(u1_valid_q && (u1_set == write_set));
+  // It also gives way to a hit or a request that a squash removes in the same
+  // cycle, which keeps most of the squash logic off the write and injection
+  // paths
+  assign data_read = u1_valid_q && u1_hit && u2_free;
+  assign write_fire = write_valid && live_q && !recovery_uc_clear_valid && !write_purged &&
+      !data_read && !(ftq_uc_req_valid_u0 && !write_urgent && (set_u0 == write_set)) &&
+      !(u1_valid_q && (u1_set == write_set));
+
+  // A purge of either of the write's lines in its own cycle cancels it, and
+  // the build drops the slot in the same cycle
+  always_comb begin
+    logic [IC_SET_W-1:0] start_set;
+    start_set = {write_start_key.set_high, write_set};
+    write_purged = 1'b0;
+    for (int p = 0; p < UC_PURGES; p++) begin
+      if (icache_uc_purge_valid[p] &&
+          (((icache_uc_purge_set[p] == start_set) &&
+            icache_uc_purge_ways[p][write_start_key.way]) ||
+           (write_spill_key.valid && (icache_uc_purge_set[p] == start_set + 1'b1) &&
+            icache_uc_purge_ways[p][write_spill_key.way]))) begin
+        write_purged = 1'b1;
+      end
+    end
+  end
+
+  // A loop whose blocks share a set can look up every cycle, so after
+  // UC_WRITE_WAIT cycles without a squash we hold new lookups off until the
+  // write is done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_wait_q <= '0;
+    end else if (!write_valid || write_fire || recovery_uc_squash_valid) begin
+      write_wait_q <= '0;
+    end else if (!write_urgent) begin
+      write_wait_q <= write_wait_q + 1'b1;
+    end
+  end
+
+  // The first lookup after a squash is never held, to keep the redirect
+  // latency
+  assign write_urgent = (write_wait_q == UC_WRITE_WAIT_W'(UC_WRITE_WAIT)) &&
+      !recovery_uc_squash_valid;
   assign write_set_valid = valid_q[write_set];
 
   always_comb begin
@@ -599,7 +647,7 @@ module lth_uop_cache
       .PARITY_GRAIN(UC_SLOT_W)
   ) u_data (
       .clk               (clk),
-      .req               (take || write_fire),
+      .req               (data_read || write_fire),
       .we                (write_fire),
       .addr              (write_fire ? {write_set, write_way} : {u1_set, hit_way}),
       .wdata             (write_row),

@@ -16,6 +16,14 @@ module lth_uop_cache_checker
     input logic load_out,
     input logic data_error,
     input logic write_fire,
+    input logic write_valid,
+    input logic accept_u0,
+    input logic [UC_SET_W-1:0] write_set,
+    input lth_uc_start_key_t write_start_key,
+    input lth_uc_spill_key_t write_spill_key,
+    input logic [UC_PURGES-1:0] icache_uc_purge_valid,
+    input logic [UC_PURGES-1:0][IC_SET_W-1:0] icache_uc_purge_set,
+    input logic [UC_PURGES-1:0][IC_WAYS-1:0] icache_uc_purge_ways,
     input logic [UC_WIDTH-1:0] uc_uq_valid_u2,
     input lth_uq_entry_t [UC_WIDTH-1:0] uc_uq_entry_u2,
     input logic uq_uc_ready_u2,
@@ -29,6 +37,8 @@ module lth_uop_cache_checker
   logic reset_applied_q;
   logic [UC_WIDTH-1:0] lanes_ordered;
   logic any_line_valid;
+  logic write_line_purged;
+  int unsigned write_waited_q;
 
   // Asynchronous reset is sampled on purpose here, to check the quiet outputs
   /* verilator lint_off SYNCASYNCNET */
@@ -53,6 +63,33 @@ module lth_uop_cache_checker
     end
   end
 
+  // Purges that name a line of the build being written
+  always_comb begin
+    logic [IC_SET_W-1:0] start_set;
+    logic [IC_SET_W-1:0] spill_set;
+    start_set = {write_start_key.set_high, write_set};
+    spill_set = start_set + 1'b1;
+    write_line_purged = 1'b0;
+    for (int p = 0; p < UC_PURGES; p++) begin
+      if (icache_uc_purge_valid[p] && (((icache_uc_purge_set[p] == start_set) &&
+           icache_uc_purge_ways[p][write_start_key.way]) || (write_spill_key.valid &&
+           (icache_uc_purge_set[p] == spill_set) && icache_uc_purge_ways[p][write_spill_key.way]))) begin
+        write_line_purged = 1'b1;
+      end
+    end
+  end
+
+  // Cycles the oldest completed build has waited for its write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_waited_q <= 0;
+    end else if (!write_valid || write_fire || recovery_uc_squash_valid) begin
+      write_waited_q <= 0;
+    end else begin
+      write_waited_q <= write_waited_q + 1;
+    end
+  end
+
   // Lookups
   a_one_way_hits :
   assert property (@(posedge clk) disable iff (!rst_n) !u1_valid_q || $onehot0(way_match));
@@ -68,6 +105,13 @@ module lth_uop_cache_checker
 
   a_write_not_with_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(write_fire && take));
+
+  a_purge_cancels_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_fire && write_line_purged));
+
+  a_write_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(write_valid && (write_waited_q >= UC_WRITE_WAIT) && !recovery_uc_squash_valid && accept_u0));
 
   // Output lanes
   a_lanes_packed :
@@ -119,6 +163,14 @@ bind lth_uop_cache lth_uop_cache_checker u_lth_uop_cache_checker (
     .load_out                 (load_out),
     .data_error               (data_error),
     .write_fire               (write_fire),
+    .write_valid              (write_valid),
+    .accept_u0                (accept_u0),
+    .write_set                (write_set),
+    .write_start_key          (write_start_key),
+    .write_spill_key          (write_spill_key),
+    .icache_uc_purge_valid    (icache_uc_purge_valid),
+    .icache_uc_purge_set      (icache_uc_purge_set),
+    .icache_uc_purge_ways     (icache_uc_purge_ways),
     .uc_uq_valid_u2           (uc_uq_valid_u2),
     .uc_uq_entry_u2           (uc_uq_entry_u2),
     .uq_uc_ready_u2           (uq_uc_ready_u2),

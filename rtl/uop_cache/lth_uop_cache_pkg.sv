@@ -21,6 +21,10 @@ package lth_uop_cache_pkg;
   localparam int unsigned UC_BUILDS = 4;
   localparam int unsigned UC_BUILD_W = $clog2(UC_BUILDS);
 
+  // Cycles a completed build waits for lookups before they are held off
+  localparam int unsigned UC_WRITE_WAIT = 4;
+  localparam int unsigned UC_WRITE_WAIT_W = $clog2(UC_WRITE_WAIT + 1);
+
   // Start-address bits kept in the tag
   localparam int unsigned UC_VA_HIGH_W = VA_W - PAGE_OFFSET_W;
   localparam int unsigned UC_VA_LOW_W = LINE_OFFSET_W - 1;

@@ -21,6 +21,9 @@ module lth_uop_queue
     /* verilator lint_off UNUSEDSIGNAL */
     input lth_squash_t recovery_uq_squash,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic recovery_uq_hold_valid,
+    input logic recovery_uq_continue,
+    input lth_ftq_ptr_t recovery_uq_hold_ptr,
 
     input  logic          [DECODE_WIDTH-1:0] decode_uq_valid_d1,
     input  lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1,
@@ -71,6 +74,12 @@ module lth_uop_queue
   logic [WORD_W-1:0] bypass_word_q[BANKS];
 
   lth_fetch_pos_t restart_pos_q;
+  logic mark_valid_q;
+  logic mark_continue_q;
+  lth_fetch_pos_t mark_pos_q;
+  logic mark_valid;
+  logic mark_continue;
+  lth_fetch_pos_t mark_pos;
 
   // Output lanes
   lth_uop_t out_uop_q[RENAME_WIDTH];
@@ -107,11 +116,13 @@ module lth_uop_queue
   logic [PTR_W-1:0] count_next;
   lth_ftq_ptr_t last_written_ptr;
   logic last_written_end;
-  // Only the bound checker reads this until the micro-op cache path lands,
-  // then it picks the writing path
+  logic [BLOCK_OFFSET_W:0] last_written_next;
+  // Only the bound checker reads this
   /* verilator lint_off UNUSEDSIGNAL */
   logic write_in_order;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic uc_in_order;
+  logic uc_first;
 
   // Banks
   logic [BANKS-1:0] bank_write;
@@ -240,9 +251,12 @@ module lth_uop_queue
   // written, and then nothing stored is squashed, so writes always start at
   // the tail.
 
-  // Decode always holds the oldest block until the micro-op cache path lands
-  assign uq_decode_ready_d1 = ready_q;
-  assign uq_uc_ready_u2 = 1'b0;
+  // The micro-op cache block goes first when it is the next one in FTQ order
+  // and this cycle's squash leaves it something to write
+  assign uc_first = uc_uq_valid_u2[0] && uc_in_order &&
+      !(recovery_uq_squash_valid && pos_squashed(uc_uq_entry_u2[0].pos, recovery_uq_squash.pos));
+  assign uq_uc_ready_u2 = ready_q && uc_first;
+  assign uq_decode_ready_d1 = ready_q && !uc_first;
 
   assign decode_accept = uq_decode_ready_d1 && decode_uq_valid_d1[0];
   assign uc_accept = uq_uc_ready_u2 && uc_uq_valid_u2[0];
@@ -263,6 +277,42 @@ module lth_uop_queue
           )) begin
         write_valid[lane] = 1'b0;
       end
+      // A path that delivered before the squash still marks the entry's
+      // old end. A lane below a continuation point drops the mark, and the
+      // lane that ends at a cut point takes it.
+      if (mark_valid && (write_entry[lane].pos.ptr == mark_pos.ptr)) begin
+        if (mark_continue) begin
+          if (write_entry[lane].pos.offset < mark_pos.offset) begin
+            write_entry[lane].end_of_block = 1'b0;
+          end
+        end else if ((write_entry[lane].pos.offset +
+                       (write_entry[lane].rvc ? BLOCK_OFFSET_W'(2) : BLOCK_OFFSET_W'(4))) ==
+                      mark_pos.offset) begin
+          write_entry[lane].end_of_block = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Point of the last squash, kept until a younger block is written
+  assign mark_valid = recovery_uq_squash_valid || mark_valid_q;
+  assign mark_continue = recovery_uq_squash_valid ? recovery_uq_continue : mark_continue_q;
+  assign mark_pos = recovery_uq_squash_valid ? recovery_uq_squash.pos : mark_pos_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_valid_q <= 1'b0;
+    end else if (recovery_uq_squash_valid) begin
+      mark_valid_q <= 1'b1;
+    end else if ((write_count != '0) && ftq_younger(last_written_ptr, mark_pos_q.ptr)) begin
+      mark_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (recovery_uq_squash_valid) begin
+      mark_pos_q <= recovery_uq_squash.pos;
+      mark_continue_q <= recovery_uq_continue;
     end
   end
 
@@ -271,25 +321,33 @@ module lth_uop_queue
     write_count = '0;
     last_written_ptr = write_entry[0].pos.ptr;
     last_written_end = write_entry[0].end_of_block;
+    last_written_next = '0;
     for (int lane = 0; lane < UQ_WRITE_WIDTH; lane++) begin
       if (write_valid[lane]) begin
         write_count = LANE_COUNT_W'(lane + 1);
         last_written_ptr = write_entry[lane].pos.ptr;
         last_written_end = write_entry[lane].end_of_block;
+        last_written_next = {1'b0, write_entry[lane].pos.offset} +
+            (write_entry[lane].rvc ? (BLOCK_OFFSET_W + 1)'(2) : (BLOCK_OFFSET_W + 1)'(4));
       end
     end
   end
 
   lth_uop_queue_order u_order (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .squash_valid(recovery_uq_squash_valid),
-      .squash_ptr  (recovery_uq_squash.pos.ptr),
-      .write_valid (write_count != '0),
-      .first_ptr   (write_entry[0].pos.ptr),
-      .last_ptr    (last_written_ptr),
-      .last_end    (last_written_end),
-      .in_order    (write_in_order)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .squash_valid  (recovery_uq_squash_valid),
+      .squash_ptr    (recovery_uq_squash.pos.ptr),
+      .squash_continue(recovery_uq_continue),
+      .squash_offset (recovery_uq_squash.pos.offset),
+      .write_valid   (write_count != '0),
+      .first_ptr     (write_entry[0].pos.ptr),
+      .last_ptr      (last_written_ptr),
+      .last_end      (last_written_end),
+      .last_next_offset(last_written_next),
+      .in_order      (write_in_order),
+      .probe_ptr     (uc_uq_entry_u2[0].pos.ptr),
+      .probe_in_order(uc_in_order)
   );
 
   assign stored_end = recovery_uq_squash_valid ? (head_q + survivor_count) : tail_q;
@@ -424,6 +482,8 @@ module lth_uop_queue
     assign stream_parity_error[i] = window_parity_error[bank];
     assign stream_valid[i] = window_valid[bank] && !(recovery_uq_squash_valid && pos_squashed(
         stream_entry[i].pos, recovery_uq_squash.pos
+    )) && !(recovery_uq_hold_valid && pos_squashed(
+        stream_entry[i].pos, '{ptr: recovery_uq_hold_ptr, offset: '0}
     ));
     assign uq_ftq_addr_idx_q[i] = stream_entry[i].pos.ptr.idx;
 

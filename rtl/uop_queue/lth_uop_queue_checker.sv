@@ -17,6 +17,7 @@ module lth_uop_queue_checker
     input lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1,
     input logic uq_decode_ready_d1,
     input logic [UC_WIDTH-1:0] uc_uq_valid_u2,
+    input lth_uq_entry_t [UC_WIDTH-1:0] uc_uq_entry_u2,
     input logic uq_uc_ready_u2,
     input logic [RENAME_WIDTH-1:0] uq_rename_valid,
     input logic rename_uq_ready,
@@ -46,6 +47,16 @@ module lth_uop_queue_checker
   logic out_of_order;
   logic group_out_of_order;
   logic stale_end;
+  lth_fetch_pos_t last_written_pos;
+
+  // Position of the last micro-op written this cycle, by either path
+  always_comb begin
+    if (uq_uc_ready_u2) begin
+      last_written_pos = uc_uq_entry_u2[3'(write_count-1'b1)].pos;
+    end else begin
+      last_written_pos = decode_uq_entry_d1[2'(write_count-1'b1)].pos;
+    end
+  end
 
   // Strictly later position in FTQ order
   function automatic logic pos_after(lth_fetch_pos_t a, lth_fetch_pos_t b);
@@ -65,7 +76,8 @@ module lth_uop_queue_checker
     end
     if (uq_uc_ready_u2) begin
       for (int lane = 0; lane < UC_WIDTH; lane++) begin
-        written = written + COUNT_W'(uc_uq_valid_u2[lane]);
+        written = written + COUNT_W'(uc_uq_valid_u2[lane] && !(recovery_uq_squash_valid &&
+            pos_squashed(uc_uq_entry_u2[lane].pos, recovery_uq_squash_pos)));
       end
     end
   end
@@ -199,7 +211,7 @@ module lth_uop_queue_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     !recovery_uq_squash_valid || (write_count == '0) ||
     !pos_squashed(
-      decode_uq_entry_d1[write_count-1'b1].pos, recovery_uq_squash_pos
+      last_written_pos, recovery_uq_squash_pos
   ));
 
   a_write_in_ftq_order :
@@ -241,6 +253,7 @@ bind lth_uop_queue lth_uop_queue_checker #(
     .decode_uq_entry_d1       (decode_uq_entry_d1),
     .uq_decode_ready_d1       (uq_decode_ready_d1),
     .uc_uq_valid_u2           (uc_uq_valid_u2),
+    .uc_uq_entry_u2           (uc_uq_entry_u2),
     .uq_uc_ready_u2           (uq_uc_ready_u2),
     .uq_rename_valid          (uq_rename_valid),
     .rename_uq_ready          (rename_uq_ready),

@@ -27,6 +27,7 @@ module lth_uop_queue_lane
   logic [UPPER_W-1:0] next_upper;
   logic [XLEN-1:0] next_block;
   logic taken;
+  logic block_end;
 
   assign size = entry.rvc ? (BLOCK_OFFSET_W + 1)'(2) : (BLOCK_OFFSET_W + 1)'(4);
   assign next_offset = {1'b0, entry.pos.offset} + size;
@@ -40,7 +41,12 @@ module lth_uop_queue_lane
   assign next_upper = pc_block[XLEN-1:VA_W] + UPPER_W'(pc_sum[VA_W] ^ next_sum[VA_W]);
   assign next_block = {next_upper, next_sum[VA_W-1:0]};
 
-  assign taken = entry.end_of_block && addr.taken;
+  // The block end is taken from the FTQ, because an override can move it
+  // after the micro-op cache has marked its own last lane. A faulting block
+  // keeps the mark from the delivery path.
+  assign block_end = (addr.addr_fault || (entry.exc != EXC_NONE)) ? entry.end_of_block :
+      (next_offset >= {1'b0, addr.end_offset});
+  assign taken = block_end && addr.taken;
 
   always_comb begin
     uop.pc = addr.addr_fault ? fault_pc : pc_block;
@@ -48,7 +54,7 @@ module lth_uop_queue_lane
     uop.offset = entry.pos.offset;
     uop.rvc = entry.rvc;
     uop.raw = entry.raw;
-    uop.end_of_block = entry.end_of_block;
+    uop.end_of_block = block_end;
     uop.pred_taken = taken;
     if (taken) begin
       uop.pred_next_pc = va_extend(addr.next_va, mode);

@@ -4,8 +4,9 @@
 // inside a block can also end it early (the FTQ truncates the entry and goes
 // on with the next one), so we keep one "cut" bit per FTQ entry: the next
 // block may then start without an end-of-block micro-op from the cut one. A
-// refetch from the squash offset is accepted as well, because it stays in
-// the expected block.
+// squash after which the entry continues (a restart, or a correction that
+// moves the end past the point) sets no cut bit, and the refetch from the
+// squash offset must come before the next block.
 module lth_uop_queue_order
   import lth_pkg::*;
 (
@@ -13,18 +14,27 @@ module lth_uop_queue_order
     input logic rst_n,
     input logic squash_valid,
     input lth_ftq_ptr_t squash_ptr,
+    input logic squash_continue,
+    input logic [BLOCK_OFFSET_W-1:0] squash_offset,
     input logic write_valid,
     input lth_ftq_ptr_t first_ptr,
     input lth_ftq_ptr_t last_ptr,
     input logic last_end,
-    output logic in_order
+    input logic [BLOCK_OFFSET_W:0] last_next_offset,
+    output logic in_order,
+    input lth_ftq_ptr_t probe_ptr,
+    output logic probe_in_order
 );
 
   lth_ftq_ptr_t expect_ptr_q;
   logic [FTQ_DEPTH-1:0] cut_q;
+  logic [BLOCK_OFFSET_W:0] expect_offset_q;
+  logic squash_done;
+  logic [BLOCK_OFFSET_W:0] squash_offset_next;
   lth_ftq_ptr_t expect_base;
   logic [FTQ_DEPTH-1:0] cut_base;
   lth_ftq_ptr_t first_distance;
+  lth_ftq_ptr_t probe_distance;
   lth_ftq_ptr_t expect_next;
   logic [FTQ_IDX_W-1:0] passed_distance;
   logic [FTQ_IDX_W-1:0] squash_distance;
@@ -35,7 +45,10 @@ module lth_uop_queue_order
   // State after this cycle's squash, which the same cycle's write follows
   assign squash_distance = squash_ptr.idx - expect_ptr_q.idx;
 
+  // Every entry is written once below, the default only keeps Yosys from
+  // seeing a loop through the indexed writes
   always_comb begin
+    cut_younger = '0;
     for (int step = 0; step < FTQ_DEPTH; step++) begin
       logic [FTQ_IDX_W-1:0] idx;
       idx = expect_ptr_q.idx + FTQ_IDX_W'(step);
@@ -54,12 +67,44 @@ module lth_uop_queue_order
     expect_base = expect_ptr_q;
     cut_base = cut_q;
     if (squash_valid) begin
-      if (!ftq_younger(squash_ptr, expect_ptr_q) && !squash_lapped) begin
+      if (squash_lapped) begin
+        // The cut expected block is finished and its index now names the
+        // squashed block, so we step past it before the bit is reused
+        expect_base = expect_ptr_q + 1'b1;
+        cut_base = (cut_q & ~(FTQ_DEPTH'(1) << squash_ptr.idx)) |
+            (squash_done ? (FTQ_DEPTH'(1) << squash_ptr.idx) : '0);
+      end else if (!ftq_younger(squash_ptr, expect_ptr_q)) begin
         expect_base = squash_ptr;
-        cut_base = FTQ_DEPTH'(1) << squash_ptr.idx;
+        cut_base = squash_done ? (FTQ_DEPTH'(1) << squash_ptr.idx) : '0;
       end else begin
-        cut_base = (cut_q & ~cut_younger) | (FTQ_DEPTH'(1) << squash_ptr.idx);
+        cut_base = (cut_q & ~cut_younger & ~(FTQ_DEPTH'(1) << squash_ptr.idx)) |
+            (squash_done ? (FTQ_DEPTH'(1) << squash_ptr.idx) : '0);
       end
+    end
+  end
+
+  // A cut entry may be skipped only once every lane below the cut point has
+  // been written. Lanes still on their way carry the new end instead.
+  always_comb begin
+    squash_done = !squash_continue;
+    if (ftq_younger(squash_ptr, expect_ptr_q) || squash_lapped) begin
+      squash_done = squash_done && (squash_offset == '0);
+    end else if (squash_ptr == expect_ptr_q) begin
+      squash_done = squash_done && (expect_offset_q >= {1'b0, squash_offset});
+    end
+  end
+
+  // Written part of the expected block after a squash. A squash in an
+  // older block finds it written up to the squash point.
+  always_comb begin
+    squash_offset_next = expect_offset_q;
+    if (squash_valid && squash_lapped) begin
+      squash_offset_next = '0;
+    end else if (squash_valid && (expect_base == squash_ptr) && (expect_base != expect_ptr_q)) begin
+      squash_offset_next = {1'b0, squash_offset};
+    end else if (squash_valid && (squash_ptr == expect_ptr_q) &&
+                 ({1'b0, squash_offset} < expect_offset_q)) begin
+      squash_offset_next = {1'b0, squash_offset};
     end
   end
 
@@ -79,8 +124,23 @@ module lth_uop_queue_order
     end
   end
 
+  // The same check for a group that could be written instead
+  assign probe_distance = probe_ptr - expect_base;
+
+  always_comb begin
+    probe_in_order = (probe_distance.wrap == 1'b0);
+    for (int step = 0; step < FTQ_DEPTH; step++) begin
+      logic [FTQ_IDX_W-1:0] idx;
+      idx = expect_base.idx + FTQ_IDX_W'(step);
+      if ((FTQ_IDX_W'(step) < probe_distance.idx) && !cut_base[idx]) begin
+        probe_in_order = 1'b0;
+      end
+    end
+  end
+
   // Entries left behind by a write
   always_comb begin
+    cut_passed = '0;
     for (int step = 0; step < FTQ_DEPTH; step++) begin
       logic [FTQ_IDX_W-1:0] idx;
       idx = expect_base.idx + FTQ_IDX_W'(step);
@@ -91,12 +151,15 @@ module lth_uop_queue_order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expect_ptr_q <= '0;
+      expect_offset_q <= '0;
       cut_q <= '0;
     end else if (write_valid) begin
       expect_ptr_q <= expect_next;
+      expect_offset_q <= last_end ? '0 : last_next_offset;
       cut_q <= cut_base & ~cut_passed;
     end else if (squash_valid) begin
       expect_ptr_q <= expect_base;
+      expect_offset_q <= squash_offset_next;
       cut_q <= cut_base;
     end
   end

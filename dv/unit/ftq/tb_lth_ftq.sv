@@ -495,6 +495,7 @@ module tb_lth_ftq;
       if (model.held(seq)) begin
         lth_ftq_addr_t exp_addr;
         exp_addr.start_va = model.ent[seq].start_va;
+        exp_addr.end_offset = model.ent[seq].pred.end_offset;
         exp_addr.taken = model.ent[seq].pred.taken;
         exp_addr.next_va = model.ent[seq].pred.next_va;
         exp_addr.addr_fault = model.ent[seq].exc != EXC_NONE;
@@ -503,6 +504,7 @@ module tb_lth_ftq;
         // itself is checked against the model separately
         if (recovery_ftq_cut_valid && recovery_ftq_cut_pred_valid &&
             (recovery_ftq_cut_pos.ptr.idx == uq_ftq_addr_idx_q[k])) begin
+          exp_addr.end_offset = recovery_ftq_cut_pred.end_offset;
           exp_addr.taken   = recovery_ftq_cut_pred.taken;
           exp_addr.next_va = recovery_ftq_cut_pred.next_va;
         end

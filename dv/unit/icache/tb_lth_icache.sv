@@ -127,6 +127,8 @@ module tb_lth_icache;
       .l2_icache_inv_line          (inv_line),
       .icache_l2_inv_ready         (inv_ready),
       .icache_l2_inv_ack           (inv_ack),
+      .uc_icache_take_valid_u1     (1'b0),
+      .uc_icache_take_ptr_u1       ('0),
       .ras_icache_inject           (inject),
       .icache_ras_poison_fill      (poison_fill)
   );

@@ -45,6 +45,7 @@ module tb_lth_uop_queue;
 
   lth_ctx_t ctx;
   logic squash_valid;
+  bit squash_refetch;
   lth_squash_t squash;
   logic [DECODE_WIDTH-1:0] decode_valid;
   lth_uq_entry_t [DECODE_WIDTH-1:0] decode_entry;
@@ -80,6 +81,9 @@ module tb_lth_uop_queue;
       .recovery_uq_ctx          (ctx),
       .recovery_uq_squash_valid (squash_valid),
       .recovery_uq_squash       (squash),
+      .recovery_uq_hold_valid   (1'b0),
+      .recovery_uq_continue     (squash_refetch),
+      .recovery_uq_hold_ptr     ('0),
       .decode_uq_valid_d1       (decode_valid),
       .decode_uq_entry_d1       (decode_entry),
       .uq_decode_ready_d1       (decode_ready),
@@ -158,6 +162,7 @@ module tb_lth_uop_queue;
     ftq_table[gen_ptr.idx].next_va = random_va();
     ftq_table[gen_ptr.idx].addr_fault = fault_block;
     ftq_table[gen_ptr.idx].error = 1'b0;
+    ftq_table[gen_ptr.idx].end_offset = '1;
     gen_offset = '0;
     gen_left = fault_block ? 1 : (($urandom_range(3) == 0) ? 8 : $urandom_range(8, 1));
     gen_in_block = 1;
@@ -201,6 +206,7 @@ module tb_lth_uop_queue;
       gen_offset = gen_offset + (e.rvc ? BLOCK_OFFSET_W'(2) : BLOCK_OFFSET_W'(4));
       if (gen_left == 0 || e.exc != EXC_NONE || gen_offset > BLOCK_OFFSET_W'(30)) begin
         e.end_of_block = 1'b1;
+        ftq_table[gen_ptr.idx].end_offset = gen_offset;
         gen_in_block   = 0;
         if (gen_count == BLOCK_MAX_INSTS) cov[COV_EIGHT_IN_BLOCK]++;
         gen_ptr = gen_ptr + 1'b1;
@@ -237,8 +243,13 @@ module tb_lth_uop_queue;
     u.offset = e.pos.offset;
     u.rvc = e.rvc;
     u.raw = e.raw;
-    u.end_of_block = e.end_of_block;
-    u.pred_taken = e.end_of_block && a.taken;
+    // The end comes from the FTQ entry, except on a faulting micro-op
+    if (a.addr_fault || e.exc != EXC_NONE) begin
+      u.end_of_block = e.end_of_block;
+    end else begin
+      u.end_of_block = (7'(e.pos.offset) + (e.rvc ? 7'd2 : 7'd4)) >= 7'(a.end_offset);
+    end
+    u.pred_taken = u.end_of_block && a.taken;
     u.pred_next_pc = u.pred_taken ? va_extend(a.next_va, mode) : (u.pc + (e.rvc ? 2 : 4));
     u.dec = e.dec;
     u.exc = e.exc;
@@ -258,11 +269,11 @@ module tb_lth_uop_queue;
   // ---------------------------------------------------------------------------
 
   int lanes_offered;
-  bit squash_refetch;
   bit reset_done_this_cycle;
 
   task automatic drive_idle();
     squash_valid = 0;
+    squash_refetch = 0;
     squash = '0;
     decode_valid = '0;
     decode_entry = '0;
@@ -280,6 +291,8 @@ module tb_lth_uop_queue;
     lth_fetch_pos_t point;
     lth_uq_entry_t picked;
     bit everything;
+    bit mid_instruction;
+    mid_instruction = 0;
     total = ref_queue.size() + source.size();
     everything = ($urandom_range(4) == 0);
     if (total == 0) begin
@@ -298,13 +311,44 @@ module tb_lth_uop_queue;
               3
           ) == 0 && point.offset < BLOCK_OFFSET_W'(30)) begin
         point.offset = point.offset + BLOCK_OFFSET_W'(2);
+        mid_instruction = !picked.rvc;
       end
     end
     squash_valid = 1;
     squash.pos = point;
     squash.delivery_only = ($urandom_range(3) == 0);
     squash_refetch = (total != 0) && ($urandom_range(1) == 1) &&
-        (point.offset <= BLOCK_OFFSET_W'(30));
+        (point.offset <= BLOCK_OFFSET_W'(30)) && !ftq_table[point.ptr.idx].addr_fault;
+
+    // The output lanes were formed before the squash, so an entry with a
+    // surviving lane there is only ever continued, never cut
+    for (int k = 0; k < RENAME_WIDTH && k < ref_queue.size(); k++) begin
+      if (ref_queue[k].entry.pos.ptr == point.ptr && !pos_squashed(ref_queue[k].entry.pos, point) &&
+          !ftq_table[point.ptr.idx].addr_fault && point.offset <= BLOCK_OFFSET_W'(30)) begin
+        squash_refetch = 1;
+      end
+    end
+    // A block continues only from an instruction boundary
+    if (squash_refetch && mid_instruction) point.offset = point.offset - BLOCK_OFFSET_W'(2);
+    squash.pos = point;
+
+    // A cut ends the entry at the point and the FTQ shows its new prediction
+    // in the squash cycle. The last lane below the point that is still to be
+    // written carries the end mark. An entry that continues has its end
+    // past the point, still to be found.
+    if (squash_refetch) begin
+      ftq_table[point.ptr.idx].end_offset = '1;
+    end else if (!ftq_table[point.ptr.idx].addr_fault) begin
+      ftq_table[point.ptr.idx].end_offset = point.offset;
+      ftq_table[point.ptr.idx].taken = ($urandom_range(1) == 1);
+      ftq_table[point.ptr.idx].next_va = random_va();
+      for (int k = source.size() - 1; k >= 0; k--) begin
+        if (source[k].pos.ptr == point.ptr && !pos_squashed(source[k].pos, point)) begin
+          if (source[k].exc == EXC_NONE) source[k].end_of_block = 1'b1;
+          break;
+        end
+      end
+    end
 
     // The context changes only at a redirect older than every micro-op
     if (total == 0 || pos_squashed(oldest_pos(), point)) begin
@@ -385,7 +429,11 @@ module tb_lth_uop_queue;
         lth_uop_t u;
         u = expected_uop(ref_queue[k].entry);
         if (rename_uop[k] !== u) begin
-          fail($sformatf("lane %0d micro-op\n  got      %p\n  expected %p", k, rename_uop[k], u));
+          fail($sformatf("lane %0d micro-op %0d:%0d.%0d\n  got      end %b taken %b next %h pc %h\n  expected end %b taken %b next %h pc %h",
+                         k, ref_queue[k].entry.pos.ptr.wrap, ref_queue[k].entry.pos.ptr.idx,
+                         ref_queue[k].entry.pos.offset, rename_uop[k].end_of_block,
+                         rename_uop[k].pred_taken, rename_uop[k].pred_next_pc, rename_uop[k].pc,
+                         u.end_of_block, u.pred_taken, u.pred_next_pc, u.pc));
         end
         if (u_dut.uq_parity_error_q[k] !== ref_queue[k].parity_bad) begin
           fail($sformatf("lane %0d parity error flag %b", k, u_dut.uq_parity_error_q[k]));
@@ -451,7 +499,7 @@ module tb_lth_uop_queue;
       presented = (ref_queue.size() < RENAME_WIDTH) ? ref_queue.size() : RENAME_WIDTH;
       for (int k = 0; k < presented; k++) begin
         if (squash_valid && pos_squashed(ref_queue[0].entry.pos, squash.pos)) break;
-        if (ref_queue[0].entry.end_of_block) begin
+        if (expected_uop(ref_queue[0].entry).end_of_block) begin
           candidate.ptr = ref_queue[0].entry.pos.ptr + 1'b1;
           candidate.offset = '0;
         end else begin
@@ -515,7 +563,7 @@ module tb_lth_uop_queue;
         void'(source.pop_back());
       end
       gen_stopped = 0;
-      if (squash_refetch && !ftq_table[squash.pos.ptr.idx].addr_fault) begin
+      if (squash_refetch) begin
         gen_ptr = squash.pos.ptr;
         gen_offset = squash.pos.offset;
         gen_left = $urandom_range(8, 1);
@@ -524,8 +572,6 @@ module tb_lth_uop_queue;
       end else begin
         gen_ptr = squash.pos.ptr + 1'b1;
         gen_in_block = 0;
-        ftq_table[squash.pos.ptr.idx].taken = ($urandom_range(1) == 1);
-        ftq_table[squash.pos.ptr.idx].next_va = random_va();
         if (no_fault_in_flight() && $urandom_range(9) == 0) begin
           gen_fault_next = 1;
           fault_pc = {$urandom, $urandom};
