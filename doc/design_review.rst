@@ -344,7 +344,9 @@ stay open until it is connected again.
      - Medium
      - After 4 cycles of waiting, the micro-op cache holds its lookup ready
        low until the write is done.
-     - The checker's ``a_write_wait_bounded`` in every top-level test.
+     - The checker's ``a_write_wait_bounded`` in every top-level test. It
+       fails without the fix in ``seq_bank_loop``, ``seq_kernel_norvc`` and
+       ``seq_loops_calls``.
    * - N10
      - The I-cache still looks up every block the micro-op cache takes, so
        a block that crosses a line holds both paths for two cycles and
@@ -354,7 +356,8 @@ stay open until it is connected again.
        has not left the fetch queue, so the block costs the I-cache one
        cycle. The first access is still made, because the micro-op cache
        decides a cycle after it starts.
-     - ``delivery_upc`` on ``kernel_norvc``.
+     - ``delivery_upc`` on ``kernel_norvc``, 5.75 micro-ops a cycle with the
+       fix and 4.42 without.
    * - N11
      - The block rule was stated three ways that disagreed, among them
        that a valid slot 1 is always the block's last instruction.
