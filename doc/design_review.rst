@@ -309,10 +309,13 @@ stay open until it is connected again.
    * - N5
      - A purge in the cycle of a build write does not cancel the write.
      - High
-     - A purge that names the start or spill line of the build being
-       written cancels the write, and the slot is dropped.
+     - The build drops a slot in the cycle a purge names its start or spill
+       line, and a dropped slot is never offered for writing, so that write
+       never happens. The unit already worked this way. Its document now
+       says so, and the checker asserts it.
      - The checker's ``a_purge_cancels_write`` in the micro-op cache unit
-       test and every top-level test.
+       test and every top-level test. No run fails without a fix, because
+       the fault was in the document only.
    * - N6
      - The guess flag set from p0's default prediction pins a loop into
        three blocks when a line was built with a taken branch.

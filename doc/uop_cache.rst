@@ -473,9 +473,11 @@ gives way to lookups: it waits while a hit in u1 reads the data array,
 while a lookup of the slot's set is presented in u0, accepted or not, and
 while that set is held in u1. A loop whose blocks share
 a set can keep that up every cycle, so once a completed slot has waited
-``UC_WRITE_WAIT`` cycles (4), ``uc_ftq_req_ready_u0`` is held low until the
-write is done. A purge that names the slot's start or spill line in the
-write cycle cancels the write, and the line stays invalid. The written way is the
+``UC_WRITE_WAIT`` cycles (4) with no squash, ``uc_ftq_req_ready_u0`` is
+held low until the write is done. Ready is never held in a squash cycle,
+so the first lookup after a redirect keeps its latency. A purge that names the slot's start or spill line drops the
+slot in that cycle, and a dropped slot is never offered for writing, so a
+purge in the write cycle cancels the write. The written way is the
 recorded way when there is one, otherwise the lowest-numbered invalid way of
 the set, otherwise the pseudo-LRU victim. The write fills the tag, the data
 row (unused slots with ``valid`` clear), the valid bit, the covered end and

@@ -175,7 +175,6 @@ module lth_uop_cache
   lth_uc_spill_key_t write_spill_key;
   lth_uc_slot_t [UC_SLOTS-1:0] write_row;
   logic write_fire;
-  logic write_purged;
   logic data_read;
   logic [UC_WRITE_WAIT_W-1:0] write_wait_q;
   logic write_urgent;
@@ -469,26 +468,9 @@ module lth_uop_cache
   // cycle, which keeps most of the squash logic off the write and injection
   // paths
   assign data_read = u1_valid_q && u1_hit && u2_free;
-  assign write_fire = write_valid && live_q && !recovery_uc_clear_valid && !write_purged &&
+  assign write_fire = write_valid && live_q && !recovery_uc_clear_valid &&
       !data_read && !(ftq_uc_req_valid_u0 && !write_urgent && (set_u0 == write_set)) &&
       !(u1_valid_q && (u1_set == write_set));
-
-  // A purge of either of the write's lines in its own cycle cancels it, and
-  // the build drops the slot in the same cycle
-  always_comb begin
-    logic [IC_SET_W-1:0] start_set;
-    start_set = {write_start_key.set_high, write_set};
-    write_purged = 1'b0;
-    for (int p = 0; p < UC_PURGES; p++) begin
-      if (icache_uc_purge_valid[p] &&
-          (((icache_uc_purge_set[p] == start_set) &&
-            icache_uc_purge_ways[p][write_start_key.way]) ||
-           (write_spill_key.valid && (icache_uc_purge_set[p] == start_set + 1'b1) &&
-            icache_uc_purge_ways[p][write_spill_key.way]))) begin
-        write_purged = 1'b1;
-      end
-    end
-  end
 
   // A loop whose blocks share a set can look up every cycle, so after
   // UC_WRITE_WAIT cycles without a squash we hold new lookups off until the
