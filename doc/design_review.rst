@@ -271,10 +271,15 @@ stay open until it is connected again.
      - The queue forms the end mark and the predicted next PC at its output
        from the FTQ entry's end offset, and the FTQ's address table passes a
        cut's new end in the squash cycle. A faulting micro-op keeps its own
-       mark. A cut micro-op cache block still reports no block facts.
+       mark. A micro-op cache block cut by a squash that ends its entry
+       carries the mark on its last kept lane, which the queue's write
+       order needs. A cut micro-op cache block still reports no block
+       facts.
      - Micro-op queue unit test, whose cuts move the end onto lanes already
-       written (it fails with the mark taken from the lane), and the block
-       check of every top-level test.
+       written (it fails with the mark taken from the lane), the block
+       check of every top-level test, and ``redirect_latency`` on
+       ``kernel_norvc`` with seed 2, which failed the queue's order
+       assertion before the last-lane mark.
    * - N2
      - The micro-op cache writes its correction into the FTQ a cycle before
        recovery takes it, and an older queue restart in that cycle drops the

@@ -141,6 +141,11 @@ suffixes follow the lookup pipeline below.
      - ``lth_squash_t``
      - The squash point. A delivery-only squash removes lookups and lanes
        like any other.
+   * - ``recovery_uc_continue``
+     - in
+     - 1
+     - The squashed entry goes on from the point (a delivery restart or a
+       correction that moves the end past it) instead of ending there
    * - ``recovery_uc_clear_valid``
      - in
      - 1
@@ -384,7 +389,10 @@ A squash point in the block's entry while the block is in u1 or u2 cuts the
 block when it lies below the block end ``E``. A cut block delivers only its
 lanes before the point, the end check and its refusal do not apply, and it
 raises neither a correction nor block facts. A point at or past ``E``
-leaves the block whole.
+leaves the block whole. When the cutting squash ends the entry
+(``recovery_uc_continue`` low), the last lane the block keeps carries
+``end_of_block``, also when the cut lands while the lanes wait in the output
+register. The queue needs that mark before it lets the next entry in.
 
 Streaming and build modes
 =========================

@@ -538,6 +538,7 @@ module lth_ifu
       .recovery_uc_ctx          (recovery_all_ctx),
       .recovery_uc_squash_valid (recovery_all_squash_valid),
       .recovery_uc_squash       (recovery_all_squash),
+      .recovery_uc_continue     (recovery_uq_continue),
       .recovery_uc_clear_valid  (recovery_icache_fencei_valid || recovery_itlb_sfence_valid),
       .ftq_uc_req_valid_u0      (ftq_icache_req_valid_f0 && icache_ftq_req_ready_f0),
       .ftq_uc_req_u0            (ftq_icache_req_f0),

@@ -21,6 +21,9 @@ module lth_uop_cache
     // A delivery-only squash drops the same lookups as any other
     /* verilator lint_off UNUSEDSIGNAL */
     input lth_squash_t recovery_uc_squash,
+    // The squashed entry goes on from the point (a restart or a growing
+    // correction) instead of ending there
+    input logic recovery_uc_continue,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic recovery_uc_clear_valid,
 
@@ -100,6 +103,8 @@ module lth_uop_cache
   lth_uc_tag_t u1_tag_q;
   logic u1_cut_valid_q;
   logic [BLOCK_OFFSET_W-1:0] u1_cut_offset_q;
+  logic u1_cut_continue_q;
+  logic u1_cut_continue;
   logic [UC_SET_W-1:0] u1_set;
   lth_uc_tag_t tag_read[UC_WAYS];
   logic [UC_WAYS-1:0] tag_parity_error;
@@ -136,6 +141,10 @@ module lth_uop_cache
   logic [BLOCK_OFFSET_W-1:0] u2_covered_q;
   logic u2_cut_valid_q;
   logic [BLOCK_OFFSET_W-1:0] u2_cut_offset_q;
+  logic u2_cut_continue_q;
+  logic u2_cut_continue;
+  lth_uq_entry_t [UC_WIDTH-1:0] load_entry;
+  lth_uq_entry_t [UC_WIDTH-1:0] out_entry_d;
   logic u2_kill;
   logic u2_free;
   logic u2_leave;
@@ -228,9 +237,11 @@ module lth_uop_cache
       u1_tag_q <= uc_tag_of(ftq_uc_req_u0.start_va, recovery_uc_ctx);
       u1_cut_valid_q <= 1'b0;
       u1_cut_offset_q <= '0;
+      u1_cut_continue_q <= 1'b0;
     end else if (u1_valid_q) begin
       u1_cut_valid_q  <= u1_cut_valid;
       u1_cut_offset_q <= u1_cut_offset;
+      u1_cut_continue_q <= u1_cut_continue;
     end
   end
 
@@ -280,8 +291,10 @@ module lth_uop_cache
   always_comb begin
     u1_cut_valid  = u1_cut_valid_q;
     u1_cut_offset = u1_cut_offset_q;
+    u1_cut_continue = u1_cut_continue_q;
     if (u1_cut_now && (!u1_cut_valid_q || (recovery_uc_squash.pos.offset < u1_cut_offset_q))) begin
       u1_cut_valid  = 1'b1;
+      u1_cut_continue = recovery_uc_continue;
       u1_cut_offset = recovery_uc_squash.pos.offset;
     end
   end
@@ -319,9 +332,11 @@ module lth_uop_cache
       u2_covered_q <= covered_q[u1_set][hit_way];
       u2_cut_valid_q <= u1_cut_valid;
       u2_cut_offset_q <= u1_cut_offset;
+      u2_cut_continue_q <= u1_cut_continue;
     end else if (u2_valid_q) begin
       u2_cut_valid_q  <= u2_cut_valid;
       u2_cut_offset_q <= u2_cut_offset;
+      u2_cut_continue_q <= u2_cut_continue;
     end
   end
 
@@ -338,8 +353,10 @@ module lth_uop_cache
   always_comb begin
     u2_cut_valid  = u2_cut_valid_q;
     u2_cut_offset = u2_cut_offset_q;
+    u2_cut_continue = u2_cut_continue_q;
     if (u2_cut_now && (!u2_cut_valid_q || (recovery_uc_squash.pos.offset < u2_cut_offset_q))) begin
       u2_cut_valid  = 1'b1;
+      u2_cut_continue = recovery_uc_continue;
       u2_cut_offset = recovery_uc_squash.pos.offset;
     end
   end
@@ -383,9 +400,30 @@ module lth_uop_cache
     end
   end
 
-  // The FTQ entry takes the corrected prediction as the block enters the
-  // output register, a cycle before recovery applies the same correction,
-  // so the block's micro-ops never reach rename with the old one
+  // A squash that ends the entry inside the block leaves the end mark on the
+  // last lane it keeps, as predecode does for a cut access. The queue needs
+  // the mark to let the next entry in.
+  always_comb begin
+    load_entry = lane_entry;
+    for (int k = 0; k < UC_WIDTH; k++) begin
+      if (u2_cut && !u2_cut_continue && lane_valid[k] &&
+          ((k == UC_WIDTH - 1) || !lane_valid[(k+1)%UC_WIDTH])) begin
+        load_entry[k].end_of_block = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    out_entry_d = out_entry_q;
+    for (int k = 0; k < UC_WIDTH - 1; k++) begin
+      if (recovery_uc_squash_valid && !recovery_uc_continue && out_valid_q[k] &&
+          !out_squashed[k] && out_valid_q[k+1] && out_squashed[k+1]) begin
+        out_entry_d[k].end_of_block = 1'b1;
+      end
+    end
+  end
+
+  // The correction goes out as the block enters the output register
   assign uc_ftq_fix_valid = u2_valid_q && out_free && !data_error && !refuse && fix_valid &&
       !u2_kill && !u2_cut;
   assign uc_ftq_fix = fix;
@@ -412,9 +450,11 @@ module lth_uop_cache
 
   always_ff @(posedge clk) begin
     if (load_out) begin
-      out_entry_q <= lane_entry;
+      out_entry_q <= load_entry;
       uc_ftq_info <= info;
       uc_recovery_fix <= fix;
+    end else if (recovery_uc_squash_valid) begin
+      out_entry_q <= out_entry_d;
     end
     if (u2_advance) begin
       uc_recovery_refetch_pos <= '{ptr: u2_ptr_q, offset: '0};

@@ -189,6 +189,7 @@ module tb_lth_uop_cache;
       .recovery_uc_ctx          (recovery_ctx),
       .recovery_uc_squash_valid (squash_valid),
       .recovery_uc_squash       (squash),
+      .recovery_uc_continue     (1'b1),
       .recovery_uc_clear_valid  (clear_valid),
       .ftq_uc_req_valid_u0      (req_valid),
       .ftq_uc_req_u0            (req),
