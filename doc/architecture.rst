@@ -292,7 +292,9 @@ cuts it or lets it continue, and recovery tells the queue which
 that shortens the block and an override that shortens it cut the entry at
 the point. Lanes of a cut entry below the point that are still on their way
 carry the end mark on their last lane, so the next entry may start once
-they are written, or at once when none are left. A queue restart, a
+they are written, or at once when none are left. A point at the start of
+an entry empties it instead, and the FTQ gives that index to the next block,
+which must then be written first. A queue restart, a
 micro-op cache refetch and a correction that moves the end past the point
 let the entry continue, and its lanes from the point must then be written
 before the next entry.

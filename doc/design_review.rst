@@ -299,7 +299,9 @@ stay open until it is connected again.
      - Recovery ranks a queue restart or refetch against a fetch-side
        correction by position, and an older correction squashes the
        refetched block too.
-     - ``uc_parity_redirect``. No test was run with the old ranking.
+     - ``uc_parity_redirect``, which flips stored bits while
+       ``kernel_norvc`` streams with refetches (seeds 1 to 4 pass). No test
+       was run with the old ranking.
    * - N4
      - A build records its I-cache set and way only when the access leaves
        f2, so an invalidation of that line while the access is held at f2

@@ -634,7 +634,10 @@ Corrections and refetches go through ``lth_uop_cache_join`` to recovery:
   is passed on, and recovery ranks it against a fetch-side correction by
   position. An older correction squashes the refetched block as well.
 * After a refetch, ``lth_uop_cache_order`` keeps younger UC blocks out of the
-  queue until the decoder has written the refetched entry's last micro-op.
+  queue until the decoder has written the refetched entry's last micro-op,
+  a squash ends the entry, or the entry comes back through the UC. A
+  refetch that the squash of its own cycle already covers is dropped by
+  recovery and holds nothing.
 
 Block facts share predecode's FTQ port. Predecode's go first, and the UC's
 wait in a queue of 4 from which a squash removes its blocks. When that queue

@@ -619,6 +619,7 @@ module lth_ifu
       .decode_order_end_d1        (decode_order_end_d1),
       .uc_order_fix_valid         (1'b0),
       .uc_order_valid_u2          (uc_uq_valid_u2),
+      .uc_order_written_u2        (uq_uc_ready_u2 && (order_uq_valid_u2 != '0)),
       .decode_order_ptr0_d1       (decode_uq_entry_d1[0].pos.ptr),
       .order_decode_hold_d1       (order_decode_hold_d1),
       .uc_order_ptr_u2            (uc_uq_entry_u2[0].pos.ptr),

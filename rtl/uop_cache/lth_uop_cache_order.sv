@@ -23,6 +23,7 @@ module lth_uop_cache_order
 
     input  logic                        uc_order_fix_valid,
     input  logic         [UC_WIDTH-1:0] uc_order_valid_u2,
+    input  logic                        uc_order_written_u2,
     input  lth_ftq_ptr_t                uc_order_ptr_u2,
     output logic         [UC_WIDTH-1:0] order_uq_valid_u2,
     input  lth_ftq_ptr_t                decode_order_ptr0_d1,
@@ -33,12 +34,17 @@ module lth_uop_cache_order
   logic [1:0] fix_wait_q;
   lth_ftq_ptr_t hold_ptr_q;
   logic release_hold;
+  logic refetch_live;
   logic behind;
 
   always_comb begin
     release_hold = recovery_order_squash_valid &&
         (ftq_younger(hold_ptr_q, recovery_order_squash.pos.ptr) ||
          ((recovery_order_squash.pos.ptr == hold_ptr_q) && !recovery_order_squash.delivery_only));
+    // The refetched entry may come back through the micro-op cache after all
+    if (uc_order_written_u2 && !ftq_younger(hold_ptr_q, uc_order_ptr_u2)) begin
+      release_hold = 1'b1;
+    end
     for (int k = 0; k < DECODE_WIDTH; k++) begin
       if (decode_order_written_d1[k] && (ftq_younger(
               decode_order_ptr_d1[k], hold_ptr_q
@@ -51,12 +57,17 @@ module lth_uop_cache_order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q <= 1'b0;
-    end else if (uc_order_refetch_valid) begin
+    end else if (refetch_live) begin
       hold_q <= 1'b1;
     end else if (release_hold) begin
       hold_q <= 1'b0;
     end
   end
+
+  // Recovery drops a refetch that this cycle's squash already covers
+  assign refetch_live = uc_order_refetch_valid && !(recovery_order_squash_valid && pos_squashed(
+      '{ptr: uc_order_refetch_ptr, offset: '0}, recovery_order_squash.pos
+  ));
 
   always_ff @(posedge clk) begin
     if (uc_order_refetch_valid) begin
@@ -81,6 +92,8 @@ module lth_uop_cache_order
 
   // While a block is held, a younger decoded block must not pass it
   assign order_decode_hold_d1 = uc_order_valid_u2[0] && (behind || (fix_wait_q != '0)) &&
-      ftq_younger(decode_order_ptr0_d1, uc_order_ptr_u2);
+      ftq_younger(
+      decode_order_ptr0_d1, uc_order_ptr_u2
+  );
 
 endmodule

@@ -86,9 +86,11 @@ module lth_uop_queue_order
   // A cut entry may be skipped only once every lane below the cut point has
   // been written. Lanes still on their way carry the new end instead.
   always_comb begin
-    squash_done = !squash_continue;
+    // A point at offset 0 empties the entry, and the FTQ gives its index to
+    // the next block, so that entry is never skipped
+    squash_done = !squash_continue && (squash_offset != '0);
     if (ftq_younger(squash_ptr, expect_ptr_q) || squash_lapped) begin
-      squash_done = squash_done && (squash_offset == '0);
+      squash_done = 1'b0;
     end else if (squash_ptr == expect_ptr_q) begin
       squash_done = squash_done && (expect_offset_q >= {1'b0, squash_offset});
     end

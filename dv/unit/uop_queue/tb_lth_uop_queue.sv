@@ -570,7 +570,9 @@ module tb_lth_uop_queue;
         gen_count = 0;
         gen_in_block = 1;
       end else begin
-        gen_ptr = squash.pos.ptr + 1'b1;
+        // An entry squashed at its start is emptied, and the FTQ gives its
+        // index to the next block
+        gen_ptr = (squash.pos.offset == '0) ? squash.pos.ptr : squash.pos.ptr + 1'b1;
         gen_in_block = 0;
         if (no_fault_in_flight() && $urandom_range(9) == 0) begin
           gen_fault_next = 1;
