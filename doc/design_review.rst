@@ -300,8 +300,9 @@ stay open until it is connected again.
        correction by position, and an older correction squashes the
        refetched block too.
      - ``uc_parity_redirect``, which flips stored bits while
-       ``kernel_norvc`` streams with refetches (seeds 1 to 4 pass). No test
-       was run with the old ranking.
+       ``kernel_norvc`` streams with refetches (seeds 1 to 4 pass). It also
+       passes on seeds 1 and 2 with the ranking taken out, so no run shows
+       the fault yet.
    * - N4
      - A build records its I-cache set and way only when the access leaves
        f2, so an invalidation of that line while the access is held at f2
