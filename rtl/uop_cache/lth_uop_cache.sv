@@ -21,6 +21,9 @@ module lth_uop_cache
     // A delivery-only squash drops the same lookups as any other
     /* verilator lint_off UNUSEDSIGNAL */
     input lth_squash_t recovery_uc_squash,
+    // The squashed entry goes on from the point (a restart or a growing
+    // correction) instead of ending there
+    input logic recovery_uc_continue,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic recovery_uc_clear_valid,
 
@@ -100,6 +103,8 @@ module lth_uop_cache
   lth_uc_tag_t u1_tag_q;
   logic u1_cut_valid_q;
   logic [BLOCK_OFFSET_W-1:0] u1_cut_offset_q;
+  logic u1_cut_continue_q;
+  logic u1_cut_continue;
   logic [UC_SET_W-1:0] u1_set;
   lth_uc_tag_t tag_read[UC_WAYS];
   logic [UC_WAYS-1:0] tag_parity_error;
@@ -136,6 +141,10 @@ module lth_uop_cache
   logic [BLOCK_OFFSET_W-1:0] u2_covered_q;
   logic u2_cut_valid_q;
   logic [BLOCK_OFFSET_W-1:0] u2_cut_offset_q;
+  logic u2_cut_continue_q;
+  logic u2_cut_continue;
+  lth_uq_entry_t [UC_WIDTH-1:0] load_entry;
+  lth_uq_entry_t [UC_WIDTH-1:0] out_entry_d;
   logic u2_kill;
   logic u2_free;
   logic u2_leave;
@@ -175,6 +184,9 @@ module lth_uop_cache
   lth_uc_spill_key_t write_spill_key;
   lth_uc_slot_t [UC_SLOTS-1:0] write_row;
   logic write_fire;
+  logic data_read;
+  logic [UC_WRITE_WAIT_W-1:0] write_wait_q;
+  logic write_urgent;
   logic [UC_WAY_W-1:0] write_way;
   logic [UC_WAYS-1:0] write_set_valid;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -205,7 +217,7 @@ module lth_uop_cache
 
   // u0: tag read of the set
   assign set_u0 = uc_set_of(ftq_uc_req_u0.start_va);
-  assign uc_ftq_req_ready_u0 = live_q && (!u1_valid_q || u1_kill || u2_free);
+  assign uc_ftq_req_ready_u0 = live_q && !write_urgent && (!u1_valid_q || u1_kill || u2_free);
   assign accept_u0 = ftq_uc_req_valid_u0 && uc_ftq_req_ready_u0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -225,9 +237,11 @@ module lth_uop_cache
       u1_tag_q <= uc_tag_of(ftq_uc_req_u0.start_va, recovery_uc_ctx);
       u1_cut_valid_q <= 1'b0;
       u1_cut_offset_q <= '0;
+      u1_cut_continue_q <= 1'b0;
     end else if (u1_valid_q) begin
       u1_cut_valid_q  <= u1_cut_valid;
       u1_cut_offset_q <= u1_cut_offset;
+      u1_cut_continue_q <= u1_cut_continue;
     end
   end
 
@@ -277,8 +291,10 @@ module lth_uop_cache
   always_comb begin
     u1_cut_valid  = u1_cut_valid_q;
     u1_cut_offset = u1_cut_offset_q;
+    u1_cut_continue = u1_cut_continue_q;
     if (u1_cut_now && (!u1_cut_valid_q || (recovery_uc_squash.pos.offset < u1_cut_offset_q))) begin
       u1_cut_valid  = 1'b1;
+      u1_cut_continue = recovery_uc_continue;
       u1_cut_offset = recovery_uc_squash.pos.offset;
     end
   end
@@ -316,9 +332,11 @@ module lth_uop_cache
       u2_covered_q <= covered_q[u1_set][hit_way];
       u2_cut_valid_q <= u1_cut_valid;
       u2_cut_offset_q <= u1_cut_offset;
+      u2_cut_continue_q <= u1_cut_continue;
     end else if (u2_valid_q) begin
       u2_cut_valid_q  <= u2_cut_valid;
       u2_cut_offset_q <= u2_cut_offset;
+      u2_cut_continue_q <= u2_cut_continue;
     end
   end
 
@@ -335,15 +353,20 @@ module lth_uop_cache
   always_comb begin
     u2_cut_valid  = u2_cut_valid_q;
     u2_cut_offset = u2_cut_offset_q;
+    u2_cut_continue = u2_cut_continue_q;
     if (u2_cut_now && (!u2_cut_valid_q || (recovery_uc_squash.pos.offset < u2_cut_offset_q))) begin
       u2_cut_valid  = 1'b1;
+      u2_cut_continue = recovery_uc_continue;
       u2_cut_offset = recovery_uc_squash.pos.offset;
     end
   end
 
   // Only a squash point below the block end cuts the block
   assign u2_block_end = u2_guess_q ? u2_covered_q : u2_pred_q.end_offset;
-  assign u2_cut = u2_cut_valid && (u2_cut_offset < u2_block_end);
+  // Written as two compares side by side, so the squash does not wait for
+  // the earlier cut point to be chosen
+  assign u2_cut = (u2_cut_valid_q && (u2_cut_offset_q < u2_block_end)) ||
+      (u2_cut_now && (recovery_uc_squash.pos.offset < u2_block_end));
 
   assign data_error = row_parity_error != '0;
 
@@ -377,10 +400,32 @@ module lth_uop_cache
     end
   end
 
-  // The FTQ entry takes the corrected prediction as the block enters the
-  // output register, a cycle before recovery applies the same correction,
-  // so the block's micro-ops never reach rename with the old one
-  assign uc_ftq_fix_valid = load_out && !u2_cut && fix_valid;
+  // A squash that ends the entry inside the block leaves the end mark on the
+  // last lane it keeps, as predecode does for a cut access. The queue needs
+  // the mark to let the next entry in.
+  always_comb begin
+    load_entry = lane_entry;
+    for (int k = 0; k < UC_WIDTH; k++) begin
+      if (u2_cut && !u2_cut_continue && lane_valid[k] &&
+          ((k == UC_WIDTH - 1) || !lane_valid[(k+1)%UC_WIDTH])) begin
+        load_entry[k].end_of_block = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    out_entry_d = out_entry_q;
+    for (int k = 0; k < UC_WIDTH - 1; k++) begin
+      if (recovery_uc_squash_valid && !recovery_uc_continue && out_valid_q[k] &&
+          !out_squashed[k] && out_valid_q[k+1] && out_squashed[k+1]) begin
+        out_entry_d[k].end_of_block = 1'b1;
+      end
+    end
+  end
+
+  // The correction goes out as the block enters the output register
+  assign uc_ftq_fix_valid = u2_valid_q && out_free && !data_error && !refuse && fix_valid &&
+      !u2_kill && !u2_cut;
   assign uc_ftq_fix = fix;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -405,9 +450,11 @@ module lth_uop_cache
 
   always_ff @(posedge clk) begin
     if (load_out) begin
-      out_entry_q <= lane_entry;
+      out_entry_q <= load_entry;
       uc_ftq_info <= info;
       uc_recovery_fix <= fix;
+    end else if (recovery_uc_squash_valid) begin
+      out_entry_q <= out_entry_d;
     end
     if (u2_advance) begin
       uc_recovery_refetch_pos <= '{ptr: u2_ptr_q, offset: '0};
@@ -457,8 +504,31 @@ module lth_uop_cache
   );
 
   // The write waits for the data port and for sets being looked up
-  assign write_fire = write_valid && live_q && !take && !recovery_uc_clear_valid &&
-      !(accept_u0 && (set_u0 == write_set)) && !(u1_valid_q && (u1_set == write_set));
+  // It also gives way to a hit or a request that a squash removes in the same
+  // cycle, which keeps most of the squash logic off the write and injection
+  // paths
+  assign data_read = u1_valid_q && u1_hit && u2_free;
+  assign write_fire = write_valid && live_q && !recovery_uc_clear_valid &&
+      !data_read && !(ftq_uc_req_valid_u0 && !write_urgent && (set_u0 == write_set)) &&
+      !(u1_valid_q && (u1_set == write_set));
+
+  // A loop whose blocks share a set can look up every cycle, so after
+  // UC_WRITE_WAIT cycles without a squash we hold new lookups off until the
+  // write is done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_wait_q <= '0;
+    end else if (!write_valid || write_fire || recovery_uc_squash_valid) begin
+      write_wait_q <= '0;
+    end else if (!write_urgent) begin
+      write_wait_q <= write_wait_q + 1'b1;
+    end
+  end
+
+  // The first lookup after a squash is never held, to keep the redirect
+  // latency
+  assign write_urgent = (write_wait_q == UC_WRITE_WAIT_W'(UC_WRITE_WAIT)) &&
+      !recovery_uc_squash_valid;
   assign write_set_valid = valid_q[write_set];
 
   always_comb begin
@@ -599,7 +669,7 @@ module lth_uop_cache
       .PARITY_GRAIN(UC_SLOT_W)
   ) u_data (
       .clk               (clk),
-      .req               (take || write_fire),
+      .req               (data_read || write_fire),
       .we                (write_fire),
       .addr              (write_fire ? {write_set, write_way} : {u1_set, hit_way}),
       .wdata             (write_row),
