@@ -107,6 +107,7 @@ module lth_tb_backend
   int unsigned trap_delay_max;
   int unsigned interrupt_permille;
   int unsigned refetch_permille;
+  bit refetch_block_start;
   int unsigned spurious_pct;
   int unsigned sfence_wait_tlb;
   int unsigned sfence_hold_after;
@@ -135,6 +136,7 @@ module lth_tb_backend
     trap_delay_max = arg_int("trap_delay_max", 3);
     interrupt_permille = arg_int("interrupt_permille", 0);
     refetch_permille = arg_int("refetch_permille", 0);
+    refetch_block_start = arg_int("refetch_block_start", 0) != 0;
     spurious_pct = arg_int("spurious_pct", 0);
     sfence_wait_tlb = arg_int("sfence_wait_tlb", 0);
     sfence_hold_after = arg_int("sfence_hold_after", 30);
@@ -211,6 +213,9 @@ module lth_tb_backend
   int unsigned latency_samples;
   int unsigned latency_max;
   int unsigned latency_sum;
+  int unsigned uc_latency_samples;
+  int unsigned uc_latency_max;
+  int unsigned uc_latency_sum;
 
   // Delivery measurement over the kernel's steady state
   bit steady_known;
@@ -1044,6 +1049,22 @@ module lth_tb_backend
     return ok && line_resident(paddr[PA_W-1:LINE_OFFSET_W], measure_from);
   endfunction
 
+  // Micro-op cache sample: the target's block was written into the queue by
+  // the micro-op cache after the redirect. Traffic elsewhere does not excuse
+  // a slow hit, so any redirect with rename ready throughout gives one.
+  function automatic void uc_latency_sample(lth_uop_t uop);
+    int unsigned latency;
+    latency = int'(tb_cycle - measure_from);
+    uc_latency_samples++;
+    uc_latency_sum += latency;
+    if (latency > uc_latency_max) uc_latency_max = latency;
+    cover_hit("latency_sample_uc_hit");
+    if (measure_latency && latency > REDIRECT_LIMIT_UC_HIT) begin
+      tb_error($sformatf("back end: redirect to %h took %0d cycles on a micro-op cache hit (limit %0d)",
+                         uop.pc, latency, REDIRECT_LIMIT_UC_HIT));
+    end
+  endfunction
+
   // Redirect latency sample: the first micro-op after a quiet redirect
   function automatic void latency_sample(lth_uop_t uop);
     int unsigned latency;
@@ -1124,7 +1145,10 @@ module lth_tb_backend
         bit sample;
         sample = measure_quiet && measure_ready && !pend_valid && !driving && !ending;
         sample = sample && ifu_rename_uop[0].pc == measure_target;
-        if (sample && target_resident(ifu_rename_uop[0])) begin
+        if (measure_ready && !pend_valid && !driving && !ending && ifu_rename_uop[0].pc == measure_target
+            && uc_block_written_cycle[ifu_rename_uop[0].ftq_idx] > measure_from) begin
+          uc_latency_sample(ifu_rename_uop[0]);
+        end else if (sample && target_resident(ifu_rename_uop[0])) begin
           if (measure_busy) cover_hit("latency_sample_with_l2_traffic");
           if (measure_probe) cover_hit("latency_sample_during_probe");
           latency_sample(ifu_rename_uop[0]);
@@ -1281,6 +1305,15 @@ module lth_tb_backend
         end else if (chance_permille(refetch_permille)) begin
           int unsigned pick;
           pick = $urandom % rob.size();
+          // Block starts are what the micro-op cache holds lines for
+          if (refetch_block_start) begin
+            for (int i = 0; i < rob.size(); i++) begin
+              if (rob[(pick+i)%rob.size()].offset == 0) begin
+                pick = (pick + i) % rob.size();
+                break;
+              end
+            end
+          end
           if (rob[pick].hold == HOLD_NONE) begin
             rob[pick].hold = HOLD_AT;
             pend = make_pending(CAUSE_REFETCH, rob[pick], rob[pick].pc, rob[pick].step, 1'b1);

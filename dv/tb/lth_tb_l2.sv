@@ -68,6 +68,7 @@ module lth_tb_l2
   int unsigned recent_count;
   int unsigned recent_next;
   longint unsigned inv_sent_at[$];
+  bit [LINE_ADDR_W-1:0] inv_sent_line[$];
   bit [LINE_ADDR_W-1:0] inv_queue[$];
   bit reset_seen_high;
   int unsigned inv_wait_cycles;
@@ -170,6 +171,7 @@ module lth_tb_l2
       recent_count = 0;
       recent_next  = 0;
       inv_sent_at.delete();
+      inv_sent_line.delete();
       inv_queue.delete();
       reset_seen_high = 1'b0;
       inv_wait_cycles = 0;
@@ -285,6 +287,7 @@ module lth_tb_l2
       if (l2_ifu_inv_valid && ifu_l2_inv_ready) begin
         line_inv_at[l2_ifu_inv_line] = tb_cycle;
         inv_sent_at.push_back(tb_cycle);
+        inv_sent_line.push_back(l2_ifu_inv_line);
         l2_invalidations++;
         if (inv_first_pending) cover_hit("first_cycle_inv_taken");
         inv_first_pending = 1'b0;
@@ -303,7 +306,8 @@ module lth_tb_l2
       end
       if (ifu_l2_inv_ack) begin
         if (inv_sent_at.size() == 0) tb_error("L2: invalidation acknowledge with none outstanding");
-        else void'(inv_sent_at.pop_front());
+        else if (inv_sent_line.size() != 0) line_acked_at[inv_sent_line.pop_front()] = inv_sent_at.pop_front();
+        latest_ack_at = tb_cycle;
       end
       if (inv_sent_at.size() != 0 && tb_cycle - inv_sent_at[0] > inv_ack_bound) begin
         tb_error($sformatf(
@@ -312,6 +316,7 @@ module lth_tb_l2
                  inv_ack_bound
                  ));
         void'(inv_sent_at.pop_front());
+        if (inv_sent_line.size() != 0) void'(inv_sent_line.pop_front());
       end
       if (!l2_ifu_inv_valid || ifu_l2_inv_ready) begin
         inv_presenting = inv_queue.size() != 0 && inv_sent_at.size() < inv_max_outstanding;

@@ -77,6 +77,7 @@ module lth_tb_l2tlb
 
       // SFENCE.VMA while a walk is outstanding and its answer not yet
       // presented; a request or an answer in the same cycle is no overlap
+      if (sfence_taken) walk_page.delete();
       if (sfence_taken && busy && !crossed) begin
         crossed = 1'b1;
         cover_hit("sfence_during_pending_miss");
@@ -122,6 +123,9 @@ module lth_tb_l2tlb
           cover_hit("l2tlb_answer_after_sfence");
         end else begin
           l2tlb_ifu_resp <= answer;
+          if (!answer.page_fault && !answer.access_fault && request.mode != SATP_BARE) begin
+            walk_page[{request.mode, request.asid, request.vpn}] = page_paddr;
+          end
         end
       end else begin
         l2tlb_ifu_resp_valid <= 1'b0;

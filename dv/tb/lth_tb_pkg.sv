@@ -25,6 +25,13 @@ package lth_tb_pkg;
   // Error recovery: one L2 round trip, with the L2 models at 20 cycles, plus 60
   localparam int unsigned RECOVERY_LIMIT = 20 + 60;
 
+  // Redirect latency on a micro-op cache hit
+  localparam int unsigned REDIRECT_LIMIT_UC_HIT = 5;
+
+  // Cycle in which the micro-op cache last wrote a block of each FTQ index
+  // into the queue, kept by the micro-op cache monitor
+  longint unsigned uc_block_written_cycle[FTQ_DEPTH];
+
   // Micro-ops a cycle that must reach rename on the loop kernels
   localparam real DELIVERY_TARGET_UPC = 5.5;
 
@@ -76,9 +83,17 @@ package lth_tb_pkg;
     return word[8*paddr[2:0]+:8];
   endfunction
 
+  // Cycle in which a line's memory last changed, the cycle in which the
+  // latest acknowledged invalidation of it was taken, and the cycle of the
+  // latest acknowledge of any line
+  longint unsigned line_written_at[bit [LINE_ADDR_W-1:0]];
+  longint unsigned line_acked_at[bit [LINE_ADDR_W-1:0]];
+  longint unsigned latest_ack_at = 0;
+
   function automatic void mem_write_byte(bit [PA_W-1:0] paddr, bit [7:0] data);
     bit [WORD_KEY_W-1:0] key;
     bit [63:0] word;
+    line_written_at[paddr[PA_W-1:LINE_OFFSET_W]] = tb_cycle;
     key = paddr[PA_W-1:3];
     word = mem_read_word(paddr);
     word[8*paddr[2:0]+:8] = data;
@@ -446,6 +461,12 @@ package lth_tb_pkg;
     response.page_fault = 1'b1;
     return response;
   endfunction
+
+  // Physical page of every translation the L2 TLB model answered since the
+  // last SFENCE.VMA, by {mode, asid, vpn}. A context switch without an
+  // SFENCE.VMA may leave lines built under an older mapping valid, so the
+  // micro-op cache sweep reads memory through these.
+  bit [PA_W-1:0] walk_page[bit [SATP_MODE_W+ASID_W+VPN_W-1:0]];
 
   // Physical address of a virtual fetch address under a context, with the
   // checks the front end applies; ok is clear when the fetch would fault

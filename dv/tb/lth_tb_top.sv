@@ -74,6 +74,8 @@ module lth_tb_top;
   // Cycles in the measured steady state in which prediction gave up p0 to
   // the predictor update queue, and updates it dropped
   int max_steady_update_holds;
+  int unsigned min_uc_latency_samples;
+  int unsigned min_icache_latency_samples;
   bit delivery_check;
   int unsigned steady_update_holds = 0;
   int unsigned steady_update_drops = 0;
@@ -240,6 +242,11 @@ module lth_tb_top;
       .first_cycle_access(first_cycle_access)
   );
 
+  lth_tb_uc_sweep u_uc_sweep (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // Run summary
   function automatic void report();
     string names;
@@ -266,7 +273,22 @@ module lth_tb_top;
                real'(u_backend.latency_sum) / real'(u_backend.latency_samples),
                u_backend.latency_max);
     end
-    if (u_backend.measure_latency) begin
+    if (u_backend.uc_latency_samples != 0) begin
+      $display("STATS redirect latency on a micro-op cache hit: %0d samples, mean %0.2f, max %0d",
+               u_backend.uc_latency_samples,
+               real'(u_backend.uc_latency_sum) / real'(u_backend.uc_latency_samples),
+               u_backend.uc_latency_max);
+    end
+    if (u_backend.measure_latency && min_uc_latency_samples != 0) begin
+      if (u_backend.uc_latency_samples < min_uc_latency_samples) begin
+        tb_error($sformatf("%0d redirect latency samples on a micro-op cache hit, at least %0d needed",
+                           u_backend.uc_latency_samples, min_uc_latency_samples));
+      end else begin
+        $display("MEASURE redirect_latency_uc_hit max %0d mean %0.2f", u_backend.uc_latency_max,
+                 real'(u_backend.uc_latency_sum) / real'(u_backend.uc_latency_samples));
+      end
+    end
+    if (u_backend.measure_latency && min_icache_latency_samples != 0) begin
       if (u_backend.latency_samples == 0) begin
         tb_error("no redirect latency sample on a hit");
       end else begin
@@ -370,6 +392,9 @@ module lth_tb_top;
     committed_stores.delete();
     poisoned_beats.delete();
     poison_next_fill.delete();
+    line_written_at.delete();
+    line_acked_at.delete();
+    walk_page.delete();
   endfunction
 
   // Reset, run, and end on completion, error, hang or time limit
@@ -381,6 +406,8 @@ module lth_tb_top;
     if (!$value$plusargs("cover=%s", cover_required)) cover_required = "";
     seed = arg_int("seed", 1);
     max_steady_update_holds = arg_int("max_steady_update_holds", -1);
+    min_uc_latency_samples = arg_int("min_uc_latency_samples", 0);
+    min_icache_latency_samples = arg_int("min_icache_latency_samples", 1);
     delivery_check = arg_int("delivery_check", 1) != 0;
     pred_inject_permille = arg_int("pred_inject_permille", 0);
     if (pred_inject_permille > 0) force u_dut.ras_all_inject = pred_inject;
