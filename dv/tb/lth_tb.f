@@ -6,4 +6,5 @@ dv/tb/lth_tb_backend.sv
 dv/tb/lth_tb_apb.sv
 dv/tb/lth_ifu_tb_checker.sv
 dv/tb/lth_tb_uc_sweep.sv
+dv/tb/lth_tb_uc_parity.sv
 dv/tb/lth_tb_top.sv

@@ -58,6 +58,7 @@ module lth_tb_apb
   logic [31:0] drop_floor;
   logic [31:0] ce_floor[CLASSES];
   bit inject_armed;
+  int unsigned inject_class;
 
   // Interrupt exercise of the injection tests: the ITLB source is enabled,
   // and each interrupt is cleared by a W1C write of its status bit
@@ -73,6 +74,13 @@ module lth_tb_apb
   int unsigned accesses;
   int unsigned injections_armed;
   int unsigned injections_done;
+
+  // Class name in cover points: itlb, uc_tag, uc_data and so on
+  function automatic string class_tag(int unsigned k);
+    string name;
+    name = lth_array_e'(k).name();
+    return name.substr(6, name.len() - 1).tolower();
+  endfunction
 
   function automatic int reg_of(logic [11:0] addr);
     int word;
@@ -116,7 +124,7 @@ module lth_tb_apb
         if (!data[0] && inject_armed) begin
           inject_armed = 0;
           injections_done++;
-          cover_hit("apb_itlb_inject_done");
+          cover_hit($sformatf("apb_%s_inject_done", class_tag(inject_class)));
         end
       end
       3: begin
@@ -132,7 +140,7 @@ module lth_tb_apb
           if ((data & ~RECORD_FIELDS) != 0) begin
             tb_error($sformatf("APB: ERR_RECORD[%0d] reads %h", r - 16, data));
           end
-          if (data[31] && (r - 16) == int'(ARRAY_ITLB)) cover_hit("apb_itlb_error_recorded");
+          if (data[31]) cover_hit($sformatf("apb_%s_error_recorded", class_tag(r - 16)));
         end else if (r >= 32 && r < 32 + CLASSES) begin
           if ((data & ~CE_MAX) != 0 || data < ce_floor[r-32]) begin
             tb_error($sformatf("APB: CE_COUNT[%0d] reads %h", r - 32, data));
@@ -154,8 +162,9 @@ module lth_tb_apb
       2: begin
         if (!inject_armed && strb[0] && data[0] && int'(data[7:4]) < CLASSES) begin
           inject_armed = 1;
+          inject_class = int'(data[7:4]);
           injections_armed++;
-          cover_hit("apb_itlb_inject_armed");
+          cover_hit($sformatf("apb_%s_inject_armed", class_tag(inject_class)));
         end
       end
       3: poison_floor = (poison_floor & ~mask) | (data & mask);
@@ -325,6 +334,15 @@ module lth_tb_apb
         apb_paddr <= IRQ_STATUS;
         apb_pwdata <= 32'h1 << ARRAY_ITLB;
         apb_pstrb <= 4'hf;
+      end else if (apb_inject_request && !inject_armed) begin
+        apb_inject_request = 1'b0;
+        wait_cycles = 0;
+        apb_psel <= 1'b1;
+        apb_penable <= 1'b0;
+        apb_pwrite <= 1'b1;
+        apb_paddr <= INJECT;
+        apb_pwdata <= {6'd0, 10'(apb_inject_bit), 8'd0, 4'(apb_inject_array), 4'd1};
+        apb_pstrb <= 4'hf;
       end else if (!inject_armed && !recovery_open && chance_permille(inject_permille)) begin
         // One error at a time: no new injection while a recovery is timed
         wait_cycles = 0;
@@ -339,7 +357,7 @@ module lth_tb_apb
         apb_psel <= 1'b1;
         apb_penable <= 1'b0;
         apb_pwrite <= 1'b0;
-        apb_paddr <= ($urandom_range(1) == 1) ? INJECT : ERR_RECORD + 12'(int'(ARRAY_ITLB) * 4);
+        apb_paddr <= ($urandom_range(1) == 1) ? INJECT : ERR_RECORD + 12'(inject_class * 4);
         apb_pstrb <= '0;
       end else if ((first_cycle_access && !reset_seen_high) || chance_permille(
               access_permille

@@ -56,18 +56,22 @@ module lth_tb_backend
   } block_t;
 
   // What the correction of a lure waits for
-  typedef enum bit [1:0] {
+  typedef enum bit [2:0] {
     WAIT_NONE,
     WAIT_LURE_WALK,
     WAIT_LURE_AGAIN,
-    WAIT_POISON
+    WAIT_POISON,
+    WAIT_XMOD_ACK,
+    WAIT_XMOD_PROBE,
+    WAIT_XMOD_RESTORED
   } wait_e;
 
-  typedef enum bit [1:0] {
+  typedef enum bit [2:0] {
     LURE_NONE,
     LURE_SFENCE,
     LURE_AGAIN,
-    LURE_POISON
+    LURE_POISON,
+    LURE_XMOD
   } lure_e;
 
   // Bounds of the lures, in cycles
@@ -79,6 +83,9 @@ module lth_tb_backend
   localparam int unsigned POISON_WAIT = 300;
   localparam int unsigned LURE_WINDOW = 32;
   localparam int unsigned POISON_LURE_SPACING = 300;
+  localparam int unsigned XMOD_PROBE_WAIT = 300;
+  localparam int unsigned XMOD_STREAM_SPACING = 400;
+  localparam int unsigned XMOD_STREAMING_WINDOW = 40;
 
   typedef struct packed {
     lth_redirect_t redirect;
@@ -118,6 +125,7 @@ module lth_tb_backend
   bit sfence_lure;
   int unsigned poison_lures_left;
   int unsigned poison_refill;
+  int unsigned xmod_stream_left;
   bit [FTQ_IDX_W-1:0] initial_ftq_idx;
   bit verbose;
 
@@ -147,6 +155,7 @@ module lth_tb_backend
     sfence_lure = arg_int("sfence_lure", 0) != 0;
     poison_lures_left = arg_int("poison_lure", 0);
     poison_refill = arg_int("poison_refill", 0);
+    xmod_stream_left = arg_int("xmod_stream", 0);
     // Any index may name the first redirect's entry
     initial_ftq_idx = FTQ_IDX_W'(arg_int("initial_ftq_idx", 0));
   end
@@ -200,6 +209,18 @@ module lth_tb_backend
   bit [63:0] poison_pc;
   bit [LINE_ADDR_W-1:0] poison_line;
   longint unsigned poison_at;
+
+  // Cross-modification of a loop that streams from the micro-op cache: its
+  // backward branch is redirected to its own target while another agent
+  // rewrites the target's line, the new bytes must show after the
+  // acknowledge, and the old ones again once the line is restored
+  bit [LINE_ADDR_W-1:0] xmod_stream_paddr_line;
+  bit [63:0] xmod_stream_target;
+  lth_ctx_t xmod_stream_ctx;
+  bit xmod_probe_checking;
+  int unsigned xmod_probe_seen;
+  longint unsigned xmod_probe_at;
+  int unsigned xmod_stream_next;
 
   // Latency measurement
   bit measure_armed;
@@ -400,6 +421,8 @@ module lth_tb_backend
     end
     if (driven.redirect.cause == CAUSE_FENCE_I) begin
       fence_i_at = tb_cycle;
+      if (uc_last_take_cycle != 0 && tb_cycle - uc_last_take_cycle < XMOD_STREAMING_WINDOW)
+        cover_hit("fence_i_while_uc_streams");
       if (l2_fills_outstanding != 0) cover_hit("fence_i_during_fill");
     end
 
@@ -419,9 +442,20 @@ module lth_tb_backend
           poison_seen = 1'b0;
           poison_at = tb_cycle;
         end
+        WAIT_XMOD_ACK: begin
+          xmod_stream_request = XMOD_STREAM_REWRITE;
+          xmod_stream_line = xmod_stream_paddr_line;
+          xmod_stream_start = xmod_stream_target[VA_W-1:0];
+        end
+        WAIT_XMOD_PROBE: begin
+          xmod_probe_checking = 1'b1;
+          xmod_probe_seen = 0;
+          xmod_probe_at = tb_cycle;
+        end
         default: ;
       endcase
     end else begin
+      xmod_probe_checking = 1'b0;
       lure_checking = 1'b0;
       if (poison_checking && poison_seen) poisoned_beats.delete(poison_line);
       poison_checking = 1'b0;
@@ -632,6 +666,24 @@ module lth_tb_backend
     lure_seen = 1'b1;
   endfunction
 
+  // A micro-op fetched after the rewrite was acknowledged: from the rewritten
+  // line it must carry the new bytes
+  function automatic void check_xmod_probe(lth_uop_t uop);
+    bit [PA_W-1:0] paddr;
+    bit [31:0] memory_raw;
+    bit ok;
+    paddr = fetch_paddr(uop.pc, xmod_stream_ctx, ok);
+    if (!ok || paddr[PA_W-1:LINE_OFFSET_W] != xmod_stream_paddr_line) return;
+    memory_raw = fetch_raw(uop.pc, xmod_stream_ctx, ok);
+    if (uop.exc == EXC_PAGE_FAULT || uop.exc == EXC_ACCESS_FAULT || uop.raw != memory_raw ||
+        uop.rvc != (memory_raw[1:0] != 2'b11)) begin
+      tb_error($sformatf("back end: pc %h after the rewrite of its line was acknowledged has raw %h exc %0d, memory holds %h",
+                         uop.pc, uop.raw, uop.exc, memory_raw));
+    end
+    if (xmod_probe_seen == 0) cover_hit("xmod_new_bytes_delivered");
+    xmod_probe_seen++;
+  endfunction
+
   // Decoded fields and illegal flag against the reference model
   function automatic void check_decode(lth_uop_t uop);
     lth_decoded_t expected_dec;
@@ -750,6 +802,7 @@ module lth_tb_backend
     end
 
     check_decode(uop);
+    note_correct_uop(uop.pc);
 
     entry = '{
         seq: next_seq,
@@ -923,6 +976,12 @@ module lth_tb_backend
       sfence_step = sfence_lure_point(cursor);
       if (sfence_step != 0) lure = LURE_SFENCE;
     end
+    if (lure == LURE_NONE && xmod_stream_left != 0 && cursor >= xmod_stream_next && xmod_stream_request == XMOD_STREAM_IDLE
+        && !xmod_window && br_type_of(uop.raw, uop.rvc) inside {BR_COND, BR_JAL} && trace_steps[cursor].pc < uop.pc
+        && uc_taken_start.exists(trace_steps[cursor].pc[VA_W-1:0])
+        && tb_cycle - uc_taken_start[trace_steps[cursor].pc[VA_W-1:0]] < XMOD_STREAMING_WINDOW) begin
+      lure = LURE_XMOD;
+    end
     poison_now = lure == LURE_NONE && poison_lures_left != 0 && cursor >= poison_lure_next;
     if (poison_now && chance(10)) begin
       poison_step = poison_lure_target(cursor, ctx);
@@ -1005,6 +1064,18 @@ module lth_tb_backend
           lure_again = 1'b0;
           lure_again_ctx = ctx;
           wait_for = WAIT_LURE_AGAIN;
+        end
+        LURE_XMOD: begin
+          bit [PA_W-1:0] target_paddr;
+          wrong = true_next;
+          target_paddr = fetch_paddr(true_next, ctx, ok);
+          xmod_stream_paddr_line = target_paddr[PA_W-1:LINE_OFFSET_W];
+          xmod_stream_target = true_next;
+          xmod_stream_ctx = ctx;
+          xmod_stream_left--;
+          xmod_stream_next = cursor + XMOD_STREAM_SPACING;
+          wait_for = WAIT_XMOD_ACK;
+          cover_hit("xmod_stream_lure");
         end
         LURE_POISON: begin
           wrong = trace_steps[poison_step].pc;
@@ -1109,6 +1180,8 @@ module lth_tb_backend
       poison_lure_next = 0;
       poison_refill_next = 0;
       poison_checking = 1'b0;
+      xmod_probe_checking = 1'b0;
+      xmod_stream_next = 0;
       steady_first_seen = 1'b0;
       steady_last_seen = 1'b0;
       steady_taken = 0;
@@ -1177,6 +1250,7 @@ module lth_tb_backend
             end
             if (pend_valid || driving || ending) begin
               wrong_path_uops++;
+              if (xmod_probe_checking) check_xmod_probe(ifu_rename_uop[lane]);
               if (lure_checking && ifu_rename_uop[lane].pc[63:PAGE_OFFSET_W] == lure_pc[63:PAGE_OFFSET_W])
                 check_lure_page(ifu_rename_uop[lane]);
               if (ifu_rename_uop[lane].exc == EXC_ACCESS_FAULT) begin
@@ -1274,6 +1348,39 @@ module lth_tb_backend
                 lure_checking = 1'b0;
               end
             end
+            // The rewrite is acknowledged: fetch the target again, as a
+            // wrong path that must show the new bytes
+            WAIT_XMOD_ACK: begin
+              go = 1'b0;
+              if (xmod_stream_request == XMOD_STREAM_IDLE && line_written_at.exists(xmod_stream_paddr_line) &&
+                  line_acked_at.exists(xmod_stream_paddr_line) &&
+                  line_acked_at[xmod_stream_paddr_line] > line_written_at[xmod_stream_paddr_line]) begin
+                pend.spurious = 1'b1;
+                pend.true_target = xmod_stream_target;
+                pend.wait_for = WAIT_XMOD_PROBE;
+                go = 1'b1;
+              end
+            end
+            // The new bytes were seen: put the old ones back
+            WAIT_XMOD_PROBE: begin
+              go = 1'b0;
+              if (xmod_probe_seen != 0 || tb_cycle >= xmod_probe_at + XMOD_PROBE_WAIT) begin
+                if (xmod_probe_seen == 0) begin
+                  tb_error($sformatf("back end: no micro-op from the rewritten line at %h within %0d cycles",
+                                     xmod_stream_target, XMOD_PROBE_WAIT));
+                end
+                xmod_probe_checking = 1'b0;
+                xmod_stream_request = XMOD_STREAM_RESTORE;
+                pend.wait_for = WAIT_XMOD_RESTORED;
+              end
+            end
+            // Restored and acknowledged: back to the correct path, which the
+            // trace checks
+            WAIT_XMOD_RESTORED: begin
+              go = xmod_stream_request == XMOD_STREAM_IDLE &&
+                  line_acked_at[xmod_stream_paddr_line] > line_written_at[xmod_stream_paddr_line];
+              if (go) cover_hit("xmod_stream_restored");
+            end
             WAIT_POISON: begin
               if (!poison_seen && tb_cycle < poison_at + POISON_WAIT) go = 1'b0;
               else if (!poison_seen && poison_checking) begin
@@ -1291,6 +1398,18 @@ module lth_tb_backend
         if (go) begin
           pend_valid = 1'b0;
           present_redirect(pend);
+        end
+      end
+
+      // Directed refetch of the youngest delivered instruction, at once
+      if (directed_refetch_request && tb_cycle >= directed_refetch_not_before) begin
+        if (started && !ending && !pend_valid && !driving && rob.size() != 0 && rob[$].hold == HOLD_NONE) begin
+          directed_refetch_request = 1'b0;
+          directed_refetch_taken_at = tb_cycle + 1;
+          present_redirect(make_pending(CAUSE_REFETCH, rob[$], rob[$].pc, rob[$].step, 1'b1));
+          cover_hit("directed_refetch");
+        end else if (tb_cycle > directed_refetch_not_before + 20) begin
+          directed_refetch_request = 1'b0;
         end
       end
 

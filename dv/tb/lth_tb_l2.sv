@@ -48,6 +48,8 @@ module lth_tb_l2
   int unsigned inv_max_outstanding;
   int unsigned inv_ack_bound;
   int unsigned xmod_permille;
+  bit read_per_beat;
+  int unsigned store_inv_delay;
 
   initial begin
     latency = arg_int("l2_latency", 20);
@@ -60,6 +62,8 @@ module lth_tb_l2
     inv_max_outstanding = arg_int("l2_inv_max_outstanding", 2);
     inv_ack_bound = arg_int("l2_inv_ack_bound", 200);
     xmod_permille = arg_int("l2_xmod_permille", 0);
+    read_per_beat = arg_int("l2_read_per_beat", 0) != 0;
+    store_inv_delay = arg_int("l2_store_inv_delay", 0);
   end
 
   // State
@@ -70,6 +74,12 @@ module lth_tb_l2
   longint unsigned inv_sent_at[$];
   bit [LINE_ADDR_W-1:0] inv_sent_line[$];
   bit [LINE_ADDR_W-1:0] inv_queue[$];
+  // Invalidations of stored lines held back by +l2_store_inv_delay
+  typedef struct packed {
+    bit [LINE_ADDR_W-1:0] line;
+    longint unsigned due;
+  } delayed_inv_t;
+  delayed_inv_t delayed_invs[$];
   bit reset_seen_high;
   int unsigned inv_wait_cycles;
   bit inv_presenting;
@@ -134,6 +144,28 @@ module lth_tb_l2
   endfunction
   int unsigned l2_invalidations;
 
+  // The streaming loop's line, rewritten with its bytes inverted and put back
+  bit [LINE_BITS-1:0] xmod_stream_saved;
+  bit xmod_stream_inv_pending = 1'b0;
+
+  function automatic void cross_modify_stream();
+    case (xmod_stream_request)
+      XMOD_STREAM_REWRITE: begin
+        xmod_stream_saved = mem_read_line(xmod_stream_line);
+        write_line(xmod_stream_line, ~xmod_stream_saved);
+        inv_queue.push_back(xmod_stream_line);
+        xmod_stream_inv_pending = 1'b1;
+        cover_hit("xmod_stream_rewritten");
+      end
+      XMOD_STREAM_RESTORE: begin
+        write_line(xmod_stream_line, xmod_stream_saved);
+        inv_queue.push_back(xmod_stream_line);
+      end
+      default: ;
+    endcase
+    xmod_stream_request = XMOD_STREAM_IDLE;
+  endfunction
+
   // A fill is installed unless poisoned, or marked by an invalidation of its
   // line or a fence.i taken while it was outstanding; a tie counts as marked
   function automatic bit fill_installs(fill_t fill);
@@ -173,6 +205,7 @@ module lth_tb_l2
       inv_sent_at.delete();
       inv_sent_line.delete();
       inv_queue.delete();
+      delayed_invs.delete();
       reset_seen_high = 1'b0;
       inv_wait_cycles = 0;
       inv_presenting = 1'b0;
@@ -254,6 +287,17 @@ module lth_tb_l2
               cover_hit("l2_poisoned_fill");
             end
           end
+          // With +l2_read_per_beat the second half is read when its beat
+          // leaves, so a store in between gives a line of two versions
+          if (read_per_beat && fills[chosen].beat0_sent) begin
+            bit [LINE_BITS-1:0] now;
+            now = mem_read_line(fills[chosen].line);
+            if (now[LINE_BITS-1:L2_BEAT_BITS] != fills[chosen].data[LINE_BITS-1:L2_BEAT_BITS]) begin
+              fills[chosen].data[LINE_BITS-1:L2_BEAT_BITS] = now[LINE_BITS-1:L2_BEAT_BITS];
+              mixed_fill_at[fills[chosen].line] = tb_cycle;
+              cover_hit("l2_fill_of_two_versions");
+            end
+          end
           beat.beat   = fills[chosen].beat0_sent;
           beat.mshr   = MSHR_IDX_W'(chosen);
           beat.poison = fills[chosen].poison[beat.beat];
@@ -275,8 +319,14 @@ module lth_tb_l2
 
       // Invalidations: stores first, then random ones
       make_stores();
-      while (store_inv_lines.size() != 0) inv_queue.push_back(store_inv_lines.pop_front());
+      while (store_inv_lines.size() != 0) begin
+        delayed_invs.push_back('{line: store_inv_lines.pop_front(), due: tb_cycle + store_inv_delay});
+      end
+      while (delayed_invs.size() != 0 && delayed_invs[0].due <= tb_cycle) begin
+        inv_queue.push_back(delayed_invs.pop_front().line);
+      end
       cross_modify();
+      cross_modify_stream();
       if (first_cycle_inv && !reset_seen_high) begin
         inv_queue.push_front(random_line());
         inv_first_pending = 1'b1;
@@ -286,6 +336,11 @@ module lth_tb_l2
 
       if (l2_ifu_inv_valid && ifu_l2_inv_ready) begin
         line_inv_at[l2_ifu_inv_line] = tb_cycle;
+        if (xmod_stream_inv_pending && l2_ifu_inv_line == xmod_stream_line) begin
+          xmod_stream_inv_pending = 1'b0;
+          if (uc_taken_start.exists(xmod_stream_start) && tb_cycle - uc_taken_start[xmod_stream_start] < 20)
+            cover_hit("xmod_inv_while_loop_streams");
+        end
         inv_sent_at.push_back(tb_cycle);
         inv_sent_line.push_back(l2_ifu_inv_line);
         l2_invalidations++;
@@ -324,6 +379,7 @@ module lth_tb_l2
         if (inv_presenting) l2_ifu_inv_line <= inv_queue.pop_front();
       end
       l2_idle <= inv_sent_at.size() == 0 && inv_queue.size() == 0 && store_inv_lines.size() == 0
+          && delayed_invs.size() == 0
           && committed_stores.size() == 0
           && !inv_presenting && !xmod_active;
     end

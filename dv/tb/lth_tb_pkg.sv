@@ -723,6 +723,63 @@ package lth_tb_pkg;
     return 0;
   endfunction
 
+  // Cycle in which a fill whose halves came from two versions of the line
+  // completed, by line
+  longint unsigned mixed_fill_at[bit [LINE_ADDR_W-1:0]];
+
+  // Start address of every block the micro-op cache took, with the cycle of
+  // its latest hit
+  longint unsigned uc_taken_start[bit [VA_W-1:0]];
+  longint unsigned uc_last_take_cycle = 0;
+
+  // Rewrite of a streaming loop's line by another agent, asked for by the
+  // back end and carried out by the L2 model
+  typedef enum bit [1:0] {
+    XMOD_STREAM_IDLE,
+    XMOD_STREAM_REWRITE,
+    XMOD_STREAM_RESTORE
+  } xmod_stream_e;
+  xmod_stream_e xmod_stream_request = XMOD_STREAM_IDLE;
+  bit [LINE_ADDR_W-1:0] xmod_stream_line = '0;
+  bit [VA_W-1:0] xmod_stream_start = '0;
+
+  // Refetch of the youngest delivered instruction, asked for by a directed
+  // test and presented by the back end from the given cycle on
+  bit directed_refetch_request = 1'b0;
+  longint unsigned directed_refetch_not_before = 0;
+  longint unsigned directed_refetch_taken_at = 0;
+
+  // Injection asked for by a directed test, armed through the register bank
+  bit apb_inject_request = 1'b0;
+  lth_array_e apb_inject_array = ARRAY_ITLB;
+  int unsigned apb_inject_bit = 0;
+
+  // Recovery time of a micro-op cache parity error: from the detection
+  // cycle to the first correct-path micro-op at the failing line's start
+  localparam int unsigned UC_RECOVERY_GIVE_UP = 1000;
+  bit uc_recovery_open = 1'b0;
+  longint unsigned uc_recovery_start = 0;
+  bit [63:0] uc_recovery_pc = '0;
+  int unsigned uc_recovery_samples = 0;
+  int unsigned uc_recovery_dropped = 0;
+  int unsigned uc_recovery_max = 0;
+  longint unsigned uc_recovery_sum = 0;
+
+  // The back end took a correct-path micro-op in this cycle
+  function automatic void note_correct_uop(bit [63:0] pc);
+    longint unsigned recovery;
+    if (!uc_recovery_open || pc != uc_recovery_pc) return;
+    uc_recovery_open = 1'b0;
+    recovery = tb_cycle - uc_recovery_start;
+    uc_recovery_samples++;
+    uc_recovery_sum += recovery;
+    if (recovery > uc_recovery_max) uc_recovery_max = int'(recovery);
+    if (recovery > RECOVERY_LIMIT) begin
+      tb_error($sformatf("micro-op cache parity recovery at %h took %0d cycles, limit %0d", pc, recovery,
+                         RECOVERY_LIMIT));
+    end
+  endfunction
+
   // Figures kept by the port checker
   int unsigned checker_committed_insts = 0;
 

@@ -247,6 +247,11 @@ module lth_tb_top;
       .rst_n(rst_n)
   );
 
+  lth_tb_uc_parity u_uc_parity (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // Run summary
   function automatic void report();
     string names;
@@ -317,6 +322,15 @@ module lth_tb_top;
           tb_error($sformatf(
                    "ITLB recovery took %0d cycles, limit %0d", u_apb.recovery_max, RECOVERY_LIMIT));
         end
+      end
+    end
+    if (arg_int("uc_parity_events", 0) != 0) begin
+      if (uc_recovery_samples == 0) begin
+        tb_error("no micro-op cache recovery sample");
+      end else begin
+        $display("MEASURE recovery_uc max %0d mean %0.2f (%0d samples, %0d dropped)", uc_recovery_max,
+                 real'(uc_recovery_sum) / real'(uc_recovery_samples), uc_recovery_samples,
+                 uc_recovery_dropped);
       end
     end
     if (u_backend.measure_delivery) begin
@@ -395,6 +409,8 @@ module lth_tb_top;
     line_written_at.delete();
     line_acked_at.delete();
     walk_page.delete();
+    mixed_fill_at.delete();
+    uc_taken_start.delete();
   endfunction
 
   // Reset, run, and end on completion, error, hang or time limit

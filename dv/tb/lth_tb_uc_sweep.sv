@@ -145,15 +145,137 @@ module lth_tb_uc_sweep
     cover_hit("uc_parity_flip");
   endfunction
 
+  // Lookups by FTQ index, as accepted in u0
+  typedef struct packed {
+    bit valid;
+    lth_fetch_req_t req;
+    bit guess;
+    lth_ctx_t ctx;
+  } lookup_t;
+  lookup_t lookups[FTQ_DEPTH];
+  longint unsigned other_context_misses = 0;
+
+  // Builds that a fence.i or SFENCE.VMA clear may find in flight
+  localparam int unsigned MIXED_FILL_WINDOW = 100;
+  localparam int unsigned BUILD_WINDOW = 40;
+  longint unsigned last_miss_cycle = 0;
+  longint unsigned last_mixed_miss_cycle = 0;
+  bit clear_seen = 1'b0;
+
+  function automatic bit same_context(lth_uc_line_view_t view, lth_ctx_t ctx);
+    return view.priv == ctx.priv && view.mode == ctx_mode(ctx) && view.asid == ctx.asid;
+  endfunction
+
+  // The hit rule, applied to the lines as they stand in the decision cycle:
+  // every hit needs a line of its own start and context, and a lookup that
+  // has one, with no tag parity error in the set, must hit
+  function automatic void check_decision(lth_ftq_ptr_t ptr, bit taken);
+    lookup_t lookup;
+    int unsigned set;
+    int matches;
+    bit tag_error;
+    bit other_context;
+    lookup = lookups[ptr.idx];
+    if (!lookup.valid || lookup.req.ptr != ptr) begin
+      tb_error($sformatf("micro-op cache: decision for FTQ entry %0d without its lookup", ptr.idx));
+      return;
+    end
+    lookups[ptr.idx].valid = 1'b0;
+    set = lookup.req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W];
+    matches = 0;
+    tag_error = 1'b0;
+    other_context = 1'b0;
+    for (int unsigned way = 0; way < UC_WAYS; way++) begin
+      lth_uc_line_view_t view;
+      view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
+      if (!view.valid) continue;
+      if (!view.tag_parity_ok) begin
+        tag_error = 1'b1;
+        continue;
+      end
+      if (view.start_va != lookup.req.start_va) continue;
+      if (!same_context(view, lookup.ctx)) begin
+        other_context = 1'b1;
+        continue;
+      end
+      if (lookup.guess || lookup.req.pred.end_offset <= view.covered_end) matches++;
+    end
+    if (lookup.req.begin_offset != 0 || lookup.req.addr_exc != EXC_NONE) begin
+      if (taken) tb_error($sformatf("micro-op cache: hit of an ineligible lookup at %h", lookup.req.start_va));
+      return;
+    end
+    if (matches > 1) tb_error($sformatf("micro-op cache: %0d lines match the lookup at %h", matches, lookup.req.start_va));
+    if (taken && (matches == 0 || tag_error)) begin
+      tb_error($sformatf("micro-op cache: hit at %h (priv %0d mode %0d asid %h) with no line of that start and context",
+                         lookup.req.start_va, lookup.ctx.priv, lookup.ctx.mode, lookup.ctx.asid));
+    end
+    if (!taken && matches != 0 && !tag_error) begin
+      tb_error($sformatf("micro-op cache: lookup at %h missed a matching line", lookup.req.start_va));
+    end
+    if (!taken && other_context) begin
+      other_context_misses++;
+      cover_hit("uc_miss_beside_other_context_line");
+    end
+    if (!taken) begin
+      bit [PA_W-1:0] paddr;
+      bit ok;
+      last_miss_cycle = tb_cycle;
+      paddr = fetch_paddr(va_extend(lookup.req.start_va, ctx_mode(lookup.ctx)), lookup.ctx, ok);
+      if (ok && mixed_fill_at.exists(paddr[PA_W-1:LINE_OFFSET_W]) &&
+          tb_cycle - mixed_fill_at[paddr[PA_W-1:LINE_OFFSET_W]] < MIXED_FILL_WINDOW) begin
+        last_mixed_miss_cycle = tb_cycle;
+        cover_hit("uc_build_from_fill_of_two_versions");
+      end
+    end
+    if (taken && other_context) cover_hit("uc_hit_beside_other_context_line");
+    if (taken) begin
+      uc_taken_start[lookup.req.start_va] = tb_cycle;
+      uc_last_take_cycle = tb_cycle;
+    end
+  endfunction
+
   // Blocks the micro-op cache writes into the queue, for the latency samples
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_valid_u0 && lth_tb_top.u_dut.u_uop_cache.uc_ftq_req_ready_u0) begin
-        uc_lookups++;
+    if (!rst_n) begin
+      for (int i = 0; i < FTQ_DEPTH; i++) lookups[i].valid = 1'b0;
+    end else begin
+      // A clear leaves no valid line behind, builds in flight included
+      if (clear_seen) begin
+        for (int unsigned set = 0; set < UC_SETS; set++) begin
+          for (int unsigned way = 0; way < UC_WAYS; way++) begin
+            if (lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way).valid) begin
+              tb_error($sformatf("micro-op cache set %0d way %0d valid in the cycle after a clear", set, way));
+            end
+          end
+        end
+      end
+      clear_seen = lth_tb_top.u_dut.u_uop_cache.recovery_uc_clear_valid;
+      if (clear_seen) begin
+        cover_hit("uc_clear");
+        if (tb_cycle - last_miss_cycle < BUILD_WINDOW) cover_hit("uc_clear_with_build_in_flight");
+        if (tb_cycle - last_mixed_miss_cycle < BUILD_WINDOW) cover_hit("uc_clear_with_build_from_fill_of_two_versions");
+      end
+
+      if (lth_tb_top.u_dut.u_uop_cache.uc_icache_decide_valid_u1) begin
+        check_decision(lth_tb_top.u_dut.u_uop_cache.uc_icache_decide_ptr_u1,
+                       lth_tb_top.u_dut.u_uop_cache.uc_icache_take_valid_u1);
       end
       if (lth_tb_top.u_dut.u_uop_cache.uc_icache_take_valid_u1) begin
         uc_hits++;
         cover_hit("uc_hit");
+        if (!lth_tb_top.u_dut.u_uop_cache.uc_icache_decide_valid_u1 ||
+            lth_tb_top.u_dut.u_uop_cache.uc_icache_take_ptr_u1 != lth_tb_top.u_dut.u_uop_cache.uc_icache_decide_ptr_u1) begin
+          tb_error("micro-op cache: take pulse without the decision of the same entry");
+        end
+      end
+      if (lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_valid_u0 && lth_tb_top.u_dut.u_uop_cache.uc_ftq_req_ready_u0) begin
+        uc_lookups++;
+        lookups[lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_u0.ptr.idx] = '{
+            valid: 1'b1,
+            req: lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_u0,
+            guess: lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_guess_u0,
+            ctx: lth_tb_top.u_dut.u_uop_cache.recovery_uc_ctx
+        };
       end
       if (lth_tb_top.u_dut.u_uop_cache.uq_uc_ready_u2 && lth_tb_top.u_dut.u_uop_cache.uc_uq_valid_u2[0] &&
           !(lth_tb_top.u_dut.u_uop_cache.recovery_uc_squash_valid &&
@@ -179,8 +301,8 @@ module lth_tb_uc_sweep
   end
 
   final begin
-    $display("STATS micro-op cache: %0d lookups, %0d hits, %0d blocks written to the queue", uc_lookups,
-             uc_hits, uc_blocks_written);
+    $display("STATS micro-op cache: %0d lookups, %0d hits, %0d blocks written to the queue, %0d misses beside a line of another context",
+             uc_lookups, uc_hits, uc_blocks_written, other_context_misses);
     $display("STATS micro-op cache sweep: %0d sweeps, %0d lines checked, %0d left while their memory changed",
              sweeps, lines_checked, lines_skipped);
   end

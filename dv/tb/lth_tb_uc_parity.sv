@@ -1,0 +1,288 @@
+// Micro-op cache parity errors timed against redirects
+module lth_tb_uc_parity
+  import lth_pkg::*;
+  import lth_tb_pkg::*;
+  import lth_uop_cache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  typedef enum bit [2:0] {
+    IDLE,
+    WAIT_INJECT,
+    FIND,
+    WAIT_LOOKUP,
+    WAIT_REPORT,
+    REST
+  } state_e;
+
+  localparam int unsigned INJECT_WAIT = 2000;
+  localparam int unsigned LOOKUP_WAIT = 3000;
+  localparam int unsigned REPORT_WAIT = 500;
+  localparam int unsigned REST_CYCLES = 100;
+  localparam int unsigned BACKEND_WINDOW = 3;
+
+  // Settings
+  int unsigned events;
+  int unsigned kind;
+  bit via_apb;
+  bit backend_redirect;
+  bit guessed_only;
+  int unsigned redirect_delay_max;
+
+  initial begin
+    events = arg_int("uc_parity_events", 0);
+    kind = arg_int("uc_parity_kind", 2);
+    via_apb = arg_int("uc_parity_apb", 0) != 0;
+    backend_redirect = arg_int("uc_parity_backend", 0) != 0;
+    guessed_only = arg_int("uc_parity_guessed", 0) != 0;
+    redirect_delay_max = arg_int("uc_parity_redirect_delay_max", 2);
+  end
+
+  state_e state;
+  longint unsigned state_since;
+  bit data_error;
+  int unsigned target_set;
+  int unsigned target_way;
+  bit [VA_W-1:0] target_start;
+  lth_ctx_t target_ctx;
+  int unsigned started_events;
+  int unsigned reported;
+  int unsigned lost;
+  longint unsigned backend_taken_at = 0;
+  bit detect_squash = 1'b0;
+
+  function automatic void enter(state_e next);
+    state = next;
+    state_since = tb_cycle;
+  endfunction
+
+  function automatic bit same_context(lth_uc_line_view_t view, lth_ctx_t ctx);
+    return view.priv == ctx.priv && view.mode == ctx_mode(ctx) && view.asid == ctx.asid;
+  endfunction
+
+  // Way of a set whose line the lookup will hit, or -1
+  function automatic int hitting_way(lth_fetch_req_t req, bit guess, lth_ctx_t ctx);
+    int unsigned set;
+    set = req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W];
+    if (req.begin_offset != 0 || req.addr_exc != EXC_NONE) return -1;
+    for (int unsigned way = 0; way < UC_WAYS; way++) begin
+      lth_uc_line_view_t view;
+      view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
+      if (!view.valid) continue;
+      if (!view.tag_parity_ok) return -1;
+      if (view.start_va == req.start_va && same_context(view, ctx) && view.data_parity_ok &&
+          (guess || req.pred.end_offset <= view.covered_end))
+        return int'(way);
+    end
+    return -1;
+  endfunction
+
+  // The lookup will read the injected line's data
+  function automatic bit hits_target(lth_fetch_req_t req, bit guess, lth_ctx_t ctx);
+    lth_uc_line_view_t view;
+    view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(target_set, target_way);
+    if (req.begin_offset != 0 || req.addr_exc != EXC_NONE || !view.valid || !view.tag_parity_ok) return 1'b0;
+    return view.start_va == req.start_va && same_context(view, ctx) &&
+        (guess || req.pred.end_offset <= view.covered_end);
+  endfunction
+
+  // Any valid way with good parity in the set, or -1
+  function automatic int valid_way(int unsigned set);
+    int unsigned start;
+    start = $urandom % UC_WAYS;
+    for (int unsigned step = 0; step < UC_WAYS; step++) begin
+      lth_uc_line_view_t view;
+      view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, (start + step) % UC_WAYS);
+      if (view.valid && view.tag_parity_ok && view.data_parity_ok) return int'((start + step) % UC_WAYS);
+    end
+    return -1;
+  endfunction
+
+  // The line the injection corrupted, found by its parity
+  function automatic bit find_injected();
+    for (int unsigned set = 0; set < UC_SETS; set++) begin
+      for (int unsigned way = 0; way < UC_WAYS; way++) begin
+        lth_uc_line_view_t view;
+        view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
+        if (view.valid && (!view.tag_parity_ok || !view.data_parity_ok)) begin
+          target_set = set;
+          target_way = way;
+          target_start = view.start_va;
+          target_ctx = '{priv: view.priv, mode: view.mode, asid: view.asid};
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void ask_redirect();
+    if (!backend_redirect) return;
+    directed_refetch_request = 1'b1;
+    directed_refetch_not_before = tb_cycle + random_range(0, redirect_delay_max);
+  endfunction
+
+  function automatic void remember(int unsigned set, int unsigned way);
+    lth_uc_line_view_t view;
+    view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
+    target_set = set;
+    target_way = way;
+    target_start = view.start_va;
+    target_ctx = '{priv: view.priv, mode: view.mode, asid: view.asid};
+  endfunction
+
+  // Lookups are seen between edges, while u0 still holds them, so a
+  // backdoor flip lands before the arrays are read
+  always @(negedge clk) begin
+    if (rst_n && events != 0 && started_events < events) begin
+      logic accept;
+      lth_fetch_req_t req;
+      lth_ctx_t ctx;
+      bit guess;
+      accept = lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_valid_u0 && lth_tb_top.u_dut.u_uop_cache.uc_ftq_req_ready_u0;
+      req = lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_u0;
+      ctx = lth_tb_top.u_dut.u_uop_cache.recovery_uc_ctx;
+      guess = lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_guess_u0;
+      case (state)
+        IDLE: begin
+          if (via_apb) begin
+            data_error = kind == 2 ? chance(50) : kind == 1;
+            apb_inject_array = data_error ? ARRAY_UC_DATA : ARRAY_UC_TAG;
+            apb_inject_bit = random_range(0, data_error ? UC_ROW_STORED_W - 1 : UC_TAG_STORED_W - 1);
+            apb_inject_request = 1'b1;
+            started_events++;
+            enter(WAIT_INJECT);
+          end else if (accept && (!guessed_only || guess)) begin
+            int way;
+            data_error = kind == 2 ? chance(50) : kind == 1;
+            way = data_error ? hitting_way(req, guess, ctx)
+                : valid_way(req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W]);
+            if (way >= 0) begin
+              remember(req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W], way);
+              if (data_error) begin
+                lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(target_set, target_way,
+                                                                random_range(0, UC_ROW_STORED_W - 1));
+              end else begin
+                lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(target_set, target_way,
+                                                               random_range(0, UC_TAG_STORED_W - 1));
+              end
+              cover_hit(data_error ? "uc_data_flip_on_lookup" : "uc_tag_flip_on_lookup");
+              started_events++;
+              ask_redirect();
+              enter(WAIT_REPORT);
+            end
+          end
+        end
+        WAIT_INJECT: begin
+          if (tb_cycle - state_since > INJECT_WAIT) begin
+            lost++;
+            enter(REST);
+          end
+        end
+        FIND: begin
+          if (find_injected()) enter(WAIT_LOOKUP);
+          else begin
+            lost++;
+            enter(REST);
+          end
+        end
+        WAIT_LOOKUP: begin
+          if (accept && (data_error ? hits_target(req, guess, ctx)
+                                    : req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W] == target_set)) begin
+            ask_redirect();
+            enter(WAIT_REPORT);
+          end else if (tb_cycle - state_since > LOOKUP_WAIT) begin
+            lost++;
+            enter(REST);
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Injection done, reports, and the redirect in the detection cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state = IDLE;
+      state_since = tb_cycle;
+      uc_recovery_open = 1'b0;
+    end else begin
+      bit tag_report;
+      bit data_report;
+      bit squash_now;
+      if (lth_tb_top.be_ifu_redirect_valid && lth_tb_top.ifu_be_redirect_ready) backend_taken_at = tb_cycle;
+      squash_now = lth_tb_top.u_dut.u_uop_cache.recovery_uc_squash_valid;
+
+      if (state == WAIT_INJECT && lth_tb_top.u_dut.u_uop_cache.uc_ras_inject_done) begin
+        cover_hit(data_error ? "uc_data_injected" : "uc_tag_injected");
+        // The written word is in the array after this edge
+        enter(FIND);
+      end
+
+      // A report names the detection of the cycle before
+      tag_report  = lth_tb_top.u_dut.u_uop_cache.uc_ras_tag_err_valid;
+      data_report = lth_tb_top.u_dut.u_uop_cache.uc_ras_data_err_valid;
+      if (tag_report || data_report) begin
+        lth_err_report_t report;
+        lth_uc_line_view_t view;
+        string what;
+        report = tag_report ? lth_tb_top.u_dut.u_uop_cache.uc_ras_tag_err : lth_tb_top.u_dut.u_uop_cache.uc_ras_data_err;
+        what = tag_report ? "tag" : "data";
+        if (state != WAIT_REPORT && state != WAIT_LOOKUP) begin
+          tb_error($sformatf("micro-op cache %s parity report at location %0d with no error planted", what,
+                             report.location));
+        end else begin
+          if (tag_report == data_error || data_report != data_error) begin
+            tb_error($sformatf("micro-op cache %s parity report, a %s error was planted", what,
+                               data_error ? "data" : "tag"));
+          end
+          if (int'(report.location) != target_set * UC_WAYS + target_way || !report.corrected ||
+              report.array != (data_error ? ARRAY_UC_DATA : ARRAY_UC_TAG)) begin
+            tb_error($sformatf("micro-op cache %s report: class %0d location %0d corrected %0b, expected set %0d way %0d",
+                               what, report.array, report.location, report.corrected, target_set, target_way));
+          end
+          view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(target_set, target_way);
+          if (view.valid && (!view.tag_parity_ok || !view.data_parity_ok)) begin
+            tb_error($sformatf("micro-op cache set %0d way %0d still valid after its %s parity report",
+                               target_set, target_way, what));
+          end
+          reported++;
+          cover_hit({"uc_", what, "_parity_error"});
+          // Same cycle as a squash at the micro-op cache, from a back-end
+          // redirect just taken or from the front end itself
+          if (detect_squash) begin
+            if (tb_cycle - 1 - backend_taken_at <= BACKEND_WINDOW) cover_hit({"uc_", what, "_error_with_backend_redirect"});
+            else cover_hit({"uc_", what, "_error_with_frontend_squash"});
+          end
+          if (uc_recovery_open) uc_recovery_dropped++;
+          uc_recovery_open = 1'b1;
+          uc_recovery_start = tb_cycle - 1;
+          uc_recovery_pc = va_extend(target_start, ctx_mode(target_ctx));
+          enter(REST);
+        end
+      end
+      detect_squash = squash_now;
+
+      if (uc_recovery_open && tb_cycle - uc_recovery_start > UC_RECOVERY_GIVE_UP) begin
+        uc_recovery_open = 1'b0;
+        uc_recovery_dropped++;
+      end
+      if (state == WAIT_REPORT && tb_cycle - state_since > REPORT_WAIT) begin
+        lost++;
+        enter(REST);
+      end
+      if (state == REST && tb_cycle - state_since > REST_CYCLES && !uc_recovery_open) state = IDLE;
+    end
+  end
+
+  final begin
+    if (events != 0) begin
+      $display("STATS micro-op cache parity: %0d planted, %0d reported, %0d lost before a lookup or report",
+               started_events, reported, lost);
+    end
+  end
+
+endmodule
