@@ -78,7 +78,9 @@ module lth_tb_apb
   // Class name in cover points: itlb, uc_tag, uc_data and so on
   function automatic string class_tag(int unsigned k);
     string name;
-    name = lth_array_e'(k).name();
+    lth_array_e array;
+    array = lth_array_e'(k);
+    name  = array.name();
     return name.substr(6, name.len() - 1).tolower();
   endfunction
 

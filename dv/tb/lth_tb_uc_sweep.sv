@@ -172,7 +172,7 @@ module lth_tb_uc_sweep
   function automatic void check_decision(lth_ftq_ptr_t ptr, bit taken);
     lookup_t lookup;
     int unsigned set;
-    int matches;
+    int matching;
     bit tag_error;
     bit other_context;
     lookup = lookups[ptr.idx];
@@ -182,7 +182,7 @@ module lth_tb_uc_sweep
     end
     lookups[ptr.idx].valid = 1'b0;
     set = lookup.req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W];
-    matches = 0;
+    matching = 0;
     tag_error = 1'b0;
     other_context = 1'b0;
     for (int unsigned way = 0; way < UC_WAYS; way++) begin
@@ -198,18 +198,18 @@ module lth_tb_uc_sweep
         other_context = 1'b1;
         continue;
       end
-      if (lookup.guess || lookup.req.pred.end_offset <= view.covered_end) matches++;
+      if (lookup.guess || lookup.req.pred.end_offset <= view.covered_end) matching++;
     end
     if (lookup.req.begin_offset != 0 || lookup.req.addr_exc != EXC_NONE) begin
       if (taken) tb_error($sformatf("micro-op cache: hit of an ineligible lookup at %h", lookup.req.start_va));
       return;
     end
-    if (matches > 1) tb_error($sformatf("micro-op cache: %0d lines match the lookup at %h", matches, lookup.req.start_va));
-    if (taken && (matches == 0 || tag_error)) begin
+    if (matching > 1) tb_error($sformatf("micro-op cache: %0d lines match the lookup at %h", matching, lookup.req.start_va));
+    if (taken && (matching == 0 || tag_error)) begin
       tb_error($sformatf("micro-op cache: hit at %h (priv %0d mode %0d asid %h) with no line of that start and context",
                          lookup.req.start_va, lookup.ctx.priv, lookup.ctx.mode, lookup.ctx.asid));
     end
-    if (!taken && matches != 0 && !tag_error) begin
+    if (!taken && matching != 0 && !tag_error) begin
       tb_error($sformatf("micro-op cache: lookup at %h missed a matching line", lookup.req.start_va));
     end
     if (!taken && other_context) begin
@@ -243,7 +243,9 @@ module lth_tb_uc_sweep
       if (clear_seen) begin
         for (int unsigned set = 0; set < UC_SETS; set++) begin
           for (int unsigned way = 0; way < UC_WAYS; way++) begin
-            if (lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way).valid) begin
+            lth_uc_line_view_t view;
+            view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
+            if (view.valid) begin
               tb_error($sformatf("micro-op cache set %0d way %0d valid in the cycle after a clear", set, way));
             end
           end
