@@ -144,6 +144,74 @@ test. The recovery time runs from the lookup that finds the error to the
 first micro-op of that page taken by rename, and a sample is dropped when a
 back-end redirect comes first.
 
+Micro-op cache at the top level
+===============================
+
+Every top-level test checks the micro-op cache through its testbench
+backdoor and its ports, as ``dv/tb/README.rst`` describes. The sweep
+compares every valid line with the reference decode of memory at its start
+address, every 64 cycles and right after each invalidation acknowledge, and
+finds no line valid in the cycle after a fence.i or SFENCE.VMA clear. The
+decision check holds every hit to a line of the lookup's own start address
+and context, and every lookup that has such a line to a hit. The tests below
+add the cases that the programs alone do not reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - Stimulus and check
+     - Figure
+   * - ``uc_sweep_kernel``, ``uc_sweep_inv``
+     - The sweep every 8 or 16 cycles on a streaming kernel, and under
+       random invalidations of recently used lines (sweeps after their
+       acknowledges).
+     - none
+   * - ``uc_smc_stream``
+     - ``uc_smc_stream`` runs a 12-instruction loop of mixed sizes from the
+       micro-op cache and, every 24 iterations, stores a new immediate into
+       one of its instructions and runs fence.i. Every micro-op after the
+       fence.i must match the trace.
+     - none
+   * - ``uc_xmod_stream``
+     - Another agent rewrites the line of a streaming loop's target and the
+       L2 invalidates it (see the cross-modification lure). After the
+       acknowledge, micro-ops of the line carry the new bytes. After the
+       line is put back and acknowledged again, the correct path matches
+       the trace.
+     - none
+   * - ``uc_context``
+     - One loop address run by M and then S in Bare mode (S denied by PMP
+       on one page, so a line built under M would skip the fault), and by S
+       under ASID 1 and ASID 2 whose mappings point at different code, with
+       no SFENCE.VMA between them.
+     - none
+   * - ``uc_parity_backend_backdoor``, ``uc_parity_backend_apb``
+     - Tag and data parity errors, flipped by the backdoor as the lookup is
+       accepted or injected through APB, detected in the cycle in which a
+       back-end refetch squashes the micro-op cache. Rename backpressure
+       keeps lookups in u1 and u2 until the squash arrives.
+     - recovery within 80 cycles
+   * - ``uc_parity_override_backdoor``, ``uc_parity_override_apb``
+     - The same, detected in the cycle of a squash from the front end. The
+       errors are planted in lookups of blocks whose prediction is p0's
+       guess, which in ``kernel_alu`` p2 overrides on most taken branches.
+     - recovery within 80 cycles
+   * - ``uc_fence_i_build``
+     - Trace 6 of the Murphi models: the L2 reads each half of a fill as
+       its beat leaves and holds store invalidations back 40 cycles, so a
+       line of two versions is installed and built, and fence.i arrives
+       while the build is in flight.
+     - none
+   * - ``redirect_latency_uc``
+     - Refetches of block starts on ``kernel_alu`` with the micro-op cache
+       warm.
+     - at most 5 cycles
+
+``kernel_mixed`` is the delivery kernel that mixes 16- and 32-bit code with
+a taken branch every 12 instructions, so no other kernel was added.
+
 Planned tests
 =============
 
@@ -152,11 +220,6 @@ parity paths not built yet. The micro-op cache's own unit test already
 covers a build waiting behind lookups when an SFENCE.VMA or fence.i is
 taken.
 
-* The top-level sweep of every valid micro-op cache line against the
-  decode of current memory, self- and cross-modifying code while a loop
-  streams from the micro-op cache, an ASID or privilege change that must
-  not hit old lines, and a micro-op cache parity error in the same cycle as
-  a redirect.
 * An FTQ start-address bit flipped after the fetch read while the block's
   micro-ops wait in the queue: no wrong PC reaches rename, and no micro-op
   is delivered twice.
