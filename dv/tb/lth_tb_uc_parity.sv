@@ -118,6 +118,16 @@ module lth_tb_uc_parity
     return 1'b0;
   endfunction
 
+  localparam int unsigned PATH_LOOKAHEAD = 24;
+
+  function automatic bit on_path(bit [63:0] pc);
+    for (int unsigned step = backend_cursor; step < backend_cursor + PATH_LOOKAHEAD && step < trace_steps.size();
+         step++) begin
+      if (trace_steps[step].pc == pc) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void ask_redirect();
     if (!backend_redirect) return;
     directed_refetch_request = 1'b1;
@@ -257,10 +267,14 @@ module lth_tb_uc_parity
             if (tb_cycle - 1 - backend_taken_at <= BACKEND_WINDOW) cover_hit({"uc_", what, "_error_with_backend_redirect"});
             else cover_hit({"uc_", what, "_error_with_frontend_squash"});
           end
-          if (uc_recovery_open) uc_recovery_dropped++;
-          uc_recovery_open = 1'b1;
-          uc_recovery_start = tb_cycle - 1;
-          uc_recovery_pc = va_extend(target_start, ctx_mode(target_ctx));
+          // Timed only when the correct path is about to fetch the line,
+          // which a block the front end squashed as mispredicted may not be
+          if (on_path(va_extend(target_start, ctx_mode(target_ctx)))) begin
+            if (uc_recovery_open) uc_recovery_dropped++;
+            uc_recovery_open = 1'b1;
+            uc_recovery_start = tb_cycle - 1;
+            uc_recovery_pc = va_extend(target_start, ctx_mode(target_ctx));
+          end
           enter(REST);
         end
       end
