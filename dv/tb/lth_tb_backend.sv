@@ -126,6 +126,7 @@ module lth_tb_backend
   int unsigned poison_lures_left;
   int unsigned poison_refill;
   int unsigned xmod_stream_left;
+  bit xmod_stream_any;
   bit [FTQ_IDX_W-1:0] initial_ftq_idx;
   bit verbose;
 
@@ -156,6 +157,7 @@ module lth_tb_backend
     poison_lures_left = arg_int("poison_lure", 0);
     poison_refill = arg_int("poison_refill", 0);
     xmod_stream_left = arg_int("xmod_stream", 0);
+    xmod_stream_any = arg_int("xmod_stream_any", 0) != 0;
     // Any index may name the first redirect's entry
     initial_ftq_idx = FTQ_IDX_W'(arg_int("initial_ftq_idx", 0));
   end
@@ -978,8 +980,8 @@ module lth_tb_backend
     end
     if (lure == LURE_NONE && xmod_stream_left != 0 && cursor >= xmod_stream_next && xmod_stream_request == XMOD_STREAM_IDLE
         && !xmod_window && br_type_of(uop.raw, uop.rvc) inside {BR_COND, BR_JAL} && trace_steps[cursor].pc < uop.pc
-        && uc_taken_start.exists(trace_steps[cursor].pc[VA_W-1:0])
-        && tb_cycle - uc_taken_start[trace_steps[cursor].pc[VA_W-1:0]] < XMOD_STREAMING_WINDOW) begin
+        && (xmod_stream_any || (uc_taken_start.exists(trace_steps[cursor].pc[VA_W-1:0])
+        && tb_cycle - uc_taken_start[trace_steps[cursor].pc[VA_W-1:0]] < XMOD_STREAMING_WINDOW))) begin
       lure = LURE_XMOD;
     end
     poison_now = lure == LURE_NONE && poison_lures_left != 0 && cursor >= poison_lure_next;
