@@ -18,7 +18,7 @@ module lth_tb_uc_parity
   } state_e;
 
   localparam int unsigned INJECT_WAIT = 2000;
-  localparam int unsigned LOOKUP_WAIT = 3000;
+  localparam int unsigned LOOKUP_WAIT = 1500;
   localparam int unsigned REPORT_WAIT = 500;
   localparam int unsigned REST_CYCLES = 100;
   localparam int unsigned BACKEND_WINDOW = 3;
@@ -45,6 +45,10 @@ module lth_tb_uc_parity
   bit data_error;
   int unsigned target_set;
   int unsigned target_way;
+  int unsigned target_bit;
+  bit target_known;
+  // Lines with bad parity before an injection, so the injected one is told apart
+  bit bad_before[int unsigned];
   bit [VA_W-1:0] target_start;
   lth_ctx_t target_ctx;
   int unsigned started_events;
@@ -100,17 +104,30 @@ module lth_tb_uc_parity
     return -1;
   endfunction
 
+  function automatic void note_bad_lines();
+    bad_before.delete();
+    for (int unsigned set = 0; set < UC_SETS; set++) begin
+      for (int unsigned way = 0; way < UC_WAYS; way++) begin
+        lth_uc_line_view_t view;
+        view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
+        if (view.valid && (!view.tag_parity_ok || !view.data_parity_ok)) bad_before[set*UC_WAYS+way] = 1'b1;
+      end
+    end
+  endfunction
+
   // The line the injection corrupted, found by its parity
   function automatic bit find_injected();
     for (int unsigned set = 0; set < UC_SETS; set++) begin
       for (int unsigned way = 0; way < UC_WAYS; way++) begin
         lth_uc_line_view_t view;
         view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
-        if (view.valid && (!view.tag_parity_ok || !view.data_parity_ok)) begin
+        if (view.valid && (!view.tag_parity_ok || !view.data_parity_ok) && !bad_before.exists(set*UC_WAYS+way)) begin
           target_set = set;
           target_way = way;
           target_start = view.start_va;
           target_ctx = '{priv: view.priv, mode: view.mode, asid: view.asid};
+          target_bit = apb_inject_bit;
+          target_known = 1'b1;
           return 1'b1;
         end
       end
@@ -132,6 +149,22 @@ module lth_tb_uc_parity
     if (!backend_redirect) return;
     directed_refetch_request = 1'b1;
     directed_refetch_not_before = tb_cycle + random_range(0, redirect_delay_max);
+  endfunction
+
+  // An error no lookup found is flipped back, so that the next one is the
+  // only error in the array
+  function automatic void give_up();
+    lth_uc_line_view_t view;
+    lost++;
+    if (target_known) begin
+      view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(target_set, target_way);
+      if (view.valid && (data_error ? !view.data_parity_ok : !view.tag_parity_ok)) begin
+        if (data_error) lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(target_set, target_way, target_bit);
+        else lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(target_set, target_way, target_bit);
+      end
+    end
+    target_known = 1'b0;
+    enter(REST);
   endfunction
 
   function automatic void remember(int unsigned set, int unsigned way);
@@ -162,6 +195,7 @@ module lth_tb_uc_parity
             apb_inject_array = data_error ? ARRAY_UC_DATA : ARRAY_UC_TAG;
             apb_inject_bit = random_range(0, data_error ? UC_ROW_STORED_W - 1 : UC_TAG_STORED_W - 1);
             apb_inject_request = 1'b1;
+            note_bad_lines();
             started_events++;
             enter(WAIT_INJECT);
           end else if (accept && (!guessed_only || guess)) begin
@@ -171,13 +205,10 @@ module lth_tb_uc_parity
                 : valid_way(req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W]);
             if (way >= 0) begin
               remember(req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W], way);
-              if (data_error) begin
-                lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(target_set, target_way,
-                                                                random_range(0, UC_ROW_STORED_W - 1));
-              end else begin
-                lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(target_set, target_way,
-                                                               random_range(0, UC_TAG_STORED_W - 1));
-              end
+              target_bit = random_range(0, data_error ? UC_ROW_STORED_W - 1 : UC_TAG_STORED_W - 1);
+              target_known = 1'b1;
+              if (data_error) lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(target_set, target_way, target_bit);
+              else lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(target_set, target_way, target_bit);
               cover_hit(data_error ? "uc_data_flip_on_lookup" : "uc_tag_flip_on_lookup");
               started_events++;
               ask_redirect();
@@ -186,17 +217,11 @@ module lth_tb_uc_parity
           end
         end
         WAIT_INJECT: begin
-          if (tb_cycle - state_since > INJECT_WAIT) begin
-            lost++;
-            enter(REST);
-          end
+          if (tb_cycle - state_since > INJECT_WAIT) give_up();
         end
         FIND: begin
           if (find_injected()) enter(WAIT_LOOKUP);
-          else begin
-            lost++;
-            enter(REST);
-          end
+          else give_up();
         end
         WAIT_LOOKUP: begin
           if (accept && (data_error ? hits_target(req, guess, ctx)
@@ -204,8 +229,7 @@ module lth_tb_uc_parity
             ask_redirect();
             enter(WAIT_REPORT);
           end else if (tb_cycle - state_since > LOOKUP_WAIT) begin
-            lost++;
-            enter(REST);
+            give_up();
           end
         end
         default: ;
@@ -218,6 +242,7 @@ module lth_tb_uc_parity
     if (!rst_n) begin
       state = IDLE;
       state_since = tb_cycle;
+      target_known = 1'b0;
       uc_recovery_open = 1'b0;
     end else begin
       bit tag_report;
@@ -260,6 +285,7 @@ module lth_tb_uc_parity
                                target_set, target_way, what));
           end
           reported++;
+          target_known = 1'b0;
           cover_hit({"uc_", what, "_parity_error"});
           // Same cycle as a squash at the micro-op cache, from a back-end
           // redirect just taken or from the front end itself
@@ -284,10 +310,7 @@ module lth_tb_uc_parity
         uc_recovery_open = 1'b0;
         uc_recovery_dropped++;
       end
-      if (state == WAIT_REPORT && tb_cycle - state_since > REPORT_WAIT) begin
-        lost++;
-        enter(REST);
-      end
+      if (state == WAIT_REPORT && tb_cycle - state_since > REPORT_WAIT) give_up();
       if (state == REST && tb_cycle - state_since > REST_CYCLES && !uc_recovery_open) state = IDLE;
     end
   end
