@@ -194,9 +194,10 @@ add the cases that the programs alone do not reach.
        keeps lookups in u1 and u2 until the squash arrives.
      - recovery within 80 cycles
    * - ``uc_parity_override_backdoor``, ``uc_parity_override_apb``
-     - The same, detected in the cycle of a squash from the front end. The
-       errors are planted in lookups of blocks whose prediction is p0's
-       guess, which in ``kernel_alu`` p2 overrides on most taken branches.
+     - The same, detected in the cycle of a squash from the front end with
+       no back-end redirect in the three cycles before. In ``kernel_alu``
+       the micro-BTB misses on most taken branches, so most such squashes
+       are p2 overrides.
      - recovery within 80 cycles
    * - ``uc_fence_i_build``
      - Trace 6 of the Murphi models: the L2 reads each half of a fill as
