@@ -200,10 +200,13 @@ add the cases that the programs alone do not reach.
        are p2 overrides.
      - recovery within 80 cycles
    * - ``uc_fence_i_build``
-     - Trace 6 of the Murphi models: the L2 reads each half of a fill as
-       its beat leaves and holds store invalidations back 40 cycles, so a
-       line of two versions is installed and built, and fence.i arrives
-       while the build is in flight.
+     - Trace 6 of the Murphi models on ``self_modify``. The L2 reads each
+       half of a fill as its beat leaves, invalidates a stored line as the
+       store commits, makes the store 30 cycles later between the beats of
+       the refill, and holds the store's own invalidation back 40 cycles.
+       A line of two versions is then installed and built, and fence.i
+       arrives while the build is in flight. No line may be valid after
+       the clear, and the code after the fence.i must match the trace.
      - none
    * - ``redirect_latency_uc``
      - Refetches of block starts on ``kernel_alu`` with the micro-op cache

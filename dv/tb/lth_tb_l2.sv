@@ -49,6 +49,7 @@ module lth_tb_l2
   int unsigned inv_ack_bound;
   int unsigned xmod_permille;
   bit read_per_beat;
+  int unsigned beat_gap;
   int unsigned store_inv_delay;
 
   initial begin
@@ -63,6 +64,9 @@ module lth_tb_l2
     inv_ack_bound = arg_int("l2_inv_ack_bound", 200);
     xmod_permille = arg_int("l2_xmod_permille", 0);
     read_per_beat = arg_int("l2_read_per_beat", 0) != 0;
+    beat_gap = arg_int("l2_beat_gap", 0);
+    store_make_delay = arg_int("l2_store_delay", 1);
+    inv_at_commit = arg_int("l2_inv_at_commit", 0) != 0;
     store_inv_delay = arg_int("l2_store_inv_delay", 0);
   end
 
@@ -206,6 +210,7 @@ module lth_tb_l2
       inv_sent_line.delete();
       inv_queue.delete();
       delayed_invs.delete();
+      early_inv_lines.delete();
       reset_seen_high = 1'b0;
       inv_wait_cycles = 0;
       inv_presenting = 1'b0;
@@ -310,6 +315,7 @@ module lth_tb_l2
             fills[chosen].busy = 1'b0;
             if (fill_installs(fills[chosen])) line_filled_at[fills[chosen].line] = tb_cycle + 1;
           end
+          if (!fills[chosen].beat0_sent) fills[chosen].due = tb_cycle + beat_gap;
           fills[chosen].beat0_sent = 1'b1;
         end
       end
@@ -319,6 +325,7 @@ module lth_tb_l2
 
       // Invalidations: stores first, then random ones
       make_stores();
+      while (early_inv_lines.size() != 0) inv_queue.push_back(early_inv_lines.pop_front());
       while (store_inv_lines.size() != 0) begin
         delayed_invs.push_back('{line: store_inv_lines.pop_front(), due: tb_cycle + store_inv_delay});
       end
@@ -379,7 +386,7 @@ module lth_tb_l2
         if (inv_presenting) l2_ifu_inv_line <= inv_queue.pop_front();
       end
       l2_idle <= inv_sent_at.size() == 0 && inv_queue.size() == 0 && store_inv_lines.size() == 0
-          && delayed_invs.size() == 0
+          && delayed_invs.size() == 0 && early_inv_lines.size() == 0
           && committed_stores.size() == 0
           && !inv_presenting && !xmod_active;
     end

@@ -594,14 +594,24 @@ package lth_tb_pkg;
   } committed_store_t;
   committed_store_t committed_stores[$];
 
+  // Cycles from a store's commit to its write at the L2, and whether the L2
+  // invalidates the store's lines already at commit, before the write
+  int unsigned store_make_delay = 1;
+  bit inv_at_commit = 1'b0;
+  bit [LINE_ADDR_W-1:0] early_inv_lines[$];
+
   function automatic void commit_store(store_t store);
     committed_stores.push_back('{store: store, cycle: tb_cycle});
+    if (inv_at_commit) begin
+      early_inv_lines.push_back(store.paddr[PA_W-1:LINE_OFFSET_W]);
+      cover_hit("l2_inv_before_store");
+    end
   endfunction
 
-  // Stores committed in an earlier cycle are made at the L2 memory, then
+  // Stores committed long enough ago are made at the L2 memory, then
   // their lines are invalidated
   function automatic void make_stores();
-    while (committed_stores.size() != 0 && committed_stores[0].cycle < tb_cycle) begin
+    while (committed_stores.size() != 0 && committed_stores[0].cycle + store_make_delay <= tb_cycle) begin
       apply_store(committed_stores.pop_front().store);
     end
   endfunction

@@ -21,8 +21,11 @@ main:
   lw s4, addi_a1_template
   j stream_loop
 
-  // Twelve instructions, mixed sizes, one taken branch at the end
+  // Twelve instructions, mixed sizes, one taken branch at the end. The
+  // loop starts in the second half of a line and runs into the next one,
+  // so the patched instruction comes with the second beat of its fill.
   .balign 64
+  .skip 32
 stream_loop:
   addi s1, s1, -1
   c.addi a0, 1
