@@ -77,7 +77,7 @@ module lth_tb_l2tlb
 
       // SFENCE.VMA while a walk is outstanding and its answer not yet
       // presented; a request or an answer in the same cycle is no overlap
-      if (sfence_taken) walk_page.delete();
+      if (sfence_taken) sfence_clear_pending = 1'b1;
       if (sfence_taken && busy && !crossed) begin
         crossed = 1'b1;
         cover_hit("sfence_during_pending_miss");

@@ -467,6 +467,10 @@ package lth_tb_pkg;
   // SFENCE.VMA may leave lines built under an older mapping valid, so the
   // micro-op cache sweep reads memory through these.
   bit [PA_W-1:0] walk_page[bit [SATP_MODE_W+ASID_W+VPN_W-1:0]];
+  // An SFENCE.VMA was taken and the micro-op cache has not been cleared
+  // since; the translations are forgotten at that clear, because until
+  // then the lines built under them are still valid
+  bit sfence_clear_pending = 1'b0;
 
   // Physical address of a virtual fetch address under a context, with the
   // checks the front end applies; ok is clear when the fetch would fault

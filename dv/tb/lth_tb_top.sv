@@ -409,6 +409,7 @@ module lth_tb_top;
     line_written_at.delete();
     line_acked_at.delete();
     walk_page.delete();
+    sfence_clear_pending = 1'b0;
     mixed_fill_at.delete();
     uc_taken_start.delete();
   endfunction

@@ -254,6 +254,10 @@ module lth_tb_uc_sweep
       clear_seen = lth_tb_top.u_dut.u_uop_cache.recovery_uc_clear_valid;
       if (clear_seen) begin
         cover_hit("uc_clear");
+        if (sfence_clear_pending) begin
+          walk_page.delete();
+          sfence_clear_pending = 1'b0;
+        end
         if (tb_cycle - last_miss_cycle < BUILD_WINDOW) cover_hit("uc_clear_with_build_in_flight");
         if (tb_cycle - last_mixed_miss_cycle < BUILD_WINDOW) cover_hit("uc_clear_with_build_from_fill_of_two_versions");
       end
