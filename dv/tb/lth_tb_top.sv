@@ -269,6 +269,8 @@ module lth_tb_top;
         "STATS wrong-path micro-ops %0d (faulting %0d), L2 requests %0d, invalidations %0d, walks %0d (%0d answered after an SFENCE.VMA)",
         u_backend.wrong_path_uops, u_backend.wrong_path_faults, u_l2.l2_requests,
         u_l2.l2_invalidations, u_l2tlb.walks, u_l2tlb.stale_answers);
+    u_uc_sweep.report();
+    u_uc_parity.report();
     names = "";
     foreach (cover_count[name]) names = {names, $sformatf(" %s=%0d", name, cover_count[name])};
     $display("COVER%s", names);

@@ -315,11 +315,11 @@ module lth_tb_uc_parity
     end
   end
 
-  final begin
+  function automatic void report();
     if (events != 0) begin
       $display("STATS micro-op cache parity: %0d planted, %0d reported, %0d lost before a lookup or report",
                started_events, reported, lost);
     end
-  end
+  endfunction
 
 endmodule

@@ -234,7 +234,7 @@ module lth_tb_uc_sweep
     end
   endfunction
 
-  // Blocks the micro-op cache writes into the queue, for the latency samples
+  // Clears, decisions, lookups and queue writes
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < FTQ_DEPTH; i++) lookups[i].valid = 1'b0;
@@ -283,6 +283,7 @@ module lth_tb_uc_sweep
             ctx: lth_tb_top.u_dut.u_uop_cache.recovery_uc_ctx
         };
       end
+      // Blocks written into the queue, for the latency samples
       if (lth_tb_top.u_dut.u_uop_cache.uq_uc_ready_u2 && lth_tb_top.u_dut.u_uop_cache.uc_uq_valid_u2[0] &&
           !(lth_tb_top.u_dut.u_uop_cache.recovery_uc_squash_valid &&
             pos_squashed(lth_tb_top.u_dut.u_uop_cache.uc_uq_entry_u2[0].pos,
@@ -306,11 +307,11 @@ module lth_tb_uc_sweep
     if (acked) last_ack_swept = latest_ack_at;
   end
 
-  final begin
+  function automatic void report();
     $display("STATS micro-op cache: %0d lookups, %0d hits, %0d blocks written to the queue, %0d misses beside a line of another context",
              uc_lookups, uc_hits, uc_blocks_written, other_context_misses);
     $display("STATS micro-op cache sweep: %0d sweeps, %0d lines checked, %0d left while their memory changed",
              sweeps, lines_checked, lines_skipped);
-  end
+  endfunction
 
 endmodule
