@@ -154,6 +154,8 @@ module lth_tb_uc_sweep
   } lookup_t;
   lookup_t lookups[FTQ_DEPTH];
   longint unsigned other_context_misses = 0;
+  longint unsigned short_line_misses = 0;
+  longint unsigned eligible_misses = 0;
 
   // Builds that a fence.i or SFENCE.VMA clear may find in flight
   localparam int unsigned MIXED_FILL_WINDOW = 100;
@@ -175,6 +177,7 @@ module lth_tb_uc_sweep
     int matching;
     bit tag_error;
     bit other_context;
+    bit short_line;
     lookup = lookups[ptr.idx];
     if (!lookup.valid || lookup.req.ptr != ptr) begin
       tb_error($sformatf("micro-op cache: decision for FTQ entry %0d without its lookup", ptr.idx));
@@ -185,6 +188,7 @@ module lth_tb_uc_sweep
     matching = 0;
     tag_error = 1'b0;
     other_context = 1'b0;
+    short_line = 1'b0;
     for (int unsigned way = 0; way < UC_WAYS; way++) begin
       lth_uc_line_view_t view;
       view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
@@ -199,6 +203,7 @@ module lth_tb_uc_sweep
         continue;
       end
       if (lookup.guess || lookup.req.pred.end_offset <= view.covered_end) matching++;
+      else short_line = 1'b1;
     end
     if (lookup.req.begin_offset != 0 || lookup.req.addr_exc != EXC_NONE) begin
       if (taken) tb_error($sformatf("micro-op cache: hit of an ineligible lookup at %h", lookup.req.start_va));
@@ -212,6 +217,8 @@ module lth_tb_uc_sweep
     if (!taken && matching != 0 && !tag_error) begin
       tb_error($sformatf("micro-op cache: lookup at %h missed a matching line", lookup.req.start_va));
     end
+    if (!taken) eligible_misses++;
+    if (!taken && short_line) short_line_misses++;
     if (!taken && other_context) begin
       other_context_misses++;
       cover_hit("uc_miss_beside_other_context_line");
@@ -310,6 +317,8 @@ module lth_tb_uc_sweep
   function automatic void report();
     $display("STATS micro-op cache: %0d lookups, %0d hits, %0d blocks written to the queue, %0d misses beside a line of another context",
              uc_lookups, uc_hits, uc_blocks_written, other_context_misses);
+    $display("STATS micro-op cache: %0d eligible misses, %0d of them beside a line of the same start that ends before the prediction",
+             eligible_misses, short_line_misses);
     $display("STATS micro-op cache sweep: %0d sweeps, %0d lines checked, %0d left while their memory changed",
              sweeps, lines_checked, lines_skipped);
   endfunction
