@@ -219,10 +219,11 @@ a taken branch every 12 instructions, so no other kernel was added.
 Planned tests
 =============
 
-These cases wait for the micro-op cache in the top level and for the
+These cases wait for top-level tests of the micro-op cache and for the
 parity paths not built yet. The micro-op cache's own unit test already
 covers a build waiting behind lookups when an SFENCE.VMA or fence.i is
-taken.
+taken, and ``uc_parity_redirect`` flips stored micro-op cache bits while a
+kernel streams with refetch redirects.
 
 * An FTQ start-address bit flipped after the fetch read while the block's
   micro-ops wait in the queue: no wrong PC reaches rename, and no micro-op

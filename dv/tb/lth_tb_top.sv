@@ -286,13 +286,15 @@ module lth_tb_top;
                real'(u_backend.uc_latency_sum) / real'(u_backend.uc_latency_samples),
                u_backend.uc_latency_max);
     end
-    if (u_backend.measure_latency && min_uc_latency_samples != 0) begin
+    if (u_backend.measure_latency) begin
+      if (u_backend.uc_latency_samples != 0) begin
+        $display("MEASURE redirect_latency_uc_hit max %0d mean %0.2f samples %0d", u_backend.uc_latency_max,
+                 real'(u_backend.uc_latency_sum) / real'(u_backend.uc_latency_samples),
+                 u_backend.uc_latency_samples);
+      end
       if (u_backend.uc_latency_samples < min_uc_latency_samples) begin
         tb_error($sformatf("%0d redirect latency samples on a micro-op cache hit, at least %0d needed",
                            u_backend.uc_latency_samples, min_uc_latency_samples));
-      end else begin
-        $display("MEASURE redirect_latency_uc_hit max %0d mean %0.2f", u_backend.uc_latency_max,
-                 real'(u_backend.uc_latency_sum) / real'(u_backend.uc_latency_samples));
       end
     end
     if (u_backend.measure_latency && min_icache_latency_samples != 0) begin

@@ -30,6 +30,7 @@ module lth_tb_uc_parity
   bit backend_redirect;
   bit guessed_only;
   int unsigned redirect_delay_max;
+  bit random_flips;
 
   initial begin
     events = arg_int("uc_parity_events", 0);
@@ -38,6 +39,7 @@ module lth_tb_uc_parity
     backend_redirect = arg_int("uc_parity_backend", 0) != 0;
     guessed_only = arg_int("uc_parity_guessed", 0) != 0;
     redirect_delay_max = arg_int("uc_parity_redirect_delay_max", 2);
+    random_flips = arg_int("uc_flip_permille", 0) != 0;
   end
 
   state_e state;
@@ -266,7 +268,16 @@ module lth_tb_uc_parity
         string what;
         report = tag_report ? lth_tb_top.u_dut.u_uop_cache.uc_ras_tag_err : lth_tb_top.u_dut.u_uop_cache.uc_ras_data_err;
         what = tag_report ? "tag" : "data";
-        if (state != WAIT_REPORT && state != WAIT_LOOKUP) begin
+        if (random_flips && state == IDLE) begin
+          // Flipped at random by the sweep
+          cover_hit("uc_parity_error");
+          if (detect_squash && tb_cycle - 1 - backend_taken_at <= BACKEND_WINDOW) cover_hit("uc_parity_error_with_redirect");
+          view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(report.location / UC_WAYS, report.location % UC_WAYS);
+          if (view.valid && (!view.tag_parity_ok || !view.data_parity_ok)) begin
+            tb_error($sformatf("micro-op cache location %0d still valid after its %s parity report", report.location,
+                               what));
+          end
+        end else if (state != WAIT_REPORT && state != WAIT_LOOKUP) begin
           tb_error($sformatf("micro-op cache %s parity report at location %0d with no error planted", what,
                              report.location));
         end else begin
