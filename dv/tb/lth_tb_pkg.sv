@@ -763,6 +763,12 @@ package lth_tb_pkg;
   longint unsigned directed_refetch_not_before = 0;
   longint unsigned directed_refetch_taken_at = 0;
 
+  // Latest backdoor flip of a micro-op cache line planted as a lookup of its
+  // set is accepted. That lookup may have read the tags before the flip, so
+  // the decision check leaves it alone.
+  longint unsigned uc_flip_cycle = 0;
+  int unsigned uc_flip_set = 0;
+
   // Injection asked for by a directed test, armed through the register bank
   bit apb_inject_request = 1'b0;
   lth_array_e apb_inject_array = ARRAY_ITLB;

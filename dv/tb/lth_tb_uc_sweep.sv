@@ -151,6 +151,7 @@ module lth_tb_uc_sweep
     lth_fetch_req_t req;
     bit guess;
     lth_ctx_t ctx;
+    longint unsigned accepted_at;
   } lookup_t;
   lookup_t lookups[FTQ_DEPTH];
   longint unsigned other_context_misses = 0;
@@ -204,6 +205,9 @@ module lth_tb_uc_sweep
       end
       if (lookup.guess || lookup.req.pred.end_offset <= view.covered_end) matching++;
       else short_line = 1'b1;
+    end
+    if (uc_flip_set == set && uc_flip_cycle + 2 >= lookup.accepted_at && uc_flip_cycle <= lookup.accepted_at + 2) begin
+      return;
     end
     if (lookup.req.begin_offset != 0 || lookup.req.addr_exc != EXC_NONE) begin
       if (taken) tb_error($sformatf("micro-op cache: hit of an ineligible lookup at %h", lookup.req.start_va));
@@ -287,7 +291,8 @@ module lth_tb_uc_sweep
             valid: 1'b1,
             req: lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_u0,
             guess: lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_guess_u0,
-            ctx: lth_tb_top.u_dut.u_uop_cache.recovery_uc_ctx
+            ctx: lth_tb_top.u_dut.u_uop_cache.recovery_uc_ctx,
+            accepted_at: tb_cycle
         };
       end
       // Blocks written into the queue, for the latency samples
