@@ -4,7 +4,7 @@
 #include "lth_test.h"
 
 #define BLOCKS 160
-#define PASSES 16
+#define PASSES 40
 
   .option norvc
   .altmacro
