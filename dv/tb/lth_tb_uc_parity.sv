@@ -28,7 +28,6 @@ module lth_tb_uc_parity
   int unsigned kind;
   bit via_apb;
   bit backend_redirect;
-  bit guessed_only;
   int unsigned redirect_delay_max;
   bit random_flips;
 
@@ -37,7 +36,6 @@ module lth_tb_uc_parity
     kind = arg_int("uc_parity_kind", 2);
     via_apb = arg_int("uc_parity_apb", 0) != 0;
     backend_redirect = arg_int("uc_parity_backend", 0) != 0;
-    guessed_only = arg_int("uc_parity_guessed", 0) != 0;
     redirect_delay_max = arg_int("uc_parity_redirect_delay_max", 2);
     random_flips = arg_int("uc_flip_permille", 0) != 0;
   end
@@ -200,7 +198,7 @@ module lth_tb_uc_parity
             note_bad_lines();
             started_events++;
             enter(WAIT_INJECT);
-          end else if (accept && (!guessed_only || guess)) begin
+          end else if (accept) begin
             int way;
             data_error = kind == 2 ? chance(50) : kind == 1;
             way = data_error ? hitting_way(req, guess, ctx)
