@@ -162,7 +162,10 @@ module lth_tb_apb
     case (r)
       1: enable_value = ((enable_value & ~mask) | (data & mask)) & IRQ_BITS;
       2: begin
-        if (!inject_armed && strb[0] && data[0] && int'(data[7:4]) < CLASSES) begin
+        if (inject_armed && strb[0] && !data[0]) begin
+          inject_armed = 0;
+          cover_hit("apb_inject_cancelled");
+        end else if (!inject_armed && strb[0] && data[0] && int'(data[7:4]) < CLASSES) begin
           inject_armed = 1;
           inject_class = int'(data[7:4]);
           injections_armed++;
@@ -335,6 +338,15 @@ module lth_tb_apb
         apb_pwrite <= 1'b1;
         apb_paddr <= IRQ_STATUS;
         apb_pwdata <= 32'h1 << ARRAY_ITLB;
+        apb_pstrb <= 4'hf;
+      end else if (apb_inject_cancel) begin
+        apb_inject_cancel = 1'b0;
+        wait_cycles = 0;
+        apb_psel <= 1'b1;
+        apb_penable <= 1'b0;
+        apb_pwrite <= 1'b1;
+        apb_paddr <= INJECT;
+        apb_pwdata <= '0;
         apb_pstrb <= 4'hf;
       end else if (apb_inject_request && !inject_armed) begin
         apb_inject_request = 1'b0;

@@ -773,6 +773,7 @@ package lth_tb_pkg;
   bit apb_inject_request = 1'b0;
   lth_array_e apb_inject_array = ARRAY_ITLB;
   int unsigned apb_inject_bit = 0;
+  bit apb_inject_cancel = 1'b0;
 
   // Recovery time of a micro-op cache parity error: from the detection
   // cycle to the first correct-path micro-op at the failing line's start

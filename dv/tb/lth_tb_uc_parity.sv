@@ -219,7 +219,12 @@ module lth_tb_uc_parity
           end
         end
         WAIT_INJECT: begin
-          if (tb_cycle - state_since > INJECT_WAIT) give_up();
+          // An injection that found no write in time is cancelled, so it
+          // cannot flip a word later unseen
+          if (tb_cycle - state_since > INJECT_WAIT) begin
+            apb_inject_cancel = 1'b1;
+            give_up();
+          end
         end
         FIND: begin
           if (find_injected()) enter(WAIT_LOOKUP);
@@ -271,7 +276,9 @@ module lth_tb_uc_parity
         if (random_flips && state == IDLE) begin
           // Flipped at random by the sweep
           cover_hit("uc_parity_error");
-          if (detect_squash && tb_cycle - 1 - backend_taken_at <= BACKEND_WINDOW) cover_hit("uc_parity_error_with_redirect");
+          if ((detect_squash && tb_cycle - 1 - backend_taken_at <= BACKEND_WINDOW) || backend_taken_at + 1 == tb_cycle) begin
+            cover_hit("uc_parity_error_with_redirect");
+          end
           view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(report.location / UC_WAYS, report.location % UC_WAYS);
           if (view.valid && (!view.tag_parity_ok || !view.data_parity_ok)) begin
             tb_error($sformatf("micro-op cache location %0d still valid after its %s parity report", report.location,
