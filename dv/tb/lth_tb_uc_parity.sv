@@ -55,6 +55,10 @@ module lth_tb_uc_parity
   int unsigned reported;
   int unsigned lost;
   longint unsigned backend_taken_at = 0;
+  // Latest lookup of every set: a tag error makes it miss, and it is the
+  // block then fetched again through the I-cache
+  bit [VA_W-1:0] last_lookup_start[UC_SETS];
+  lth_ctx_t last_lookup_ctx[UC_SETS];
   bit detect_squash = 1'b0;
 
   function automatic void enter(state_e next);
@@ -179,15 +183,19 @@ module lth_tb_uc_parity
   // Lookups are seen between edges, while u0 still holds them, so a
   // backdoor flip lands before the arrays are read
   always @(negedge clk) begin
+    logic accept;
+    lth_fetch_req_t req;
+    lth_ctx_t ctx;
+    bit guess;
+    accept = lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_valid_u0 && lth_tb_top.u_dut.u_uop_cache.uc_ftq_req_ready_u0;
+    req = lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_u0;
+    ctx = lth_tb_top.u_dut.u_uop_cache.recovery_uc_ctx;
+    guess = lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_guess_u0;
+    if (rst_n && accept) begin
+      last_lookup_start[req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W]] = req.start_va;
+      last_lookup_ctx[req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W]] = ctx;
+    end
     if (rst_n && events != 0 && started_events < events) begin
-      logic accept;
-      lth_fetch_req_t req;
-      lth_ctx_t ctx;
-      bit guess;
-      accept = lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_valid_u0 && lth_tb_top.u_dut.u_uop_cache.uc_ftq_req_ready_u0;
-      req = lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_u0;
-      ctx = lth_tb_top.u_dut.u_uop_cache.recovery_uc_ctx;
-      guess = lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_guess_u0;
       case (state)
         IDLE: begin
           if (via_apb) begin
@@ -271,6 +279,7 @@ module lth_tb_uc_parity
         lth_err_report_t report;
         lth_uc_line_view_t view;
         string what;
+        bit [63:0] refetched;
         report = tag_report ? lth_tb_top.u_dut.u_uop_cache.uc_ras_tag_err : lth_tb_top.u_dut.u_uop_cache.uc_ras_data_err;
         what = tag_report ? "tag" : "data";
         if (random_flips && state == IDLE) begin
@@ -313,11 +322,13 @@ module lth_tb_uc_parity
           end
           // Timed only when the correct path is about to fetch the line,
           // which a block the front end squashed as mispredicted may not be
-          if (on_path(va_extend(target_start, ctx_mode(target_ctx)))) begin
+          refetched = data_error ? va_extend(target_start, ctx_mode(target_ctx))
+              : va_extend(last_lookup_start[target_set], ctx_mode(last_lookup_ctx[target_set]));
+          if (on_path(refetched)) begin
             if (uc_recovery_open) uc_recovery_dropped++;
             uc_recovery_open = 1'b1;
             uc_recovery_start = tb_cycle - 1;
-            uc_recovery_pc = va_extend(target_start, ctx_mode(target_ctx));
+            uc_recovery_pc = refetched;
           end
           enter(REST);
         end
