@@ -271,10 +271,15 @@ stay open until it is connected again.
      - The queue forms the end mark and the predicted next PC at its output
        from the FTQ entry's end offset, and the FTQ's address table passes a
        cut's new end in the squash cycle. A faulting micro-op keeps its own
-       mark. A cut micro-op cache block still reports no block facts.
+       mark. A micro-op cache block cut by a squash that ends its entry
+       carries the mark on its last kept lane, which the queue's write
+       order needs. A cut micro-op cache block still reports no block
+       facts.
      - Micro-op queue unit test, whose cuts move the end onto lanes already
-       written (it fails with the mark taken from the lane), and the block
-       check of every top-level test.
+       written (it fails with the mark taken from the lane), the block
+       check of every top-level test, and ``redirect_latency`` on
+       ``kernel_norvc`` with seed 2, which failed the queue's order
+       assertion before the last-lane mark.
    * - N2
      - The micro-op cache writes its correction into the FTQ a cycle before
        recovery takes it, and an older queue restart in that cycle drops the
@@ -309,10 +314,13 @@ stay open until it is connected again.
    * - N5
      - A purge in the cycle of a build write does not cancel the write.
      - High
-     - A purge that names the start or spill line of the build being
-       written cancels the write, and the slot is dropped.
+     - The build drops a slot in the cycle a purge names its start or spill
+       line, and a dropped slot is never offered for writing, so that write
+       never happens. The unit already worked this way. Its document now
+       says so, and the checker asserts it.
      - The checker's ``a_purge_cancels_write`` in the micro-op cache unit
-       test and every top-level test.
+       test and every top-level test. No run fails without a fix, because
+       the fault was in the document only.
    * - N6
      - The guess flag set from p0's default prediction pins a loop into
        three blocks when a line was built with a taken branch.

@@ -141,6 +141,11 @@ suffixes follow the lookup pipeline below.
      - ``lth_squash_t``
      - The squash point. A delivery-only squash removes lookups and lanes
        like any other.
+   * - ``recovery_uc_continue``
+     - in
+     - 1
+     - The squashed entry goes on from the point (a delivery restart or a
+       correction that moves the end past it) instead of ending there
    * - ``recovery_uc_clear_valid``
      - in
      - 1
@@ -384,7 +389,10 @@ A squash point in the block's entry while the block is in u1 or u2 cuts the
 block when it lies below the block end ``E``. A cut block delivers only its
 lanes before the point, the end check and its refusal do not apply, and it
 raises neither a correction nor block facts. A point at or past ``E``
-leaves the block whole.
+leaves the block whole. When the cutting squash ends the entry
+(``recovery_uc_continue`` low), the last lane the block keeps carries
+``end_of_block``, also when the cut lands while the lanes wait in the output
+register. The queue needs that mark before it lets the next entry in.
 
 Streaming and build modes
 =========================
@@ -473,9 +481,11 @@ gives way to lookups: it waits while a hit in u1 reads the data array,
 while a lookup of the slot's set is presented in u0, accepted or not, and
 while that set is held in u1. A loop whose blocks share
 a set can keep that up every cycle, so once a completed slot has waited
-``UC_WRITE_WAIT`` cycles (4), ``uc_ftq_req_ready_u0`` is held low until the
-write is done. A purge that names the slot's start or spill line in the
-write cycle cancels the write, and the line stays invalid. The written way is the
+``UC_WRITE_WAIT`` cycles (4) with no squash, ``uc_ftq_req_ready_u0`` is
+held low until the write is done. Ready is never held in a squash cycle,
+so the first lookup after a redirect keeps its latency. A purge that names the slot's start or spill line drops the
+slot in that cycle, and a dropped slot is never offered for writing, so a
+purge in the write cycle cancels the write. The written way is the
 recorded way when there is one, otherwise the lowest-numbered invalid way of
 the set, otherwise the pseudo-LRU victim. The write fills the tag, the data
 row (unused slots with ``valid`` clear), the valid bit, the covered end and
