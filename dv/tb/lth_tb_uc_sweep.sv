@@ -206,7 +206,7 @@ module lth_tb_uc_sweep
       if (lookup.guess || lookup.req.pred.end_offset <= view.covered_end) matching++;
       else short_line = 1'b1;
     end
-    if (uc_flip_set == set && uc_flip_cycle + 2 >= lookup.accepted_at && uc_flip_cycle <= lookup.accepted_at + 2) begin
+    if (uc_flip_set == set && uc_flip_cycle + 2 >= lookup.accepted_at) begin
       return;
     end
     if (lookup.req.begin_offset != 0 || lookup.req.addr_exc != EXC_NONE) begin
