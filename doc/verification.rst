@@ -163,9 +163,13 @@ add the cases that the programs alone do not reach.
    * - Test
      - Stimulus and check
      - Figure
+   * - ``uc_backpressure``
+     - ``kernel_norvc``, which streams from the micro-op cache, with rename
+       ready in 40% of the cycles.
+     - none
    * - ``uc_sweep_kernel``, ``uc_sweep_inv``
-     - The sweep every 8 or 16 cycles on a streaming kernel, and under
-       random invalidations of recently used lines (sweeps after their
+     - The sweep every 8 or 16 cycles on ``kernel_norvc``, and under random
+       invalidations of recently used lines (sweeps after their
        acknowledges).
      - none
    * - ``uc_smc_stream``
@@ -187,17 +191,22 @@ add the cases that the programs alone do not reach.
        under ASID 1 and ASID 2 whose mappings point at different code, with
        no SFENCE.VMA between them.
      - none
-   * - ``uc_parity_backend_backdoor``, ``uc_parity_backend_apb``
-     - Tag and data parity errors, flipped by the backdoor as the lookup is
-       accepted or injected through APB, detected in the cycle in which a
-       back-end refetch squashes the micro-op cache. Rename backpressure
-       keeps lookups in u1 and u2 until the squash arrives.
+   * - ``uc_parity_backend_backdoor``, ``uc_parity_backend_apb``,
+       ``uc_parity_backend_apb_data``
+     - Tag and data parity errors on ``kernel_norvc``, flipped by the
+       backdoor as the lookup is accepted or injected through APB (tag and
+       data in separate tests), detected in the cycle in which a back-end
+       refetch squashes the micro-op cache. Rename backpressure keeps
+       lookups in u1 and u2 until the squash arrives.
      - recovery within 80 cycles
-   * - ``uc_parity_override_backdoor``, ``uc_parity_override_apb``
-     - The same, detected in the cycle of a squash from the front end with
-       no back-end redirect in the three cycles before. In ``kernel_alu``
-       the micro-BTB misses on most taken branches, so most such squashes
-       are p2 overrides.
+   * - ``uc_parity_override_backdoor``, ``uc_parity_override_apb``,
+       ``uc_parity_override_apb_data``
+     - The same on ``uc_override_loop``, detected in the cycle of a squash
+       from the front end with no back-end redirect in the three cycles
+       before. Its 160 blocks each end in a jump two blocks ahead, so the
+       micro-BTB cannot hold them, p0 guesses the next block in memory
+       (which the micro-op cache holds) and p2 overrides that guess on
+       every block.
      - recovery within 80 cycles
    * - ``uc_fence_i_build``
      - Trace 6 of the Murphi models on ``self_modify``. The L2 reads each
@@ -209,12 +218,60 @@ add the cases that the programs alone do not reach.
        the clear, and the code after the fence.i must match the trace.
      - none
    * - ``redirect_latency_uc``
-     - Refetches of block starts on ``kernel_alu`` with the micro-op cache
-       warm.
+     - Refetches of block starts on ``kernel_norvc``, the kernel that
+       streams from the micro-op cache.
      - at most 5 cycles
 
 ``kernel_mixed`` is the delivery kernel that mixes 16- and 32-bit code with
-a taken branch every 12 instructions, so no other kernel was added.
+a taken branch every 12 instructions, so no other kernel was added. It
+hardly hits in the micro-op cache on this design (see the known issues), so
+the tests that need a streaming loop use ``kernel_norvc``,
+``uc_smc_stream`` or ``uc_override_loop``.
+
+Results
+-------
+
+``make test-top`` on seed 1 with the micro-op cache connected. The tests
+listed in ``dv/tests/known_failures.txt`` fail for the reasons given there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Test
+     - Result
+     - Measured
+   * - ``uc_backpressure``, ``uc_sweep_kernel``, ``uc_sweep_inv``,
+       ``uc_smc_stream``, ``uc_xmod_stream``, ``uc_context``,
+       ``uc_fence_i_build``
+     - pass
+     - every trace matched, no sweep or decision error
+   * - ``uc_parity_backend_backdoor``
+     - pass
+     - recovery 28 cycles worst, 16.2 mean (17 samples)
+   * - ``uc_parity_override_backdoor``
+     - pass
+     - recovery 39 cycles worst, 8.3 mean (118 samples)
+   * - ``uc_parity_override_apb``
+     - pass
+     - recovery 52 cycles worst, 22.0 mean (24 samples)
+   * - ``uc_parity_override_apb_data``
+     - pass
+     - recovery 10 cycles worst (3 samples)
+   * - ``uc_parity_backend_apb``, ``uc_parity_backend_apb_data``
+     - fail
+     - predecode assertion ``a_positions_increase``
+   * - ``redirect_latency_uc``
+     - fail
+     - predecode assertion ``a_end_once``
+   * - ``redirect_latency`` (``kernel_norvc``)
+     - pass
+     - 5 cycles on every micro-op cache hit (32 samples), 8 on I-cache hits
+
+On seeds 2 and 3 ``uc_context``, ``uc_smc_stream``, ``uc_xmod_stream``,
+``uc_fence_i_build``, ``uc_sweep_inv`` and ``uc_parity_override_backdoor``
+pass, and ``redirect_latency`` fails on seed 2 with the queue assertion
+``a_write_in_ftq_order``. Other seeds of the other tests were not run.
 
 Planned tests
 =============
