@@ -268,10 +268,12 @@ listed in ``dv/tests/known_failures.txt`` fail for the reasons given there.
      - pass
      - 5 cycles on every micro-op cache hit (32 samples), 8 on I-cache hits
 
-On seeds 2 and 3 ``uc_context``, ``uc_smc_stream``, ``uc_xmod_stream``,
-``uc_fence_i_build``, ``uc_sweep_inv`` and ``uc_parity_override_backdoor``
-pass, and ``redirect_latency`` fails on seed 2 with the queue assertion
-``a_write_in_ftq_order``. Other seeds of the other tests were not run.
+On seeds 2 and 3 every test of the first six rows passes, as does
+``redirect_latency`` (5 cycles on every micro-op cache hit), and the
+recovery stays at or below 60 cycles. ``uc_parity_override_apb_data`` finds
+only one to five data errors in the cycle of an override a run, because
+most injected rows are purged or rewritten before the overridden lookup
+reads them. The failing tests were run on seed 1 only.
 
 Planned tests
 =============
