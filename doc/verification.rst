@@ -257,7 +257,7 @@ listed in ``dv/tests/known_failures.txt`` fail for the reasons given there.
      - recovery 52 cycles worst, 22.0 mean (24 samples)
    * - ``uc_parity_override_apb_data``
      - pass
-     - recovery 10 cycles worst (3 samples)
+     - recovery 32 cycles worst, 17.3 mean (3 samples)
    * - ``uc_parity_backend_apb``, ``uc_parity_backend_apb_data``
      - fail
      - predecode assertion ``a_positions_increase``
@@ -268,9 +268,9 @@ listed in ``dv/tests/known_failures.txt`` fail for the reasons given there.
      - pass
      - 5 cycles on every micro-op cache hit (32 samples), 8 on I-cache hits
 
-On seeds 2 and 3 every test of the first six rows passes, as does
-``redirect_latency`` (5 cycles on every micro-op cache hit), and the
-recovery stays at or below 60 cycles. ``uc_parity_override_apb_data`` finds
+On seeds 2 and 3 every test above that passes on seed 1 also passes,
+``redirect_latency`` among them (5 cycles on every micro-op cache hit), and
+the recovery stays at or below 60 cycles. ``uc_parity_override_apb_data`` finds
 only one to five data errors in the cycle of an override a run, because
 most injected rows are purged or rewritten before the overridden lookup
 reads them. The failing tests were run on seed 1 only.
