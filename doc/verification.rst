@@ -260,10 +260,12 @@ listed in ``dv/tests/known_failures.txt`` fail for the reasons given there.
      - recovery 32 cycles worst, 17.3 mean (3 samples)
    * - ``uc_parity_backend_apb``, ``uc_parity_backend_apb_data``
      - fail
-     - predecode assertion ``a_positions_increase``
+     - predecode assertion ``a_positions_increase``, which compares FTQ
+       pointers across a whole FTQ lap of micro-op cache blocks
    * - ``redirect_latency_uc``
      - fail
-     - predecode assertion ``a_end_once``
+     - predecode assertion ``a_end_once``, the same comparison across two
+       laps
    * - ``redirect_latency`` (``kernel_norvc``)
      - pass
      - 5 cycles on every micro-op cache hit (32 samples), 8 on I-cache hits
