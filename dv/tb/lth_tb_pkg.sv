@@ -763,9 +763,9 @@ package lth_tb_pkg;
   longint unsigned directed_refetch_not_before = 0;
   longint unsigned directed_refetch_taken_at = 0;
 
-  // Latest backdoor flip of a micro-op cache line planted as a lookup of its
-  // set is accepted. Lookups of that set still in u0 or u1 may have read the
-  // tags before the flip, so the decision check leaves them alone.
+  // Latest backdoor flip of a micro-op cache line. Lookups of its set still
+  // in u0 or u1 may have read the tags before the flip, so the decision
+  // check leaves them alone.
   longint unsigned uc_flip_cycle = 0;
   int unsigned uc_flip_set = 0;
 

@@ -140,6 +140,8 @@ module lth_tb_uc_sweep
     way = random_range(0, UC_WAYS - 1);
     view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
     if (!view.valid || !view.tag_parity_ok || !view.data_parity_ok) return;
+    uc_flip_cycle = tb_cycle;
+    uc_flip_set = set;
     if (chance(50)) lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(set, way, random_range(0, UC_TAG_STORED_W - 1));
     else lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(set, way, random_range(0, UC_ROW_STORED_W - 1));
     cover_hit("uc_parity_flip");
