@@ -275,7 +275,9 @@ On seeds 2 and 3 every test above that passes on seed 1 also passes,
 the recovery stays at or below 60 cycles. ``uc_parity_override_apb_data`` finds
 only one to five data errors in the cycle of an override a run, because
 most injected rows are purged or rewritten before the overridden lookup
-reads them. The failing tests were run on seed 1 only.
+reads them. The whole suite was also run on seed 2, where
+``redirect_latency_uc`` passes and the other tests of the known failures
+fail as on seed 1.
 
 Planned tests
 =============
