@@ -275,9 +275,11 @@ On seeds 2 and 3 every test above that passes on seed 1 also passes,
 the recovery stays at or below 60 cycles. ``uc_parity_override_apb_data`` finds
 only one to five data errors in the cycle of an override a run, because
 most injected rows are purged or rewritten before the overridden lookup
-reads them. The whole suite was also run on seed 2, where
-``redirect_latency_uc`` passes and the other tests of the known failures
-fail as on seed 1.
+reads them. The whole suite was also run on seeds 2 and 3. There
+``redirect_latency_uc`` passes, the other tests of the known failures fail
+as on seed 1, and on seed 3 ``itlb_inject_apb`` measures an ITLB recovery
+of 83 cycles on ``straddle`` (55 without the micro-op cache) and
+``poison_random`` never poisons a fill.
 
 Planned tests
 =============
