@@ -420,6 +420,143 @@ no end-of-block micro-op, which the back-end model refuses. The micro-op
 cache parity error in the same cycle as a redirect is left to the micro-op
 cache's top-level tests.
 
+Micro-op cache at the top level
+===============================
+
+Every top-level test checks the micro-op cache through its testbench
+backdoor and its ports, as ``dv/tb/README.rst`` describes. The sweep
+compares every valid line with the reference decode of memory at its start
+address, every 64 cycles and right after each invalidation acknowledge, and
+finds no line valid in the cycle after a fence.i or SFENCE.VMA clear. The
+decision check holds every hit to a line of the lookup's own start address
+and context, and every lookup that has such a line to a hit. The tests below
+add the cases that the programs alone do not reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - Stimulus and check
+     - Figure
+   * - ``uc_backpressure``
+     - ``kernel_norvc``, which streams from the micro-op cache, with rename
+       ready in 40% of the cycles.
+     - none
+   * - ``uc_sweep_kernel``, ``uc_sweep_inv``
+     - The sweep every 8 or 16 cycles on ``kernel_norvc``, and under random
+       invalidations of recently used lines (sweeps after their
+       acknowledges).
+     - none
+   * - ``uc_smc_stream``
+     - ``uc_smc_stream`` runs a 12-instruction loop of mixed sizes from the
+       micro-op cache and, every 24 iterations, stores a new immediate into
+       one of its instructions and runs fence.i. Every micro-op after the
+       fence.i must match the trace.
+     - none
+   * - ``uc_xmod_stream``
+     - Another agent rewrites the line of a streaming loop's target and the
+       L2 invalidates it (see the cross-modification lure). After the
+       acknowledge, micro-ops of the line carry the new bytes. After the
+       line is put back and acknowledged again, the correct path matches
+       the trace.
+     - none
+   * - ``uc_context``
+     - One loop address run by M and then S in Bare mode (S denied by PMP
+       on one page, so a line built under M would skip the fault), and by S
+       under ASID 1 and ASID 2 whose mappings point at different code, with
+       no SFENCE.VMA between them.
+     - none
+   * - ``uc_parity_backend_backdoor``, ``uc_parity_backend_apb``,
+       ``uc_parity_backend_apb_data``
+     - Tag and data parity errors on ``kernel_norvc``, flipped by the
+       backdoor as the lookup is accepted or injected through APB (tag and
+       data in separate tests), detected in the cycle in which a back-end
+       refetch squashes the micro-op cache. Rename backpressure keeps
+       lookups in u1 and u2 until the squash arrives.
+     - recovery within 80 cycles
+   * - ``uc_parity_override_backdoor``, ``uc_parity_override_apb``,
+       ``uc_parity_override_apb_data``
+     - The same on ``uc_override_loop``, detected in the cycle of a squash
+       from the front end with no back-end redirect in the three cycles
+       before. Its 160 blocks each end in a jump two blocks ahead, so the
+       micro-BTB cannot hold them, p0 guesses the next block in memory
+       (which the micro-op cache holds) and p2 overrides that guess on
+       every block.
+     - recovery within 80 cycles
+   * - ``uc_fence_i_build``
+     - Trace 6 of the Murphi models on ``self_modify``. The L2 reads each
+       half of a fill as its beat leaves, invalidates a stored line as the
+       store commits, makes the store 30 cycles later between the beats of
+       the refill, and holds the store's own invalidation back 40 cycles.
+       A line of two versions is then installed and built, and fence.i
+       arrives while the build is in flight. No line may be valid after
+       the clear, and the code after the fence.i must match the trace.
+     - none
+   * - ``redirect_latency_uc``
+     - Refetches of block starts on ``kernel_norvc``, the kernel that
+       streams from the micro-op cache.
+     - at most 5 cycles
+
+``kernel_mixed`` is the delivery kernel that mixes 16- and 32-bit code with
+a taken branch every 12 instructions, so no other kernel was added. It
+hardly hits in the micro-op cache on this design (see the known issues), so
+the tests that need a streaming loop use ``kernel_norvc``,
+``uc_smc_stream`` or ``uc_override_loop``.
+
+Results
+-------
+
+``make test-top`` on seed 1 with the micro-op cache connected. The tests
+listed in ``dv/tests/known_failures.txt`` fail for the reasons given there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Test
+     - Result
+     - Measured
+   * - ``uc_backpressure``, ``uc_sweep_kernel``, ``uc_sweep_inv``,
+       ``uc_smc_stream``, ``uc_xmod_stream``, ``uc_context``,
+       ``uc_fence_i_build``
+     - pass
+     - every trace matched, no sweep or decision error
+   * - ``uc_parity_backend_backdoor``
+     - pass
+     - recovery 28 cycles worst, 16.2 mean (17 samples)
+   * - ``uc_parity_override_backdoor``
+     - pass
+     - recovery 39 cycles worst, 8.3 mean (118 samples)
+   * - ``uc_parity_override_apb``
+     - pass
+     - recovery 52 cycles worst, 22.0 mean (24 samples)
+   * - ``uc_parity_override_apb_data``
+     - pass
+     - recovery 32 cycles worst, 17.3 mean (3 samples)
+   * - ``uc_parity_backend_apb``, ``uc_parity_backend_apb_data``
+     - fail
+     - predecode assertion ``a_positions_increase``, which compares FTQ
+       pointers across a whole FTQ lap of micro-op cache blocks
+   * - ``redirect_latency_uc``
+     - fail
+     - predecode assertion ``a_end_once``, the same comparison across two
+       laps
+   * - ``redirect_latency`` (``kernel_norvc``)
+     - pass
+     - 5 cycles on every micro-op cache hit (32 samples), 8 on I-cache hits
+
+On seeds 2 and 3 every test above that passes on seed 1 also passes,
+``redirect_latency`` among them (5 cycles on every micro-op cache hit), and
+the recovery stays at or below 60 cycles. ``uc_parity_override_apb_data`` finds
+only one to five data errors in the cycle of an override a run, because
+most injected rows are purged or rewritten before the overridden lookup
+reads them. The whole suite was also run on seeds 2 and 3. There
+``redirect_latency_uc`` passes, the other tests of the known failures fail
+as on seed 1, and on seed 3 ``itlb_inject_apb`` measures an ITLB recovery
+of 83 cycles on ``straddle`` (55 without the micro-op cache) and
+``poison_random`` never poisons a fill.
+
 Planned tests
 =============
 

@@ -194,6 +194,15 @@ module lth_tb_apb
   apb_op_t current;
   bit current_directed;
 
+  // Class name in cover points: itlb, uc_tag, uc_data and so on
+  function automatic string class_tag(int unsigned k);
+    string name;
+    lth_array_e array;
+    array = lth_array_e'(k);
+    name  = array.name();
+    return name.substr(6, name.len() - 1).tolower();
+  endfunction
+
   function automatic int reg_of(logic [11:0] addr);
     int word;
     word = int'(addr[11:2]);

@@ -56,18 +56,22 @@ module lth_tb_backend
   } block_t;
 
   // What the correction of a lure waits for
-  typedef enum bit [1:0] {
+  typedef enum bit [2:0] {
     WAIT_NONE,
     WAIT_LURE_WALK,
     WAIT_LURE_AGAIN,
-    WAIT_POISON
+    WAIT_POISON,
+    WAIT_XMOD_ACK,
+    WAIT_XMOD_PROBE,
+    WAIT_XMOD_RESTORED
   } wait_e;
 
-  typedef enum bit [1:0] {
+  typedef enum bit [2:0] {
     LURE_NONE,
     LURE_SFENCE,
     LURE_AGAIN,
-    LURE_POISON
+    LURE_POISON,
+    LURE_XMOD
   } lure_e;
 
   // Bounds of the lures, in cycles
@@ -79,6 +83,9 @@ module lth_tb_backend
   localparam int unsigned POISON_WAIT = 300;
   localparam int unsigned LURE_WINDOW = 32;
   localparam int unsigned POISON_LURE_SPACING = 300;
+  localparam int unsigned XMOD_PROBE_WAIT = 300;
+  localparam int unsigned XMOD_STREAM_SPACING = 400;
+  localparam int unsigned XMOD_STREAMING_WINDOW = 40;
 
   typedef struct packed {
     lth_redirect_t redirect;
@@ -107,6 +114,7 @@ module lth_tb_backend
   int unsigned trap_delay_max;
   int unsigned interrupt_permille;
   int unsigned refetch_permille;
+  bit refetch_block_start;
   int unsigned spurious_pct;
   int unsigned idle_permille;
   int unsigned idle_cycles;
@@ -119,6 +127,8 @@ module lth_tb_backend
   bit sfence_lure;
   int unsigned poison_lures_left;
   int unsigned poison_refill;
+  int unsigned xmod_stream_left;
+  bit xmod_stream_any;
   bit [FTQ_IDX_W-1:0] initial_ftq_idx;
   bit verbose;
 
@@ -137,6 +147,7 @@ module lth_tb_backend
     trap_delay_max = arg_int("trap_delay_max", 3);
     interrupt_permille = arg_int("interrupt_permille", 0);
     refetch_permille = arg_int("refetch_permille", 0);
+    refetch_block_start = arg_int("refetch_block_start", 0) != 0;
     spurious_pct = arg_int("spurious_pct", 0);
     idle_permille = arg_int("idle_permille", 0);
     idle_cycles = arg_int("idle_cycles", 200);
@@ -149,6 +160,8 @@ module lth_tb_backend
     sfence_lure = arg_int("sfence_lure", 0) != 0;
     poison_lures_left = arg_int("poison_lure", 0);
     poison_refill = arg_int("poison_refill", 0);
+    xmod_stream_left = arg_int("xmod_stream", 0);
+    xmod_stream_any = arg_int("xmod_stream_any", 0) != 0;
     // Any index may name the first redirect's entry
     initial_ftq_idx = FTQ_IDX_W'(arg_int("initial_ftq_idx", 0));
   end
@@ -205,6 +218,18 @@ module lth_tb_backend
   bit [63:0] poison_pc;
   bit [LINE_ADDR_W-1:0] poison_line;
   longint unsigned poison_at;
+
+  // Cross-modification of a loop that streams from the micro-op cache: its
+  // backward branch is redirected to its own target while another agent
+  // rewrites the target's line, the new bytes must show after the
+  // acknowledge, and the old ones again once the line is restored
+  bit [LINE_ADDR_W-1:0] xmod_stream_paddr_line;
+  bit [63:0] xmod_stream_target;
+  lth_ctx_t xmod_stream_ctx;
+  bit xmod_probe_checking;
+  int unsigned xmod_probe_seen;
+  longint unsigned xmod_probe_at;
+  int unsigned xmod_stream_next;
 
   // Latency measurement
   bit measure_armed;
@@ -405,6 +430,8 @@ module lth_tb_backend
     end
     if (driven.redirect.cause == CAUSE_FENCE_I) begin
       fence_i_at = tb_cycle;
+      if (uc_last_take_cycle != 0 && tb_cycle - uc_last_take_cycle < XMOD_STREAMING_WINDOW)
+        cover_hit("fence_i_while_uc_streams");
       if (l2_fills_outstanding != 0) cover_hit("fence_i_during_fill");
     end
 
@@ -424,9 +451,20 @@ module lth_tb_backend
           poison_seen = 1'b0;
           poison_at = tb_cycle;
         end
+        WAIT_XMOD_ACK: begin
+          xmod_stream_request = XMOD_STREAM_REWRITE;
+          xmod_stream_line = xmod_stream_paddr_line;
+          xmod_stream_start = xmod_stream_target[VA_W-1:0];
+        end
+        WAIT_XMOD_PROBE: begin
+          xmod_probe_checking = 1'b1;
+          xmod_probe_seen = 0;
+          xmod_probe_at = tb_cycle;
+        end
         default: ;
       endcase
     end else begin
+      xmod_probe_checking = 1'b0;
       lure_checking = 1'b0;
       if (poison_checking && poison_seen) poisoned_beats.delete(poison_line);
       poison_checking = 1'b0;
@@ -637,6 +675,24 @@ module lth_tb_backend
     lure_seen = 1'b1;
   endfunction
 
+  // A micro-op fetched after the rewrite was acknowledged: from the rewritten
+  // line it must carry the new bytes
+  function automatic void check_xmod_probe(lth_uop_t uop);
+    bit [PA_W-1:0] paddr;
+    bit [31:0] memory_raw;
+    bit ok;
+    paddr = fetch_paddr(uop.pc, xmod_stream_ctx, ok);
+    if (!ok || paddr[PA_W-1:LINE_OFFSET_W] != xmod_stream_paddr_line) return;
+    memory_raw = fetch_raw(uop.pc, xmod_stream_ctx, ok);
+    if (uop.exc == EXC_PAGE_FAULT || uop.exc == EXC_ACCESS_FAULT || uop.raw != memory_raw ||
+        uop.rvc != (memory_raw[1:0] != 2'b11)) begin
+      tb_error($sformatf("back end: pc %h after the rewrite of its line was acknowledged has raw %h exc %0d, memory holds %h",
+                         uop.pc, uop.raw, uop.exc, memory_raw));
+    end
+    if (xmod_probe_seen == 0) cover_hit("xmod_new_bytes_delivered");
+    xmod_probe_seen++;
+  endfunction
+
   // Decoded fields and illegal flag against the reference model
   function automatic void check_decode(lth_uop_t uop);
     lth_decoded_t expected_dec;
@@ -755,6 +811,7 @@ module lth_tb_backend
     end
 
     check_decode(uop);
+    note_correct_uop(uop.pc);
 
     entry = '{
         seq: next_seq,
@@ -928,6 +985,12 @@ module lth_tb_backend
       sfence_step = sfence_lure_point(cursor);
       if (sfence_step != 0) lure = LURE_SFENCE;
     end
+    if (lure == LURE_NONE && xmod_stream_left != 0 && cursor >= xmod_stream_next && xmod_stream_request == XMOD_STREAM_IDLE
+        && !xmod_window && br_type_of(uop.raw, uop.rvc) inside {BR_COND, BR_JAL} && trace_steps[cursor].pc < uop.pc
+        && (xmod_stream_any || (uc_taken_start.exists(trace_steps[cursor].pc[VA_W-1:0])
+        && tb_cycle - uc_taken_start[trace_steps[cursor].pc[VA_W-1:0]] < XMOD_STREAMING_WINDOW))) begin
+      lure = LURE_XMOD;
+    end
     poison_now = lure == LURE_NONE && poison_lures_left != 0 && cursor >= poison_lure_next;
     if (poison_now && chance(10)) begin
       poison_step = poison_lure_target(cursor, ctx);
@@ -1014,6 +1077,18 @@ module lth_tb_backend
           lure_again_ctx = ctx;
           wait_for = WAIT_LURE_AGAIN;
         end
+        LURE_XMOD: begin
+          bit [PA_W-1:0] target_paddr;
+          wrong = true_next;
+          target_paddr = fetch_paddr(true_next, ctx, ok);
+          xmod_stream_paddr_line = target_paddr[PA_W-1:LINE_OFFSET_W];
+          xmod_stream_target = true_next;
+          xmod_stream_ctx = ctx;
+          xmod_stream_left--;
+          xmod_stream_next = cursor + XMOD_STREAM_SPACING;
+          wait_for = WAIT_XMOD_ACK;
+          cover_hit("xmod_stream_lure");
+        end
         LURE_POISON: begin
           wrong = trace_steps[poison_step].pc;
           paddr = fetch_paddr(wrong, ctx, ok);
@@ -1057,23 +1132,28 @@ module lth_tb_backend
     return ok && line_resident(paddr[PA_W-1:LINE_OFFSET_W], measure_from);
   endfunction
 
-  // Redirect latency sample: the first micro-op after a quiet redirect, from
-  // the micro-op cache when it wrote the block after the redirect
+  // Micro-op cache sample: the target's block was written into the queue by
+  // the micro-op cache after the redirect. Traffic elsewhere does not excuse
+  // a slow hit, so any redirect with rename ready throughout gives one.
+  function automatic void uc_latency_sample(lth_uop_t uop);
+    int unsigned latency;
+    latency = int'(tb_cycle - measure_from);
+    uc_latency_samples++;
+    uc_latency_sum += latency;
+    if (latency > uc_latency_max) uc_latency_max = latency;
+    cover_hit("latency_sample_uc_hit");
+    if (measure_latency && latency > REDIRECT_LIMIT_UC_HIT) begin
+      tb_error($sformatf("back end: redirect to %h took %0d cycles on a micro-op cache hit (limit %0d)",
+                         uop.pc, latency, REDIRECT_LIMIT_UC_HIT));
+    end
+  endfunction
+
+  // Redirect latency sample: the first micro-op after a quiet redirect
   function automatic void latency_sample(lth_uop_t uop);
     int unsigned latency;
     int unsigned limit;
     bit crosses;
     latency = int'(tb_cycle - measure_from);
-    if (uc_block_written_cycle[uop.ftq_idx] > measure_from) begin
-      uc_latency_samples++;
-      uc_latency_sum += latency;
-      if (latency > uc_latency_max) uc_latency_max = latency;
-      if (measure_latency && latency > REDIRECT_LIMIT_UC_HIT) begin
-        tb_error($sformatf("back end: redirect to %h took %0d cycles on a micro-op cache hit (limit %0d)",
-                           uop.pc, latency, REDIRECT_LIMIT_UC_HIT));
-      end
-      return;
-    end
     crosses = !uop.rvc && uop.pc[5:0] == 6'd62;
     limit   = crosses ? REDIRECT_BUDGET_CROSSING : REDIRECT_BUDGET;
     latency_samples++;
@@ -1113,6 +1193,8 @@ module lth_tb_backend
       poison_lure_next = 0;
       poison_refill_next = 0;
       poison_checking = 1'b0;
+      xmod_probe_checking = 1'b0;
+      xmod_stream_next = 0;
       steady_first_seen = 1'b0;
       steady_last_seen = 1'b0;
       steady_taken = 0;
@@ -1149,7 +1231,10 @@ module lth_tb_backend
         bit sample;
         sample = measure_quiet && measure_ready && !pend_valid && !driving && !ending;
         sample = sample && ifu_rename_uop[0].pc == measure_target;
-        if (sample && target_resident(ifu_rename_uop[0])) begin
+        if (measure_ready && !pend_valid && !driving && !ending && ifu_rename_uop[0].pc == measure_target
+            && uc_block_written_cycle[ifu_rename_uop[0].ftq_idx] > measure_from) begin
+          uc_latency_sample(ifu_rename_uop[0]);
+        end else if (sample && target_resident(ifu_rename_uop[0])) begin
           if (measure_busy) cover_hit("latency_sample_with_l2_traffic");
           if (measure_probe) cover_hit("latency_sample_during_probe");
           latency_sample(ifu_rename_uop[0]);
@@ -1178,6 +1263,7 @@ module lth_tb_backend
             end
             if (pend_valid || driving || ending) begin
               wrong_path_uops++;
+              if (xmod_probe_checking) check_xmod_probe(ifu_rename_uop[lane]);
               if (lure_checking && ifu_rename_uop[lane].pc[63:PAGE_OFFSET_W] == lure_pc[63:PAGE_OFFSET_W])
                 check_lure_page(ifu_rename_uop[lane]);
               if (ifu_rename_uop[lane].exc == EXC_ACCESS_FAULT) begin
@@ -1275,6 +1361,39 @@ module lth_tb_backend
                 lure_checking = 1'b0;
               end
             end
+            // The rewrite is acknowledged: fetch the target again, as a
+            // wrong path that must show the new bytes
+            WAIT_XMOD_ACK: begin
+              go = 1'b0;
+              if (xmod_stream_request == XMOD_STREAM_IDLE && line_written_at.exists(xmod_stream_paddr_line) &&
+                  line_acked_at.exists(xmod_stream_paddr_line) &&
+                  line_acked_at[xmod_stream_paddr_line] > line_written_at[xmod_stream_paddr_line]) begin
+                pend.spurious = 1'b1;
+                pend.true_target = xmod_stream_target;
+                pend.wait_for = WAIT_XMOD_PROBE;
+                go = 1'b1;
+              end
+            end
+            // The new bytes were seen: put the old ones back
+            WAIT_XMOD_PROBE: begin
+              go = 1'b0;
+              if (xmod_probe_seen != 0 || tb_cycle >= xmod_probe_at + XMOD_PROBE_WAIT) begin
+                if (xmod_probe_seen == 0) begin
+                  tb_error($sformatf("back end: no micro-op from the rewritten line at %h within %0d cycles",
+                                     xmod_stream_target, XMOD_PROBE_WAIT));
+                end
+                xmod_probe_checking = 1'b0;
+                xmod_stream_request = XMOD_STREAM_RESTORE;
+                pend.wait_for = WAIT_XMOD_RESTORED;
+              end
+            end
+            // Restored and acknowledged: back to the correct path, which the
+            // trace checks
+            WAIT_XMOD_RESTORED: begin
+              go = xmod_stream_request == XMOD_STREAM_IDLE &&
+                  line_acked_at[xmod_stream_paddr_line] > line_written_at[xmod_stream_paddr_line];
+              if (go) cover_hit("xmod_stream_restored");
+            end
             WAIT_POISON: begin
               if (!poison_seen && tb_cycle < poison_at + POISON_WAIT) go = 1'b0;
               else if (!poison_seen && poison_checking) begin
@@ -1295,6 +1414,18 @@ module lth_tb_backend
         end
       end
 
+      // Directed refetch of the youngest delivered instruction, at once
+      if (directed_refetch_request && tb_cycle >= directed_refetch_not_before) begin
+        if (started && !ending && !pend_valid && !driving && rob.size() != 0 && rob[$].hold == HOLD_NONE) begin
+          directed_refetch_request = 1'b0;
+          directed_refetch_taken_at = tb_cycle + 1;
+          present_redirect(make_pending(CAUSE_REFETCH, rob[$], rob[$].pc, rob[$].step, 1'b1));
+          cover_hit("directed_refetch");
+        end else if (tb_cycle > directed_refetch_not_before + 20) begin
+          directed_refetch_request = 1'b0;
+        end
+      end
+
       // Injected interrupts and refetches
       if (started && !ending && !pend_valid && !driving && rob.size() != 0) begin
         if (chance_permille(interrupt_permille) && rob[0].hold == HOLD_NONE) begin
@@ -1306,6 +1437,15 @@ module lth_tb_backend
         end else if (chance_permille(refetch_permille)) begin
           int unsigned pick;
           pick = $urandom % rob.size();
+          // Block starts are what the micro-op cache holds lines for
+          if (refetch_block_start) begin
+            for (int i = 0; i < rob.size(); i++) begin
+              if (rob[(pick+i)%rob.size()].offset == 0) begin
+                pick = (pick + i) % rob.size();
+                break;
+              end
+            end
+          end
           if (rob[pick].hold == HOLD_NONE) begin
             rob[pick].hold = HOLD_AT;
             pend = make_pending(CAUSE_REFETCH, rob[pick], rob[pick].pc, rob[pick].step, 1'b1);

@@ -23,9 +23,11 @@ package lth_tb_pkg;
   localparam int unsigned REDIRECT_BUDGET_CROSSING = 9;
   localparam int unsigned REDIRECT_LIMIT_ICACHE_HIT = 9;
 
-  // Redirect latency on a micro-op cache hit, and the cycle in which the
-  // micro-op cache last wrote a block of each FTQ index into the queue
+  // Redirect latency on a micro-op cache hit
   localparam int unsigned REDIRECT_LIMIT_UC_HIT = 5;
+
+  // Cycle in which the micro-op cache last wrote a block of each FTQ index
+  // into the queue, kept by the micro-op cache monitor
   longint unsigned uc_block_written_cycle[FTQ_DEPTH];
 
   // Micro-ops a cycle that must reach rename on the loop kernels
@@ -79,10 +81,12 @@ package lth_tb_pkg;
     return word[8*paddr[2:0]+:8];
   endfunction
 
-  // Cycle in which a line's memory last changed, and in which an invalidation
-  // of it was last acknowledged
+  // Cycle in which a line's memory last changed, the cycle in which the
+  // latest acknowledged invalidation of it was taken, and the cycle of the
+  // latest acknowledge of any line
   longint unsigned line_written_at[bit [LINE_ADDR_W-1:0]];
   longint unsigned line_acked_at[bit [LINE_ADDR_W-1:0]];
+  longint unsigned latest_ack_at = 0;
 
   function automatic void mem_write_byte(bit [PA_W-1:0] paddr, bit [7:0] data);
     bit [WORD_KEY_W-1:0] key;
@@ -456,6 +460,16 @@ package lth_tb_pkg;
     return response;
   endfunction
 
+  // Physical page of every translation the L2 TLB model answered since the
+  // last SFENCE.VMA, by {mode, asid, vpn}. A context switch without an
+  // SFENCE.VMA may leave lines built under an older mapping valid, so the
+  // micro-op cache sweep reads memory through these.
+  bit [PA_W-1:0] walk_page[bit [SATP_MODE_W+ASID_W+VPN_W-1:0]];
+  // An SFENCE.VMA was taken and the micro-op cache has not been cleared
+  // since; the translations are forgotten at that clear, because until
+  // then the lines built under them are still valid
+  bit sfence_clear_pending = 1'b0;
+
   // Physical address of a virtual fetch address under a context, with the
   // checks the front end applies; ok is clear when the fetch would fault
   function automatic bit [PA_W-1:0] fetch_paddr(bit [63:0] vaddr, lth_ctx_t ctx, output bit ok);
@@ -582,14 +596,24 @@ package lth_tb_pkg;
   } committed_store_t;
   committed_store_t committed_stores[$];
 
+  // Cycles from a store's commit to its write at the L2, and whether the L2
+  // invalidates the store's lines already at commit, before the write
+  int unsigned store_make_delay = 1;
+  bit inv_at_commit = 1'b0;
+  bit [LINE_ADDR_W-1:0] early_inv_lines[$];
+
   function automatic void commit_store(store_t store);
     committed_stores.push_back('{store: store, cycle: tb_cycle});
+    if (inv_at_commit) begin
+      early_inv_lines.push_back(store.paddr[PA_W-1:LINE_OFFSET_W]);
+      cover_hit("l2_inv_before_store");
+    end
   endfunction
 
-  // Stores committed in an earlier cycle are made at the L2 memory, then
+  // Stores committed long enough ago are made at the L2 memory, then
   // their lines are invalidated
   function automatic void make_stores();
-    while (committed_stores.size() != 0 && committed_stores[0].cycle < tb_cycle) begin
+    while (committed_stores.size() != 0 && committed_stores[0].cycle + store_make_delay <= tb_cycle) begin
       apply_store(committed_stores.pop_front().store);
     end
   endfunction
@@ -709,6 +733,70 @@ package lth_tb_pkg;
   function automatic int unsigned cover_get(string name);
     if (cover_count.exists(name)) return cover_count[name];
     return 0;
+  endfunction
+
+  // Cycle in which a fill whose halves came from two versions of the line
+  // completed, by line
+  longint unsigned mixed_fill_at[bit [LINE_ADDR_W-1:0]];
+
+  // Start address of every block the micro-op cache took, with the cycle of
+  // its latest hit
+  longint unsigned uc_taken_start[bit [VA_W-1:0]];
+  longint unsigned uc_last_take_cycle = 0;
+
+  // Rewrite of a streaming loop's line by another agent, asked for by the
+  // back end and carried out by the L2 model
+  typedef enum bit [1:0] {
+    XMOD_STREAM_IDLE,
+    XMOD_STREAM_REWRITE,
+    XMOD_STREAM_RESTORE
+  } xmod_stream_e;
+  xmod_stream_e xmod_stream_request = XMOD_STREAM_IDLE;
+  bit [LINE_ADDR_W-1:0] xmod_stream_line = '0;
+  bit [VA_W-1:0] xmod_stream_start = '0;
+
+  // Refetch of the youngest delivered instruction, asked for by a directed
+  // test and presented by the back end from the given cycle on
+  bit directed_refetch_request = 1'b0;
+  longint unsigned directed_refetch_not_before = 0;
+  longint unsigned directed_refetch_taken_at = 0;
+
+  // Latest backdoor flip of a micro-op cache line. Lookups of its set still
+  // in u0 or u1 may have read the tags before the flip, so the decision
+  // check leaves them alone.
+  longint unsigned uc_flip_cycle = 0;
+  int unsigned uc_flip_set = 0;
+
+  // Injection asked for by a directed test, armed through the register bank
+  bit apb_inject_request = 1'b0;
+  lth_array_e apb_inject_array = ARRAY_ITLB;
+  int unsigned apb_inject_bit = 0;
+  bit apb_inject_cancel = 1'b0;
+
+  // Recovery time of a micro-op cache parity error: from the detection
+  // cycle to the first correct-path micro-op at the failing line's start
+  localparam int unsigned UC_RECOVERY_GIVE_UP = 1000;
+  bit uc_recovery_open = 1'b0;
+  longint unsigned uc_recovery_start = 0;
+  bit [63:0] uc_recovery_pc = '0;
+  int unsigned uc_recovery_samples = 0;
+  int unsigned uc_recovery_dropped = 0;
+  int unsigned uc_recovery_max = 0;
+  longint unsigned uc_recovery_sum = 0;
+
+  // The back end took a correct-path micro-op in this cycle
+  function automatic void note_correct_uop(bit [63:0] pc);
+    longint unsigned recovery;
+    if (!uc_recovery_open || pc != uc_recovery_pc) return;
+    uc_recovery_open = 1'b0;
+    recovery = tb_cycle - uc_recovery_start;
+    uc_recovery_samples++;
+    uc_recovery_sum += recovery;
+    if (recovery > uc_recovery_max) uc_recovery_max = int'(recovery);
+    if (recovery > RECOVERY_LIMIT) begin
+      tb_error($sformatf("micro-op cache parity recovery at %h took %0d cycles, limit %0d", pc, recovery,
+                         RECOVERY_LIMIT));
+    end
   endfunction
 
   // Figures kept by the port checker

@@ -74,6 +74,8 @@ module lth_tb_top;
   // Cycles in the measured steady state in which prediction gave up p0 to
   // the predictor update queue, and updates it dropped
   int max_steady_update_holds;
+  int unsigned min_uc_latency_samples;
+  int unsigned min_icache_latency_samples;
   bit delivery_check;
   int unsigned steady_update_holds = 0;
   int unsigned steady_update_drops = 0;
@@ -259,11 +261,6 @@ module lth_tb_top;
       .sfence_taken(sfence_taken)
   );
 
-  lth_tb_uc_sweep u_uc_sweep (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
   lth_tb_apb u_apb (
       .clk(clk),
       .rst_n(rst_n),
@@ -278,6 +275,16 @@ module lth_tb_top;
       .apb_pslverr(apb_pslverr),
       .ras_irq(ras_irq),
       .first_cycle_access(first_cycle_access)
+  );
+
+  lth_tb_uc_sweep u_uc_sweep (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  lth_tb_uc_parity u_uc_parity (
+      .clk  (clk),
+      .rst_n(rst_n)
   );
 
   // Run summary
@@ -297,6 +304,8 @@ module lth_tb_top;
         "STATS wrong-path micro-ops %0d (faulting %0d), L2 requests %0d, invalidations %0d, walks %0d (%0d answered after an SFENCE.VMA)",
         u_backend.wrong_path_uops, u_backend.wrong_path_faults, u_l2.l2_requests,
         u_l2.l2_invalidations, u_l2tlb.walks, u_l2tlb.stale_answers);
+    u_uc_sweep.report();
+    u_uc_parity.report();
     names = "";
     foreach (cover_count[name]) names = {names, $sformatf(" %s=%0d", name, cover_count[name])};
     $display("COVER%s", names);
@@ -306,15 +315,24 @@ module lth_tb_top;
                real'(u_backend.latency_sum) / real'(u_backend.latency_samples),
                u_backend.latency_max);
     end
+    if (u_backend.uc_latency_samples != 0) begin
+      $display("STATS redirect latency on a micro-op cache hit: %0d samples, mean %0.2f, max %0d",
+               u_backend.uc_latency_samples,
+               real'(u_backend.uc_latency_sum) / real'(u_backend.uc_latency_samples),
+               u_backend.uc_latency_max);
+    end
     if (u_backend.measure_latency) begin
-      if (u_backend.uc_latency_samples == 0) begin
-        $display("MEASURE redirect_latency_uc_hit none");
-      end else begin
-        $display("MEASURE redirect_latency_uc_hit max %0d mean %0.2f samples %0d",
-                 u_backend.uc_latency_max,
+      if (u_backend.uc_latency_samples != 0) begin
+        $display("MEASURE redirect_latency_uc_hit max %0d mean %0.2f samples %0d", u_backend.uc_latency_max,
                  real'(u_backend.uc_latency_sum) / real'(u_backend.uc_latency_samples),
                  u_backend.uc_latency_samples);
       end
+      if (u_backend.uc_latency_samples < min_uc_latency_samples) begin
+        tb_error($sformatf("%0d redirect latency samples on a micro-op cache hit, at least %0d needed",
+                           u_backend.uc_latency_samples, min_uc_latency_samples));
+      end
+    end
+    if (u_backend.measure_latency && min_icache_latency_samples != 0) begin
       if (u_backend.latency_samples == 0) begin
         tb_error("no redirect latency sample on a hit");
       end else begin
@@ -345,6 +363,15 @@ module lth_tb_top;
       end else begin
         $display("MEASURE recovery_%s max %0d mean %0.2f limit %0d", u_apb.label, u_apb.recovery_max,
                  real'(u_apb.recovery_sum) / real'(u_apb.recovery_samples), u_apb.recovery_limit);
+      end
+    end
+    if (arg_int("uc_parity_events", 0) != 0) begin
+      if (uc_recovery_samples == 0) begin
+        tb_error("no micro-op cache recovery sample");
+      end else begin
+        $display("MEASURE recovery_uc max %0d mean %0.2f (%0d samples, %0d dropped)", uc_recovery_max,
+                 real'(uc_recovery_sum) / real'(uc_recovery_samples), uc_recovery_samples,
+                 uc_recovery_dropped);
       end
     end
     if (u_backend.measure_delivery) begin
@@ -436,6 +463,12 @@ module lth_tb_top;
     committed_stores.delete();
     poisoned_beats.delete();
     poison_next_fill.delete();
+    line_written_at.delete();
+    line_acked_at.delete();
+    walk_page.delete();
+    sfence_clear_pending = 1'b0;
+    mixed_fill_at.delete();
+    uc_taken_start.delete();
   endfunction
 
   // Reset, run, and end on completion, error, hang or time limit
@@ -447,6 +480,8 @@ module lth_tb_top;
     if (!$value$plusargs("cover=%s", cover_required)) cover_required = "";
     seed = arg_int("seed", 1);
     max_steady_update_holds = arg_int("max_steady_update_holds", -1);
+    min_uc_latency_samples = arg_int("min_uc_latency_samples", 0);
+    min_icache_latency_samples = arg_int("min_icache_latency_samples", 1);
     delivery_check = arg_int("delivery_check", 1) != 0;
     override_check = arg_int("override_check", 0) != 0;
     pred_inject_permille = arg_int("pred_inject_permille", 0);

@@ -1,4 +1,4 @@
-// Sweeps the micro-op cache and checks every valid line against the decode of memory
+// Micro-op cache content sweep and port monitor
 module lth_tb_uc_sweep
   import lth_pkg::*;
   import lth_tb_pkg::*;
@@ -11,23 +11,46 @@ module lth_tb_uc_sweep
 
   int unsigned period;
   int unsigned flip_permille;
+  longint unsigned sweeps = 0;
   longint unsigned lines_checked = 0;
   longint unsigned lines_skipped = 0;
-  longint unsigned redirect_cycle = '1;
+  longint unsigned uc_lookups = 0;
+  longint unsigned uc_hits = 0;
+  longint unsigned uc_blocks_written = 0;
+  longint unsigned last_ack_swept = 0;
 
   initial begin
     period = arg_int("uc_sweep_period", 64);
     flip_permille = arg_int("uc_flip_permille", 0);
+    for (int i = 0; i < FTQ_DEPTH; i++) uc_block_written_cycle[i] = 0;
   end
 
-  // A line whose memory changed is left alone until its invalidation has been acknowledged
+  // A line whose memory changed is left alone until its invalidation has
+  // been acknowledged, because the cache may keep it until then
   function automatic bit settled(bit [LINE_ADDR_W-1:0] line);
-    // The image is loaded in cycle 0
-    if (!line_written_at.exists(line) || (line_written_at[line] == 0)) return 1'b1;
+    if (!line_written_at.exists(line)) return 1'b1;
     return line_acked_at.exists(line) && (line_acked_at[line] > line_written_at[line]);
   endfunction
 
-  task automatic check_line(int unsigned set, int unsigned way, lth_uc_line_view_t view);
+  // Physical address of a fetch under the translation the front end was
+  // given, which may be older than the tables when no SFENCE.VMA followed
+  function automatic bit [PA_W-1:0] built_paddr(bit [63:0] vaddr, lth_ctx_t ctx, output bit ok);
+    bit [SATP_MODE_W+ASID_W+VPN_W-1:0] key;
+    key = {ctx_mode(ctx), ctx.asid, vaddr[VA_W-1:PAGE_OFFSET_W]};
+    if (ctx_mode(ctx) != SATP_BARE && walk_page.exists(key)) begin
+      ok = 1'b1;
+      return walk_page[key] | PA_W'(vaddr[PAGE_OFFSET_W-1:0]);
+    end
+    return fetch_paddr(vaddr, ctx, ok);
+  endfunction
+
+  function automatic bit [15:0] built_half(bit [63:0] vaddr, lth_ctx_t ctx, output bit ok);
+    bit [PA_W-1:0] paddr;
+    paddr = built_paddr(vaddr, ctx, ok);
+    return {mem_read_byte(paddr + 1), mem_read_byte(paddr)};
+  endfunction
+
+  function automatic void check_line(int unsigned set, int unsigned way, lth_uc_line_view_t view);
     lth_ctx_t ctx;
     bit [63:0] start;
     int unsigned next_offset;
@@ -35,19 +58,25 @@ module lth_tb_uc_sweep
 
     ctx = '{priv: view.priv, mode: view.mode, asid: view.asid};
     start = va_extend(view.start_va, ctx_mode(ctx));
-    where = $sformatf("micro-op cache set %0d way %0d (start %h)", set, way, start);
+    where = $sformatf("micro-op cache set %0d way %0d (start %h, priv %0d mode %0d asid %h)", set,
+                      way, start, ctx.priv, ctx.mode, ctx.asid);
 
-    // Leave lines whose bytes are still being replaced, and lines the parity check will drop
+    if (int'(view.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W]) != set) begin
+      tb_error($sformatf("%s: start address indexes another set", where));
+    end
+
+    // Lines the parity check will drop, and lines whose bytes are being replaced
     if (!view.tag_parity_ok || !view.data_parity_ok) return;
     for (int k = 0; k < UC_SLOTS; k++) begin
       bit [PA_W-1:0] paddr;
       bit ok;
       if (!view.slot[k].valid) break;
-      paddr = fetch_paddr(start + 64'(view.slot[k].offset), ctx, ok);
-      if (!ok || !settled(paddr[PA_W-1:LINE_OFFSET_W]) ||
-          !settled(PA_W'(paddr + PA_W'(3)) >> LINE_OFFSET_W)) begin
-        lines_skipped++;
-        return;
+      for (int half = 0; half < 2; half++) begin
+        paddr = built_paddr(start + 64'(view.slot[k].offset) + 64'(2 * half), ctx, ok);
+        if (!ok || !settled(paddr[PA_W-1:LINE_OFFSET_W])) begin
+          lines_skipped++;
+          return;
+        end
       end
     end
 
@@ -58,33 +87,52 @@ module lth_tb_uc_sweep
       bit ok;
       lth_decoded_t dec;
       lth_exc_e exc;
-      if (!view.slot[k].valid) break;
+      if (!view.slot[k].valid) begin
+        for (int rest = k + 1; rest < UC_SLOTS; rest++) begin
+          if (view.slot[rest].valid) tb_error($sformatf("%s: slot %0d valid after an empty one", where, rest));
+        end
+        break;
+      end
       if (int'(view.slot[k].offset) != next_offset) begin
         tb_error($sformatf("%s: slot %0d at offset %0d, the previous instruction ends at %0d", where, k,
                            view.slot[k].offset, next_offset));
         return;
       end
-      raw = fetch_raw(start + 64'(view.slot[k].offset), ctx, ok);
+      raw[15:0] = built_half(start + 64'(view.slot[k].offset), ctx, ok);
       rvc = raw[1:0] != 2'b11;
+      raw[31:16] = rvc ? 16'h0 : built_half(start + 64'(view.slot[k].offset) + 64'd2, ctx, ok);
       ref_decode(raw, rvc, dec, exc);
       if ((view.slot[k].rvc != rvc) || (view.slot[k].raw != raw) || (view.slot[k].dec != dec) ||
           (view.slot[k].exc != exc)) begin
-        tb_error($sformatf("%s: slot %0d holds %h (rvc %0b, op %0d), memory has %h (rvc %0b, op %0d)", where, k,
-                           view.slot[k].raw, view.slot[k].rvc, view.slot[k].dec.op, raw, rvc, dec.op));
+        tb_error($sformatf("%s: slot %0d holds %h (rvc %0b, op %0d, exc %0d), memory has %h (rvc %0b, op %0d, exc %0d)",
+                           where, k, view.slot[k].raw, view.slot[k].rvc, view.slot[k].dec.op,
+                           view.slot[k].exc, raw, rvc, dec.op, exc));
         return;
       end
       next_offset += rvc ? 2 : 4;
     end
+    if (next_offset == 0) tb_error($sformatf("%s: valid line without a micro-op", where));
     if (int'(view.covered_end) != next_offset) begin
       tb_error($sformatf("%s: covered end %0d, its instructions end at %0d", where, view.covered_end,
                          next_offset));
     end
     lines_checked++;
     cover_hit("uc_line_swept");
-  endtask
+  endfunction
+
+  function automatic void sweep();
+    sweeps++;
+    for (int unsigned set = 0; set < UC_SETS; set++) begin
+      for (int unsigned way = 0; way < UC_WAYS; way++) begin
+        lth_uc_line_view_t view;
+        view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
+        if (view.valid) check_line(set, way, view);
+      end
+    end
+  endfunction
 
   // Single-bit errors in stored lines, as a soft error would leave them
-  task automatic flip_random_line();
+  function automatic void flip_random_line();
     int unsigned set;
     int unsigned way;
     lth_uc_line_view_t view;
@@ -92,39 +140,194 @@ module lth_tb_uc_sweep
     way = random_range(0, UC_WAYS - 1);
     view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
     if (!view.valid || !view.tag_parity_ok || !view.data_parity_ok) return;
-    if (chance(50)) lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(set, way, random_range(0, 61));
-    else lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(set, way, random_range(0, 927));
+    uc_flip_cycle = tb_cycle;
+    uc_flip_set = set;
+    if (chance(50)) lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(set, way, random_range(0, UC_TAG_STORED_W - 1));
+    else lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(set, way, random_range(0, UC_ROW_STORED_W - 1));
     cover_hit("uc_parity_flip");
-  endtask
+  endfunction
 
-  // A parity report names the detection of the cycle before, which is the
-  // cycle a redirect taken in that same cycle must still be combined with
-  always @(posedge clk) begin
-    if (rst_n && (lth_tb_top.u_dut.u_uop_cache.uc_ras_tag_err_valid ||
-                  lth_tb_top.u_dut.u_uop_cache.uc_ras_data_err_valid)) begin
-      cover_hit("uc_parity_error");
-      if (redirect_cycle + 1 == tb_cycle) cover_hit("uc_parity_error_with_redirect");
+  // Lookups by FTQ index, as accepted in u0
+  typedef struct packed {
+    bit valid;
+    lth_fetch_req_t req;
+    bit guess;
+    lth_ctx_t ctx;
+    longint unsigned accepted_at;
+  } lookup_t;
+  lookup_t lookups[FTQ_DEPTH];
+  longint unsigned other_context_misses = 0;
+  longint unsigned short_line_misses = 0;
+  longint unsigned eligible_misses = 0;
+
+  // Builds that a fence.i or SFENCE.VMA clear may find in flight
+  localparam int unsigned MIXED_FILL_WINDOW = 100;
+  localparam int unsigned BUILD_WINDOW = 40;
+  longint unsigned last_miss_cycle = 0;
+  longint unsigned last_mixed_miss_cycle = 0;
+  bit clear_seen = 1'b0;
+
+  function automatic bit same_context(lth_uc_line_view_t view, lth_ctx_t ctx);
+    return view.priv == ctx.priv && view.mode == ctx_mode(ctx) && view.asid == ctx.asid;
+  endfunction
+
+  // The hit rule, applied to the lines as they stand in the decision cycle:
+  // every hit needs a line of its own start and context, and a lookup that
+  // has one, with no tag parity error in the set, must hit
+  function automatic void check_decision(lth_ftq_ptr_t ptr, bit taken);
+    lookup_t lookup;
+    int unsigned set;
+    int matching;
+    bit tag_error;
+    bit other_context;
+    bit short_line;
+    lookup = lookups[ptr.idx];
+    if (!lookup.valid || lookup.req.ptr != ptr) begin
+      tb_error($sformatf("micro-op cache: decision for FTQ entry %0d without its lookup", ptr.idx));
+      return;
     end
-    if (lth_tb_top.be_ifu_redirect_valid && lth_tb_top.ifu_be_redirect_ready) redirect_cycle = tb_cycle;
-  end
+    lookups[ptr.idx].valid = 1'b0;
+    set = lookup.req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W];
+    matching = 0;
+    tag_error = 1'b0;
+    other_context = 1'b0;
+    short_line = 1'b0;
+    for (int unsigned way = 0; way < UC_WAYS; way++) begin
+      lth_uc_line_view_t view;
+      view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
+      if (!view.valid) continue;
+      if (!view.tag_parity_ok) begin
+        tag_error = 1'b1;
+        continue;
+      end
+      if (view.start_va != lookup.req.start_va) continue;
+      if (!same_context(view, lookup.ctx)) begin
+        other_context = 1'b1;
+        continue;
+      end
+      if (lookup.guess || lookup.req.pred.end_offset <= view.covered_end) matching++;
+      else short_line = 1'b1;
+    end
+    if (uc_flip_set == set && uc_flip_cycle + 2 >= lookup.accepted_at) begin
+      return;
+    end
+    if (lookup.req.begin_offset != 0 || lookup.req.addr_exc != EXC_NONE) begin
+      if (taken) tb_error($sformatf("micro-op cache: hit of an ineligible lookup at %h", lookup.req.start_va));
+      return;
+    end
+    if (matching > 1) tb_error($sformatf("micro-op cache: %0d lines match the lookup at %h", matching, lookup.req.start_va));
+    if (taken && (matching == 0 || tag_error)) begin
+      tb_error($sformatf("micro-op cache: hit at %h (priv %0d mode %0d asid %h) with no line of that start and context",
+                         lookup.req.start_va, lookup.ctx.priv, lookup.ctx.mode, lookup.ctx.asid));
+    end
+    if (!taken && matching != 0 && !tag_error) begin
+      tb_error($sformatf("micro-op cache: lookup at %h missed a matching line", lookup.req.start_va));
+    end
+    if (!taken) eligible_misses++;
+    if (!taken && short_line) short_line_misses++;
+    if (!taken && other_context) begin
+      other_context_misses++;
+      cover_hit("uc_miss_beside_other_context_line");
+    end
+    if (!taken) begin
+      bit [PA_W-1:0] paddr;
+      bit ok;
+      last_miss_cycle = tb_cycle;
+      paddr = fetch_paddr(va_extend(lookup.req.start_va, ctx_mode(lookup.ctx)), lookup.ctx, ok);
+      if (ok && mixed_fill_at.exists(paddr[PA_W-1:LINE_OFFSET_W]) &&
+          tb_cycle - mixed_fill_at[paddr[PA_W-1:LINE_OFFSET_W]] < MIXED_FILL_WINDOW) begin
+        last_mixed_miss_cycle = tb_cycle;
+        cover_hit("uc_build_from_fill_of_two_versions");
+      end
+    end
+    if (taken && other_context) cover_hit("uc_hit_beside_other_context_line");
+    if (taken) begin
+      uc_taken_start[lookup.req.start_va] = tb_cycle;
+      uc_last_take_cycle = tb_cycle;
+    end
+  endfunction
 
-  // Between edges, so stores made at an edge are already in memory
-  always @(negedge clk) begin
-    if (rst_n && (flip_permille != 0) && chance_permille(flip_permille)) flip_random_line();
-    if (rst_n && (period != 0) && ((tb_cycle % period) == 0)) begin
-      for (int unsigned set = 0; set < UC_SETS; set++) begin
-        for (int unsigned way = 0; way < UC_WAYS; way++) begin
-          lth_uc_line_view_t view;
-          view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
-          if (view.valid) check_line(set, way, view);
+  // Clears, decisions, lookups and queue writes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < FTQ_DEPTH; i++) lookups[i].valid = 1'b0;
+    end else begin
+      // A clear leaves no valid line behind, builds in flight included
+      if (clear_seen) begin
+        for (int unsigned set = 0; set < UC_SETS; set++) begin
+          for (int unsigned way = 0; way < UC_WAYS; way++) begin
+            lth_uc_line_view_t view;
+            view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
+            if (view.valid) begin
+              tb_error($sformatf("micro-op cache set %0d way %0d valid in the cycle after a clear", set, way));
+            end
+          end
         end
+      end
+      clear_seen = lth_tb_top.u_dut.u_uop_cache.recovery_uc_clear_valid;
+      if (clear_seen) begin
+        cover_hit("uc_clear");
+        if (sfence_clear_pending) begin
+          walk_page.delete();
+          sfence_clear_pending = 1'b0;
+        end
+        if (tb_cycle - last_miss_cycle < BUILD_WINDOW) cover_hit("uc_clear_with_build_in_flight");
+        if (tb_cycle - last_mixed_miss_cycle < BUILD_WINDOW) cover_hit("uc_clear_with_build_from_fill_of_two_versions");
+      end
+
+      if (lth_tb_top.u_dut.u_uop_cache.uc_icache_decide_valid_u1) begin
+        check_decision(lth_tb_top.u_dut.u_uop_cache.uc_icache_decide_ptr_u1,
+                       lth_tb_top.u_dut.u_uop_cache.uc_icache_take_valid_u1);
+      end
+      if (lth_tb_top.u_dut.u_uop_cache.uc_icache_take_valid_u1) begin
+        uc_hits++;
+        cover_hit("uc_hit");
+        if (!lth_tb_top.u_dut.u_uop_cache.uc_icache_decide_valid_u1 ||
+            lth_tb_top.u_dut.u_uop_cache.uc_icache_take_ptr_u1 != lth_tb_top.u_dut.u_uop_cache.uc_icache_decide_ptr_u1) begin
+          tb_error("micro-op cache: take pulse without the decision of the same entry");
+        end
+      end
+      if (lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_valid_u0 && lth_tb_top.u_dut.u_uop_cache.uc_ftq_req_ready_u0) begin
+        uc_lookups++;
+        lookups[lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_u0.ptr.idx] = '{
+            valid: 1'b1,
+            req: lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_u0,
+            guess: lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_guess_u0,
+            ctx: lth_tb_top.u_dut.u_uop_cache.recovery_uc_ctx,
+            accepted_at: tb_cycle
+        };
+      end
+      // Blocks written into the queue, for the latency samples
+      if (lth_tb_top.u_dut.u_uop_cache.uq_uc_ready_u2 && lth_tb_top.u_dut.u_uop_cache.uc_uq_valid_u2[0] &&
+          !(lth_tb_top.u_dut.u_uop_cache.recovery_uc_squash_valid &&
+            pos_squashed(lth_tb_top.u_dut.u_uop_cache.uc_uq_entry_u2[0].pos,
+                         lth_tb_top.u_dut.u_uop_cache.recovery_uc_squash.pos))) begin
+        uc_block_written_cycle[lth_tb_top.u_dut.u_uop_cache.uc_uq_entry_u2[0].pos.ptr.idx] = tb_cycle;
+        uc_blocks_written++;
       end
     end
   end
 
-  final begin
-    $display("STATS micro-op cache sweep: %0d lines checked, %0d left while their memory changed", lines_checked,
-             lines_skipped);
+  // Between edges, so stores made at an edge are already in memory. A sweep
+  // also follows every acknowledge, when the purged lines must be gone.
+  always @(negedge clk) begin
+    bit acked;
+    acked = latest_ack_at > last_ack_swept;
+    if (rst_n && (flip_permille != 0) && chance_permille(flip_permille)) flip_random_line();
+    if (rst_n && (((period != 0) && ((tb_cycle % period) == 0)) || acked)) begin
+      sweep();
+      if (acked) cover_hit("uc_swept_after_ack");
+    end
+    if (acked) last_ack_swept = latest_ack_at;
   end
+
+  function automatic void report();
+    $display("STATS micro-op cache: %0d lookups, %0d hits, %0d blocks written to the queue, %0d misses beside a line of another context",
+             uc_lookups, uc_hits, uc_blocks_written, other_context_misses);
+    $display("STATS micro-op cache: %0d eligible misses, %0d of them beside a line of the same start that ends before the prediction",
+             eligible_misses, short_line_misses);
+    $display("STATS micro-op cache sweep: %0d sweeps, %0d lines checked, %0d left while their memory changed",
+             sweeps, lines_checked, lines_skipped);
+  endfunction
 
 endmodule
