@@ -96,6 +96,12 @@ main() {
     -e "s|@PLACE_DENSITY@|${LTH_PLACE_DENSITY:-0.60}|" \
     "${here}/config.mk.in" >"${run}/config.mk"
 
+  # The whole design keeps its units as separate modules through technology
+  # mapping, because ABC on the flattened design runs for hours
+  if [ "${design}" = lth_ifu ]; then
+    printf 'export SYNTH_HIERARCHICAL = 1\nexport SYNTH_MINIMUM_KEEP_SIZE = 20000\n' >>"${run}/config.mk"
+  fi
+
   flow=(make -f "${FLOW_HOME}/Makefile" "DESIGN_CONFIG=${run}/config.mk" "WORK_HOME=${run}" FLOW_VARIANT=base)
   echo "run_flow: ${design} ${stage} in ${run} (log ${run}/flow.log)"
   (cd "${run}" && timeout --kill-after=60 "${limit}" "${flow[@]}" "${stage}") >"${run}/flow.log" 2>&1

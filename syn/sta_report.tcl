@@ -85,7 +85,8 @@ puts "lth: paths $rank"
 # sub-blocks in a unit)
 set owners [dict create]
 foreach cell [get_cells *] {
-  set owner [lindex [split [get_full_name $cell] "."] 0]
+  # Flat names use "." between levels, kept hierarchy uses "/"
+  set owner [lindex [split [get_full_name $cell] "./"] 0]
   if {[string match "u_*" $owner]} {
     dict lappend owners $owner $cell
   }

@@ -158,6 +158,7 @@ module lth_tb_apb
     backdoor_permille = arg_int("backdoor_permille", arg_int("itlb_backdoor_permille", 0));
     inject_bits = arg_int("inject_bits", class_word_bits(inject_class));
     recovery_limit = arg_int("l2_latency", 20) + 60;
+    uc_recovery_limit = recovery_limit;
     checks = arg_int("apb_checks", 0) != 0;
     // The register checks use backdoor flips only as a source of reports
     campaign = !checks &&

@@ -783,6 +783,8 @@ package lth_tb_pkg;
   int unsigned uc_recovery_dropped = 0;
   int unsigned uc_recovery_max = 0;
   longint unsigned uc_recovery_sum = 0;
+  // One L2 round trip plus 60 cycles, set from +l2_latency by the APB model
+  int unsigned uc_recovery_limit = 80;
 
   // The back end took a correct-path micro-op in this cycle
   function automatic void note_correct_uop(bit [63:0] pc);
@@ -793,9 +795,9 @@ package lth_tb_pkg;
     uc_recovery_samples++;
     uc_recovery_sum += recovery;
     if (recovery > uc_recovery_max) uc_recovery_max = int'(recovery);
-    if (recovery > RECOVERY_LIMIT) begin
+    if (recovery > uc_recovery_limit) begin
       tb_error($sformatf("micro-op cache parity recovery at %h took %0d cycles, limit %0d", pc, recovery,
-                         RECOVERY_LIMIT));
+                         uc_recovery_limit));
     end
   endfunction
 
