@@ -92,6 +92,8 @@ module lth_tb_apb
   int unsigned backdoor_permille;
   lth_array_e inject_class;
   string label;
+  // Class of the injection armed last, which another testbench part may arm
+  string armed_label;
   int unsigned inject_bits;
   int unsigned recovery_limit;
   bit campaign;
@@ -368,8 +370,8 @@ module lth_tb_apb
           inject_armed = 0;
           if (!cancel_queued) begin
             injections_done++;
-            tb_info($sformatf("%s injection done", label));
-            cover_hit($sformatf("apb_%s_inject_done", label));
+            tb_info($sformatf("%s injection done", armed_label));
+            cover_hit($sformatf("apb_%s_inject_done", armed_label));
           end
         end
       end
@@ -424,8 +426,9 @@ module lth_tb_apb
           armed_at = tb_cycle;
           polled_at = tb_cycle;
           injections_armed++;
-          tb_info($sformatf("%s injection armed at bit %0d", label, data[25:16]));
-          cover_hit($sformatf("apb_%s_inject_armed", label));
+          armed_label = class_label(lth_array_e'(data[7:4]));
+          tb_info($sformatf("%s injection armed at bit %0d", armed_label, data[25:16]));
+          cover_hit($sformatf("apb_%s_inject_armed", armed_label));
         end
       end
       // A partial write keeps bytes that may have grown since the last
@@ -1479,6 +1482,16 @@ module lth_tb_apb
         start_access(op, 1'b0);
       end else if (ops.size() != 0) begin
         start_access(ops.pop_front(), 1'b1);
+      end else if (apb_inject_cancel) begin
+        // Requests of the micro-op cache parity test
+        apb_inject_cancel = 1'b0;
+        if (inject_armed) begin
+          cancel_queued = 1'b1;
+          queue_op(1'b1, INJECT, '0, DO_CANCEL);
+        end
+      end else if (apb_inject_request && !inject_armed) begin
+        apb_inject_request = 1'b0;
+        queue_op(1'b1, INJECT, {6'd0, 10'(apb_inject_bit), 8'd0, 4'(apb_inject_array), 4'd1}, DO_ARM);
       end else if (inject_armed && !cancel_queued && tb_cycle - armed_at > ARM_WAIT) begin
         // The class wrote no word for a long time, or never says done
         cancel_queued = 1'b1;

@@ -293,6 +293,8 @@ module lth_tb_uc_parity
             tb_error($sformatf("micro-op cache location %0d still valid after its %s parity report", report.location,
                                what));
           end
+        end else if (events == 0 && !random_flips) begin
+          // Another part of the testbench plants the errors of this run
         end else if (state != WAIT_REPORT && state != WAIT_LOOKUP) begin
           tb_error($sformatf("micro-op cache %s parity report at location %0d with no error planted", what,
                              report.location));

@@ -7,9 +7,9 @@ ITLB, predecodes and expands compressed code, decodes four instructions a
 cycle and hands micro-ops to a 6-wide rename in program order. A 64-entry
 micro-BTB follows taken branches with no bubble, and a two-level BTB, TAGE,
 a return stack and an indirect predictor override it two and three cycles
-later. The 4,096-micro-op cache is built and verified on its own testbench
-but not yet connected in the top level, so every block is delivered through
-the I-cache path and the decoder.
+later. Every fetch block is looked up in the 4,096-micro-op cache beside
+the I-cache, and a block that hits streams up to 8 micro-ops a cycle into
+the micro-op queue while the decode path builds the blocks that miss.
 
 ```
              redirect, commit, context                     APB  ras_irq
@@ -38,8 +38,7 @@ the I-cache path and the decoder.
       v                                                      v
  +-----------+                                 +------------------+
  | uop cache |-------------------------------->| micro-op queue   |--> rename
- | (not yet  |                                 | 64, 6 a cycle    |
- | connected)|                                 |                  |
+ | 4,096     |<------------ build -------------| 64, 6 a cycle    |
  +-----------+                                 +------------------+
 ```
 
@@ -75,7 +74,9 @@ the I-cache path and the decoder.
   and walked again.
 - 64 KiB 4-way VIPT I-cache: 4 MSHRs with line buffers, fills marked not to
   install on invalidation, fence.i or poison, invalidations that probe all
-  four alias sets, next-line and FTQ-directed prefetch, stored parity.
+  four alias sets, next-line and FTQ-directed prefetch, and tag and data
+  parity checked on every read: a failing way is invalidated with the
+  micro-op cache lines built from it and the line is fetched again from L2.
 - Predecode with RVC expansion, instructions split across lines and pages,
   the fetch-block rule (at most two conditional branches a block) and its
   corrections, and overrides that reach line accesses already in flight.
@@ -86,14 +87,19 @@ the I-cache path and the decoder.
   and FTQ-field checks at dequeue: a failing micro-op never reaches rename,
   delivery restarts after the last micro-op taken, and predecode counts the
   instructions before that point.
-- Micro-op cache unit `lth_uop_cache` (not yet connected in the top
-  level): 64 sets by 8 ways of 8-micro-op lines tagged with the block start
+- Micro-op cache `lth_uop_cache`, looked up beside the I-cache for every
+  FTQ entry and written into the queue in FTQ order with the decode path:
+  64 sets by 8 ways of 8-micro-op lines tagged with the block start
   and the fetch context, tags in per-way 1R1W register files, a hit rule
   against the line's covered end, build slots that collect the decoder's
   micro-ops of eligible blocks and drop duplicates, exact purges by I-cache
   set and way including the spill line, fence.i and SFENCE.VMA clears that
   cancel a write in the same cycle, and parity on tags and data checked
-  before any micro-op leaves. `doc/uop_cache.rst` specifies it.
+  before any micro-op leaves. A block that the micro-op cache takes skips
+  its second I-cache access, and the queue forms each block's end mark
+  from the FTQ entry, so an override that moves the end of a block already
+  handed over still leaves exactly one last micro-op. `doc/uop_cache.rst`
+  specifies it.
 - RAS register bank on APB: an error record and a saturating
   corrected-error counter per array class, poisoned-fill and
   dropped-update counters, one-shot error injection, and an interrupt with
@@ -129,10 +135,12 @@ It runs `make lint` (Verilator -Wall and slang on the design and on the
 design with its bound checkers), `make elab` (Yosys reads the whole design
 and reports no latch, combinational loop, undriven or multiply driven net),
 `make test` (unit testbenches on three seeds, the FTQ's also on seed 5, and
-the top-level tests on one)
-and `make mutants` (the mutant table's rows for the units built so far).
-Verilator 5.052, slang and Yosys come with the machine image; `.ci/run`
-installs ccache and the RISC-V binutils from Debian.
+the top-level tests on one, JOBS at a time, with line coverage built in),
+`make coverage` (RTL line and branch coverage of those top-level runs,
+summed by lcov), `make formal` (the SymbiYosys proofs) and `make mutants`
+(the mutant table's rows). Verilator 5.052, slang, Yosys and SymbiYosys
+come with the machine image; `.ci/run` installs ccache, lcov and the RISC-V
+binutils from Debian.
 
 `make model` runs the Murphi models (rumur from Debian), and `make traces`
 rebuilds the test programs and their commit traces (needs
