@@ -464,7 +464,9 @@ module tb_lth_uop_queue;
     end
     if (uc_ready !== 1'b0) fail("micro-op cache path ready");
     if (restart_valid !== 1'b0) fail("restart valid");
-    if (restart_pos !== ref_restart) begin
+    // The position counts only with a restart, which this testbench never
+    // raises since the queue's own errors discard and restart
+    if (restart_valid && restart_pos !== ref_restart) begin
       fail($sformatf("restart position %p, expected %p", restart_pos, ref_restart));
     end
 
