@@ -752,8 +752,7 @@ presents at most one ``lth_err_report_t`` a cycle. The top level collects
 the reports into one vector indexed by class and hands it to
 ``lth_ras_regs``, together with each unit's injection done pulse and the
 poisoned-fill and dropped-update pulses. The bank applies a report in the
-cycle it arrives. The micro-op cache is not connected, and its slots stay
-at zero. The micro-op queue reports a stored-word error once per discard,
+cycle it arrives. The micro-op queue reports a stored-word error once per discard,
 with the slot of the oldest failing lane, and leaves errors in the FTQ
 fields it reads to the FTQ.
 

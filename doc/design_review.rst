@@ -251,8 +251,9 @@ Second reading
      - FTQ unit test, directed case of an override of the first block
        after a redirect (passes), and the top-level ``redirect_latency``
        test, whose refetch redirects start blocks the micro-BTB has never
-       seen (8 cycles every sample). The micro-op cache part is not
-       covered while the micro-op cache is not connected.
+       seen (8 cycles every sample). The micro-op cache part is not met:
+       the top level holds the guess flag low, so such a block misses the
+       micro-op cache (listed in the README's known issues).
    * - S6
      - Updates that all need the bank prediction is reading halve the
        prediction rate on a steady loop, giving 3.0 micro-ops a cycle.

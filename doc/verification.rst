@@ -413,10 +413,11 @@ not show.
 
 The seconds are wall time of one seed on a loaded 8-core host, the longer
 figure from a tree where the class's check is built. The known failures, with their reasons in ``dv/tests/known_failures.txt``,
-are the micro-op cache classes, which are not connected yet, and two FTQ
-cases. When the queue's output read finds a flipped FTQ address after
-earlier micro-ops of the entry went to rename, the entry is cut there with
-no end-of-block micro-op, which the back-end model refuses. The micro-op
+are one micro-op cache data sample of 669 cycles in
+``inject_uc_data_backdoor`` and the FTQ backdoor case, in which the queue's
+output read finds a flipped FTQ address after earlier micro-ops of the
+entry went to rename and the entry can be left with no end-of-block
+micro-op, which the back-end model refuses. The micro-op
 cache parity error in the same cycle as a redirect is left to the micro-op
 cache's top-level tests.
 
@@ -560,20 +561,10 @@ of 83 cycles on ``straddle`` (55 without the micro-op cache) and
 Planned tests
 =============
 
-These cases wait for top-level tests of the micro-op cache and for the
-parity paths not built yet. The micro-op cache's own unit test already
-covers a build waiting behind lookups when an SFENCE.VMA or fence.i is
-taken, and ``uc_parity_redirect`` flips stored micro-op cache bits while a
-kernel streams with refetch redirects.
-
-* The top-level sweep of every valid micro-op cache line against the
-  decode of current memory, self- and cross-modifying code while a loop
-  streams from the micro-op cache, an ASID or privilege change that must
-  not hit old lines, and a micro-op cache parity error in the same cycle as
-  a redirect.
 * Redirect to a block that is in the micro-op cache but not in the
-  micro-BTB: at most 5 cycles to the first micro-op.
+  micro-BTB: at most 5 cycles to the first micro-op. This waits for the
+  guess flag, which the top level holds low.
 * A 12-instruction loop whose two blocks map to the same predictor bank:
-  delivery stays at or above 5.5 micro-ops a cycle. The loop runs today as
-  ``bank_loop`` on the I-cache path, which checks that prediction never
-  gives a cycle up to updates.
+  delivery stays at or above 5.5 micro-ops a cycle. ``bank_loop`` runs the
+  loop and checks that prediction never gives a cycle up to updates, but
+  not the delivery figure.

@@ -180,30 +180,67 @@ committed traces).
 
 ## Known issues
 
-- The injection tests of the micro-op cache classes (`inject_uc_*`) fail
-  because the micro-op cache is not connected.
-- `inject_ftq_backdoor` and `ftq_queued_start` fail: an FTQ address flip
-  that the queue's output read finds after earlier micro-ops of the entry
-  went to rename leaves the entry with no end-of-block micro-op, which the
-  back-end model refuses, and one such recovery took 105 cycles.
+- Delivery misses 5.5 micro-ops a cycle on two of the three kernels:
+  kernel_norvc reaches 5.75, but kernel_alu and kernel_mixed stay near 2.0.
+  Their blocks miss the 64-entry micro-BTB (below), so p2 overrides nearly
+  every block, and the top level holds the micro-op cache's guess flag low,
+  so a block the micro-BTB missed never hits the micro-op cache and goes
+  through the decode path at most 4 a cycle. The `delivery_upc` test fails
+  on the figure and is listed in `dv/tests/known_failures.txt`.
+- The guess flag is held low because a final prediction can equal p0's
+  not-taken default, and the top level cannot tell a micro-BTB miss from
+  it. The review's rule that a micro-BTB miss takes the line's covered end
+  as the block end is therefore not in effect, and the first block after a
+  redirect to a block the micro-BTB does not hold misses the micro-op cache.
+- The micro-op cache misses the 2,500 ps clock by 666.5 ps at the slow
+  corner on its own (`make synth-uop_cache`), on paths from the squash
+  input through the u2 kill term to the injection-done output, and by
+  193.7 ps to the data-array address. The take pulse that reaches the
+  I-cache fetch queue in the same cycle has not been timed.
+- Predecode misses the clock by 270.6 ps on its own (`make
+  synth-predecode`), on paths from the squash input to the predecode
+  buffer, after its squash-point search was rewritten to remove the f2
+  line path that failed in the whole-design run.
+- `uc_parity_backend_apb` and `uc_parity_backend_apb_data` fail on
+  predecode's `a_positions_increase` checker assertion after a micro-op
+  cache tag or data error. The checker compares FTQ pointers against a
+  delivery made more than an FTQ lap earlier, which may make it wrap; this
+  is not confirmed, and the assertion was not changed.
+- `inject_uc_data_backdoor` fails on kernel_mixed, seed 1: one recovery
+  sample measures 669 cycles against the limit of 80, while every other
+  sample of the run is at most 11. Whether the design or the sample's end
+  rule is at fault has not been analysed.
+- `inject_ftq_backdoor` fails: an FTQ address flip that the queue's output
+  read finds after earlier micro-ops of the entry went to rename leaves
+  the entry with no end-of-block micro-op in some cases, which the
+  back-end model refuses.
+- With the micro-op cache connected, `itlb_inject_apb` measured one ITLB
+  recovery of 83 cycles (limit 80) on seed 3; CI runs seed 1, where it
+  passes.
+- The micro-op queue's unit testbench no longer injects queue parity
+  errors or FTQ error flags: its model follows the queue's order rule for
+  the two delivery paths and predates the dequeue checks. Those paths are
+  checked at the top level only (`inject_uq_apb`, `inject_uq_backdoor`,
+  `uq_error_with_override`, `ftq_queued_start`), and the unit testbench
+  checks the queue's restart position only with a restart.
+- A micro-op cache block cut by a squash reports no block facts to the FTQ,
+  and the join's 4-entry facts queue drops its oldest entry when full. Both
+  cost prediction accuracy only.
+- A completed build waits at most 4 cycles for a write slot, but the bound
+  restarts at every squash, so squashes every few cycles can put a build
+  write off. The micro-op cache's touch outputs are not connected, so an
+  I-cache spill line in which no block of a streaming loop starts can age
+  out and cost a rebuild (review row R6 is covered only in part).
+- The micro-op cache unit testbench ties `recovery_uc_continue` high, so
+  the last-lane end mark of a cut block is checked at the top level only.
 - The recovery samples of the micro-op cache classes can end on an older
   block of the same set still waiting in the queue, so those figures can be
   low.
-- The micro-op cache is not connected in the top level. Wired beside the
-  I-cache it passed the top-level tests without the predictors and failed
-  most of them with the micro-BTB and overrides in (the queue's FTQ-order
-  and stale end-of-block assertions and a delivered path that leaves the
-  predicted one). A review of that wiring found an `end_of_block` set by the
-  micro-op cache before an override moves the block end, a correction
-  written into the FTQ a cycle before recovery takes it, refetches ranked
-  above older fetch-side corrections, a build that misses a purge while its
-  line access is held at f2, and a purge that does not cancel a build write
-  in the same cycle (rows N1 to N10 of `doc/design_review.rst`). The
-  5-cycle redirect and 5.5 delivery targets wait for it.
-- The micro-op cache misses the 2,500 ps clock by 447.6 ps at the slow
-  corner on its own (`make synth-uop_cache`), on paths from the squash input
-  to the injection-done output, the correction output and the data-array
-  address.
+- An I-cache read that finds two or more failing ways of one class holds
+  the array reads for up to 7 cycles, which can delay a redirect's first
+  access or an invalidation acknowledge by as much. Nothing protects a line
+  while it sits in an MSHR line buffer or the f2 registers, and parity
+  finds only an odd number of flipped bits in a word.
 - An FTQ entry whose start address fails its check when a rewind or an
   extension moves fetch back into it, which is not among the last 8 blocks
   handed to fetch, and whose predecessor is released or is not the block
@@ -226,10 +263,6 @@ committed traces).
   by SFENCE.VMA.
 - The ITLB parity check (an XOR tree over each 99-bit entry beside the f1
   CAM compare) has not been through synthesis.
-- The delivery target (5.5 micro-ops a cycle) is missed: the decode path
-  alone gives at most 4 a cycle, and only the micro-op cache can reach the
-  target. The `delivery_upc` top-level test fails on the figure and is listed
-  in `dv/tests/known_failures.txt`.
 - A BTB update writes the place its metadata names without reading it
   again, so if that row changed since the lookup the block can overwrite
   another block or briefly sit in two ways (the next lookup that finds the
@@ -325,17 +358,18 @@ committed traces).
   20 minutes, above the aim of 10. Unit testbenches run JOBS at a time and
   every mutant builds with one job.
 - The 16-entry micro-op queue proof takes 20 to 40 minutes and runs only in
-  `dv/formal/run.sh long`; the formal target is not in CI yet.
-- Timing is not closed for the whole design. `make synth` last missed the
-  2,500 ps clock by 58.8 ps at the slow corner before placement, on the
-  micro-op queue's path from its head pointer to the rename payload, which
-  now leaves from flops. A synthesis of the top with the predictors was
-  started and had not finished its technology mapping after 40 minutes, so
-  the top has no figure since. The queue
-  alone meets the clock with 41.1 ps to spare on its path from the decode
-  valid bits to the bank read registers. Only the decoder has been placed
-  and routed; the top and the FTQ need more memory than this 23 GB machine
-  has for `make pnr`, and no gate-level simulation has been run.
+  `dv/formal/run.sh long`, so CI proves the queue at 8 entries.
+- Timing is not closed for the whole design. `make synth` of the design
+  with the predictors, before the micro-op cache was connected and before
+  the I-cache, FTQ and queue parity paths went in, missed the 2,500 ps
+  clock by 664.8 ps at the slow corner before placement (604,383 cells), on
+  a path from the FTQ's release pointer through fetch address generation
+  and the FTQ's first request into the I-cache pseudo-LRU, and by 209.7 ps
+  in predecode. Both units were changed since (see `syn/README.rst`), but
+  the whole design has not been synthesized again with the micro-op cache
+  connected. Only the decoder has been placed and routed; the top and the
+  FTQ need more memory than this 23 GB machine has for `make pnr`, and no
+  gate-level simulation has been run.
 - The micro-op queue forms PCs a cycle before rename sees them. A squash
   that cut a block behind an end-of-block micro-op already in the output
   lanes would leave that micro-op with the old prediction. Predecode's
