@@ -852,6 +852,10 @@ module lth_tb_apb
     end
     if (!found) return 1'b0;
     flipped_at[$sformatf("%0d.%0d", set, way)] = tb_cycle;
+    // The sweep's lookup check must not judge a lookup that read the set
+    // before this flip
+    uc_flip_cycle = tb_cycle;
+    uc_flip_set = set;
     if (tag) lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(set, way, $urandom_range(61));
     else lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(set, way, $urandom_range(927));
     tb_info($sformatf("micro-op cache set %0d way %0d %s flipped", set, way, tag ? "tag " : "data"
