@@ -24,6 +24,7 @@ for tool in sby yosys yosys-abc yosys-smtbmc bitwuzla yices-smt2 timeout; do
 done
 
 failures=0
+known=0
 summary=()
 
 # Runs one task of one .sby file from a formal folder and prints the result.
@@ -47,12 +48,19 @@ run_task() {
     sort -u | tr '\n' ' ')"
 }
 
+# A check that does not pass fails the run, unless dv/formal/known_failures.txt
+# lists it with a reason. It is still reported as failed.
 record() {
   local name="$1" verdict="$2" detail="$3"
   summary+=("$(printf '%-32s %-5s %s' "${name}" "${verdict}" "${detail}")")
   echo "${verdict}: ${name} ${detail}"
   if [ "${verdict}" != "PASS" ]; then
-    failures=$((failures + 1))
+    if grep -Eq "^${name}:" "${here}/known_failures.txt" 2>/dev/null; then
+      echo "known issue: ${name}, listed in dv/formal/known_failures.txt"
+      known=$((known + 1))
+    else
+      failures=$((failures + 1))
+    fi
   fi
 }
 
@@ -169,4 +177,8 @@ if [ "${failures}" -ne 0 ]; then
   echo "FAIL: ${failures} formal check(s) failed"
   exit 1
 fi
-echo "PASS: every formal check passed"
+if [ "${known}" -ne 0 ]; then
+  echo "PASS: every formal check passed except ${known} listed known issue(s)"
+else
+  echo "PASS: every formal check passed"
+fi

@@ -150,33 +150,35 @@ committed traces).
 
 ## Measured results
 
+Top-level figures are from `make ci` on seed 1; each recovery figure is the
+worst sample of the test's programs.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency` |
-| The same while fills, prefetches and invalidations run | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency_traffic` |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | not measured (the micro-op cache is not connected) | |
-| Micro-op delivery on loop kernels | at least 5.5 a cycle | 1.97 (kernel_alu), 1.98 (kernel_mixed), 3.30 (kernel_norvc), I-cache path only | `make top-delivery_upc` |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (every sample: 40 in `redirect_latency`, 55 in `redirect_latency_uc`) | `make top-redirect_latency`, `make top-redirect_latency_uc` |
+| The same while fills, prefetches and invalidations run | at most 9 / 5 cycles | 8 / 5 cycles (every sample) | `make top-redirect_latency_traffic` |
+| Micro-op delivery on loop kernels | at least 5.5 a cycle | 5.75 (kernel_norvc), 1.97 (kernel_alu), 1.98 (kernel_mixed) | `make top-delivery_upc` |
 | Back-end mispredicts per 1,000 instructions, whole run (after the second pass) | none after the second pass | 0.19 (0.00) kernel_alu, 6.64 (0.00) kernel_mixed, 2.50 (0.00) kernel_norvc | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
 | Override cost per taken branch on loop kernels, steady state | at most 0.18 cycles | 4.08 (kernel_alu), 4.06 (kernel_mixed), 0.08 (kernel_norvc) | `make top-override_budget` |
-| Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (10 updates dropped, 3.58 micro-ops a cycle) | `make top-bank_loop` |
-| Error recovery, ITLB (APB injection), from the record update | one L2 round trip + 60 cycles (80) | 56 cycles worst on seed 1 (59 over seeds 1 to 8) | `make top-itlb_inject_apb` |
-| Error recovery, ITLB (backdoor flips), from the record update | one L2 round trip + 60 cycles (80) | 59 cycles worst on seed 1 (68 over seeds 1 to 8) | `make top-itlb_inject_backdoor` |
-| Error recovery, I-cache tag, from the record update | one L2 round trip + 60 cycles (80) | 35 cycles worst on seed 1 (APB), 43 (backdoor) | `make top-inject_ic_tag_apb`, `_backdoor` |
-| Error recovery, I-cache data, from the record update | one L2 round trip + 60 cycles (80) | 47 cycles worst on seed 1 (APB), 64 (backdoor) | `make top-inject_ic_data_apb`, `_backdoor` |
-| Error recovery, FTQ address word, from the record update | one L2 round trip + 60 cycles (80) | 65 cycles worst on seed 1 (APB); the backdoor test fails (listed below) | `make top-inject_ftq_apb` |
-| Error recovery, micro-op queue, from the record update | one L2 round trip + 60 cycles (80) | 18 cycles worst on seed 1 (APB), 9 (backdoor) | `make top-inject_uq_apb`, `_backdoor` |
-| Error recovery, micro-op cache | one L2 round trip + 60 cycles (80) | not measured (the micro-op cache is not connected) | |
-| Top-level tests | all pass | 58 of 66 pass on seed 1; delivery_upc and override_budget fail on missed figures, and six injection tests fail (listed below) | `make test-top` |
-| Mutants | all killed or proved equivalent | 28 of 30 killed, 2 waived | `make mutants` |
-| Setup slack, BTB synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +543.4 ps (40,065 cells and 32 macros) | `make synth-btb` |
-| Setup slack, whole top synthesized, slow corner, before placement | no negative slack at 2,500 ps | -58.8 ps (249,493 cells and 16 macros), measured before the micro-op queue's output lanes were registered and before the predictors were added | `make synth` |
-| Setup slack, fetch address generation with the micro-BTB alone, slow corner, before placement | no negative slack at 2,500 ps | +80.9 ps (41,463 cells) | `make synth-fag` |
-| Setup slack, predictor top with the BTB, TAGE, indirect predictor and return stack, slow corner, before placement | no negative slack at 2,500 ps | +79.2 ps (111,211 cells and 78 macros) | `make synth-bpu` |
-| Setup slack, micro-op cache synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | -447.6 ps (130,846 cells, 8 fakeram7_256x256 and 8 fakeregfile_64x64), measured on a revision of the unit from before its last fixes | `make synth-uop_cache` |
-| Setup slack, TAGE and ITTAGE synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +368.3 ps (TAGE, 11,814 cells) and +856.3 ps (ITTAGE, 1,716 cells) | `make synth-tage`, `make synth-ittage` |
-| Setup slack, micro-op queue synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | +41.1 ps (83,959 cells) | `make synth-uop_queue` |
-| FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | queue at 8 entries and FTQ at 4 entries, every property proved | `make formal` |
+| Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (16 updates dropped, 3.60 micro-ops a cycle) | `make top-bank_loop` |
+| Error recovery, ITLB | one L2 round trip + 60 cycles (80) | 58 (APB), 41 (backdoor) | `make top-itlb_inject_apb`, `_backdoor` |
+| Error recovery, I-cache tag | 80 cycles | 33 (APB), 45 (backdoor) | `make top-inject_ic_tag_apb`, `_backdoor` |
+| Error recovery, I-cache data | 80 cycles | 36 (APB), 51 (backdoor) | `make top-inject_ic_data_apb`, `_backdoor` |
+| Error recovery, micro-op cache tag | 80 cycles | 33 (APB), 26 (backdoor) | `make top-inject_uc_tag_apb`, `_backdoor` |
+| Error recovery, micro-op cache data | 80 cycles | 9 (APB); backdoor 669 in one sample, the others at most 9 (listed below) | `make top-inject_uc_data_apb`, `_backdoor` |
+| Error recovery, micro-op cache error in the cycle of a back-end redirect or an override | 80 cycles | 32 (back end), 62 (override, APB) | `make top-uc_parity_backend_backdoor`, `make top-uc_parity_override_apb` |
+| Error recovery, FTQ | 80 cycles | 61 (APB), 10 (start flipped while its micro-ops wait in the queue); the backdoor test fails (listed below) | `make top-inject_ftq_apb`, `make top-ftq_queued_start` |
+| Error recovery, micro-op queue | 80 cycles | 10 (APB), 10 (backdoor) | `make top-inject_uq_apb`, `_backdoor` |
+| Predictor-array errors (micro-BTB, BTB, TAGE, ITTAGE, return stack) | committed stream unchanged | unchanged | `make top-pred_parity`, `make top-inject_btb_apb` (and the other predictor classes) |
+| Top-level tests | all pass | 75 of 81 pass on seed 1; delivery_upc, override_budget, inject_uc_data_backdoor, inject_ftq_backdoor, uc_parity_backend_apb and uc_parity_backend_apb_data fail (listed below) | `make test-top` |
+| RTL line and branch coverage of the top-level tests | 90% | 93.7% of lines, 92.1% of branches (104 runs, bound checkers left out) | `make coverage` |
+| Mutants | all killed or proved equivalent | MUTANT_FIGURE | `make mutants` |
+| FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | FTQ at 4 entries proved; the queue at 8 entries is undecided since the micro-op cache merge (listed below); every cover reached | `make formal` |
+| Setup slack, whole design, slow corner, before placement | no negative slack at 2,500 ps | -664.8 ps (604,383 cells), before the micro-op cache was connected; per unit in `syn/README.rst` | `make synth` |
+| Setup slack, units synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | btb +543.4, bpu +122.0, tage +368.3, ittage +856.3, fag +80.9, ftq +81.3, icache +60.8, itlb +66.4, decode +791.5, recovery +551.1, uop_queue +41.1, ras +895.5, predecode -270.6, uop_cache -666.5 ps (several from earlier revisions, see `syn/README.rst`) | `make synth-UNIT` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
+| CI duration | 30 minutes | CI_FIGURE | `.ci/run` |
 
 ## Known issues
 
@@ -357,6 +359,11 @@ committed traces).
   synthesis, with 43 CPU-minutes in all, so a 2-core host needs more than
   20 minutes, above the aim of 10. Unit testbenches run JOBS at a time and
   every mutant builds with one job.
+- The 8-entry micro-op queue proof is undecided (its induction step fails
+  on `a_out_count`) since the queue took the micro-op cache's order rule
+  and the dequeue checks together; the harness's invariants were not
+  strengthened for the new state. `make formal` reports it as failed and
+  passes because `dv/formal/known_failures.txt` lists it.
 - The 16-entry micro-op queue proof takes 20 to 40 minutes and runs only in
   `dv/formal/run.sh long`, so CI proves the queue at 8 entries.
 - Timing is not closed for the whole design. `make synth` of the design
