@@ -173,12 +173,12 @@ worst sample of the test's programs.
 | Predictor-array errors (micro-BTB, BTB, TAGE, ITTAGE, return stack) | committed stream unchanged | unchanged | `make top-pred_parity`, `make top-inject_btb_apb` (and the other predictor classes) |
 | Top-level tests | all pass | 75 of 81 pass on seed 1; delivery_upc, override_budget, inject_uc_data_backdoor, inject_ftq_backdoor, uc_parity_backend_apb and uc_parity_backend_apb_data fail (listed below) | `make test-top` |
 | RTL line and branch coverage of the top-level tests | 90% | 93.7% of lines, 92.1% of branches (104 runs, bound checkers left out) | `make coverage` |
-| Mutants | all killed or proved equivalent | MUTANT_FIGURE | `make mutants` |
+| Mutants | all killed or proved equivalent | 28 of 30 killed, 2 waived (M15, M20, each with its reason in `dv/mutants/waivers.tsv`) | `make mutants` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | FTQ at 4 entries proved; the queue at 8 entries is undecided since the micro-op cache merge (listed below); every cover reached | `make formal` |
 | Setup slack, whole design, slow corner, before placement | no negative slack at 2,500 ps | -664.8 ps (604,383 cells), before the micro-op cache was connected; per unit in `syn/README.rst` | `make synth` |
 | Setup slack, units synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | btb +543.4, bpu +122.0, tage +368.3, ittage +856.3, fag +80.9, ftq +81.3, icache +60.8, itlb +66.4, decode +791.5, recovery +551.1, uop_queue +41.1, ras +895.5, predecode -270.6, uop_cache -666.5 ps (several from earlier revisions, see `syn/README.rst`) | `make synth-UNIT` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
-| CI duration | 30 minutes | CI_FIGURE | `.ci/run` |
+| CI duration | 30 minutes | 23.4 minutes on an 8-core host that was also running a synthesis | `.ci/run` |
 
 ## Known issues
 
@@ -355,10 +355,9 @@ worst sample of the test's programs.
   survives and is waived: the flop's value in the first cycle after reset
   is masked by valid bits the same reset clears. It was not proved
   equivalent with eqy.
-- `.ci/run` took 10.5 minutes on an 8-core host that was also running a
-  synthesis, with 43 CPU-minutes in all, so a 2-core host needs more than
-  20 minutes, above the aim of 10. Unit testbenches run JOBS at a time and
-  every mutant builds with one job.
+- `.ci/run` took 23.4 minutes on an 8-core host that was also running a
+  synthesis. Its top-level tests, unit testbenches and mutants run JOBS at
+  a time, so a 2-core host will take well over the 30-minute aim.
 - The 8-entry micro-op queue proof is undecided (its induction step fails
   on `a_out_count`) since the queue took the micro-op cache's order rule
   and the dequeue checks together; the harness's invariants were not
