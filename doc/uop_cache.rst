@@ -95,6 +95,10 @@ of them per line or per set.
    * - covered end
      - 6 a line
      - Byte offset just past the line's last instruction (2 to 34)
+   * - fixed end
+     - 1 a line
+     - The line holds eight micro-ops or ends at a direct jump (``BR_JAL``
+       or ``BR_CALL``), so no prediction can move its end
    * - start key
      - 4 a line
      - Bits 13:12 of the start address (the two I-cache set bits above the
@@ -162,8 +166,8 @@ suffixes follow the lookup pipeline below.
    * - ``ftq_uc_req_guess_u0``
      - in
      - 1
-     - The entry's prediction is p0's guess because the micro-BTB had no
-       entry for the block
+     - No predictor that has answered for the entry had an entry for the
+       block, so its prediction is p0's not-taken default
    * - ``uc_ftq_req_ready_u0``
      - out
      - 1
@@ -244,6 +248,13 @@ suffixes follow the lookup pipeline below.
      - 1, ``lth_fetch_fix_t``
      - The block check's correction, in the cycle the block is loaded into
        the output register, for the FTQ entry's prediction
+   * - ``uc_ftq_fix_yield``
+     - out
+     - 1
+     - With ``uc_ftq_fix_valid``: the correction comes from a guess hit whose
+       last instruction is a conditional branch or an indirect jump, so its
+       direction is only the default and an override at the same point
+       takes precedence
    * - ``uc_ftq_info_valid``
      - out
      - 1
@@ -314,9 +325,20 @@ the tag formed from the start address and the context that was on
 ``recovery_uc_ctx`` when the lookup was accepted, and its tag word has no
 parity error. A matching way hits when
 
-* ``ftq_uc_req_guess_u0`` was set, or
-* the predicted end (``pred.end_offset``) is at or before the line's covered
-  end.
+* ``ftq_uc_req_guess_u0`` was clear and the predicted end
+  (``pred.end_offset``) is at or before the line's covered end, or
+* ``ftq_uc_req_guess_u0`` was set and the line's fixed-end bit is set.
+
+A guess lookup carries p0's default prediction, which says nothing about
+where the block ends, so it may only take a line whose end would be the same
+under any prediction. That is a line of eight micro-ops or one that ends at
+a direct jump. A line that reaches the window end always holds eight
+micro-ops, because no instruction is longer than 4 bytes. A shorter line
+that ended at a conditional branch, at an indirect jump or return, or before
+a branch it had no slot for misses as a guess and is built again through the
+decode path into the same way. The fixed-end bit is worked out from the row when
+the line is written and costs one flop a line (512 flops) next to the
+covered end.
 
 When any valid way of the set has a tag parity error the lookup misses,
 whatever the other ways hold. A lookup hits at most one way. A hit touches
@@ -346,9 +368,11 @@ For example, line A at 0x8000_1010 holds ``add, lw, beq, sub, jal`` with
 offsets 0, 4, 8, 12, 16 (all 32-bit), covered end 20. A lookup of A predicted
 taken at the ``beq`` (end 12) hits and delivers three micro-ops with
 ``end_of_block`` on the ``beq``. A lookup predicted to end at 32 misses,
-unless the guess flag is set, in which case it delivers all five. A
-prediction ending at 14 hits and is then refused, because the ``sub`` spans
-offsets 12 to 16.
+unless the guess flag is set, in which case it delivers all five because the
+line ends at a direct jump. A prediction ending at 14 hits and is then
+refused, because the ``sub`` spans offsets 12 to 16. Had line A been built
+while the ``beq`` was taken (covered end 12), a guess would miss on it,
+since the ``beq`` alone decides whether the block ends there.
 
 Block check
 -----------
@@ -370,6 +394,12 @@ direct jump whose target differs from ``pred.next_va``, the UC raises
 ``uc_recovery_fix_valid`` with ``extend`` clear, ``old_end_offset`` the
 predicted end and ``pred`` the corrected prediction. The jump distance is the
 one predecode computes from ``raw``.
+
+On a guess hit the prediction is p0's default (not taken, end 32), so the
+correction moves the end to the line's ``E``. For a direct jump it is taken
+to the target computed from the instruction. Otherwise it is not taken to
+``start + E``, which is only a default when ``L`` is a conditional branch or
+an indirect jump, and ``uc_ftq_fix_yield`` is raised with it.
 
 Every delivered block also raises ``uc_ftq_info_valid``. The info carries the
 pointer, ``end_offset`` ``E``, a ``cond_mask`` with bit ``offset / 2`` set
@@ -426,7 +456,8 @@ unless one of these holds, in which case nothing is built:
 
 The slot records the FTQ pointer, the start address, the context and the set.
 When a valid way with a good tag matches but its covered end is short of the
-prediction, the slot also records that way, and the build will overwrite it.
+prediction (or, for a guess, its end is not fixed), the slot also records
+that way, and the build will overwrite it.
 This holds also when a tag parity error in another way made the lookup
 miss. A tag is present in at most one
 valid line, so a build is never started for a tag that is already present in
@@ -612,10 +643,54 @@ predicted next PC from the FTQ entry at its output, so an override that moves
 the end of a block the UC has already handed over still leaves the entry
 with exactly one last micro-op.
 
-The guess flag ``ftq_uc_req_guess_u0`` is held low. The micro-BTB does not
-say whether a later predictor knows the block, and a guessed line end would
-fight the p2 and p3 answers for the same entry. A lookup therefore hits only
-when the predicted end is at or before the line's covered end.
+Guess lookups
+-------------
+
+The guess flag comes from the FTQ, which keeps one bit an entry. ``lth_fag``
+sets it at the p0 allocation when the micro-BTB missed
+(``fag_ftq_guess_p0``), and a p2 or p3 write whose answer came from a BTB hit
+clears it (``fag_ftq_final_hit``). The FTQ presents the bit with the f0
+request, or ``fag_ftq_guess_p0`` itself when the request bypasses the queue.
+The bit has no parity. A wrong flag costs a miss, or a block check that the
+I-cache path would make anyway.
+
+A guess matters most for the first block after a redirect. With the redirect
+in cycle t, the block is allocated and looked up in t+1, decided in t+2 and
+loaded in t+3, the same cycle in which p2 answers for it, and p3 answers in
+t+4. Recovery ranks the UC correction and a p2 override of the same entry by
+position, older first, with these outcomes when both arrive in one cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Override point against ``E``
+     - Outcome
+   * - Before ``E``
+     - The override wins. Its squash cuts the block in the output register,
+       and the UC raises nothing more for it.
+   * - At ``E``, and ``uc_ftq_fix_yield`` set
+     - The override wins, so the entry keeps the predictor's direction and
+       target and the UC's end.
+   * - At ``E``, and ``uc_ftq_fix_yield`` clear
+     - The correction wins, because the instruction bits decide (a direct
+       jump, or no branch at all).
+   * - Past ``E``
+     - The correction wins and the override is dropped.
+
+A p3 override comes a cycle after the correction and compares its answer
+with p2's, not with the corrected entry. When its end lies at or before
+``E`` it is taken as usual and sets the direction. When its end lies past
+``E`` recovery drops it, because the bytes after ``E`` were never fetched.
+A squash that reaches the entry while the block is in u1 or u2, at a point
+below ``E``, cuts the block and suppresses the correction, so a correction
+never names a position that an older point has already removed.
+
+For example, take a redirect to S whose line ends at a 32-bit ``bne`` at
+offset 28 after eight instructions. The guess hit delivers all eight and
+corrects nothing, because the end is 32 either way. If TAGE says the ``bne``
+is taken, p2 overrides with end 32 and the branch target, and the queue reads
+that prediction from the FTQ when the ``bne`` reaches rename.
 
 Corrections and refetches go through ``lth_uop_cache_join`` to recovery:
 
@@ -629,7 +704,8 @@ Corrections and refetches go through ``lth_uop_cache_join`` to recovery:
   ``uc_recovery_fix`` is not used.
 * A predecode correction and a UC correction in the same cycle are ranked by
   FTQ position, and recovery then ranks the winner against overrides by
-  position as well.
+  position as well. ``uc_ftq_fix_yield`` goes with the winner and makes it
+  lose a tie with an override (above).
 * A refetch is joined with the queue's parity restart, the older of the two
   is passed on, and recovery ranks it against a fetch-side correction by
   position. An older correction squashes the refetched block as well.

@@ -70,6 +70,16 @@ module lth_tb_uc_parity
     return view.priv == ctx.priv && view.mode == ctx_mode(ctx) && view.asid == ctx.asid;
   endfunction
 
+  // A guess takes only a line whose end no prediction could move: eight
+  // micro-ops, the window end, or a direct jump
+  function automatic bit takes_guess(lth_uc_line_view_t view);
+    int count;
+    count = 0;
+    for (int k = 0; k < UC_SLOTS; k++) if (view.slot[k].valid) count = k + 1;
+    if (count == UC_SLOTS || view.covered_end >= BLOCK_WINDOW_BYTES) return 1'b1;
+    return count != 0 && (view.slot[count-1].br_type == BR_JAL || view.slot[count-1].br_type == BR_CALL);
+  endfunction
+
   // Way of a set whose line the lookup will hit, or -1
   function automatic int hitting_way(lth_fetch_req_t req, bit guess, lth_ctx_t ctx);
     int unsigned set;
@@ -81,7 +91,7 @@ module lth_tb_uc_parity
       if (!view.valid) continue;
       if (!view.tag_parity_ok) return -1;
       if (view.start_va == req.start_va && same_context(view, ctx) && view.data_parity_ok &&
-          (guess || req.pred.end_offset <= view.covered_end))
+          (guess ? takes_guess(view) : req.pred.end_offset <= view.covered_end))
         return int'(way);
     end
     return -1;
@@ -93,7 +103,7 @@ module lth_tb_uc_parity
     view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(target_set, target_way);
     if (req.begin_offset != 0 || req.addr_exc != EXC_NONE || !view.valid || !view.tag_parity_ok) return 1'b0;
     return view.start_va == req.start_va && same_context(view, ctx) &&
-        (guess || req.pred.end_offset <= view.covered_end);
+        (guess ? takes_guess(view) : req.pred.end_offset <= view.covered_end);
   endfunction
 
   // Any valid way with good parity in the set, or -1

@@ -50,6 +50,16 @@ module lth_tb_uc_sweep
     return {mem_read_byte(paddr + 1), mem_read_byte(paddr)};
   endfunction
 
+  // A guess takes only a line whose end no prediction could move: eight
+  // micro-ops, the window end, or a direct jump
+  function automatic bit takes_guess(lth_uc_line_view_t view);
+    int count;
+    count = 0;
+    for (int k = 0; k < UC_SLOTS; k++) if (view.slot[k].valid) count = k + 1;
+    if (count == UC_SLOTS || view.covered_end >= BLOCK_WINDOW_BYTES) return 1'b1;
+    return count != 0 && (view.slot[count-1].br_type == BR_JAL || view.slot[count-1].br_type == BR_CALL);
+  endfunction
+
   function automatic void check_line(int unsigned set, int unsigned way, lth_uc_line_view_t view);
     lth_ctx_t ctx;
     bit [63:0] start;
@@ -205,7 +215,7 @@ module lth_tb_uc_sweep
         other_context = 1'b1;
         continue;
       end
-      if (lookup.guess || lookup.req.pred.end_offset <= view.covered_end) matching++;
+      if (lookup.guess ? takes_guess(view) : lookup.req.pred.end_offset <= view.covered_end) matching++;
       else short_line = 1'b1;
     end
     if (uc_flip_set == set && uc_flip_cycle + 2 >= lookup.accepted_at) begin

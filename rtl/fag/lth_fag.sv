@@ -32,8 +32,10 @@ module lth_fag
     output logic fag_ftq_alloc_valid_p0,
     output lth_ftq_alloc_t fag_ftq_alloc_p0,
     output logic [XLEN-1:0] fag_ftq_fault_pc_p0,
+    output logic fag_ftq_guess_p0,
     output logic fag_ftq_final_valid,
     output lth_ftq_final_t fag_ftq_final,
+    output logic fag_ftq_final_hit,
 
     // Main predictors
     output logic fag_pred_req_valid_p0,
@@ -231,6 +233,9 @@ module lth_fag
   assign fag_ftq_alloc_valid_p0 = fire_p0;
   assign fag_ftq_fault_pc_p0 = start_pc_p0;
 
+  // No predictor has answered for the block yet, and the micro-BTB missed
+  assign fag_ftq_guess_p0 = legal_p0 && !ubtb_hit_p0;
+
   assign fag_pred_req_valid_p0 = fire_p0 && legal_p0;
   assign fag_pred_req_p0.pc = start_pc_p0[VA_W-1:0];
   assign fag_pred_req_p0.ptr = ftq_fag_alloc_ptr;
@@ -387,12 +392,14 @@ module lth_fag
   // it cuts the block in p2, which is younger.
   always_comb begin
     fag_ftq_final_valid = 1'b0;
+    fag_ftq_final_hit   = hit_p2;
     fag_ftq_final.ptr   = block_p2_q.ptr;
     fag_ftq_final.pred  = final_pred_p2;
     fag_ftq_final.ckpt  = pred_fag_resp_valid_p2 ? pred_fag_resp_p2.ckpt : '0;
     fag_ftq_final.meta  = pred_fag_resp_valid_p2 ? pred_fag_resp_p2.meta : '0;
     if (override_p3) begin
       fag_ftq_final_valid = 1'b1;
+      fag_ftq_final_hit   = 1'b1;
       fag_ftq_final.ptr   = ptr_p3_q;
       fag_ftq_final.pred  = pred_fag_resp_p3.pred;
       fag_ftq_final.ckpt  = pred_fag_resp_p3.ckpt;

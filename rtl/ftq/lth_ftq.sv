@@ -45,6 +45,7 @@ module lth_ftq
     input logic fag_ftq_alloc_valid_p0,
     input lth_ftq_alloc_t fag_ftq_alloc_p0,
     input logic [XLEN-1:0] fag_ftq_fault_pc_p0,
+    input logic fag_ftq_guess_p0,
     input logic fag_ftq_final_valid,
     // The final prediction reaches the entry through the recovery cut, which
     // is applied together with its squash, so only the index, checkpoint and
@@ -52,6 +53,7 @@ module lth_ftq
     /* verilator lint_off UNUSEDSIGNAL */
     input lth_ftq_final_t fag_ftq_final,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic fag_ftq_final_hit,
     output logic ftq_fag_restore_valid,
     output lth_ckpt_t ftq_fag_restore_ckpt,
     output logic ftq_fag_restore_error,
@@ -61,6 +63,7 @@ module lth_ftq
     output logic ftq_icache_req_valid_f0,
     output lth_fetch_req_t ftq_icache_req_f0,
     input logic icache_ftq_req_ready_f0,
+    output logic ftq_uc_req_guess_u0,
     output logic ftq_icache_prefetch_valid,
     output logic [VA_W-1:0] ftq_icache_prefetch_va,
     input logic icache_ftq_prefetch_ready,
@@ -142,6 +145,7 @@ module lth_ftq
   block_facts_t facts_q[DEPTH];
   logic [DEPTH-1:0] facts_valid_q;
   logic [DEPTH-1:0] mispredict_q;
+  logic [DEPTH-1:0] guess_q;
   logic [BLOCK_OFFSET_W-1:0] mispredict_offset_q[DEPTH];
   logic [XLEN-1:0] fault_pc_q;
 
@@ -365,6 +369,8 @@ module lth_ftq
       ftq_icache_req_f0.addr_exc = fag_ftq_alloc_p0.addr_exc;
     end
   end
+
+  assign ftq_uc_req_guess_u0 = fetch_bypass ? fag_ftq_guess_p0 : guess_q[fetch_idx];
 
   // A held entry that fails its check is not presented. Recovery restarts it
   // from the continue address once that is known.
@@ -633,6 +639,19 @@ module lth_ftq
         end else if (fag_ftq_final_valid && (fag_ftq_final.ptr.idx[IDX_W-1:0] == IDX_W'(e))) begin
           final_written_q[e] <= 1'b1;
         end
+      end
+    end
+  end
+
+  // Guess flag. It needs no parity: a wrong flag costs a micro-op cache miss
+  // or a block check that the fetch path makes anyway.
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (alloc && (alloc_idx == IDX_W'(e))) begin
+        guess_q[e] <= fag_ftq_guess_p0;
+      end else if (fag_ftq_final_valid && fag_ftq_final_hit &&
+                   (fag_ftq_final.ptr.idx[IDX_W-1:0] == IDX_W'(e))) begin
+        guess_q[e] <= 1'b0;
       end
     end
   end

@@ -33,6 +33,7 @@ module lth_recovery
     input logic [XLEN-1:0] uq_recovery_ftq_error_pc,
     input logic predecode_recovery_fix_valid_f4,
     input lth_fetch_fix_t predecode_recovery_fix_f4,
+    input logic predecode_recovery_fix_yield_f4,
     input logic fag_recovery_override_valid,
     input lth_fetch_fix_t fag_recovery_override,
     input logic ftq_recovery_read_error_valid,
@@ -117,6 +118,10 @@ module lth_recovery
   logic uq_alive;
   logic fix_alive;
   logic fix_beaten;
+  logic fix_yields;
+  logic fix_cut_q;
+  logic override_past_fix;
+  logic override_valid;
   logic fix_before_uq;
   logic take_be;
   logic take_uq;
@@ -168,6 +173,15 @@ module lth_recovery
   assign fix_pos = fix_point(predecode_recovery_fix_f4);
   assign override_pos = fix_point(fag_recovery_override);
 
+  // A p3 answer is compared with what p2 left, not with a fetch-side
+  // correction that cut the same entry in the cycle before (only a micro-op
+  // cache guess hit comes that early). We drop such an override when its end
+  // lies past the corrected end, because the bytes in between were never
+  // fetched and the line's own instructions end the block there.
+  assign override_past_fix = fix_cut_q && (fag_recovery_override.ptr == cut_pos_q.ptr) &&
+      (fag_recovery_override.pred.end_offset > cut_pos_q.offset);
+  assign override_valid = fag_recovery_override_valid && !override_past_fix;
+
   // Sources already squashed by the squash in effect are dropped. Overrides
   // arrive filtered by the prediction stages.
   always_comb begin
@@ -190,7 +204,7 @@ module lth_recovery
   // An FTQ read error that an override in the same cycle squashes too is
   // left to the override, which then loses nothing
   always_comb begin
-    ftq_covered = fag_recovery_override_valid &&
+    ftq_covered = override_valid &&
         pos_squashed(ftq_recovery_read_error_pos, override_pos);
     if (squash_valid_q) begin
       ftq_covered = ftq_covered || pos_squashed(ftq_recovery_read_error_pos, squash_q.pos);
@@ -211,12 +225,15 @@ module lth_recovery
   assign take_uq = !take_be && uq_alive && !fix_before_uq;
   assign take_uq_ftq_error = !take_be && uq_ftq_error_alive;
   // An override older than the fix squashes the fix's block as well, so the
-  // older of the two points wins
-  assign fix_beaten = fag_recovery_override_valid && !pos_squashed(override_pos, fix_pos);
+  // older of the two points wins. A fix that yields loses a tie too.
+  assign fix_yields = predecode_recovery_fix_yield_f4 && (override_pos == fix_pos);
+  assign fix_beaten = override_valid && (!pos_squashed(
+      override_pos, fix_pos
+  ) || fix_yields);
   assign take_fix = !take_be && !take_uq && !take_uq_ftq_error && fix_alive && !fix_beaten;
   assign take_ftq = !take_be && !take_uq && !take_uq_ftq_error && !take_fix && ftq_alive;
   assign take_override = !take_be && !take_fix && !take_uq_ftq_error && !take_ftq &&
-      fag_recovery_override_valid;
+      override_valid;
 
   assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : fag_recovery_override.pred;
   assign correction_pos = take_fix ? fix_pos : override_pos;
@@ -246,6 +263,7 @@ module lth_recovery
       cut_pred_valid_q <= 1'b0;
       mispredict_valid_q <= 1'b0;
       rewind_valid_q <= 1'b0;
+      fix_cut_q <= 1'b0;
       restart_valid_q <= 1'b0;
       fencei_valid_q <= 1'b0;
       sfence_valid_q <= 1'b0;
@@ -258,6 +276,7 @@ module lth_recovery
       cut_pred_valid_q <= take_be ? (be_ifu_redirect.cause == CAUSE_MISPREDICT) : 1'b1;
       mispredict_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_MISPREDICT);
       rewind_valid_q <= take_uq;
+      fix_cut_q <= take_fix;
       restart_valid_q <= take_be || take_fix || take_override || take_uq_ftq_error;
 
       // The FTQ error request cuts its entry before the position, as a

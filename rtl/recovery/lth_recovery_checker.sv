@@ -13,6 +13,7 @@ module lth_recovery_checker
     input logic [FTQ_IDX_W-1:0] ftq_recovery_head_idx,
     input lth_fetch_pos_t uq_recovery_restart_pos,
     input logic fag_recovery_override_valid,
+    input logic fix_yield,
     input logic take_be,
     input logic take_uq,
     input logic take_fix,
@@ -123,6 +124,11 @@ module lth_recovery_checker
       override_pos, fix_pos
   ));
 
+  a_yielding_fix_loses_tie :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(take_fix && fag_recovery_override_valid && fix_yield) ||
+      (override_pos != fix_pos));
+
   a_override_loses_to_ftq :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(take_ftq && fag_recovery_override_valid) || pos_squashed(
@@ -177,6 +183,7 @@ bind lth_recovery lth_recovery_checker u_lth_recovery_checker (
     .ftq_recovery_head_idx       (ftq_recovery_head.idx),
     .uq_recovery_restart_pos     (uq_recovery_restart_pos),
     .fag_recovery_override_valid (fag_recovery_override_valid),
+    .fix_yield                   (predecode_recovery_fix_yield_f4),
     .take_be                     (take_be),
     .take_uq                     (take_uq),
     .take_fix                    (take_fix),

@@ -139,6 +139,7 @@ module lth_ifu
   logic filter_icache_ready_f2;
   logic uc_ftq_fix_valid;
   lth_fetch_fix_t uc_ftq_fix;
+  logic uc_ftq_fix_yield;
   logic uc_ftq_info_valid;
   lth_block_info_t uc_ftq_info;
   // Recovery takes the correction from the load cycle instead
@@ -150,6 +151,7 @@ module lth_ifu
   lth_fetch_pos_t uc_recovery_refetch_pos;
   logic join_recovery_fix_valid;
   lth_fetch_fix_t join_recovery_fix;
+  logic join_recovery_fix_yield;
   logic join_recovery_restart_valid;
   lth_fetch_pos_t join_recovery_restart_pos;
   logic join_ftq_info_valid;
@@ -268,8 +270,10 @@ module lth_ifu
   logic fag_ftq_alloc_valid_p0;
   lth_ftq_alloc_t fag_ftq_alloc_p0;
   logic [XLEN-1:0] fag_ftq_fault_pc_p0;
+  logic fag_ftq_guess_p0;
   logic fag_ftq_final_valid;
   lth_ftq_final_t fag_ftq_final;
+  logic fag_ftq_final_hit;
   logic ftq_fag_restore_valid;
   lth_ckpt_t ftq_fag_restore_ckpt;
   logic ftq_fag_restore_error;
@@ -300,6 +304,7 @@ module lth_ifu
       .uq_recovery_ftq_error_pc       (uq_recovery_ftq_error_pc),
       .predecode_recovery_fix_valid_f4(join_recovery_fix_valid),
       .predecode_recovery_fix_f4      (join_recovery_fix),
+      .predecode_recovery_fix_yield_f4(join_recovery_fix_yield),
       .fag_recovery_override_valid    (fag_recovery_override_valid),
       .fag_recovery_override          (fag_recovery_override),
       .ftq_recovery_read_error_valid  (ftq_recovery_read_error_valid),
@@ -348,8 +353,10 @@ module lth_ifu
       .fag_ftq_alloc_valid_p0     (fag_ftq_alloc_valid_p0),
       .fag_ftq_alloc_p0           (fag_ftq_alloc_p0),
       .fag_ftq_fault_pc_p0        (fag_ftq_fault_pc_p0),
+      .fag_ftq_guess_p0           (fag_ftq_guess_p0),
       .fag_ftq_final_valid        (fag_ftq_final_valid),
       .fag_ftq_final              (fag_ftq_final),
+      .fag_ftq_final_hit          (fag_ftq_final_hit),
       .fag_pred_req_valid_p0      (fag_pred_req_valid_p0),
       .fag_pred_req_p0            (fag_pred_req_p0),
       .pred_fag_hold_p0           (pred_fag_hold_p0),
@@ -432,8 +439,10 @@ module lth_ifu
       .fag_ftq_alloc_valid_p0        (fag_ftq_alloc_valid_p0),
       .fag_ftq_alloc_p0              (fag_ftq_alloc_p0),
       .fag_ftq_fault_pc_p0           (fag_ftq_fault_pc_p0),
+      .fag_ftq_guess_p0              (fag_ftq_guess_p0),
       .fag_ftq_final_valid           (fag_ftq_final_valid),
       .fag_ftq_final                 (fag_ftq_final),
+      .fag_ftq_final_hit             (fag_ftq_final_hit),
       .ftq_fag_restore_valid         (ftq_fag_restore_valid),
       .ftq_fag_restore_ckpt          (ftq_fag_restore_ckpt),
       .ftq_fag_restore_error         (ftq_fag_restore_error),
@@ -441,6 +450,7 @@ module lth_ifu
       .ftq_icache_req_valid_f0       (ftq_icache_req_valid_f0),
       .ftq_icache_req_f0             (ftq_icache_req_f0),
       .icache_ftq_req_ready_f0       (fetch_req_ready_f0),
+      .ftq_uc_req_guess_u0           (ftq_uc_req_guess_u0),
       .ftq_icache_prefetch_valid     (ftq_icache_prefetch_valid),
       .ftq_icache_prefetch_va        (ftq_icache_prefetch_va),
       .icache_ftq_prefetch_ready     (icache_ftq_prefetch_ready),
@@ -586,9 +596,6 @@ module lth_ifu
   // The decoder writes only when the queue takes it and the order stage does
   // not hold a younger decoded block behind a held micro-op cache block
   assign uq_decode_ready_d1 = queue_decode_ready_d1 && !order_decode_hold_d1;
-  // The micro-BTB does not report its misses yet, and a final prediction can
-  // equal p0's default, so no block is treated as a guess
-  assign ftq_uc_req_guess_u0 = 1'b0;
 
   lth_uop_cache u_uop_cache (
       .clk                      (clk),
@@ -622,6 +629,7 @@ module lth_ifu
       .uq_uc_ready_u2           (uq_uc_ready_u2),
       .uc_ftq_fix_valid         (uc_ftq_fix_valid),
       .uc_ftq_fix               (uc_ftq_fix),
+      .uc_ftq_fix_yield         (uc_ftq_fix_yield),
       .uc_ftq_info_valid        (uc_ftq_info_valid),
       .uc_ftq_info              (uc_ftq_info),
       .uc_recovery_fix_valid    (uc_recovery_fix_valid),
@@ -696,8 +704,10 @@ module lth_ifu
       .predecode_join_fix         (predecode_recovery_fix_f4),
       .uc_join_fix_valid          (uc_ftq_fix_valid),
       .uc_join_fix                (uc_ftq_fix),
+      .uc_join_fix_yield          (uc_ftq_fix_yield),
       .join_recovery_fix_valid    (join_recovery_fix_valid),
       .join_recovery_fix          (join_recovery_fix),
+      .join_recovery_fix_yield    (join_recovery_fix_yield),
       .uq_join_restart_valid      (uq_recovery_restart_valid),
       .uq_join_restart_pos        (uq_recovery_restart_pos),
       .uc_join_refetch_valid      (uc_recovery_refetch_valid),

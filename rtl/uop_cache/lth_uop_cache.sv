@@ -63,6 +63,7 @@ module lth_uop_cache
     // Block facts, corrections and refetches
     output logic uc_ftq_fix_valid,
     output lth_fetch_fix_t uc_ftq_fix,
+    output logic uc_ftq_fix_yield,
     output logic uc_ftq_info_valid,
     output lth_block_info_t uc_ftq_info,
     output logic uc_recovery_fix_valid,
@@ -88,6 +89,7 @@ module lth_uop_cache
   // Line state
   logic [UC_WAYS-1:0] valid_q[UC_SETS];
   logic [BLOCK_OFFSET_W-1:0] covered_q[UC_SETS][UC_WAYS];
+  logic [UC_WAYS-1:0] fixed_end_q[UC_SETS];
   lth_uc_start_key_t start_key_q[UC_SETS][UC_WAYS];
   lth_uc_spill_key_t spill_key_q[UC_SETS][UC_WAYS];
   logic [UC_PLRU_W-1:0] plru_q[UC_SETS];
@@ -162,6 +164,7 @@ module lth_uop_cache
   logic refuse;
   logic refuse_block;
   logic fix_valid;
+  logic fix_yield;
   lth_fetch_fix_t fix;
   lth_block_info_t info;
   logic load_out;
@@ -180,6 +183,7 @@ module lth_uop_cache
   logic write_replace;
   logic [UC_WAY_W-1:0] write_replace_way;
   logic [BLOCK_OFFSET_W-1:0] write_covered_end;
+  logic write_fixed_end;
   lth_uc_start_key_t write_start_key;
   lth_uc_spill_key_t write_spill_key;
   lth_uc_slot_t [UC_SLOTS-1:0] write_row;
@@ -252,7 +256,8 @@ module lth_uop_cache
   always_comb begin
     for (int w = 0; w < UC_WAYS; w++) begin
       way_match[w]  = way_valid[w] && (tag_read[w] == u1_tag_q) && !tag_parity_error[w];
-      way_end_ok[w] = u1_guess_q || (u1_req_q.pred.end_offset <= covered_q[u1_set][w]);
+      way_end_ok[w] = u1_guess_q ? fixed_end_q[u1_set][w] :
+          (u1_req_q.pred.end_offset <= covered_q[u1_set][w]);
     end
   end
 
@@ -383,6 +388,7 @@ module lth_uop_cache
       .lane_entry (lane_entry),
       .refuse     (refuse),
       .fix_valid  (fix_valid),
+      .fix_yield  (fix_yield),
       .fix        (fix),
       .info       (info)
   );
@@ -427,6 +433,7 @@ module lth_uop_cache
   assign uc_ftq_fix_valid = u2_valid_q && out_free && !data_error && !refuse && fix_valid &&
       !u2_kill && !u2_cut;
   assign uc_ftq_fix = fix;
+  assign uc_ftq_fix_yield = fix_yield;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -590,10 +597,24 @@ module lth_uop_cache
     end
   end
 
+  // A guess may take a line only when its end does not depend on a
+  // prediction: eight micro-ops or a direct jump. No instruction is longer
+  // than 4 bytes, so a line that reaches the window end holds eight.
+  always_comb begin
+    write_fixed_end = write_row[UC_SLOTS-1].valid;
+    for (int k = 0; k < UC_SLOTS; k++) begin
+      if (write_row[k].valid && ((k == UC_SLOTS - 1) || !write_row[(k+1)%UC_SLOTS].valid) &&
+          ((write_row[k].br_type == BR_JAL) || (write_row[k].br_type == BR_CALL))) begin
+        write_fixed_end = 1'b1;
+      end
+    end
+  end
+
   // Line facts are only read under a valid bit
   always_ff @(posedge clk) begin
     if (write_fire) begin
       covered_q[write_set][write_way]   <= write_covered_end;
+      fixed_end_q[write_set][write_way] <= write_fixed_end;
       start_key_q[write_set][write_way] <= write_start_key;
       spill_key_q[write_set][write_way] <= write_spill_key;
     end

@@ -21,6 +21,7 @@ module lth_uop_cache_deliver
     output lth_uq_entry_t [UC_SLOTS-1:0] lane_entry,
     output logic refuse,
     output logic fix_valid,
+    output logic fix_yield,
     output lth_fetch_fix_t fix,
     output lth_block_info_t info
 );
@@ -96,6 +97,10 @@ module lth_uop_cache_deliver
   assign differs = (end_offset != pred.end_offset) || (corrected.taken != pred.taken) ||
       (jump && (jump_target != pred.next_va));
   assign fix_valid = differs;
+
+  // A guess knows the end but not the direction of a branch or indirect jump
+  // that ends it, so an override at the same point takes precedence
+  assign fix_yield = guess && !jump && (last.br_type != BR_NONE);
 
   always_comb begin
     fix.ptr = ptr;

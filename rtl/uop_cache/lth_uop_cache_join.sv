@@ -22,8 +22,10 @@ module lth_uop_cache_join
     input  lth_fetch_fix_t predecode_join_fix,
     input  logic           uc_join_fix_valid,
     input  lth_fetch_fix_t uc_join_fix,
+    input  logic           uc_join_fix_yield,
     output logic           join_recovery_fix_valid,
     output lth_fetch_fix_t join_recovery_fix,
+    output logic           join_recovery_fix_yield,
 
     // Delivery restarts
     input  logic           uq_join_restart_valid,
@@ -61,6 +63,7 @@ module lth_uop_cache_join
   ));
   assign join_recovery_fix_valid = predecode_join_fix_valid || uc_join_fix_valid;
   assign join_recovery_fix = uc_fix_first ? uc_join_fix : predecode_join_fix;
+  assign join_recovery_fix_yield = uc_fix_first && uc_join_fix_yield;
 
   // Older restart wins
   assign uc_refetch_first = uc_join_refetch_valid && (!uq_join_restart_valid || pos_squashed(

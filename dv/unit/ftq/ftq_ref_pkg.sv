@@ -30,6 +30,8 @@ package ftq_ref_pkg;
     int final_cycle;
     // The block before said this block starts here, when it was written
     bit linked;
+    // No predictor answer with a BTB hit has been written yet
+    bit guess;
     // Checkpoint as it stood at the start of the current cycle
     lth_ckpt_t ckpt_before;
     bit ckpt_fail_before;

@@ -124,8 +124,11 @@ module tb_lth_ftq;
   logic fag_ftq_alloc_valid_p0;
   lth_ftq_alloc_t fag_ftq_alloc_p0;
   logic [XLEN-1:0] fag_ftq_fault_pc_p0;
+  logic fag_ftq_guess_p0;
   logic fag_ftq_final_valid;
   lth_ftq_final_t fag_ftq_final;
+  logic fag_ftq_final_hit;
+  logic ftq_uc_req_guess_u0;
   logic ftq_fag_restore_valid;
   lth_ckpt_t ftq_fag_restore_ckpt;
   logic ftq_fag_restore_error;
@@ -152,6 +155,7 @@ module tb_lth_ftq;
       .uq_recovery_ftq_error_pc       ('0),
       .predecode_recovery_fix_valid_f4(predecode_recovery_fix_valid_f4),
       .predecode_recovery_fix_f4      (predecode_recovery_fix_f4),
+      .predecode_recovery_fix_yield_f4(1'b0),
       .fag_recovery_override_valid    (fag_recovery_override_valid),
       .fag_recovery_override          (fag_recovery_override),
       .ftq_recovery_read_error_valid  (ftq_recovery_read_error_valid),
@@ -206,14 +210,17 @@ module tb_lth_ftq;
       .fag_ftq_alloc_valid_p0        (fag_ftq_alloc_valid_p0),
       .fag_ftq_alloc_p0              (fag_ftq_alloc_p0),
       .fag_ftq_fault_pc_p0           (fag_ftq_fault_pc_p0),
+      .fag_ftq_guess_p0              (fag_ftq_guess_p0),
       .fag_ftq_final_valid           (fag_ftq_final_valid),
       .fag_ftq_final                 (fag_ftq_final),
+      .fag_ftq_final_hit             (fag_ftq_final_hit),
       .ftq_fag_restore_valid         (ftq_fag_restore_valid),
       .ftq_fag_restore_ckpt          (ftq_fag_restore_ckpt),
       .ftq_fag_restore_error         (ftq_fag_restore_error),
       .ftq_icache_req_valid_f0       (ftq_icache_req_valid_f0),
       .ftq_icache_req_f0             (ftq_icache_req_f0),
       .icache_ftq_req_ready_f0       (icache_ftq_req_ready_f0),
+      .ftq_uc_req_guess_u0           (ftq_uc_req_guess_u0),
       .ftq_icache_prefetch_valid     (ftq_icache_prefetch_valid),
       .ftq_icache_prefetch_va        (ftq_icache_prefetch_va),
       .icache_ftq_prefetch_ready     (icache_ftq_prefetch_ready),
@@ -248,8 +255,10 @@ module tb_lth_ftq;
       .fag_ftq_alloc_valid_p0     (fag_ftq_alloc_valid_p0),
       .fag_ftq_alloc_p0           (fag_ftq_alloc_p0),
       .fag_ftq_fault_pc_p0        (fag_ftq_fault_pc_p0),
+      .fag_ftq_guess_p0           (fag_ftq_guess_p0),
       .fag_ftq_final_valid        (fag_ftq_final_valid),
       .fag_ftq_final              (fag_ftq_final),
+      .fag_ftq_final_hit          (fag_ftq_final_hit),
       .fag_pred_req_valid_p0      (fag_pred_req_valid_p0),
       .fag_pred_req_p0            (fag_pred_req_p0),
       .pred_fag_hold_p0           (1'b0),
@@ -342,6 +351,8 @@ module tb_lth_ftq;
   int cover_uq_restart;
   int cover_override;
   int cover_fault_block;
+  int cover_guess;
+  int cover_known;
   int cover_updates;
   int cover_full;
   int cover_bypass;
@@ -945,6 +956,8 @@ module tb_lth_ftq;
       int seq;
       seq = model.allocate(ftq_fag_alloc_ptr, fag_ftq_alloc_p0);
       alloc_seq_now = seq;
+      // With the micro-BTB left out every legal block starts as a guess
+      model.ent[seq].guess = model.ent[seq].exc == EXC_NONE;
       inject_on_alloc(seq);
       if ((seq - model.head + 1) > max_occupancy) begin
         max_occupancy = seq - model.head + 1;
@@ -1053,6 +1066,7 @@ module tb_lth_ftq;
       ovr.old_end_offset = model.ent[req3.seq].pred.end_offset;
       ovr.pred = pred_fag_resp_p3.pred;
       final_write(req3.seq, pred_fag_resp_p3.ckpt, pred_fag_resp_p3.meta);
+      model.ent[req3.seq].guess = 0;
     end else begin
       if (alive2 && pred_fag_resp_valid_p2 && pred_fag_resp_p2.hit &&
           (pred_fag_resp_p2.pred != model.ent[req2.seq].pred)) begin
@@ -1065,6 +1079,9 @@ module tb_lth_ftq;
       if (alive2) begin
         final_write(req2.seq, pred_fag_resp_valid_p2 ? pred_fag_resp_p2.ckpt : '0,
                     pred_fag_resp_valid_p2 ? pred_fag_resp_p2.meta : '0);
+        if (pred_fag_resp_valid_p2 && pred_fag_resp_p2.hit) begin
+          model.ent[req2.seq].guess = 0;
+        end
       end
     end
     ovr.extend = ovr.pred.end_offset > ovr.old_end_offset;
@@ -1078,6 +1095,12 @@ module tb_lth_ftq;
   task automatic observe_fetch();
     if (ftq_icache_req_valid_f0) begin
       model.check_fetch(ftq_icache_req_f0);
+      if (ftq_uc_req_guess_u0 !== model.ent[model.fetch_seq].guess) begin
+        model.fail($sformatf("guess flag %0b for entry %0d, expected %0b", ftq_uc_req_guess_u0,
+                             model.fetch_seq, model.ent[model.fetch_seq].guess));
+      end
+      if (model.ent[model.fetch_seq].guess) cover_guess++;
+      else if (model.ent[model.fetch_seq].exc == EXC_NONE) cover_known++;
       if (model.addr_fails(model.fetch_seq) && (model.fetch_seq != alloc_seq_now)) begin
         model.fail($sformatf("entry %0d fails parity and was presented to fetch", model.fetch_seq));
       end
@@ -1544,8 +1567,8 @@ module tb_lth_ftq;
     max_occupancy = 0;
     foreach (cover_cause[i]) cover_cause[i] = 0;
     {cover_same_cycle_commit, cover_back_to_back, cover_fix_shrink, cover_fix_extend,
-     cover_uq_restart, cover_override, cover_fault_block, cover_updates, cover_full,
-     cover_bypass, cover_prefetch, cover_resets, cover_empty_redirect, cover_stale,
+     cover_uq_restart, cover_override, cover_fault_block, cover_guess, cover_known,
+     cover_updates, cover_full, cover_bypass, cover_prefetch, cover_resets, cover_empty_redirect, cover_stale,
      cover_rewind_redirect, cover_same_instruction, cover_restore,
      cover_read_restart, cover_read_restart_mid, cover_update_skip, cover_restore_error,
      cover_queue_error, cover_inject_done, cover_read_with_redirect, cover_read_with_override} = '0;
@@ -1638,6 +1661,7 @@ module tb_lth_ftq;
     $display("COVER fix_shrink %0d fix_extend %0d uq_restart %0d override %0d fault_block %0d",
              cover_fix_shrink, cover_fix_extend, cover_uq_restart, cover_override,
              cover_fault_block);
+    $display("COVER guess_presented %0d known_presented %0d", cover_guess, cover_known);
     $display("COVER injections %0d done %0d reports %0d restores %0d", inject_flips,
              cover_inject_done, reports_seen, cover_restore);
     $display("COVER read_restarts %0d mid_block %0d skipped_updates %0d restore_errors %0d",
@@ -1650,6 +1674,7 @@ module tb_lth_ftq;
              cover_updates, cover_full, max_occupancy, cover_bypass, cover_prefetch, cover_resets);
     if ((cover_fix_shrink == 0) || (cover_fix_extend == 0) || (cover_uq_restart == 0) ||
         (cover_override == 0) || (cover_fault_block == 0) || (cover_same_cycle_commit == 0) ||
+        (cover_guess == 0) || (cover_known == 0) ||
         (cover_back_to_back == 0) || (max_occupancy < FTQ_DEPTH - 2) || (cover_bypass == 0) ||
         (cover_cause[CAUSE_FENCE_I] == 0) || (cover_cause[CAUSE_SFENCE_VMA] == 0) ||
         (cover_stale == 0) || (inject_flips == 0) || (cover_restore == 0) ||

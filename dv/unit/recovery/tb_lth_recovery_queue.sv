@@ -21,6 +21,7 @@ module tb_lth_recovery_queue;
   logic [XLEN-1:0] ftq_error_pc;
   logic fix_valid;
   lth_fetch_fix_t fix;
+  logic fix_yield;
   logic override_valid;
   lth_fetch_fix_t override;
   lth_ctx_t ctx;
@@ -68,6 +69,7 @@ module tb_lth_recovery_queue;
       .ftq_recovery_read_error_pos    ('0),
       .ftq_recovery_read_error_pred   ('0),
       .predecode_recovery_fix_f4      (fix),
+      .predecode_recovery_fix_yield_f4(fix_yield),
       .fag_recovery_override_valid    (override_valid),
       .fag_recovery_override          (override),
       .recovery_all_ctx               (ctx),
@@ -123,6 +125,7 @@ module tb_lth_recovery_queue;
     ftq_error_pc = '0;
     fix_valid = 1'b0;
     fix = '0;
+    fix_yield = 1'b0;
     override_valid = 1'b0;
     override = '0;
   endtask
@@ -148,6 +151,36 @@ module tb_lth_recovery_queue;
     check(fag_restart_valid && fag_restart_va == pc, "prediction restarts at the queue's PC");
     check(!rewind_valid, "no rewind");
     check(!mispredict_valid && !fencei_valid && !sfence_valid, "no other effect");
+  endtask
+
+  // Fix of entry 9 ending not taken at 12, against an override of entry 9
+  // taken at the given end
+  task automatic present_tie(logic yield, int override_end);
+    fix_valid = 1'b1;
+    fix_yield = yield;
+    fix.ptr = position(9, 0).ptr;
+    fix.old_end_offset = 6'd32;
+    fix.pred.end_offset = 6'd12;
+    fix.pred.taken = 1'b0;
+    fix.pred.br_type = BR_COND;
+    fix.pred.next_va = 48'h0000_8000_900c;
+    fix.extend = 1'b0;
+    override_valid = 1'b1;
+    override.ptr = position(9, 0).ptr;
+    override.old_end_offset = 6'd32;
+    override.pred.end_offset = BLOCK_OFFSET_W'(override_end);
+    override.pred.taken = 1'b1;
+    override.pred.br_type = BR_COND;
+    override.pred.next_va = 48'h0000_8000_a000;
+    override.extend = 1'b0;
+    present();
+  endtask
+
+  task automatic expect_correction(lth_fetch_pos_t p, logic taken, logic [VA_W-1:0] next_va);
+    check(squash_valid && squash.pos == p && !squash.delivery_only, "squash at the winner's point");
+    check(cut_valid && cut_pos == p && cut_pred_valid, "cut with a prediction");
+    check(cut_pred.taken == taken && cut_pred.next_va == next_va, "the winner's direction and target");
+    check(fag_restart_valid && fag_restart_va[VA_W-1:0] == next_va, "prediction restarts at it");
   endtask
 
   initial begin
@@ -262,6 +295,89 @@ module tb_lth_recovery_queue;
     check(rewind_prior.count == 3'd3 && rewind_prior.cond_mask == 16'h0010,
           "prior count and mask passed on");
     check(!cut_valid && !fag_restart_valid, "no cut and no new prediction");
+
+    next_cycle();
+
+    // 7: a micro-op cache guess correction and an override of the same
+    // entry meet at one point, so the override's direction and target win
+    cases++;
+    present_tie(1'b1, 12);
+    check(!restore_valid, "an override reads no checkpoint");
+    next_cycle();
+    expect_correction(position(9, 12), 1'b1, 48'h0000_8000_a000);
+
+    next_cycle();
+
+    // 8: the same tie with a correction that does not yield keeps the fix
+    cases++;
+    present_tie(1'b0, 12);
+    check(restore_valid && restore_idx == 9, "the fix reads its checkpoint");
+    next_cycle();
+    expect_correction(position(9, 12), 1'b0, 48'h0000_8000_900c);
+
+    next_cycle();
+
+    // 9: an override older than a yielding fix wins as before
+    cases++;
+    present_tie(1'b1, 8);
+    next_cycle();
+    expect_correction(position(9, 8), 1'b1, 48'h0000_8000_a000);
+
+    next_cycle();
+
+    // 10: an override past a yielding fix's point loses to the fix, which
+    // comes from the instruction bits
+    cases++;
+    present_tie(1'b1, 16);
+    next_cycle();
+    expect_correction(position(9, 12), 1'b0, 48'h0000_8000_900c);
+
+    next_cycle();
+
+    // 11: a yielding fix of an older entry beats an override of a younger one
+    cases++;
+    present_tie(1'b1, 12);
+    override.ptr = position(10, 0).ptr;
+    present();
+    next_cycle();
+    expect_correction(position(9, 12), 1'b0, 48'h0000_8000_900c);
+
+    next_cycle();
+
+    // 12: a p3 override of the entry a correction cut in the cycle before,
+    // ending past the corrected end, is dropped
+    cases++;
+    present_tie(1'b1, 12);
+    override_valid = 1'b0;
+    present();
+    next_cycle();
+    override_valid = 1'b1;
+    override.ptr = position(9, 0).ptr;
+    override.old_end_offset = 6'd32;
+    override.pred.end_offset = 6'd20;
+    override.pred.taken = 1'b1;
+    override.pred.next_va = 48'h0000_8000_b000;
+    present();
+    next_cycle();
+    check(!squash_valid && !fag_restart_valid, "the override past the corrected end is dropped");
+
+    next_cycle();
+
+    // 13: one that ends at the corrected end still corrects the direction
+    cases++;
+    present_tie(1'b1, 12);
+    override_valid = 1'b0;
+    present();
+    next_cycle();
+    override_valid = 1'b1;
+    override.ptr = position(9, 0).ptr;
+    override.old_end_offset = 6'd32;
+    override.pred.end_offset = 6'd12;
+    override.pred.taken = 1'b1;
+    override.pred.next_va = 48'h0000_8000_a000;
+    present();
+    next_cycle();
+    expect_correction(position(9, 12), 1'b1, 48'h0000_8000_a000);
 
     repeat (2) @(posedge clk);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);

@@ -127,9 +127,21 @@ package lth_uop_cache_ref_pkg;
     lth_fetch_pos_t refetch_pos;
     bit fix_valid;
     lth_fetch_fix_t fix;
+    bit fix_yield;
     bit info_valid;
     lth_block_info_t info;
   } uc_late_t;
+
+  // Why a line ended, as far as a guess cares. The first two do not depend
+  // on any prediction. A line that reaches the window end holds eight
+  // instructions, because none is longer than 4 bytes.
+  typedef enum int {
+    END_EIGHT,
+    END_JUMP,
+    END_COND,
+    END_INDIRECT,
+    END_OTHER
+  } uc_end_kind_e;
 
   // Events of one step, for the testbench's own bookkeeping and covers
   typedef struct {
@@ -159,6 +171,10 @@ package lth_uop_cache_ref_pkg;
     bit purged_spill;
     bit inject_done;
     bit held_for_order;
+    // Guess lookup whose tag matched: the line's end kind, and whether it hit
+    bit guess_matched;
+    bit guess_hit;
+    uc_end_kind_e guess_kind;
   } uc_event_t;
 
   typedef enum int {
@@ -286,6 +302,20 @@ package lth_uop_cache_ref_pkg;
       return found;
     endfunction
 
+    function uc_end_kind_e end_kind(uc_line_t l);
+      int count;
+      lth_br_type_e last;
+      count = 0;
+      for (int k = 0; k < UC_WIDTH; k++) if (l.slot[k].valid) count = k + 1;
+      last = (count == 0) ? BR_NONE : l.slot[count-1].br_type;
+      if (count == UC_WIDTH) return END_EIGHT;
+      if (l.covered_end >= BLOCK_WINDOW_BYTES) problem("model: a line reaches the window end with fewer than eight micro-ops");
+      if ((last == BR_JAL) || (last == BR_CALL)) return END_JUMP;
+      if (last == BR_COND) return END_COND;
+      if (last != BR_NONE) return END_INDIRECT;
+      return END_OTHER;
+    endfunction
+
     function int block_end(uc_stage_t st);
       return st.guess ? st.snap.covered_end : int'(st.req.pred.end_offset);
     endfunction
@@ -389,6 +419,9 @@ package lth_uop_cache_ref_pkg;
           late.fix_valid = 1'b1;
           late.fix = '{ptr: u2.req.ptr, old_end_offset: u2.req.pred.end_offset, pred: corrected,
                        extend: 1'b0};
+          // A guess knows no direction for a branch or indirect jump at its end
+          late.fix_yield = u2.guess && (l.br_type != BR_NONE) && (l.br_type != BR_JAL) &&
+              (l.br_type != BR_CALL);
         end
         late.info_valid = 1'b1;
         late.info = '{default: '0};
@@ -622,8 +655,13 @@ package lth_uop_cache_ref_pkg;
         ev.decided_ptr = u1.req.ptr;
         ev.decided_set = u1.set;
         ev.decided_begin = u1.req.begin_offset;
+        if (eligible && !tag_fail && (match >= 0) && u1.guess) begin
+          ev.guess_matched = 1'b1;
+          ev.guess_kind = end_kind(line[u1.set][match]);
+          ev.guess_hit = ev.guess_kind inside {END_EIGHT, END_JUMP};
+        end
         if (eligible && !tag_fail && (match >= 0) &&
-            (u1.guess || (int'(u1.req.pred.end_offset) <= line[u1.set][match].covered_end))) begin
+            (u1.guess ? ev.guess_hit : (int'(u1.req.pred.end_offset) <= line[u1.set][match].covered_end))) begin
           hit = 1'b1;
           ev.hit = 1'b1;
           take_valid = 1'b1;

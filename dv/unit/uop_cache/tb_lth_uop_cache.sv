@@ -93,6 +93,14 @@ module tb_lth_uop_cache;
     COV_MISS_COVERED_END,
     COV_OVERWRITE,
     COV_GUESS_HIT,
+    COV_GUESS_EIGHT,
+    COV_GUESS_JUMP,
+    COV_GUESS_MISS_COND,
+    COV_GUESS_MISS_INDIRECT,
+    COV_GUESS_MISS_OTHER,
+    COV_GUESS_CUT,
+    COV_GUESS_END_POINT,
+    COV_GUESS_YIELD,
     COV_REFUSED,
     COV_FIX,
     COV_HELD_FOR_ORDER,
@@ -174,6 +182,7 @@ module tb_lth_uop_cache;
   lth_fetch_fix_t fix;
   logic ftq_fix_valid;
   lth_fetch_fix_t ftq_fix;
+  logic ftq_fix_yield;
   logic refetch_valid;
   lth_fetch_pos_t refetch_pos;
   logic tag_err_valid;
@@ -217,6 +226,7 @@ module tb_lth_uop_cache;
       .uc_ftq_info              (info),
       .uc_ftq_fix_valid         (ftq_fix_valid),
       .uc_ftq_fix               (ftq_fix),
+      .uc_ftq_fix_yield         (ftq_fix_yield),
       .uc_recovery_fix_valid    (fix_valid),
       .uc_recovery_fix          (fix),
       .uc_recovery_refetch_valid(refetch_valid),
@@ -397,6 +407,7 @@ module tb_lth_uop_cache;
   phase_e phase;
   int hot_base;
   logic [VA_W-1:0] last_start;
+  bit last_ended_at_branch;
   int last_progress;
 
   function automatic int find_entry(lth_ftq_ptr_t ptr);
@@ -417,11 +428,17 @@ module tb_lth_uop_cache;
     entry_t e;
     int n;
     int pick;
+    bit follow;
     lth_uq_entry_t uops[BLOCK_MAX_INSTS];
     e = '{default: '0};
     e.ptr = next_ptr;
     next_ptr = next_ptr + 1'b1;
-    if (($urandom_range(0, 99) < knob.repeat_block) && (entries.size() != 0)) begin
+    // A guess of a block just built to end at a branch meets a line whose
+    // end depends on a prediction
+    follow = last_ended_at_branch && ($urandom_range(0, 1) == 0);
+    if (follow) begin
+      e.start = last_start;
+    end else if (($urandom_range(0, 99) < knob.repeat_block) && (entries.size() != 0)) begin
       e.start = last_start;
     end else if ($urandom_range(0, 99) < 70) begin
       e.start = pool[(hot_base + $urandom_range(0, knob.hot - 1)) % POOL];
@@ -432,7 +449,8 @@ module tb_lth_uop_cache;
     e.ctx = contexts[ctx_now];
     n = parse_block(e.start, uops);
     e.uop = uops;
-    e.guess = ($urandom_range(0, 99) < knob.guess);
+    e.guess = ($urandom_range(0, 99) < knob.guess) || follow;
+    last_ended_at_branch = 1'b0;
     e.cut = NO_CUT;
     e.state = ST_WAIT;
     e.uop_fault = -1;
@@ -449,6 +467,7 @@ module tb_lth_uop_cache;
       if (!uops[k-1].rvc && ($urandom_range(0, 99) < knob.cut_end)) end_offset -= 2;
       e.pred = '{end_offset: BLOCK_OFFSET_W'(end_offset), taken: 1'b0, br_type: classify(uops[k-1].dec),
                  next_va: e.start + VA_W'(end_offset)};
+      last_ended_at_branch = (k < n) && (e.pred.br_type != BR_NONE);
       if (e.pred.br_type != BR_NONE) begin
         e.pred.taken = ($urandom_range(0, 3) != 0);
         if (e.pred.taken) begin
@@ -610,11 +629,31 @@ module tb_lth_uop_cache;
     end else if (((e.state == ST_MISS) || (e.state == ST_HIT)) && ($urandom_range(0, 1) == 0)) begin
       int k;
       k = $urandom_range(0, e.n);
+      // A predictor answer that agrees with a guess hit's end
+      if ((e.state == ST_HIT) && e.guess && ($urandom_range(0, 2) == 0)) k = e.n;
       if ((avoid & AVOID_END_SQUASH) && (e.state == ST_HIT)) k = $urandom_range(0, e.n - 1);
       sq.pos.offset = (k == e.n) ? BLOCK_OFFSET_W'(e.deliver_end) : e.uop[k].pos.offset;
       cut_kind = (sq.pos.offset > e.begin_offset);
     end
     return 1'b1;
+  endfunction
+
+  // A predictor answer for a guess hit still in flight: inside the block,
+  // which cuts it, or at its end, which agrees with the line
+  function automatic bit guess_squash(output lth_squash_t sq, output bit cut_kind);
+    sq = '0;
+    cut_kind = 1'b0;
+    for (int i = 0; i < entries.size(); i++) begin
+      int k;
+      if ((entries[i].state != ST_HIT) || !entries[i].guess || (entries[i].n < 2)) continue;
+      k = ($urandom_range(0, 1) == 0) ? entries[i].n : $urandom_range(1, entries[i].n - 1);
+      if ((avoid & AVOID_END_SQUASH) && (k == entries[i].n)) return 1'b0;
+      sq.pos.ptr = entries[i].ptr;
+      sq.pos.offset = (k == entries[i].n) ? BLOCK_OFFSET_W'(entries[i].deliver_end) : entries[i].uop[k].pos.offset;
+      cut_kind = (k != entries[i].n);
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // A refetch just past a block whose build is complete and not yet written
@@ -699,10 +738,19 @@ module tb_lth_uop_cache;
       squash_now = 1'b1;
       apply_squash(sq, 1'b0);
       next_ptr = sq.pos.ptr + 1'b1;
-    end else if (($urandom_range(0, 999) < knob.squash) && pick_squash(sq, cut_kind)) begin
+    end else if ((($urandom_range(0, 999) < knob.squash) && pick_squash(sq, cut_kind)) ||
+                 (($urandom_range(0, 99) < knob.guess / 3) && guess_squash(sq, cut_kind))) begin
       bit whole;
       squash_now = 1'b1;
       if (cut_kind) cov[COV_SQUASH_CUT]++;
+      begin
+        int target;
+        target = find_entry(sq.pos.ptr);
+        if ((target >= 0) && (entries[target].state == ST_HIT) && entries[target].guess) begin
+          if (int'(sq.pos.offset) == entries[target].deliver_end) cov[COV_GUESS_END_POINT]++;
+          else if (cut_kind) cov[COV_GUESS_CUT]++;
+        end
+      end
       whole = (sq.pos.offset <= find_begin(sq.pos.ptr));
       apply_squash(sq, 1'b0);
       next_ptr = whole ? sq.pos.ptr : sq.pos.ptr + 1'b1;
@@ -1158,6 +1206,16 @@ module tb_lth_uop_cache;
     if (ev.tag_error) cov[COV_TAG_ERROR]++;
     if (ev.data_error) cov[COV_DATA_ERROR]++;
     if (model.late.fix_valid) cov[COV_FIX]++;
+    if (model.late.fix_valid && model.late.fix_yield) cov[COV_GUESS_YIELD]++;
+    if (ev.guess_matched) begin
+      case (ev.guess_kind)
+        END_EIGHT: cov[COV_GUESS_EIGHT]++;
+        END_JUMP: cov[COV_GUESS_JUMP]++;
+        END_COND: cov[COV_GUESS_MISS_COND]++;
+        END_INDIRECT: cov[COV_GUESS_MISS_INDIRECT]++;
+        default: cov[COV_GUESS_MISS_OTHER]++;
+      endcase
+    end
     if (model.late.touch_valid[1]) cov[COV_SPILL_HIT]++;
     if (ev.decided && !ev.hit && ev.build_started) begin
       for (int b = 0; b < BUILD_SLOTS; b++) begin
@@ -1351,6 +1409,8 @@ module tb_lth_uop_cache;
       if ((ftq_fix_valid !== model.late.fix_valid) || (model.late.fix_valid && (ftq_fix !== model.late.fix))) begin
         fail($sformatf("uc_ftq_fix %0b %p, model %0b %p", ftq_fix_valid, ftq_fix, model.late.fix_valid,
                        model.late.fix));
+      end else if (ftq_fix_valid && (ftq_fix_yield !== model.late.fix_yield)) begin
+        fail($sformatf("uc_ftq_fix_yield %0b, model %0b", ftq_fix_yield, model.late.fix_yield));
       end
       if ((decide_valid !== model.ev.decided) ||
           (model.ev.decided && ((decide_ptr !== model.ev.decided_ptr) || (decide_begin !== model.ev.decided_begin)))) begin
