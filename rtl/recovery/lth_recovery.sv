@@ -120,7 +120,7 @@ module lth_recovery
   logic fix_beaten;
   logic fix_yields;
   logic fix_cut_q;
-  logic override_past_fix;
+  logic override_after_fix;
   logic override_valid;
   logic fix_before_uq;
   logic take_be;
@@ -177,10 +177,13 @@ module lth_recovery
   // correction that cut the same entry in the cycle before (only a micro-op
   // cache guess hit comes that early). We drop such an override when its end
   // lies past the corrected end, because the bytes in between were never
-  // fetched and the line's own instructions end the block there.
-  assign override_past_fix = fix_cut_q && (fag_recovery_override.ptr == cut_pos_q.ptr) &&
-      (fag_recovery_override.pred.end_offset > cut_pos_q.offset);
-  assign override_valid = fag_recovery_override_valid && !override_past_fix;
+  // fetched and the line's own instructions end the block there. One that
+  // repeats the correction is dropped too, so that the queue does not hold
+  // the block's first micro-ops for it.
+  assign override_after_fix = fix_cut_q && (fag_recovery_override.ptr == cut_pos_q.ptr) &&
+      ((fag_recovery_override.pred.end_offset > cut_pos_q.offset) ||
+       (fag_recovery_override.pred == cut_pred_q));
+  assign override_valid = fag_recovery_override_valid && !override_after_fix;
 
   // Sources already squashed by the squash in effect are dropped. Overrides
   // arrive filtered by the prediction stages.
@@ -204,8 +207,7 @@ module lth_recovery
   // An FTQ read error that an override in the same cycle squashes too is
   // left to the override, which then loses nothing
   always_comb begin
-    ftq_covered = override_valid &&
-        pos_squashed(ftq_recovery_read_error_pos, override_pos);
+    ftq_covered = override_valid && pos_squashed(ftq_recovery_read_error_pos, override_pos);
     if (squash_valid_q) begin
       ftq_covered = ftq_covered || pos_squashed(ftq_recovery_read_error_pos, squash_q.pos);
     end
@@ -227,13 +229,10 @@ module lth_recovery
   // An override older than the fix squashes the fix's block as well, so the
   // older of the two points wins. A fix that yields loses a tie too.
   assign fix_yields = predecode_recovery_fix_yield_f4 && (override_pos == fix_pos);
-  assign fix_beaten = override_valid && (!pos_squashed(
-      override_pos, fix_pos
-  ) || fix_yields);
+  assign fix_beaten = override_valid && (!pos_squashed(override_pos, fix_pos) || fix_yields);
   assign take_fix = !take_be && !take_uq && !take_uq_ftq_error && fix_alive && !fix_beaten;
   assign take_ftq = !take_be && !take_uq && !take_uq_ftq_error && !take_fix && ftq_alive;
-  assign take_override = !take_be && !take_fix && !take_uq_ftq_error && !take_ftq &&
-      override_valid;
+  assign take_override = !take_be && !take_fix && !take_uq_ftq_error && !take_ftq && override_valid;
 
   assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : fag_recovery_override.pred;
   assign correction_pos = take_fix ? fix_pos : override_pos;

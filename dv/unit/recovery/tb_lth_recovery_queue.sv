@@ -379,6 +379,25 @@ module tb_lth_recovery_queue;
     next_cycle();
     expect_correction(position(9, 12), 1'b1, 48'h0000_8000_a000);
 
+    next_cycle();
+
+    // 14: one that repeats the correction is dropped as well
+    cases++;
+    present_tie(1'b0, 12);
+    override_valid = 1'b0;
+    present();
+    next_cycle();
+    override_valid = 1'b1;
+    override.ptr = position(9, 0).ptr;
+    override.old_end_offset = 6'd32;
+    override.pred.end_offset = 6'd12;
+    override.pred.taken = 1'b0;
+    override.pred.br_type = BR_COND;
+    override.pred.next_va = 48'h0000_8000_900c;
+    present();
+    next_cycle();
+    check(!squash_valid && !fag_restart_valid, "an override equal to the correction is dropped");
+
     repeat (2) @(posedge clk);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_lth_recovery_queue: %0d cases", cases);
