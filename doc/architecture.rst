@@ -740,9 +740,33 @@ I-cache line purges the lines built from it, drops a build that used it,
 cancels a build write of it in the same cycle, and clears the installed flag
 of an access of that line that is still on its way to predecode.
 
-The micro-BTB's miss is not passed on as a guess. A guessed end taken from
-the line would race the p2 and p3 answers for the same entry, so the first
-block after a redirect hits only when its predicted end is covered.
+A block whose prediction is only p0's default carries a guess flag, so
+that the first block after a redirect can hit before p2 has answered. The
+FTQ keeps the flag, one bit an entry. It is set at allocation when the
+micro-BTB missed and cleared by a p2 or p3 write whose answer came from a
+BTB hit, so it means that no predictor that has answered knows the block.
+It has no parity, because a wrong flag costs only a miss or a block check
+that the I-cache path would make anyway.
+
+A guess lookup takes a line only when the line's end cannot depend on a
+prediction, that is when the line holds eight micro-ops or ends at a direct
+jump. The block then ends where the line ends, and the block check corrects
+the entry to that end. Its direction is the instruction's for a direct jump
+and the not-taken default otherwise, and in the second case the correction
+yields to an override at the same point. A line that ended at a conditional
+branch or an indirect jump misses as a guess and is built again. Otherwise a
+loop whose first block was built with a taken branch would keep being split
+at that branch after the predictors learned it was not taken.
+
+Recovery sees the correction in the load cycle, which after a redirect is
+the cycle of the p2 answer for the same entry. The older point wins as
+usual. At the same point an override beats a yielding correction, and a
+correction from a direct jump or a non-branch beats the override. A p3
+answer a cycle later is compared with p2's, not with the corrected entry,
+so recovery drops a p3 override of the entry that was corrected in the
+cycle before when its end lies past the corrected end or when it repeats
+the correction. A p3 override that ends at or before the corrected end is
+taken as usual.
 
 Parity errors and the RAS registers
 ===================================
@@ -1006,11 +1030,10 @@ Micro-op cache rules from the design review
   invalidation of an I-cache line purges the lines built from it and drops
   a build in progress that used it.
 * Lookups. Each line records the end it covers, and a lookup hits only when
-  the predicted end is at or before it. The review also asks that on a
-  micro-BTB miss the line's covered end sets the block end, so that the
-  first block after a redirect can still hit. The top level holds the guess
-  flag low, so such a lookup misses and the block goes through the I-cache
-  path (listed in the README's known issues).
+  the predicted end is at or before it. When no predictor has an entry for
+  the block (the guess flag), the line's covered end sets the block end
+  instead, but only for a line of eight micro-ops or one that ends at a
+  direct jump, so the first block after a redirect to such a line hits.
 * FTQ read. The micro-op cache looks up the same f0 request that the FTQ's
   read check gates, so an entry that fails its check raises the read parity
   restart and is never looked up.

@@ -246,14 +246,18 @@ Second reading
        latency targets are missed.
      - High
      - An override corrects the entry in place and squashes only what is
-       younger than the changed instruction. On a micro-BTB miss the
-       micro-op cache line's covered end sets the block end.
+       younger than the changed instruction. When no predictor has an
+       entry for the block (the FTQ's guess flag), the micro-op cache
+       line's covered end sets the block end, for lines whose end does not
+       depend on a prediction (N6).
      - FTQ unit test, directed case of an override of the first block
-       after a redirect (passes), and the top-level ``redirect_latency``
-       test, whose refetch redirects start blocks the micro-BTB has never
-       seen (8 cycles every sample). The micro-op cache part is not met:
-       the top level holds the guess flag low, so such a block misses the
-       micro-op cache (listed in the README's known issues).
+       after a redirect, and a check of the guess flag on every f0 request.
+       Micro-op cache unit test (guess hits on lines of eight micro-ops and
+       on lines ending at a direct jump). The top-level
+       ``redirect_latency`` test, whose refetch redirects start blocks the
+       micro-BTB has never seen, now has micro-op cache samples on
+       ``kernel_alu``. No top-level test aims at a redirect to a block in
+       the micro-op cache but not in the micro-BTB yet.
    * - S6
      - Updates that all need the bank prediction is reading halve the
        prediction rate on a steady loop, giving 3.0 micro-ops a cycle.
@@ -348,20 +352,32 @@ stay open until it is connected again.
      - The guess flag set from p0's default prediction pins a loop into
        three blocks when a line was built with a taken branch.
      - Medium
-     - The guess flag is held low, so a lookup hits only when the predicted
-       end is covered. The cost is that a block the micro-BTB misses never
-       hits.
-     - Every top-level test (the flag is tied low in ``lth_ifu``).
+     - The guess flag means that no predictor that has answered knows the
+       block. It is set at p0 on a micro-BTB miss and cleared by a p2 or p3
+       answer from a BTB hit. A guess takes only a line of eight micro-ops
+       or one that ends at a direct jump. A line that ended at a
+       conditional branch, an indirect jump or before a branch it had no
+       slot for misses as a guess and is built again, so the loop of the
+       case is rebuilt as one 8-instruction block.
+     - Micro-op cache unit test (cover points for guess lookups on every
+       end kind, with the model's hit rule) and the FTQ unit test.
    * - N7
      - On a micro-BTB miss the micro-op cache's not-taken correction undoes
        p2's correct taken prediction, and its FTQ write meets p2's in one
        cycle.
      - Medium
-     - With the guess flag low the correction never replaces a predictor's
-       answer with a guess. The micro-op cache does not write the FTQ, and
-       recovery takes its correction and a p2 or p3 override of the same
-       cycle by position, the older point first.
-     - Every top-level test with the predictors on.
+     - The micro-op cache does not write the FTQ, and recovery takes its
+       correction and a p2 or p3 override by position, the older point
+       first. A guess correction carries the line's end, and for a direct
+       jump the target computed from the instruction. Otherwise its
+       not-taken direction is marked as yielding and loses a tie with an
+       override at the same point. A p3 override a cycle later that ends
+       past the corrected end, or repeats the correction, is dropped.
+     - Recovery unit test (directed cases of ties, older and younger
+       override points, and p3 overrides after a correction), the micro-op
+       cache unit test (yield flag against its model, squashes that cut a
+       guess hit or meet it at its end), and every top-level test with the
+       predictors on.
    * - N8
      - The first TAGE lookup after a redirect indexes with the history
        before repair, because the checkpoint comes from the FTQ a cycle

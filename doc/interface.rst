@@ -1022,6 +1022,14 @@ Where requests meet
      - The queue's request wins and the override is dropped, because the
        request predicts again from the failing micro-op and so squashes
        the overridden block.
+   * - Micro-op cache hit on a block no predictor knew, and a p2 or p3
+       answer for the same block
+     - The block ends where the micro-op cache line ends. Its last micro-op
+       carries ``pred_taken`` and ``pred_next_pc`` from the predictor when
+       the last instruction is a conditional branch or an indirect jump, and
+       from the instruction when it is a direct jump (taken) or not a branch
+       (not taken). An answer that ends the block earlier cuts it there. An
+       answer that ends it later is ignored.
 
 Targets and how they are measured
 =================================

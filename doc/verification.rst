@@ -24,9 +24,9 @@ What is run
    * - ``make test-unit``
      - Unit testbenches on three seeds, JOBS at a time: FTQ with fetch
        address generation and recovery control (random traffic against a
-       model of the FTQ, plus directed cases from the design review, and
-       seed 5 as well, whose redirects in nearly every cycle check the
-       predictor update bound). Its register-bank stand-in arms FTQ
+       model of the FTQ and its guess flag, plus directed cases from the
+       design review, and seed 5 as well, whose redirects in nearly every
+       cycle check the predictor update bound). Its register-bank stand-in arms FTQ
        injections into both stored words, holds and cancels them, and the
        model follows every flip to the read parity restarts, the error flag
        on the queue's address ports, the flagged checkpoint restores, the
@@ -48,7 +48,9 @@ What is run
        errors by injection and backdoor flips and FTQ error flags reaching
        the output lanes, with rename stalled, a squash in the same cycle and
        a back-end redirect older than the restart), recovery control's
-       handling of the queue's two requests (directed cases), BTB, TAGE with
+       handling of the queue's two requests and of a micro-op cache guess
+       correction against p2 and p3 overrides of its entry (directed
+       cases), BTB, TAGE with
        the indirect predictor, the return stack, and the reference model's cross-check of the
        decoder, the RVC expander and the fetch-block checker over every
        halfword and a few million 32-bit words.
@@ -60,7 +62,9 @@ What is run
        RAM wrappers, compares the stored lines through the backdoor and
        checks that every valid line is the decode of the code image and
        that its I-cache lines are still present. Its phases cover
-       streaming, covered ends and the guess flag, build filters, purges
+       streaming, covered ends, guess lookups of every line end kind (with
+       predictor answers that cut a guess hit or agree with its end), build
+       filters, purges
        of start and spill lines, clears aimed at build writes, parity
        errors by backdoor flips and injection, and random traffic with
        squashes, backpressure and reset.
@@ -562,8 +566,8 @@ Planned tests
 =============
 
 * Redirect to a block that is in the micro-op cache but not in the
-  micro-BTB: at most 5 cycles to the first micro-op. This waits for the
-  guess flag, which the top level holds low.
+  micro-BTB: at most 5 cycles to the first micro-op. The guess flag is in
+  effect, but no top-level test aims at this case yet.
 * A 12-instruction loop whose two blocks map to the same predictor bank:
   delivery stays at or above 5.5 micro-ops a cycle. ``bank_loop`` runs the
   loop and checks that prediction never gives a cycle up to updates, but
