@@ -31,7 +31,13 @@ module lth_uop_cache_checker
     input logic uc_recovery_refetch_valid,
     input logic uc_ftq_info_valid,
     input logic [UC_BUILDS-1:0] build_busy,
-    input logic [UC_WAYS-1:0] valid_q[UC_SETS]
+    input logic [UC_WAYS-1:0] valid_q[UC_SETS],
+    input logic u1_guess_q,
+    input logic [UC_WAYS-1:0] u1_fixed_ways,
+    input logic [UC_WAY_W-1:0] hit_way,
+    input logic u2_guess_q,
+    input logic uc_ftq_fix_valid,
+    input logic uc_ftq_fix_yield
 );
 
   logic reset_applied_q;
@@ -99,6 +105,13 @@ module lth_uop_cache_checker
 
   a_take_is_hit :
   assert property (@(posedge clk) disable iff (!rst_n) !take || (u1_valid_q && u1_hit));
+
+  a_guess_takes_fixed_end :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take && u1_guess_q) || u1_fixed_ways[hit_way]);
+
+  a_yield_only_on_guess :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(uc_ftq_fix_valid && uc_ftq_fix_yield) || u2_guess_q);
 
   a_take_port :
   assert property (@(posedge clk) disable iff (!rst_n) uc_icache_take_valid_u1 == take);
@@ -178,5 +191,11 @@ bind lth_uop_cache lth_uop_cache_checker u_lth_uop_cache_checker (
     .uc_recovery_refetch_valid(uc_recovery_refetch_valid),
     .uc_ftq_info_valid        (uc_ftq_info_valid),
     .build_busy               (build_busy),
-    .valid_q                  (valid_q)
+    .valid_q                  (valid_q),
+    .u1_guess_q               (u1_guess_q),
+    .u1_fixed_ways            (fixed_end_q[u1_set]),
+    .hit_way                  (hit_way),
+    .u2_guess_q               (u2_guess_q),
+    .uc_ftq_fix_valid         (uc_ftq_fix_valid),
+    .uc_ftq_fix_yield         (uc_ftq_fix_yield)
 );
