@@ -679,9 +679,11 @@ position, older first, with these outcomes when both arrive in one cycle:
      - The correction wins and the override is dropped.
 
 A p3 override comes a cycle after the correction and compares its answer
-with p2's, not with the corrected entry. When its end lies at or before
-``E`` it is taken as usual and sets the direction. When its end lies past
-``E`` recovery drops it, because the bytes after ``E`` were never fetched.
+with p2's, not with the corrected entry. When its end lies past ``E``
+recovery drops it, because the bytes after ``E`` were never fetched, and
+it drops one that repeats the correction as well. Any other p3 override is
+taken as usual. It holds the block out of the queue's output lanes for a
+cycle, so the first micro-op then reaches rename a cycle late.
 A squash that reaches the entry while the block is in u1 or u2, at a point
 below ``E``, cuts the block and suppresses the correction, so a correction
 never names a position that an older point has already removed.

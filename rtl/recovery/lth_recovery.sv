@@ -50,6 +50,7 @@ module lth_recovery
     output logic recovery_uq_hold_valid,
     output logic recovery_uq_continue,
     output lth_ftq_ptr_t recovery_uq_hold_ptr,
+    output logic [BLOCK_OFFSET_W-1:0] recovery_uq_hold_offset,
 
     // FTQ
     input lth_ftq_ptr_t ftq_recovery_head,
@@ -238,12 +239,16 @@ module lth_recovery
   assign correction_pos = take_fix ? fix_pos : override_pos;
 
   // The queue keeps an overridden entry out of its output lanes for this
-  // cycle. Lanes loaded now are at rename with the squash, and their end
-  // mark and next PC would still be the old prediction's. A fetch-side fix
-  // needs no hold, since its block reaches the queue after the fix or the
-  // FTQ already holds the fix.
+  // cycle, from 4 bytes before the point on. Lanes loaded now are at rename
+  // with the squash, and their end mark and next PC would still be the old
+  // prediction's. Only an instruction that ends at or after the point can
+  // gain or lose the end mark, so the first micro-ops of a block overridden
+  // at p3 still reach rename on time. A fetch-side fix needs no hold, since
+  // its block reaches the queue after the fix or the FTQ already holds the fix.
   assign recovery_uq_hold_valid = take_override;
   assign recovery_uq_hold_ptr = override_pos.ptr;
+  assign recovery_uq_hold_offset = (override_pos.offset > INST_BYTES) ?
+      override_pos.offset - INST_BYTES : '0;
 
   // Checkpoint read for the winner that restarts prediction from an entry
   assign recovery_ftq_restore_valid = take_be || take_fix || take_uq_ftq_error || take_ftq;

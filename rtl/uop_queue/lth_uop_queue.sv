@@ -27,6 +27,7 @@ module lth_uop_queue
     input logic recovery_uq_hold_valid,
     input logic recovery_uq_continue,
     input lth_ftq_ptr_t recovery_uq_hold_ptr,
+    input logic [BLOCK_OFFSET_W-1:0] recovery_uq_hold_offset,
 
     input  logic          [DECODE_WIDTH-1:0] decode_uq_valid_d1,
     input  lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1,
@@ -558,7 +559,7 @@ module lth_uop_queue
     assign stream_valid[i] = window_valid[bank] && !(recovery_uq_squash_valid && pos_squashed(
         stream_entry[i].pos, recovery_uq_squash.pos
     )) && !(recovery_uq_hold_valid && pos_squashed(
-        stream_entry[i].pos, '{ptr: recovery_uq_hold_ptr, offset: '0}
+        stream_entry[i].pos, '{ptr: recovery_uq_hold_ptr, offset: recovery_uq_hold_offset}
     ));
     assign uq_ftq_addr_idx_q[i] = stream_entry[i].pos.ptr.idx;
 

@@ -83,6 +83,7 @@ module tb_lth_uop_queue;
       .recovery_uq_hold_valid   (1'b0),
       .recovery_uq_continue     (squash_refetch),
       .recovery_uq_hold_ptr     ('0),
+      .recovery_uq_hold_offset  ('0),
       .decode_uq_valid_d1       (decode_valid),
       .decode_uq_entry_d1       (decode_entry),
       .uq_decode_ready_d1       (decode_ready),
