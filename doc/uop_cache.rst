@@ -682,8 +682,11 @@ A p3 override comes a cycle after the correction and compares its answer
 with p2's, not with the corrected entry. When its end lies past ``E``
 recovery drops it, because the bytes after ``E`` were never fetched, and
 it drops one that repeats the correction as well. Any other p3 override is
-taken as usual. It holds the block out of the queue's output lanes for a
-cycle, so the first micro-op then reaches rename a cycle late.
+taken as usual. The queue then keeps the entry's micro-ops from 4 bytes
+before the override's point on out of its output lanes for a cycle, since
+only they can gain or lose the end mark. The block's first micro-op
+therefore reaches rename a cycle late only when it is itself the
+instruction whose prediction p3 changes.
 A squash that reaches the entry while the block is in u1 or u2, at a point
 below ``E``, cuts the block and suppresses the correction, so a correction
 never names a position that an older point has already removed.
