@@ -918,6 +918,11 @@ fetch that waits on that fill gets the line from its MSHR, which is not
 affected, and the flip is found by the next read of that set. The unit
 pulses its done in the cycle after the fill's write.
 
+For the micro-op cache classes the injected word is the tag word or the
+data row of the next line that a build writes. The micro-op cache also
+pulses its done in the cycle after that write, and ``ARM`` reads 0 from the
+second cycle after the line is written.
+
 Counters
 --------
 

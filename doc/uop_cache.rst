@@ -476,16 +476,20 @@ A slot is dropped, whatever its state, when
 Write
 -----
 
-One completed slot is written a cycle, the lowest-numbered first. The write
-gives way to lookups: it waits while a hit in u1 reads the data array,
+One completed slot is written a cycle, the lowest-numbered first. The slot
+is chosen from the state at the start of the cycle, so a drop of that slot
+in the cycle cancels the write, and the next slot is written a cycle later.
+We do this to keep the squash and purge compares off the way choice and the
+data array address. The write gives way to lookups: it waits while a hit in
+u1 reads the data array,
 while a lookup of the slot's set is presented in u0, accepted or not, and
 while that set is held in u1. A loop whose blocks share
 a set can keep that up every cycle, so once a completed slot has waited
 ``UC_WRITE_WAIT`` cycles (4) with no squash, ``uc_ftq_req_ready_u0`` is
 held low until the write is done. Ready is never held in a squash cycle,
-so the first lookup after a redirect keeps its latency. A purge that names the slot's start or spill line drops the
-slot in that cycle, and a dropped slot is never offered for writing, so a
-purge in the write cycle cancels the write. The written way is the
+so the first lookup after a redirect keeps its latency. A purge that names
+the slot's start or spill line drops the slot in that cycle, which cancels
+a write in the same cycle. The written way is the
 recorded way when there is one, otherwise the lowest-numbered invalid way of
 the set, otherwise the pseudo-LRU victim. The write fills the tag, the data
 row (unused slots with ``valid`` clear), the valid bit, the covered end and
@@ -564,7 +568,9 @@ When ``ras_uc_inject.arm`` rises with ``array`` ``ARRAY_UC_TAG``, the bit
 being the parity bit) is flipped. A write in the cycle in which arm rises is
 not flipped. With ``ARRAY_UC_DATA`` it is bit ``bit_index`` of the
 next data row written (0 to 927). ``uc_ras_inject_done`` pulses in the cycle
-of that write. An index past the word flips nothing and still completes.
+after that write, from a flop, because the write decision comes late in the
+cycle. An index past the word flips nothing and still completes. If ``arm``
+falls before the write, the flip is forgotten.
 
 Testbench backdoor
 ==================

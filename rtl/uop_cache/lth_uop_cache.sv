@@ -201,6 +201,7 @@ module lth_uop_cache
   logic inject_request;
   logic inject_seen_q;
   logic inject_pending_q;
+  logic inject_live;
   logic inject_data_q;
   logic [9:0] inject_bit_q;
   logic [TAG_BIT_W-1:0] inject_tag_bit;
@@ -344,7 +345,10 @@ module lth_uop_cache
       {u2_ptr_q, BLOCK_OFFSET_W'(0)}, recovery_uc_squash.pos
   );
   assign out_free = (out_valid_q == '0) || uq_uc_ready_u2;
-  assign u2_free = !u2_valid_q || u2_kill || out_free;
+  // The kill is left out because a squash that kills u2 also kills the
+  // younger lookup in u1. That keeps the squash compare off the u1 decision,
+  // the data port and the build write.
+  assign u2_free = !u2_valid_q || out_free;
   assign u2_leave = u2_valid_q && (u2_kill || out_free);
   assign u2_advance = u2_valid_q && !u2_kill && out_free;
 
@@ -633,6 +637,8 @@ module lth_uop_cache
   // Arrays
   assign inject_request = ras_uc_inject.arm &&
       ((ras_uc_inject.array == ARRAY_UC_TAG) || (ras_uc_inject.array == ARRAY_UC_DATA));
+  // A cancelled injection is forgotten, even by a write in the cycle arm falls
+  assign inject_live = inject_pending_q && ras_uc_inject.arm;
   assign inject_tag_bit = (32'(inject_bit_q) < UC_TAG_STORED_W) ?
       TAG_BIT_W'(inject_bit_q) : TAG_BIT_NONE;
 
@@ -655,7 +661,7 @@ module lth_uop_cache
         .wr_en          (write_fire && (write_way == UC_WAY_W'(w))),
         .wr_addr        (write_set),
         .wr_data        (write_tag),
-        .inject_arm     (inject_pending_q && !inject_data_q && (write_way == UC_WAY_W'(w))),
+        .inject_arm     (inject_live && !inject_data_q && (write_way == UC_WAY_W'(w))),
         .inject_bit     (inject_tag_bit),
         .inject_done    (tag_inject_done[w])
     );
@@ -671,11 +677,11 @@ module lth_uop_cache
       .clk               (clk),
       .req               (data_read || write_fire),
       .we                (write_fire),
-      .addr              (write_fire ? {write_set, write_way} : {u1_set, hit_way}),
+      .addr              (data_read ? {u1_set, hit_way} : {write_set, write_way}),
       .wdata             (write_row),
       .rdata             (row_read),
       .rdata_parity_error(row_parity_error),
-      .inject_arm        (inject_pending_q && inject_data_q),
+      .inject_arm        (inject_live && inject_data_q),
       .inject_bit        (ROW_BIT_W'(inject_bit_q)),
       .inject_done       (data_inject_done)
   );
@@ -689,7 +695,7 @@ module lth_uop_cache
       inject_seen_q <= inject_request;
       if (inject_request && !inject_seen_q) begin
         inject_pending_q <= 1'b1;
-      end else if (write_fire) begin
+      end else if (write_fire || !ras_uc_inject.arm) begin
         inject_pending_q <= 1'b0;
       end
     end
@@ -702,7 +708,14 @@ module lth_uop_cache
     end
   end
 
-  assign uc_ras_inject_done = (tag_inject_done != '0) || data_inject_done;
+  // Done goes out from a flop, a cycle after the write that took the flip
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uc_ras_inject_done <= 1'b0;
+    end else begin
+      uc_ras_inject_done <= (tag_inject_done != '0) || data_inject_done;
+    end
+  end
 
   // Parity reports
   always_ff @(posedge clk or negedge rst_n) begin

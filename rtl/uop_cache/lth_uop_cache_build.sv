@@ -158,10 +158,13 @@ module lth_uop_cache_build
           (LINE_OFFSET_W + 1)'(LINE_BYTES);
       useless[b] = build_q[b].bad || !build_q[b].start_seen ||
           (spill_needed[b] && !build_q[b].spill_seen);
-      writable[b] = busy_q[b] && !drop[b] && build_q[b].complete && !useless[b];
+      writable[b] = busy_q[b] && build_q[b].complete && !useless[b];
     end
   end
 
+  // We pick the slot to write from flops, and a drop of that slot in this
+  // cycle only cancels the write. This keeps the squash and purge compares
+  // off the way choice and the array address.
   always_comb begin
     write_hot = '0;
     write_idx = '0;
@@ -173,7 +176,7 @@ module lth_uop_cache_build
     end
   end
 
-  assign write_valid = |writable;
+  assign write_valid = (write_hot & ~drop) != '0;
   assign write_set = uc_set_of(build_q[write_idx].start_va);
   assign write_tag = build_q[write_idx].tag;
   assign write_replace = build_q[write_idx].replace;

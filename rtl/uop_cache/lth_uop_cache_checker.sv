@@ -13,6 +13,9 @@ module lth_uop_cache_checker
     input logic [UC_WAYS-1:0] way_hit,
     input logic take,
     input logic u1_hit,
+    input logic u1_kill,
+    input logic u2_valid_q,
+    input logic u2_kill,
     input logic load_out,
     input logic data_error,
     input logic write_fire,
@@ -103,6 +106,11 @@ module lth_uop_cache_checker
   a_take_port :
   assert property (@(posedge clk) disable iff (!rst_n) uc_icache_take_valid_u1 == take);
 
+  // u2_free leaves the u2 kill out and relies on this
+  a_u2_kill_kills_u1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(u2_valid_q && u2_kill && u1_valid_q && !u1_kill));
+
   a_write_not_with_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(write_fire && take));
 
@@ -160,6 +168,9 @@ bind lth_uop_cache lth_uop_cache_checker u_lth_uop_cache_checker (
     .way_hit                  (way_hit),
     .take                     (take),
     .u1_hit                   (u1_hit),
+    .u1_kill                  (u1_kill),
+    .u2_valid_q               (u2_valid_q),
+    .u2_kill                  (u2_kill),
     .load_out                 (load_out),
     .data_error               (data_error),
     .write_fire               (write_fire),

@@ -212,6 +212,8 @@ package lth_uop_cache_ref_pkg;
     string problems[$];
     drop_cause_e drop_cause[BUILD_SLOTS];
     bit valid_at_start[UC_SETS][UC_WAYS];
+    bit inject_taken;
+    bit inject_owed;
 
     function new();
       for (int s = 0; s < UC_SETS; s++) begin
@@ -235,6 +237,8 @@ package lth_uop_cache_ref_pkg;
       out_count = 0;
       late = '{default: '0};
       take_valid = 1'b0;
+      inject_taken = 1'b0;
+      inject_owed = 1'b0;
     endfunction
 
     function void problem(string text);
@@ -665,6 +669,15 @@ package lth_uop_cache_ref_pkg;
         u1.set = int'(in.req.start_va[11:6]);
       end
 
+      // The first build write after the arm rises takes the flip, and done
+      // follows in the next cycle
+      if (in.inject_done != inject_owed) begin
+        problem(inject_owed ? "no uc_ras_inject_done in the cycle after the write that took the flip" :
+                              "uc_ras_inject_done without a flip written in the cycle before");
+      end
+      inject_owed = 1'b0;
+      if (!in.inject.arm || in.inject_rise) inject_taken = 1'b0;
+
       // Collection, then the build write the unit made this cycle
       collect(in);
       for (int b = 0; b < BUILD_SLOTS; b++) drop_cause[b] = DROP_NONE;
@@ -685,6 +698,7 @@ package lth_uop_cache_ref_pkg;
       if (write_slot >= 0) begin
         uc_build_t b;
         int want;
+        bit flip;
         bit valid_before[UC_WAYS];
         b = build[write_slot];
         for (int w = 0; w < UC_WAYS; w++) valid_before[w] = valid_at_start[b.set][w];
@@ -697,10 +711,8 @@ package lth_uop_cache_ref_pkg;
             (in.req_valid && in.req_ready && (int'(in.req.start_va[11:6]) == b.set))) begin
           problem($sformatf("build write to set %0d while a lookup of that set is in u0 or u1", b.set));
         end
-        if (in.inject.arm && !in.inject_rise && (in.inject.array inside {ARRAY_UC_TAG, ARRAY_UC_DATA}) &&
-            !in.inject_done) begin
-          problem("build write with injection armed and no uc_ras_inject_done");
-        end
+        flip = in.inject.arm && !in.inject_rise && !inject_taken &&
+            (in.inject.array inside {ARRAY_UC_TAG, ARRAY_UC_DATA});
         ev.wrote = 1'b1;
         ev.write_set = b.set;
         ev.write_way = in.write_way;
@@ -708,10 +720,12 @@ package lth_uop_cache_ref_pkg;
         ev.write_victim = !b.has_way && (valid_before == '{default: 1'b1});
         ev.write_purged = purged_by(in, b);
         ev.write_cleared = in.clear;
-        write(write_slot, in.write_way, in.inject, in.inject_done, ev.write_purged || ev.write_cleared);
+        write(write_slot, in.write_way, in.inject, flip, ev.write_purged || ev.write_cleared);
+        if (flip) begin
+          inject_taken = 1'b1;
+          inject_owed  = 1'b1;
+        end
       end
-      if (in.inject_done && !ev.wrote) problem("uc_ras_inject_done without a build write");
-      if (in.inject_done && in.inject_rise) problem("injection taken by a write in the cycle its arm rose");
 
       // Squash, purge and clear on the build slots and the lines
       if (sq) begin
