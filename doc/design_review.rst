@@ -338,9 +338,9 @@ stay open until it is connected again.
      - A purge in the cycle of a build write does not cancel the write.
      - High
      - The build drops a slot in the cycle a purge names its start or spill
-       line, and a dropped slot is never offered for writing, so that write
-       never happens. The unit already worked this way. Its document now
-       says so, and the checker asserts it.
+       line, and the drop cancels a write of that slot in the same cycle.
+       The unit already worked this way. Its document now says so, and the
+       checker asserts it.
      - The checker's ``a_purge_cancels_write`` in the micro-op cache unit
        test and every top-level test. No run fails without a fix, because
        the fault was in the document only.
