@@ -71,7 +71,9 @@ module lth_predecode
   logic line_take_f3;
   logic [BLOCK_OFFSET_W:0] keep_offset_f3;
   logic [BLOCK_SLOT_W-1:0] prior_count_f3;
+  lth_predecode_entry_t bound_bare_entry_f3;
   lth_predecode_entry_t bound_entry_f3;
+  logic [FRAME_HALFWORDS-1:0] line_kept_f3;
   logic [BLOCK_HALFWORDS-1:0] prior_cond_mask_f3;
   logic rewind_valid_q;
   lth_fetch_pos_t rewind_pos_q;
@@ -95,6 +97,7 @@ module lth_predecode
   logic buffer_valid_f4;
   lth_predecode_entry_t buffer_entry_f4;
   lth_predecode_entry_t head_f4;
+  logic [FRAME_HALFWORDS-1:0] head_squashed_f4;
   logic buffer_next_valid_f4;
   lth_ftq_ptr_t buffer_next_ptr_f4;
   logic buffer_next_cond_f4;
@@ -187,7 +190,10 @@ module lth_predecode
   assign line_dropped_f3 = held_valid_q && held_at_end_q && !line_continue_f3;
   assign line_take_f3 = line_fire_f3 && !line_squashed_f3 && !line_dropped_f3;
 
-  // Instructions at or past an earlier or current squash point are not kept
+  // Instructions at or past an earlier or current squash point are not kept.
+  // The boundary logic only sees the earlier points. The buffer clears the
+  // starts of a current squash as it takes the access, which keeps the late
+  // squash out of the start chain.
   always_comb begin
     keep_offset_f3 = cut_keep_offset_f3;
     if (squash_valid && (line_f3.ptr == squash_pos.ptr) &&
@@ -251,16 +257,26 @@ module lth_predecode
       .bound_held_valid      (held_valid_q),
       .bound_held_half       (held_half_q),
       .bound_held_installed  (held_installed_q),
-      .bound_keep_offset     (keep_offset_f3),
+      .bound_keep_offset     (cut_keep_offset_f3),
       .bound_restart         (!line_continue_f3),
       .bound_prior_count     (prior_count_f3),
       .bound_prior_cond_mask (prior_cond_mask_f3),
       .bound_prior_cond_count(prior_cond_count_f3),
-      .bound_entry           (bound_entry_f3),
+      .bound_entry           (bound_bare_entry_f3),
       .bound_hold_valid      (bound_hold_valid_f3),
       .bound_hold_half       (bound_hold_half_f3),
       .bound_hold_installed  (bound_hold_installed_f3)
   );
+
+  // First branch flag as a current squash leaves the access
+  always_comb begin
+    for (int p = 0; p < FRAME_HALFWORDS; p++) begin
+      line_kept_f3[p] = ((BLOCK_OFFSET_W + 1)'(2 * p) < keep_offset_f3);
+    end
+    bound_entry_f3 = bound_bare_entry_f3;
+    bound_entry_f3.first_cond = bound_bare_entry_f3.first_cond &&
+        (|(bound_bare_entry_f3.start & line_kept_f3));
+  end
 
   lth_predecode_cut u_cut (
       .clk                      (clk),
@@ -372,9 +388,12 @@ module lth_predecode
   // f4
 
   // The head as the squash of this cycle leaves it, so f4 need not wait for
-  // the buffer to take the squash
+  // the buffer to take the squash. The squashed starts go to select as a
+  // separate mask, which is applied after the lanes are picked, because the
+  // squash arrives too late to pass through the lane ranks.
   always_comb begin
     head_f4 = buffer_entry_f4;
+    head_squashed_f4 = '0;
     if (squash_valid && (buffer_entry_f4.ptr == squash_pos.ptr)) begin
       if (cut_valid) begin
         head_f4 =
@@ -382,11 +401,11 @@ module lth_predecode
       end
       for (int p = 0; p < FRAME_HALFWORDS; p++) begin
         if ((BLOCK_OFFSET_W + 1)'(2 * p) >= {1'b0, squash_pos.offset}) begin
-          head_f4.start[p] = 1'b0;
+          head_squashed_f4[p] = 1'b1;
         end
       end
     end else if (squash_valid && ftq_younger(buffer_entry_f4.ptr, squash_pos.ptr)) begin
-      head_f4.start = '0;
+      head_squashed_f4 = '1;
     end
   end
 
@@ -406,6 +425,7 @@ module lth_predecode
   lth_predecode_select u_select (
       .buffer_select_valid_f4     (buffer_valid_f4),
       .buffer_select_entry_f4     (head_f4),
+      .buffer_select_squashed_f4  (head_squashed_f4),
       .buffer_select_next_valid_f4(buffer_next_valid_f4),
       .buffer_select_next_ptr_f4  (buffer_next_ptr_f4),
       .buffer_select_next_cond_f4 (buffer_next_cond_f4),

@@ -31,18 +31,43 @@ module lth_predecode_buffer
   lth_predecode_entry_t [BUFFER_DEPTH-1:0] shifted_entry;
   logic [BUFFER_DEPTH-1:0] pushed_valid;
   lth_predecode_entry_t [BUFFER_DEPTH-1:0] pushed_entry;
+  logic [BUFFER_DEPTH-1:0] slot_younger;
+  logic [BUFFER_DEPTH-1:0] slot_same;
+  logic push_younger;
+  logic push_same;
+  logic [BUFFER_DEPTH-1:0] shifted_younger;
+  logic [BUFFER_DEPTH-1:0] shifted_same;
+  logic [BUFFER_DEPTH-1:0] pushed_younger;
+  logic [BUFFER_DEPTH-1:0] pushed_same;
   logic [BUFFER_DEPTH-1:0] slot_valid_next;
   lth_predecode_entry_t [BUFFER_DEPTH-1:0] slot_entry_next;
   logic slot_load;
+
+  // Squash compares. They are made on the stored and incoming entries and
+  // then follow the entries through the pop and push muxes, so that the
+  // late pop does not wait for a pointer compare.
+  always_comb begin
+    for (int s = 0; s < BUFFER_DEPTH; s++) begin
+      slot_younger[s] = ftq_younger(slot_entry_q[s].ptr, recovery_buffer_squash_pos.ptr);
+      slot_same[s] = (slot_entry_q[s].ptr == recovery_buffer_squash_pos.ptr);
+    end
+  end
+
+  assign push_younger = ftq_younger(bound_buffer_entry_f3.ptr, recovery_buffer_squash_pos.ptr);
+  assign push_same = (bound_buffer_entry_f3.ptr == recovery_buffer_squash_pos.ptr);
 
   // Pop or rewrite the head
   always_comb begin
     shifted_valid = slot_valid_q;
     shifted_entry = slot_entry_q;
+    shifted_younger = slot_younger;
+    shifted_same = slot_same;
     if (select_buffer_pop_f4) begin
       for (int s = 0; s < BUFFER_DEPTH - 1; s++) begin
         shifted_valid[s] = slot_valid_q[s+1];
         shifted_entry[s] = slot_entry_q[s+1];
+        shifted_younger[s] = slot_younger[s+1];
+        shifted_same[s] = slot_same[s+1];
       end
       shifted_valid[BUFFER_DEPTH-1] = 1'b0;
     end else if (select_buffer_update_f4) begin
@@ -55,10 +80,14 @@ module lth_predecode_buffer
   always_comb begin
     pushed_valid = shifted_valid;
     pushed_entry = shifted_entry;
+    pushed_younger = shifted_younger;
+    pushed_same = shifted_same;
     for (int s = 0; s < BUFFER_DEPTH; s++) begin
       if (bound_buffer_push_f3 && !shifted_valid[s] && ((s == 0) || shifted_valid[(s+BUFFER_DEPTH-1)%BUFFER_DEPTH])) begin
         pushed_valid[s] = 1'b1;
         pushed_entry[s] = bound_buffer_entry_f3;
+        pushed_younger[s] = push_younger;
+        pushed_same[s] = push_same;
       end
     end
   end
@@ -70,10 +99,10 @@ module lth_predecode_buffer
     slot_entry_next = pushed_entry;
     if (recovery_buffer_squash_valid) begin
       for (int s = 0; s < BUFFER_DEPTH; s++) begin
-        if (ftq_younger(pushed_entry[s].ptr, recovery_buffer_squash_pos.ptr)) begin
+        if (pushed_younger[s]) begin
           slot_valid_next[s] = 1'b0;
         end
-        if (pushed_entry[s].ptr == recovery_buffer_squash_pos.ptr) begin
+        if (pushed_same[s]) begin
           if (recovery_buffer_cut_valid) begin
             slot_entry_next[s] = lth_predecode_patch(pushed_entry[s], recovery_buffer_cut_pred,
                                                      recovery_buffer_squash_pos.offset);

@@ -6,13 +6,16 @@
 // cut by the end of the head stops the lanes too: it waits for the next
 // access, or extends the block when the cut is the predicted end. A block
 // ends just before its third conditional branch, so once two are in, an
-// instruction is only let go when the one after it can be seen.
+// instruction is only let go when the one after it can be seen. A squash in
+// the select cycle only removes a suffix of the starts, so we pick the lanes
+// from the starts before the squash and drop the squashed lanes afterwards.
 module lth_predecode_select
   import lth_pkg::*;
   import lth_predecode_pkg::*;
 (
     input logic buffer_select_valid_f4,
     input lth_predecode_entry_t buffer_select_entry_f4,
+    input logic [FRAME_HALFWORDS-1:0] buffer_select_squashed_f4,
     input logic buffer_select_next_valid_f4,
     input lth_ftq_ptr_t buffer_select_next_ptr_f4,
     input logic buffer_select_next_cond_f4,
@@ -41,6 +44,7 @@ module lth_predecode_select
   lth_predecode_entry_t entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [FRAME_HALFWORDS-1:0] waiting;
+  logic [FRAME_HALFWORDS-1:0] squashed;
   logic [FRAME_HALFWORDS-1:0][RANK_W-1:0] rank;
   logic [LANES-1:0][FRAME_HALFWORDS-1:0] lane_hot;
 
@@ -102,6 +106,7 @@ module lth_predecode_select
 
   assign entry   = buffer_select_entry_f4;
   assign waiting = (buffer_select_valid_f4 && !select_done_f4) ? entry.start : '0;
+  assign squashed = buffer_select_squashed_f4;
 
   // Rank of every waiting start: waiting starts below it, saturated at LANES,
   // summed with a log-depth prefix
@@ -131,7 +136,7 @@ module lth_predecode_select
   // One-hot selects
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      lane_exists[k] = |lane_hot[k];
+      lane_exists[k] = |(lane_hot[k] & ~squashed);
       lane_pos[k] = '0;
       lane_low[k] = '0;
       lane_high[k] = '0;
@@ -176,8 +181,8 @@ module lth_predecode_select
   end
 
   assign beyond_first  = beyond & (~beyond + FRAME_HALFWORDS'(1));
-  assign beyond_exists = |beyond;
-  assign beyond_cond   = |(beyond_first & entry.cond);
+  assign beyond_exists = |(beyond_first & ~squashed);
+  assign beyond_cond   = |(beyond_first & ~squashed & entry.cond);
 
   // Conditional branches of the block up to each lane, and the kind of the
   // instruction after it: the next lane, the start after the lanes, or the
@@ -297,7 +302,7 @@ module lth_predecode_select
     end
   end
 
-  assign select_remaining_f4 = waiting & ~consumed;
+  assign select_remaining_f4 = waiting & ~squashed & ~consumed;
   assign select_end_f4 = |lane_ends;
   assign select_pop_f4 = buffer_select_valid_f4 &&
       (select_done_f4 || select_end_f4 || open_reached || (select_remaining_f4 == '0));
