@@ -38,7 +38,15 @@ module lth_predecode_checker
   logic ends_close_lanes;
   logic window_kept;
 
-  // Last position handed to decode and the last block ended, since a squash
+  // Last position handed to decode and the last block ended, since a squash.
+  // A pointer compare is only meaningful while both entries are live. The
+  // delivered block stays live while it is open, because the FTQ frees an
+  // entry only after its last instruction. Once it has ended and predecode
+  // holds nothing, the entry can commit and the micro-op cache can stream a
+  // whole FTQ lap before the next access arrives, so we drop every record
+  // of an ended block at that point.
+  logic idle;
+  logic delivered_open_q;
   logic delivered_valid_q;
   lth_fetch_pos_t delivered_pos_q;
   logic ended_valid_q;
@@ -84,6 +92,9 @@ module lth_predecode_checker
     end
   end
 
+  assign idle = (buffer_slot_valid == '0) && (predecode_decode_valid_f4 == '0) &&
+      !(icache_predecode_valid_f2 && predecode_icache_ready_f2);
+
   assign first_after_last = !delivered_valid_q || !predecode_decode_valid_f4[0] || pos_after(
       predecode_decode_inst_f4[0].pos, delivered_pos_q
   );
@@ -94,6 +105,7 @@ module lth_predecode_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       delivered_valid_q <= 1'b0;
+      delivered_open_q <= 1'b0;
       ended_valid_q <= 1'b0;
     end else if (squash) begin
       delivered_valid_q <= 1'b0;
@@ -102,10 +114,16 @@ module lth_predecode_checker
           )) begin
         ended_valid_q <= 1'b0;
       end
+    end else if (idle) begin
+      if (!delivered_open_q) begin
+        delivered_valid_q <= 1'b0;
+      end
+      ended_valid_q <= 1'b0;
     end else begin
       for (int k = 0; k < DECODE_WIDTH; k++) begin
         if (taken_lanes[k]) begin
           delivered_valid_q <= 1'b1;
+          delivered_open_q  <= !predecode_decode_inst_f4[k].end_of_block;
           delivered_pos_q   <= predecode_decode_inst_f4[k].pos;
           if (predecode_decode_inst_f4[k].end_of_block) begin
             ended_valid_q <= 1'b1;
@@ -130,7 +148,7 @@ module lth_predecode_checker
       fixed_closed_q  <= 1'b0;
       summary_valid_q <= 1'b0;
     end else begin
-      if (fixed_valid_q && covers(fixed_ptr_q, fixed_end_q)) begin
+      if (fixed_valid_q && (covers(fixed_ptr_q, fixed_end_q) || (idle && fixed_closed_q))) begin
         fixed_valid_q <= 1'b0;
       end
       if (predecode_recovery_fix_valid_f4 && !covers(
@@ -142,7 +160,7 @@ module lth_predecode_checker
         fixed_end_q <= predecode_recovery_fix_f4.extend ?
             predecode_recovery_fix_f4.old_end_offset : predecode_recovery_fix_f4.pred.end_offset;
       end
-      if (summary_valid_q && covers(summary_ptr_q, summary_end_q)) begin
+      if (summary_valid_q && (covers(summary_ptr_q, summary_end_q) || idle)) begin
         summary_valid_q <= 1'b0;
       end
       if (predecode_ftq_info_valid_f4 && !covers(

@@ -84,6 +84,7 @@ module lth_predecode_select
   lth_br_type_e [LANES-1:0] lane_br_type;
 
   logic open_reached;
+  logic remaining_empty;
   logic [FRAME_HALFWORDS-1:0] consumed;
 
   // End lane
@@ -302,10 +303,13 @@ module lth_predecode_select
     end
   end
 
+  // Nothing remains once every lane that exists is delivered and no start
+  // waits behind them, which is quicker to tell than the remaining mask
   assign select_remaining_f4 = waiting & ~squashed & ~consumed;
+  assign remaining_empty = !beyond_exists && ((lane_deliver | ~lane_exists) == '1);
   assign select_end_f4 = |lane_ends;
   assign select_pop_f4 = buffer_select_valid_f4 &&
-      (select_done_f4 || select_end_f4 || open_reached || (select_remaining_f4 == '0));
+      (select_done_f4 || select_end_f4 || open_reached || remaining_empty);
 
   // End lane fields
   always_comb begin
