@@ -537,8 +537,8 @@ listed in ``dv/tests/known_failures.txt`` fail for the reasons given there.
      - recovery 32 cycles worst, 17.3 mean (3 samples)
    * - ``uc_parity_backend_apb``, ``uc_parity_backend_apb_data``
      - fail
-     - predecode assertion ``a_positions_increase``, which compares FTQ
-       pointers across a whole FTQ lap of micro-op cache blocks
+     - the whole trace commits, but no micro-op cache recovery sample is
+       timed because no reported error lies on the back end's path
    * - ``redirect_latency_uc``
      - fail
      - predecode assertion ``a_end_once``, the same comparison across two

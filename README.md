@@ -203,11 +203,10 @@ worst sample of the test's programs.
   synth-predecode`), on paths from the squash input to the predecode
   buffer, after its squash-point search was rewritten to remove the f2
   line path that failed in the whole-design run.
-- `uc_parity_backend_apb` and `uc_parity_backend_apb_data` fail on
-  predecode's `a_positions_increase` checker assertion after a micro-op
-  cache tag or data error. The checker compares FTQ pointers against a
-  delivery made more than an FTQ lap earlier, which may make it wrap; this
-  is not confirmed, and the assertion was not changed.
+- `uc_parity_backend_apb` and `uc_parity_backend_apb_data` commit the
+  whole trace but fail because the testbench times no micro-op cache
+  recovery sample. None of the few errors that the APB arms in a run lies
+  on the path the back end is about to fetch.
 - `inject_uc_data_backdoor` fails on kernel_mixed, seed 1: one recovery
   sample measures 669 cycles against the limit of 80, while every other
   sample of the run is at most 11. Whether the design or the sample's end
