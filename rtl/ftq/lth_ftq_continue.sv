@@ -4,7 +4,8 @@
 // block before it said, and a read parity restart restarts prediction there.
 // A move back into a held entry loads that entry's start plus the offset. A
 // failing stored start is replaced by the copy kept for the last blocks handed
-// to fetch, or by the next address of the block before, and without either the
+// to fetch, by the next address of the block before, or by the start that a
+// queue rewind derives from its next undelivered PC. Without any of them the
 // address is unknown.
 module lth_ftq_continue
   import lth_pkg::*;
@@ -38,6 +39,9 @@ module lth_ftq_continue
     // Start as the block before said, usable for a move from inside the block
     input logic link_valid,
     input logic [VA_W-1:0] link_start,
+    // Start given by the queue's next undelivered PC, with a rewind only
+    input logic queue_start_valid,
+    input logic [VA_W-1:0] queue_start,
 
     // A cut drops the history entries at or after the new tail
     input logic cut_live,
@@ -61,6 +65,7 @@ module lth_ftq_continue
 
   logic move_back;
   logic move_start_known;
+  logic move_start_copied;
   logic [VA_W-1:0] continue_va_next;
   logic continue_known_next;
 
@@ -70,22 +75,34 @@ module lth_ftq_continue
     move_start = stored_start;
     move_exc = stored_exc;
     move_start_known = !stored_start_fail;
+    move_start_copied = 1'b0;
+    if (stored_start_fail && rewind_valid && queue_start_valid) begin
+      move_start = queue_start;
+      move_exc = EXC_NONE;
+      move_start_known = 1'b1;
+    end
     if (stored_start_fail && link_valid) begin
       move_start = link_start;
       move_exc = EXC_NONE;
       move_start_known = 1'b1;
+      move_start_copied = 1'b1;
     end
     for (int h = 0; h < HISTORY; h++) begin
       if (stored_start_fail && fired_valid_q[h] && (fired_ptr_q[h] == move_ptr)) begin
         move_start = fired_start_q[h];
         move_exc = fired_exc_q[h];
         move_start_known = 1'b1;
+        move_start_copied = 1'b1;
       end
     end
   end
 
-  assign move_back  = rewind_valid ? !rewind_to_tail : (fetch_past_cut && cut_extend);
-  assign move_scrub = move_back && stored_start_fail && move_start_known;
+  // The queue's start at offset 0 only gives the continue address. It could
+  // belong to a fault block, whose code we do not know, so the entry is not
+  // rewritten and its read error drops it and predicts again from there.
+  assign move_back = rewind_valid ? !rewind_to_tail : (fetch_past_cut && cut_extend);
+  assign move_scrub = move_back && stored_start_fail && move_start_known &&
+      (move_start_copied || (move_offset != '0));
 
   always_comb begin
     continue_va_next = continue_va_q;

@@ -31,6 +31,8 @@ module lth_recovery
     input lth_block_prior_t uq_recovery_restart_prior,
     input logic uq_recovery_ftq_error_valid,
     input logic [XLEN-1:0] uq_recovery_ftq_error_pc,
+    input logic uq_recovery_restart_va_valid,
+    input logic [VA_W-1:0] uq_recovery_restart_va,
     input logic predecode_recovery_fix_valid_f4,
     input lth_fetch_fix_t predecode_recovery_fix_f4,
     input logic fag_recovery_override_valid,
@@ -63,6 +65,8 @@ module lth_recovery
     output logic [BLOCK_OFFSET_W-1:0] recovery_ftq_mispredict_offset,
     output logic recovery_ftq_rewind_valid,
     output lth_fetch_pos_t recovery_ftq_rewind_pos,
+    output logic recovery_ftq_queue_start_valid,
+    output logic [VA_W-1:0] recovery_ftq_queue_start,
     output lth_block_prior_t recovery_predecode_rewind_prior,
 
     // Fetch address generation
@@ -98,6 +102,8 @@ module lth_recovery
   logic rewind_valid_q;
   lth_fetch_pos_t rewind_pos_q;
   lth_block_prior_t rewind_prior_q;
+  logic rewind_start_valid_q;
+  logic [VA_W-1:0] rewind_start_q;
   logic restart_valid_q;
   logic [XLEN-1:0] restart_va_q;
   logic fencei_valid_q;
@@ -316,6 +322,13 @@ module lth_recovery
       rewind_pos_q   <= uq_recovery_restart_pos;
       rewind_prior_q <= uq_recovery_restart_prior;
     end
+
+    // Start of the rewound entry from the queue's next undelivered PC, so the
+    // FTQ can rebuild a start that fails its check
+    if (take_uq) begin
+      rewind_start_valid_q <= uq_recovery_restart_va_valid;
+      rewind_start_q <= uq_recovery_restart_va - VA_W'(uq_recovery_restart_pos.offset);
+    end
     if (take_ftq) begin
       continue_q <= ftq_recovery_read_error_pred.end_offset > ftq_recovery_read_error_pos.offset;
       squash_q.pos <= ftq_recovery_read_error_pos;
@@ -345,6 +358,8 @@ module lth_recovery
   assign recovery_ftq_mispredict_offset = mispredict_offset_q;
   assign recovery_ftq_rewind_valid = rewind_valid_q;
   assign recovery_ftq_rewind_pos = rewind_pos_q;
+  assign recovery_ftq_queue_start_valid = rewind_start_valid_q;
+  assign recovery_ftq_queue_start = rewind_start_q;
   assign recovery_predecode_rewind_prior = rewind_prior_q;
 
   assign recovery_fag_restart_valid = restart_valid_q;

@@ -177,6 +177,8 @@ module lth_ifu
   logic uq_ras_inject_done;
   logic recovery_uq_cut_end;
   lth_block_prior_t join_recovery_restart_prior;
+  logic [VA_W-1:0] uq_recovery_restart_va;
+  logic join_recovery_restart_va_valid;
 
   // Main predictors
   logic fag_pred_req_valid_p0;
@@ -252,6 +254,8 @@ module lth_ifu
   logic [BLOCK_OFFSET_W-1:0] recovery_ftq_mispredict_offset;
   logic recovery_ftq_rewind_valid;
   lth_fetch_pos_t recovery_ftq_rewind_pos;
+  logic recovery_ftq_queue_start_valid;
+  logic [VA_W-1:0] recovery_ftq_queue_start;
   logic recovery_fag_restart_valid;
   logic [XLEN-1:0] recovery_fag_restart_va;
   logic recovery_fag_cut_valid;
@@ -298,6 +302,8 @@ module lth_ifu
       .uq_recovery_restart_prior      (join_recovery_restart_prior),
       .uq_recovery_ftq_error_valid    (uq_recovery_ftq_error_valid),
       .uq_recovery_ftq_error_pc       (uq_recovery_ftq_error_pc),
+      .uq_recovery_restart_va_valid   (join_recovery_restart_va_valid),
+      .uq_recovery_restart_va         (uq_recovery_restart_va),
       .predecode_recovery_fix_valid_f4(join_recovery_fix_valid),
       .predecode_recovery_fix_f4      (join_recovery_fix),
       .fag_recovery_override_valid    (fag_recovery_override_valid),
@@ -326,6 +332,8 @@ module lth_ifu
       .recovery_ftq_mispredict_offset (recovery_ftq_mispredict_offset),
       .recovery_ftq_rewind_valid      (recovery_ftq_rewind_valid),
       .recovery_ftq_rewind_pos        (recovery_ftq_rewind_pos),
+      .recovery_ftq_queue_start_valid (recovery_ftq_queue_start_valid),
+      .recovery_ftq_queue_start       (recovery_ftq_queue_start),
       .recovery_predecode_rewind_prior(recovery_predecode_rewind_prior),
       .recovery_fag_restart_valid     (recovery_fag_restart_valid),
       .recovery_fag_restart_va        (recovery_fag_restart_va),
@@ -423,6 +431,8 @@ module lth_ifu
       .recovery_ftq_mispredict_offset(recovery_ftq_mispredict_offset),
       .recovery_ftq_rewind_valid     (recovery_ftq_rewind_valid),
       .recovery_ftq_rewind_pos       (recovery_ftq_rewind_pos),
+      .recovery_ftq_queue_start_valid(recovery_ftq_queue_start_valid),
+      .recovery_ftq_queue_start      (recovery_ftq_queue_start),
       .recovery_ftq_restart_va       (recovery_fag_restart_va[VA_W-1:0]),
       .ftq_recovery_read_error_valid (ftq_recovery_read_error_valid),
       .ftq_recovery_read_error_pos   (ftq_recovery_read_error_pos),
@@ -578,6 +588,11 @@ module lth_ifu
   // comes before it
   assign join_recovery_restart_prior = (uq_recovery_restart_valid &&
       (join_recovery_restart_pos == uq_recovery_restart_pos)) ? uq_recovery_restart_prior : '0;
+
+  // The queue's next PC belongs to the restart only when the queue's own
+  // point won
+  assign join_recovery_restart_va_valid = uq_recovery_restart_valid &&
+      (join_recovery_restart_pos == uq_recovery_restart_pos);
 
   // Micro-op cache. Every FTQ entry goes to the I-cache and the micro-op
   // cache together.
@@ -736,6 +751,7 @@ module lth_ifu
       .uq_recovery_restart_valid  (uq_recovery_restart_valid),
       .uq_recovery_restart_pos    (uq_recovery_restart_pos),
       .uq_recovery_restart_prior  (uq_recovery_restart_prior),
+      .uq_recovery_restart_va     (uq_recovery_restart_va),
       .uq_recovery_ftq_error_valid(uq_recovery_ftq_error_valid),
       .uq_recovery_ftq_error_pc   (uq_recovery_ftq_error_pc),
       .uq_rename_valid          (ifu_rename_valid),

@@ -46,6 +46,7 @@ module lth_uop_queue
     output logic                        uq_recovery_restart_valid,
     output lth_fetch_pos_t              uq_recovery_restart_pos,
     output lth_block_prior_t            uq_recovery_restart_prior,
+    output logic             [VA_W-1:0] uq_recovery_restart_va,
     output logic                        uq_recovery_ftq_error_valid,
     output logic             [XLEN-1:0] uq_recovery_ftq_error_pc,
 
@@ -779,6 +780,7 @@ module lth_uop_queue
   assign uq_recovery_restart_valid = restart_raise_q;
   assign uq_recovery_restart_pos = restart_pos_q;
   assign uq_recovery_restart_prior = restart_prior_q;
+  assign uq_recovery_restart_va = next_pc_q[VA_W-1:0];
   assign uq_recovery_ftq_error_valid = ftq_error_raise_q;
   assign uq_recovery_ftq_error_pc = next_pc_q;
 

@@ -51,6 +51,8 @@ package ftq_ref_pkg;
     bit uq_valid;
     int uq_seq;
     int uq_offset;
+    // The queue sent the PC of its restart point
+    bit uq_pc_valid;
     bit corr_valid;
     bit corr_is_fix;
     model_correction_t corr;
@@ -84,6 +86,7 @@ package ftq_ref_pkg;
     act.uq_valid = 0;
     act.uq_seq = 0;
     act.uq_offset = 0;
+    act.uq_pc_valid = 0;
     act.corr_valid = 0;
     act.corr_is_fix = 0;
     act.corr.seq = 0;
@@ -235,9 +238,15 @@ package ftq_ref_pkg;
       return held(seq - 1) && (seq - 1 >= release_seq) && !ent[seq-1].pred_fail;
     endfunction
 
-    function void continue_from_entry(int seq, int offset);
+    function void continue_from_entry(int seq, int offset, bit queue_pc = 0);
       continue_va = ent[seq].start_va + VA_W'(offset);
       continue_known = !ent[seq].start_fail;
+      // The queue's PC gives the start back from inside the block. At offset
+      // 0 it gives only the continue address, and the entry keeps failing.
+      if (ent[seq].start_fail && queue_pc) begin
+        continue_known = 1;
+        if (offset != 0) ent[seq].start_fail = 0;
+      end
       // From inside a linked block, the next address of the block before
       if (ent[seq].start_fail && (offset != 0) && ent[seq].linked && prev_says_start(seq)) begin
         continue_known = 1;
@@ -373,7 +382,7 @@ package ftq_ref_pkg;
         end else begin
           fetch_seq   = act.uq_seq;
           fetch_begin = act.uq_offset;
-          continue_from_entry(act.uq_seq, act.uq_offset);
+          continue_from_entry(act.uq_seq, act.uq_offset, act.uq_pc_valid);
         end
       end
     endfunction

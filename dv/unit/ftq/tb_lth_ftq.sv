@@ -62,6 +62,8 @@ module tb_lth_ftq;
   // Other sources
   logic uq_recovery_restart_valid;
   lth_fetch_pos_t uq_recovery_restart_pos;
+  logic uq_recovery_restart_va_valid;
+  logic [VA_W-1:0] uq_recovery_restart_va;
   logic predecode_recovery_fix_valid_f4;
   lth_fetch_fix_t predecode_recovery_fix_f4;
   logic predecode_ftq_info_valid_f4;
@@ -113,6 +115,8 @@ module tb_lth_ftq;
   logic [BLOCK_OFFSET_W-1:0] recovery_ftq_mispredict_offset;
   logic recovery_ftq_rewind_valid;
   lth_fetch_pos_t recovery_ftq_rewind_pos;
+  logic recovery_ftq_queue_start_valid;
+  logic [VA_W-1:0] recovery_ftq_queue_start;
   logic recovery_fag_restart_valid;
   logic [XLEN-1:0] recovery_fag_restart_va;
   logic recovery_fag_cut_valid;
@@ -150,6 +154,8 @@ module tb_lth_ftq;
       .uq_recovery_restart_prior      ('0),
       .uq_recovery_ftq_error_valid    (1'b0),
       .uq_recovery_ftq_error_pc       ('0),
+      .uq_recovery_restart_va_valid   (uq_recovery_restart_va_valid),
+      .uq_recovery_restart_va         (uq_recovery_restart_va),
       .predecode_recovery_fix_valid_f4(predecode_recovery_fix_valid_f4),
       .predecode_recovery_fix_f4      (predecode_recovery_fix_f4),
       .fag_recovery_override_valid    (fag_recovery_override_valid),
@@ -175,6 +181,8 @@ module tb_lth_ftq;
       .recovery_ftq_mispredict_offset (recovery_ftq_mispredict_offset),
       .recovery_ftq_rewind_valid      (recovery_ftq_rewind_valid),
       .recovery_ftq_rewind_pos        (recovery_ftq_rewind_pos),
+      .recovery_ftq_queue_start_valid (recovery_ftq_queue_start_valid),
+      .recovery_ftq_queue_start       (recovery_ftq_queue_start),
       .recovery_predecode_rewind_prior(),
       .recovery_fag_restart_valid     (recovery_fag_restart_valid),
       .recovery_fag_restart_va        (recovery_fag_restart_va),
@@ -197,6 +205,8 @@ module tb_lth_ftq;
       .recovery_ftq_mispredict_offset(recovery_ftq_mispredict_offset),
       .recovery_ftq_rewind_valid     (recovery_ftq_rewind_valid),
       .recovery_ftq_rewind_pos       (recovery_ftq_rewind_pos),
+      .recovery_ftq_queue_start_valid(recovery_ftq_queue_start_valid),
+      .recovery_ftq_queue_start      (recovery_ftq_queue_start),
       .recovery_ftq_restart_va       (recovery_fag_restart_va[VA_W-1:0]),
       .ftq_recovery_read_error_valid (ftq_recovery_read_error_valid),
       .ftq_recovery_read_error_pos   (ftq_recovery_read_error_pos),
@@ -501,6 +511,8 @@ module tb_lth_ftq;
     be_ifu_commit_ftq_idx = '0;
     uq_recovery_restart_valid = 1'b0;
     uq_recovery_restart_pos = '0;
+    uq_recovery_restart_va_valid = 1'b0;
+    uq_recovery_restart_va = '0;
     predecode_recovery_fix_valid_f4 = 1'b0;
     predecode_recovery_fix_f4 = '0;
     predecode_ftq_info_valid_f4 = 1'b0;
@@ -762,12 +774,19 @@ module tb_lth_ftq;
     int offset;
     uq_recovery_restart_valid = 1'b0;
     uq_recovery_restart_pos   = '0;
+    uq_recovery_restart_va_valid = 1'b0;
+    uq_recovery_restart_va = VA_W'({$urandom(), $urandom()});
     if (chance(model.squash_now.valid ? 50 : 4)) begin
       frontier(seq, offset);
       uq_recovery_restart_valid = 1'b1;
       uq_recovery_restart_pos.ptr = model.ptr_of(seq);
       uq_recovery_restart_pos.offset = BLOCK_OFFSET_W'(offset);
       uq_seq = seq;
+      // A micro-op cache refetch, which wins the join, sends no PC
+      if (model.held(seq) && chance(750)) begin
+        uq_recovery_restart_va_valid = 1'b1;
+        uq_recovery_restart_va = model.ent[seq].start_va + VA_W'(offset);
+      end
     end
     for (int k = 0; k < RENAME_WIDTH; k++) begin
       uq_ftq_addr_idx_q[k] = FTQ_IDX_W'($urandom());
@@ -1433,6 +1452,7 @@ module tb_lth_ftq;
                     predecode_recovery_fix_f4, fix_seq, ovr_valid, ovr, ovr_seq,
                     ftq_recovery_read_error_valid, read_error_seq,
                     int'(ftq_recovery_read_error_pos.offset), ftq_recovery_read_error_pred, cycle);
+    if (model.pending.uq_valid) model.pending.uq_pc_valid = uq_recovery_restart_va_valid;
     if (be_ifu_redirect_valid && !ifu_be_redirect_ready) begin
       redirect_hold = 1;
       held_redirect = be_ifu_redirect;

@@ -92,6 +92,8 @@ task automatic quiet_stimulus();
   drive_injection(0);
   uq_recovery_restart_valid = 1'b0;
   uq_recovery_restart_pos = '0;
+  uq_recovery_restart_va_valid = 1'b0;
+  uq_recovery_restart_va = '0;
   for (int k = 0; k < RENAME_WIDTH; k++) begin
     uq_ftq_addr_idx_q[k] = FTQ_IDX_W'($urandom());
   end
@@ -980,6 +982,8 @@ task automatic run_parity_cases();
   case_fetch_read_error_mid_block();
   case_extend_after_start_error();
   case_rewind_after_start_error();
+  case_rewind_queue_start(12);
+  case_rewind_queue_start(0);
   case_checkpoint_error();
   case_metadata_error();
   case_inject_once();
@@ -1174,6 +1178,77 @@ task automatic case_rewind_after_start_error();
   end
   expect_that(refetched, "the block was not fetched again from offset 12");
   expect_that(cover_read_restart == restarts_before, "a read restart was raised");
+  expect_that(uid_reported(victim_uid, 0), "the error was not reported");
+  case_end();
+endtask
+
+// A flip in the start of the first block after a redirect, which no block
+// before it links to, found when a queue restart rewinds into it long after
+// its fetch. Only the queue's next undelivered PC still says where the block
+// starts. From offset 12 the entry is rewritten from that PC and fetched again
+// with no restart. From offset 0 the entry is dropped by a read restart and
+// prediction starts again at that PC.
+task automatic case_rewind_queue_start(int offset);
+  logic [VA_W-1:0] victim_start;
+  int victim;
+  int victim_uid;
+  int restarts_before;
+  bit done;
+  bit refetched;
+  bit refilled;
+
+  case_start(offset == 0 ? "rewind_queue_start_at_entry" : "rewind_queue_start_mid_block");
+  directed_reset(bare_target(), 0);
+  arm_injection(7);
+  wait_injection_done(done);
+  if (!done) begin
+    case_end();
+    return;
+  end
+  victim = inject_last_seq;
+  victim_uid = model.ent[victim].uid;
+  victim_start = model.ent[victim].start_va;
+  idle(14);
+  expect_that((victim == 0) && !model.ent[victim].linked,
+              "setup: the flip missed the first block after the redirect");
+  expect_that(model.ent[victim].start_fail && (model.fetch_seq > victim + 10),
+              "setup: the failing block is not 10 fetches behind");
+  restarts_before = cover_read_restart;
+  fetch_log.delete();
+  alloc_log.delete();
+
+  step_begin();
+  uq_recovery_restart_valid = 1'b1;
+  uq_recovery_restart_pos.ptr = model.ptr_of(victim);
+  uq_recovery_restart_pos.offset = BLOCK_OFFSET_W'(offset);
+  uq_recovery_restart_va_valid = 1'b1;
+  uq_recovery_restart_va = victim_start + VA_W'(offset);
+  uq_seq = victim;
+  step_end();
+  idle(8);
+
+  refetched = 0;
+  foreach (fetch_log[f]) begin
+    if (fetch_log[f].fired && (fetch_log[f].req.ptr == model.ptr_of(victim)) &&
+        (fetch_log[f].req.begin_offset == BLOCK_OFFSET_W'(offset))) begin
+      refetched = 1;
+      expect_that(fetch_log[f].req.start_va == victim_start, $sformatf(
+                  "refetch with start %0h, expected %0h", fetch_log[f].req.start_va,
+                  victim_start));
+    end
+  end
+  refilled = 0;
+  foreach (alloc_log[a]) begin
+    if ((alloc_log[a].seq == victim) && (alloc_log[a].start_va == victim_start)) refilled = 1;
+  end
+  if (offset == 0) begin
+    expect_that(cover_read_restart == restarts_before + 1, $sformatf(
+                "%0d read restarts, expected one", cover_read_restart - restarts_before));
+    expect_that(refilled, "the failing entry was not written again from the queue's PC");
+  end else begin
+    expect_that(refetched, $sformatf("the block was not fetched again from offset %0d", offset));
+    expect_that(cover_read_restart == restarts_before, "a read restart was raised");
+  end
   expect_that(uid_reported(victim_uid, 0), "the error was not reported");
   case_end();
 endtask

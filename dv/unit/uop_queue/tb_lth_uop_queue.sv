@@ -101,6 +101,7 @@ module tb_lth_uop_queue;
       .recovery_uq_restart_va     ('0),
       .recovery_uq_cut_end        (squash_valid && !squash.delivery_only && !squash_refetch),
       .uq_recovery_restart_prior  (),
+      .uq_recovery_restart_va     (),
       .uq_recovery_ftq_error_valid(),
       .uq_recovery_ftq_error_pc   (),
       .ras_uq_inject            (inject),
