@@ -344,6 +344,10 @@ lets it take at most five more instructions.
    * - ``uq_recovery_ftq_error_pc``
      - out
      - PC to predict from
+   * - ``uq_recovery_restart_va``
+     - out
+     - The point's PC (low 48 bits), for the FTQ to rebuild a failing
+       start
    * - ``recovery_uq_restart_valid``, ``recovery_uq_restart_va``
      - in
      - Target of a squash that predicts again
@@ -913,8 +917,9 @@ register files with a parity bit per 45-bit slice, written at p2 and p3.
    * - Micro-op queue output stage, six ports
      - start, prediction
      - ``error`` is set in that port's ``lth_ftq_addr_t`` in the same cycle.
-       The queue cuts the block at its next undelivered instruction and
-       restarts prediction from the PC it keeps.
+       On the first micro-op of an entry the queue cuts the entry there and
+       restarts prediction from the PC it keeps. Later in an entry it only
+       delivers again from that micro-op and sends the PC with its restart.
    * - Checkpoint restore on a redirect
      - checkpoint
      - ``ftq_fag_restore_error`` goes with the checkpoint, and ``lth_bpu``
@@ -945,10 +950,29 @@ the next address of the held block before it (``linked_q``). Any later
 change of that prediction is a cut that drops the entry too, so while both
 are held the block before still says where the entry starts. A move from
 inside a linked entry whose start fails takes that address, with no fault
-code, because a block left from inside has more than one instruction. If
-neither copy is there (a block that is the first after a restart, or whose
-predecessor was released), the register is marked unknown. A cut forgets
-the history entries it drops.
+code, because a block left from inside has more than one instruction.
+
+A queue restart comes with the queue's PC of its next undelivered micro-op
+(``uq_recovery_restart_va``), which was formed from the start while it still
+passed. Recovery subtracts the offset and registers the result with the
+rewind (``recovery_ftq_queue_start``), and the move takes it when neither
+copy above is there, as for the first block after a restart or one whose
+predecessor was released. From inside the entry the move rewrites the start
+with it, again with no fault code. At offset 0 the entry might be a fault
+block, so we do not rewrite it. The value only becomes the continue
+address, and the read error at f0 drops the entry and predicts again from
+there. The PC goes with the restart only when the queue's own point wins
+against a micro-op cache refetch in the top level, since the refetch names
+another position. Without any copy the register is marked unknown. A cut
+forgets the history entries it drops.
+
+For example, entry 5 is the first block after a redirect, starts at 0x1000
+and was handed to fetch straight from p0. Its micro-ops at offsets 0 to 8
+have reached rename when a flip in its start makes the micro-op at offset 12
+fail at the queue output. The queue restarts at (5, 12) with PC 0x100c,
+recovery passes on 0x1000, the move rewrites entry 5 with it and reports
+the error, and fetch reads the rest of the block from offset 12 with no
+prediction restart.
 
 A read parity restart squashes at (entry, begin offset). From offset 0 no
 micro-op of the entry has been delivered, so the entry is dropped and
@@ -965,8 +989,8 @@ not-taken guess that ends at the window end (offset 32, or 34 when fetch
 reads from 32 on), the rest of it is fetched again from the begin offset,
 and prediction restarts at start plus that end. Predecode then checks the
 rest of the block against the guess as usual. The start is trusted here,
-because a failing start found by the move was rewritten from the history or
-left the continue address unknown. The checkpoint of the entry is restored
+because a failing start found by the move was rewritten from the history,
+the block before or the queue's PC, or left the continue address unknown. The checkpoint of the entry is restored
 when p2 has written it. Otherwise the block had not reached p2, so the
 history and the return stack do not include it yet and need no repair.
 

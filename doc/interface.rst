@@ -583,12 +583,23 @@ rename handshake is the same as without the error. Delivery then goes on
 with the failing micro-op, which is fetched again, and rename sees the same
 stream as without the error, with a gap of some cycles. A stored-word
 error keeps the FTQ entries and the predictions. So does an FTQ-field error
-on a micro-op that follows offered micro-ops of the same entry, and the FTQ
-checks and repairs the entry when fetch reads it again, so the entry still
-ends with its own end-of-block micro-op. An FTQ-field error on the first
-micro-op of an entry cuts the entry there (it is dropped) and predicts
-again from that micro-op's PC, which the queue keeps from the micro-op
-before it.
+on a micro-op that follows offered micro-ops of the same entry. The queue
+then sends the PC of the failing micro-op with its restart, the FTQ rebuilds
+a failing start as that PC less the micro-op's offset, and a failing
+prediction becomes a not-taken guess when fetch reads the entry again. An
+FTQ-field error on the first micro-op of an entry cuts the entry there (it
+is dropped) and predicts again from that micro-op's PC, which the queue
+keeps from the micro-op before it.
+
+The back end can rely on one rule for every FTQ entry. Once a micro-op of
+the entry has reached rename, the entry delivers the rest of its micro-ops
+in order, with PCs that continue from the last one delivered, up to exactly
+one marked end-of-block, unless a back-end redirect cuts it first. A parity
+error never ends an entry early and never delivers a micro-op twice. For
+example, if entry 12 has delivered offsets 0 to 8 and the start address
+fails when the micro-op at offset 10 is read, rename sees the micro-op at
+offset 10 a few cycles later with the PC of offset 8 plus its size, and
+entry 12 still ends with its own end-of-block micro-op.
 
 L2 protocol
 ===========
@@ -873,20 +884,25 @@ and the update metadata when it is read for the update. Every FTQ error is
 recovered. A failing entry is never handed to fetch. Prediction restarts
 at the address the block before it gave. When fetch goes back into a block
 it already took, a failing start is rewritten from a copy kept for the last
-8 blocks taken or from the next address of the block before it, and a
-failing prediction is replaced by a not-taken guess
-to the end of the block's 32-byte window, so the block keeps the micro-ops
-already delivered and still ends with one marked end-of-block. A failing
-checkpoint restarts prediction with cleared history and an empty return
-stack, and a committed entry with a failing field sends no predictor
-update. For example, a flip of ``BIT`` 60 lands in the ``next_va`` of the
+8 blocks taken, from the next address of the block before it, or, when the
+micro-op queue sent fetch back, from the queue's PC of its next undelivered
+micro-op less that micro-op's offset. A failing prediction is replaced by a
+not-taken guess to the end of the block's 32-byte window, so the block keeps
+the micro-ops already delivered and still ends with one marked
+end-of-block. A failing checkpoint restarts prediction with cleared history
+and an empty return stack, and a committed entry with a failing field sends
+no predictor update. An error that only the update read finds refetches
+nothing, because every micro-op of the entry has already committed. For
+example, a flip of ``BIT`` 60 lands in the ``next_va`` of the
 next block allocated, and if that block sits in entry 9 its first read
 reports ``LOCATION`` 0x0109.
 
 In this release one case is reported but not recovered: fetch going back
-into a block whose start fails, which is not among the last 8 blocks taken,
-and whose predecessor is no longer held or did not lead to it (the first
-block after a redirect). Fetch then waits at that block.
+into a block whose start fails, by a micro-op cache refetch or by a
+correction that extends the block rather than by a queue restart, when the
+block is not among the last 8 blocks taken and its predecessor is no longer
+held or did not lead to it (the first block after a redirect). Fetch then
+waits at that block.
 
 An error is in the registers by the second cycle after the lookup that
 found it. An ITLB error is found by a fetch lookup of the entry. The
