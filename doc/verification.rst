@@ -34,7 +34,10 @@ What is run
        error in the start address and in the prediction, one in the middle
        of a block after a queue restart, a start error found when p2
        extends a block already fetched or when a queue restart rewinds into
-       it beyond the kept copies, a read error in the cycle of an
+       it beyond the kept copies, the same for the first block after a
+       redirect, rebuilt from the queue's restart PC from offset 12 and
+       dropped and predicted again from that PC at offset 0, a read error
+       in the cycle of an
        older back-end redirect, a checkpoint error on a mispredict, a
        metadata error at commit and one flip per arm edge. I-cache (own L2 model,
        misses, MSHR reuse, invalidation races, alias probes, fence.i with a
