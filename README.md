@@ -212,10 +212,14 @@ worst sample of the test's programs.
   sample measures 669 cycles against the limit of 80, while every other
   sample of the run is at most 11. Whether the design or the sample's end
   rule is at fault has not been analysed.
-- `inject_ftq_backdoor` fails: an FTQ address flip that the queue's output
-  read finds after earlier micro-ops of the entry went to rename leaves
-  the entry with no end-of-block micro-op in some cases, which the
-  back-end model refuses.
+- `inject_ftq_backdoor` fails on kernel_mixed, seed 1, on the recovery
+  figure alone: five samples measure 86 to 105 cycles against 80, while
+  the others are at most 10 (at most 20 on loops_calls). Each long sample
+  starts at a flip in an entry whose micro-ops had all gone to rename,
+  found by the update read after commit or by an address-table read of a
+  stale queue lane. Nothing is fetched again for such an error, so the
+  sample ends only when the FTQ index comes round again. The sample's end
+  rule, not the design, sets these figures.
 - With the micro-op cache connected, `itlb_inject_apb` measured one ITLB
   recovery of 83 cycles (limit 80) on seed 3; CI runs seed 1, where it
   passes.
@@ -243,15 +247,14 @@ worst sample of the test's programs.
   access or an invalidation acknowledge by as much. Nothing protects a line
   while it sits in an MSHR line buffer or the f2 registers, and parity
   finds only an odd number of flipped bits in a word.
-- An FTQ entry whose start address fails its check when a rewind or an
-  extension moves fetch back into it, which is not among the last 8 blocks
-  handed to fetch, and whose predecessor is released or is not the block
-  that led to it (the first block after a redirect), leaves no trusted
-  restart address. The entry is held back from fetch and reported, and
-  fetch waits there. A single injected flip needs a block that went to
-  fetch straight from p0 in this position. The queue's PC of the next
-  undelivered micro-op, carried with its rewind, would give the start
-  back.
+- An FTQ entry whose start address fails its check when a micro-op cache
+  refetch or an extending correction moves fetch back into it, which is
+  not among the last 8 blocks handed to fetch, and whose predecessor is
+  released or is not the block that led to it (the first block after a
+  redirect), leaves no trusted restart address. The entry is held back
+  from fetch and reported, and fetch waits there. A queue restart carries
+  the PC of its next undelivered micro-op, from which the start is
+  rebuilt, so only these two moves are left.
 - The FTQ's parity checks (the f0 read, which now gates the fetch valid,
   the six address ports and the update read) have not been through
   synthesis.
