@@ -13,6 +13,8 @@ module lth_uop_queue_checker
     input logic rst_n,
     input logic recovery_uq_squash_valid,
     input lth_fetch_pos_t recovery_uq_squash_pos,
+    input logic recovery_uq_hold_valid,
+    input lth_ftq_ptr_t recovery_uq_hold_ptr,
     input logic [DECODE_WIDTH-1:0] decode_uq_valid_d1,
     input lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1,
     input logic uq_decode_ready_d1,
@@ -59,6 +61,7 @@ module lth_uop_queue_checker
   logic [COUNT_W-1:0] offered;
   logic [RENAME_WIDTH-1:0] rename_valid_q;
   lth_fetch_pos_t last_written_pos;
+  logic held_too_late;
 
   // Position of the last micro-op written this cycle, by either path
   always_comb begin
@@ -146,6 +149,22 @@ module lth_uop_queue_checker
       if (recovery_uq_squash_valid && uq_rename_valid[k] && out_entry[k].end_of_block &&
           (out_entry[k].pos.ptr == recovery_uq_squash_pos.ptr)) begin
         stale_end = 1'b1;
+      end
+    end
+  end
+
+  // An override's hold must come before any micro-op of its block is held,
+  // because the hold keeps the block out of the output lanes for one cycle
+  // only and lanes loaded earlier would reach rename with the old prediction
+  always_comb begin
+    held_too_late = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      logic [IDX_W-1:0] distance;
+      distance = IDX_W'(i) - head_q[IDX_W-1:0];
+      if (recovery_uq_hold_valid && (PTR_W'(distance) < occupancy) && pos_squashed(
+              slot_pos_q[i], '{ptr: recovery_uq_hold_ptr, offset: '0}
+          )) begin
+        held_too_late = 1'b1;
       end
     end
   end
@@ -260,6 +279,9 @@ module lth_uop_queue_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (decode_uq_valid_d1 & (decode_uq_valid_d1 + 1'b1)) == '0);
 
+  a_hold_before_block :
+  assert property (@(posedge clk) disable iff (!rst_n) !held_too_late);
+
   a_no_stale_end :
   assert property (@(posedge clk) disable iff (!rst_n) !stale_end);
 
@@ -300,6 +322,8 @@ bind lth_uop_queue lth_uop_queue_checker #(
     .rst_n                      (rst_n),
     .recovery_uq_squash_valid   (recovery_uq_squash_valid),
     .recovery_uq_squash_pos     (recovery_uq_squash.pos),
+    .recovery_uq_hold_valid     (recovery_uq_hold_valid),
+    .recovery_uq_hold_ptr       (recovery_uq_hold_ptr),
     .decode_uq_valid_d1         (decode_uq_valid_d1),
     .decode_uq_entry_d1         (decode_uq_entry_d1),
     .uq_decode_ready_d1         (uq_decode_ready_d1),
