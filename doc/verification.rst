@@ -96,7 +96,11 @@ What is run
        and of branches. The figure leaves out the unit testbenches.
    * - ``make formal``
      - The SymbiYosys proofs, reachability checks and seeded faults of
-       ``dv/formal`` (see ``dv/formal/README.rst``).
+       ``dv/formal`` (see ``dv/formal/README.rst``). The FTQ is proved at 4
+       entries and the micro-op queue at 8, both unbounded. The queue's
+       harness drives the override hold under the rule that every
+       micro-op the queue holds is older than the held block, and the
+       queue's checker asserts that rule in every top-level test.
    * - ``make mutants``
      - The rows of ``dv/mutants/mutants.tsv`` for the units built so far,
        each a deliberate test bug applied to a copy and run against its

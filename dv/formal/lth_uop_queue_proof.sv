@@ -621,6 +621,14 @@ module lth_uop_queue_proof
     late_live && (late_pos.ptr.wrap != window_base_q.wrap) &&
       (early_pos.ptr.wrap == window_base_q.wrap));
 
+  c_lanes_lag_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) out_lag_held);
+
+  // The extra cycle a hold costs is used in full
+  c_late_waits_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    late_live && late_delayed && (late_drain == DRAIN_W'(DRAIN_LIMIT + 1)));
+
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n)
     occupancy == PTR_W'(DEPTH - ROOM + DECODE_WIDTH));
