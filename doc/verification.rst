@@ -498,6 +498,38 @@ add the cases that the programs alone do not reach.
      - Refetches of block starts on ``kernel_norvc``, the kernel that
        streams from the micro-op cache.
      - at most 5 cycles
+   * - ``uc_guess_redirect``
+     - Refetches of block starts on ``uc_guess_redirect``, a loop of 48
+       groups of four blocks. Each group has a block of eight 32-bit
+       instructions (window end), one of eight compressed instructions
+       (eighth instruction, 16 bytes), one ending at a taken ``bnez`` and
+       one ending at a ``j``. Its 96 taken branches are more than the
+       micro-BTB's 64 entries, and the first two kinds have no taken
+       branch at all, so most blocks miss the micro-BTB. At each refetch
+       the testbench reads the target's line through the backdoor and
+       classifies it by how it ended. The run needs 10 samples of each of
+       the three guess kinds, and a guess hit (the lookup had
+       ``ftq_uc_req_guess_u0`` set and hit) of each.
+     - at most 5 cycles for a line that ended after its eighth
+       instruction, at the window end or at a jal, at most 9 for a line
+       that ended at a conditional branch
+   * - ``uc_branch_flip``
+     - ``uc_branch_flip`` runs a 12-instruction loop of 32-bit code 40
+       times with its ``beq`` at +8 taken, so the loop head's line ends at
+       the ``beq``, and then 200 times with the ``beq`` not taken. The
+       delivery window starts at the 80th visit of the loop head, after the
+       rebuild. There the loop must run as two blocks (8 and 4
+       instructions), and the last 16 lookups of the window must hit.
+     - delivery figure printed, not checked
+
+We classify a redirect by the line that the backdoor finds for its target
+and context in the redirect's cycle. A sample of a guess kind is dropped
+when that line is no longer there at the first micro-op. A sample of a line
+that ended at a conditional branch counts when the micro-op cache wrote the
+block, or when the redirect was quiet and its line was in the I-cache, as
+for the I-cache samples. The decision check applies the same end rule, so a
+guess lookup must hit exactly the lines of the three guess kinds (and any
+line that covers its predicted end).
 
 ``kernel_mixed`` is the delivery kernel that mixes 16- and 32-bit code with
 a taken branch every 12 instructions, so no other kernel was added. It
@@ -561,9 +593,6 @@ of 83 cycles on ``straddle`` (55 without the micro-op cache) and
 Planned tests
 =============
 
-* Redirect to a block that is in the micro-op cache but not in the
-  micro-BTB: at most 5 cycles to the first micro-op. This waits for the
-  guess flag, which the top level holds low.
 * A 12-instruction loop whose two blocks map to the same predictor bank:
   delivery stays at or above 5.5 micro-ops a cycle. ``bank_loop`` runs the
   loop and checks that prediction never gives a cycle up to updates, but

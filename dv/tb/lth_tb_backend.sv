@@ -121,6 +121,7 @@ module lth_tb_backend
   int unsigned sfence_wait_tlb;
   int unsigned sfence_hold_after;
   bit measure_latency;
+  bit measure_guess;
   bit latency_traffic;
   bit measure_delivery;
   bit xmod_lure;
@@ -154,6 +155,8 @@ module lth_tb_backend
     sfence_wait_tlb = arg_int("sfence_wait_tlb", 0);
     sfence_hold_after = arg_int("sfence_hold_after", 30);
     measure_latency = arg_int("measure_latency", 0) != 0;
+    measure_guess = arg_int("measure_guess", 0) != 0;
+    steady_from_visit = arg_int("steady_from_visit", 3);
     latency_traffic = arg_int("latency_traffic", 0) != 0;
     measure_delivery = arg_int("measure_delivery", 0) != 0;
     xmod_lure = arg_int("xmod_lure", 0) != 0;
@@ -247,9 +250,21 @@ module lth_tb_backend
   int unsigned uc_latency_max;
   int unsigned uc_latency_sum;
 
+  // Redirects to a block the micro-op cache holds, by how its line ended
+  uc_end_e guess_end;
+  int unsigned guess_way;
+  int unsigned guess_samples[uc_end_e];
+  int unsigned guess_hits[uc_end_e];
+  int unsigned guess_max[uc_end_e];
+  int unsigned guess_sum[uc_end_e];
+  int unsigned guess_dropped;
+
   // Delivery measurement over the kernel's steady state
   bit steady_known;
+  int unsigned steady_from_visit;
   int steady_first_step;
+  int unsigned steady_visits;
+  int unsigned steady_blocks;
   int steady_last_step;
 
   // Back-end mispredicts of the committed path, in all and in the steady state
@@ -478,6 +493,8 @@ module lth_tb_backend
     measure_from = tb_cycle;
     measure_target = driven.redirect.target;
     measure_ctx = driven.redirect.ctx;
+    guess_end = UC_END_NONE;
+    if (measure_guess) guess_end = lth_tb_top.u_uc_sweep.find_line_end(measure_target[VA_W-1:0], measure_ctx, guess_way);
     if (driven.spurious) begin
       pend = driven;
       pend.spurious = 1'b0;
@@ -552,8 +569,9 @@ module lth_tb_backend
     foreach (trace_steps[index]) begin
       if (trace_steps[index].kind == STEP_INST && trace_steps[index].pc == head) begin
         seen++;
-        if (seen == 3) steady_first_step = index;
+        if (seen == steady_from_visit) steady_first_step = index;
         steady_last_step = index;
+        steady_visits = seen >= steady_from_visit ? seen - steady_from_visit : 0;
       end
     end
     steady_known = 1'b1;
@@ -808,6 +826,7 @@ module lth_tb_backend
         steady_last_seen  = 1'b1;
         steady_last_cycle = tb_cycle;
       end
+      if (steady_first_seen && !steady_last_seen && uop.offset == 0) steady_blocks++;
     end
 
     check_decode(uop);
@@ -1148,6 +1167,48 @@ module lth_tb_backend
     end
   endfunction
 
+  // Redirect to a block with a line in the micro-op cache. A line that ended
+  // where no prediction chose must hit even after a micro-BTB miss, and
+  // any other may miss and go the I-cache way.
+  function automatic void guess_sample(lth_uop_t uop, bit quiet);
+    int unsigned latency;
+    int unsigned limit;
+    bit guess_hit;
+    bit uc_written;
+    latency = int'(tb_cycle - measure_from);
+    guess_hit = uc_guess_hit_start.exists(measure_target[VA_W-1:0]) &&
+        uc_guess_hit_start[measure_target[VA_W-1:0]] > measure_from;
+    uc_written = uc_block_written_cycle[uop.ftq_idx] > measure_from;
+    if (guess_end != UC_END_OTHER && !lth_tb_top.u_uc_sweep.line_still_there(measure_target[VA_W-1:0],
+                                                                             measure_ctx, guess_way)) begin
+      guess_dropped++;
+      return;
+    end
+    if (guess_end == UC_END_OTHER && !uc_written && !(quiet && target_resident(uop))) begin
+      guess_dropped++;
+      return;
+    end
+    if (!guess_samples.exists(guess_end)) begin
+      guess_samples[guess_end] = 0;
+      guess_hits[guess_end] = 0;
+      guess_max[guess_end] = 0;
+      guess_sum[guess_end] = 0;
+    end
+    guess_samples[guess_end]++;
+    guess_sum[guess_end] += latency;
+    if (latency > guess_max[guess_end]) guess_max[guess_end] = latency;
+    if (guess_hit) begin
+      guess_hits[guess_end]++;
+      cover_hit($sformatf("uc_guess_redirect_%s", uc_end_name(guess_end)));
+    end
+    limit = guess_end == UC_END_OTHER ? REDIRECT_LIMIT_ICACHE_HIT : REDIRECT_LIMIT_UC_HIT;
+    if (latency > limit) begin
+      tb_error($sformatf("back end: redirect to %h, whose line ends at %s, took %0d cycles (limit %0d, %s)",
+                         uop.pc, uc_end_name(guess_end), latency, limit,
+                         guess_hit ? "guess hit" : (uc_written ? "micro-op cache hit" : "micro-op cache miss")));
+    end
+  endfunction
+
   // Redirect latency sample: the first micro-op after a quiet redirect
   function automatic void latency_sample(lth_uop_t uop);
     int unsigned latency;
@@ -1198,6 +1259,7 @@ module lth_tb_backend
       steady_first_seen = 1'b0;
       steady_last_seen = 1'b0;
       steady_taken = 0;
+      steady_blocks = 0;
       last_redirect_cycle = 0;
       l2tlb_hold = 1'b0;
       l2tlb_hold_lure = 1'b0;
@@ -1231,6 +1293,10 @@ module lth_tb_backend
         bit sample;
         sample = measure_quiet && measure_ready && !pend_valid && !driving && !ending;
         sample = sample && ifu_rename_uop[0].pc == measure_target;
+        if (measure_guess && guess_end != UC_END_NONE && measure_ready && !pend_valid && !driving && !ending
+            && ifu_rename_uop[0].pc == measure_target) begin
+          guess_sample(ifu_rename_uop[0], measure_quiet);
+        end
         if (measure_ready && !pend_valid && !driving && !ending && ifu_rename_uop[0].pc == measure_target
             && uc_block_written_cycle[ifu_rename_uop[0].ftq_idx] > measure_from) begin
           uc_latency_sample(ifu_rename_uop[0]);

@@ -744,6 +744,30 @@ package lth_tb_pkg;
   longint unsigned uc_taken_start[bit [VA_W-1:0]];
   longint unsigned uc_last_take_cycle = 0;
 
+  // Cycle of the latest hit of a guess lookup, by start address
+  longint unsigned uc_guess_hit_start[bit [VA_W-1:0]];
+
+  // How a micro-op cache line ended. A guess lookup may take only the three
+  // ends that no prediction chose: the eighth instruction, the window end
+  // and a jal.
+  typedef enum bit [2:0] {
+    UC_END_NONE,
+    UC_END_EIGHTH,
+    UC_END_WINDOW,
+    UC_END_JAL,
+    UC_END_OTHER
+  } uc_end_e;
+
+  function automatic string uc_end_name(uc_end_e kind);
+    case (kind)
+      UC_END_EIGHTH: return "eighth";
+      UC_END_WINDOW: return "window";
+      UC_END_JAL: return "jal";
+      UC_END_OTHER: return "other";
+      default: return "none";
+    endcase
+  endfunction
+
   // Rewrite of a streaming loop's line by another agent, asked for by the
   // back end and carried out by the L2 model
   typedef enum bit [1:0] {

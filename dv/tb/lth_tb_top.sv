@@ -75,6 +75,9 @@ module lth_tb_top;
   // the predictor update queue, and updates it dropped
   int max_steady_update_holds;
   int unsigned min_uc_latency_samples;
+  int unsigned min_guess_samples;
+  int unsigned min_final_uc_hits;
+  int unsigned max_blocks_per_visit;
   int unsigned min_icache_latency_samples;
   bit delivery_check;
   int unsigned steady_update_holds = 0;
@@ -332,6 +335,23 @@ module lth_tb_top;
                            u_backend.uc_latency_samples, min_uc_latency_samples));
       end
     end
+    if (u_backend.measure_guess) begin
+      for (uc_end_e kind = UC_END_EIGHTH; kind <= UC_END_OTHER; kind = uc_end_e'(kind + 1)) begin
+        if (u_backend.guess_samples.exists(kind)) begin
+          $display("MEASURE redirect_latency_uc_line_%s max %0d mean %0.2f samples %0d guess_hits %0d",
+                   uc_end_name(kind), u_backend.guess_max[kind],
+                   real'(u_backend.guess_sum[kind]) / real'(u_backend.guess_samples[kind]),
+                   u_backend.guess_samples[kind], u_backend.guess_hits[kind]);
+        end
+        if (kind != UC_END_OTHER &&
+            (!u_backend.guess_samples.exists(kind) || u_backend.guess_samples[kind] < min_guess_samples)) begin
+          tb_error($sformatf("%0d redirects to lines that end at the %s, at least %0d needed",
+                             u_backend.guess_samples.exists(kind) ? u_backend.guess_samples[kind] : 0,
+                             uc_end_name(kind), min_guess_samples));
+        end
+      end
+      $display("STATS redirects to micro-op cache lines: %0d samples dropped", u_backend.guess_dropped);
+    end
     if (u_backend.measure_latency && min_icache_latency_samples != 0) begin
       if (u_backend.latency_samples == 0) begin
         tb_error("no redirect latency sample on a hit");
@@ -385,6 +405,19 @@ module lth_tb_top;
                  u_backend.steady_first_step, u_backend.steady_last_step, cycles,
                  u_backend.steady_taken);
         $display("MEASURE delivery_upc %s %0.2f", program_name, real'(delivered) / real'(cycles));
+        $display("MEASURE uc_steady_hits %s %0d of %0d lookups, last %0d in a row", program_name,
+                 u_uc_sweep.steady_hits, u_uc_sweep.steady_decisions, u_uc_sweep.steady_hit_run);
+        $display("MEASURE blocks_per_iteration %s %0.2f (%0d blocks in %0d iterations)", program_name,
+                 u_backend.steady_visits != 0 ? real'(u_backend.steady_blocks) / real'(u_backend.steady_visits) : 0.0,
+                 u_backend.steady_blocks, u_backend.steady_visits);
+        if (max_blocks_per_visit != 0 && u_backend.steady_blocks > max_blocks_per_visit * u_backend.steady_visits) begin
+          tb_error($sformatf("%0d fetch blocks in %0d iterations of the loop, at most %0d an iteration",
+                             u_backend.steady_blocks, u_backend.steady_visits, max_blocks_per_visit));
+        end
+        if (u_uc_sweep.steady_hit_run < min_final_uc_hits) begin
+          tb_error($sformatf("the loop does not stream from the micro-op cache: its last %0d lookups hit, %0d needed",
+                             u_uc_sweep.steady_hit_run, min_final_uc_hits));
+        end
         if (delivery_check && real'(delivered) < DELIVERY_TARGET_UPC * real'(cycles)) begin
           tb_error($sformatf(
                    "delivery of %0.2f micro-ops a cycle is below the target of %0.1f",
@@ -469,6 +502,7 @@ module lth_tb_top;
     sfence_clear_pending = 1'b0;
     mixed_fill_at.delete();
     uc_taken_start.delete();
+    uc_guess_hit_start.delete();
   endfunction
 
   // Reset, run, and end on completion, error, hang or time limit
@@ -481,6 +515,9 @@ module lth_tb_top;
     seed = arg_int("seed", 1);
     max_steady_update_holds = arg_int("max_steady_update_holds", -1);
     min_uc_latency_samples = arg_int("min_uc_latency_samples", 0);
+    min_guess_samples = arg_int("min_guess_samples", 0);
+    min_final_uc_hits = arg_int("min_final_uc_hits", 0);
+    max_blocks_per_visit = arg_int("max_blocks_per_visit", 0);
     min_icache_latency_samples = arg_int("min_icache_latency_samples", 1);
     delivery_check = arg_int("delivery_check", 1) != 0;
     override_check = arg_int("override_check", 0) != 0;

@@ -159,6 +159,9 @@ module lth_tb_uc_sweep
   longint unsigned other_context_misses = 0;
   longint unsigned short_line_misses = 0;
   longint unsigned eligible_misses = 0;
+  longint unsigned steady_decisions = 0;
+  longint unsigned steady_hits = 0;
+  longint unsigned steady_hit_run = 0;
 
   // Builds that a fence.i or SFENCE.VMA clear may find in flight
   localparam int unsigned MIXED_FILL_WINDOW = 100;
@@ -169,6 +172,42 @@ module lth_tb_uc_sweep
 
   function automatic bit same_context(lth_uc_line_view_t view, lth_ctx_t ctx);
     return view.priv == ctx.priv && view.mode == ctx_mode(ctx) && view.asid == ctx.asid;
+  endfunction
+
+  function automatic uc_end_e line_end(lth_uc_line_view_t view);
+    int last;
+    last = -1;
+    for (int k = 0; k < UC_SLOTS; k++) if (view.slot[k].valid) last = k;
+    if (last < 0) return UC_END_OTHER;
+    if (int'(view.covered_end) >= BLOCK_WINDOW_BYTES) return UC_END_WINDOW;
+    if (last == UC_SLOTS - 1) return UC_END_EIGHTH;
+    if (view.slot[last].br_type inside {BR_JAL, BR_CALL}) return UC_END_JAL;
+    return UC_END_OTHER;
+  endfunction
+
+  // The line a lookup of this start and context would find, and how it ended
+  function automatic uc_end_e find_line_end(bit [VA_W-1:0] start_va, lth_ctx_t ctx, output int unsigned found_way);
+    int unsigned set;
+    set = start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W];
+    found_way = 0;
+    for (int unsigned way = 0; way < UC_WAYS; way++) begin
+      lth_uc_line_view_t view;
+      view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
+      if (!view.valid) continue;
+      if (!view.tag_parity_ok) return UC_END_NONE;
+      if (view.start_va != start_va || !same_context(view, ctx)) continue;
+      if (!view.data_parity_ok) return UC_END_NONE;
+      found_way = way;
+      return line_end(view);
+    end
+    return UC_END_NONE;
+  endfunction
+
+  function automatic bit line_still_there(bit [VA_W-1:0] start_va, lth_ctx_t ctx, int unsigned way);
+    lth_uc_line_view_t view;
+    view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W], way);
+    return view.valid && view.tag_parity_ok && view.data_parity_ok && view.start_va == start_va &&
+        same_context(view, ctx);
   endfunction
 
   // The hit rule, applied to the lines as they stand in the decision cycle:
@@ -205,7 +244,8 @@ module lth_tb_uc_sweep
         other_context = 1'b1;
         continue;
       end
-      if (lookup.guess || lookup.req.pred.end_offset <= view.covered_end) matching++;
+      if ((lookup.guess && line_end(view) != UC_END_OTHER) || lookup.req.pred.end_offset <= view.covered_end)
+        matching++;
       else short_line = 1'b1;
     end
     if (uc_flip_set == set && uc_flip_cycle + 2 >= lookup.accepted_at) begin
@@ -244,6 +284,18 @@ module lth_tb_uc_sweep
     if (taken) begin
       uc_taken_start[lookup.req.start_va] = tb_cycle;
       uc_last_take_cycle = tb_cycle;
+    end
+    if (taken && lookup.guess) uc_guess_hit_start[lookup.req.start_va] = tb_cycle;
+
+    // Lookups of the delivery window, and the hits that close it
+    if (lth_tb_top.u_backend.steady_first_seen && !lth_tb_top.u_backend.steady_last_seen) begin
+      steady_decisions++;
+      if (taken) begin
+        steady_hits++;
+        steady_hit_run++;
+      end else begin
+        steady_hit_run = 0;
+      end
     end
   endfunction
 
