@@ -527,9 +527,7 @@ and context in the redirect's cycle. A sample of a guess kind is dropped
 when that line is no longer there at the first micro-op. A sample of a line
 that ended at a conditional branch counts when the micro-op cache wrote the
 block, or when the redirect was quiet and its line was in the I-cache, as
-for the I-cache samples. The decision check applies the same end rule, so a
-guess lookup must hit exactly the lines of the three guess kinds (and any
-line that covers its predicted end).
+for the I-cache samples.
 
 ``kernel_mixed`` is the delivery kernel that mixes 16- and 32-bit code with
 a taken branch every 12 instructions, so no other kernel was added. It

@@ -244,8 +244,7 @@ module lth_tb_uc_sweep
         other_context = 1'b1;
         continue;
       end
-      if ((lookup.guess && line_end(view) != UC_END_OTHER) || lookup.req.pred.end_offset <= view.covered_end)
-        matching++;
+      if (lookup.guess || lookup.req.pred.end_offset <= view.covered_end) matching++;
       else short_line = 1'b1;
     end
     if (uc_flip_set == set && uc_flip_cycle + 2 >= lookup.accepted_at) begin
