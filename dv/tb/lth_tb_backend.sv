@@ -1203,9 +1203,12 @@ module lth_tb_backend
     end
     limit = guess_end == UC_END_OTHER ? REDIRECT_LIMIT_ICACHE_HIT : REDIRECT_LIMIT_UC_HIT;
     if (latency > limit) begin
+      string how;
+      if (guess_hit) how = "guess hit";
+      else if (uc_written) how = "micro-op cache hit";
+      else how = "micro-op cache miss";
       tb_error($sformatf("back end: redirect to %h, whose line ends at %s, took %0d cycles (limit %0d, %s)",
-                         uop.pc, uc_end_name(guess_end), latency, limit,
-                         guess_hit ? "guess hit" : (uc_written ? "micro-op cache hit" : "micro-op cache miss")));
+                         uop.pc, uc_end_name(guess_end), latency, limit, how));
     end
   endfunction
 
