@@ -576,6 +576,19 @@ listed in ``dv/tests/known_failures.txt`` fail for the reasons given there.
    * - ``redirect_latency`` (``kernel_norvc``)
      - pass
      - 5 cycles on every micro-op cache hit (32 samples), 8 on I-cache hits
+   * - ``uc_guess_redirect``
+     - fail
+     - With the guess flag held low, lines that ended at a ``jal`` or after
+       an eighth compressed instruction take 8 cycles when the micro-BTB
+       misses (jal 134 samples, mean 6.0, eighth 32 samples, mean 6.7).
+       Window-end lines take 5 (19 samples), conditional-branch lines at
+       most 8 (70 samples).
+   * - ``uc_branch_flip``
+     - fail
+     - After the ``beq`` turns not taken the loop runs as three blocks an
+       iteration, all of them micro-op cache hits, at 4.0 micro-ops a
+       cycle. The head's prediction keeps ending at the ``beq``, which the
+       old line covers, so the line is never built again.
 
 On seeds 2 and 3 every test above that passes on seed 1 also passes,
 ``redirect_latency`` among them (5 cycles on every micro-op cache hit), and
