@@ -856,6 +856,7 @@ module lth_tb_apb
     // before this flip
     uc_flip_cycle = tb_cycle;
     uc_flip_set = set;
+    uc_flip_cycle_of_set[set] = tb_cycle;
     if (tag) lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(set, way, $urandom_range(61));
     else lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(set, way, $urandom_range(927));
     tb_info($sformatf("micro-op cache set %0d way %0d %s flipped", set, way, tag ? "tag " : "data"

@@ -790,6 +790,10 @@ package lth_tb_pkg;
   // check leaves them alone.
   longint unsigned uc_flip_cycle = 0;
   int unsigned uc_flip_set = 0;
+  // Latest flip of each set. A lookup held in u1 keeps the tags it read in
+  // u0, so a flip during the hold must not be judged by the lines as they
+  // stand at the decision.
+  longint unsigned uc_flip_cycle_of_set[int unsigned];
 
   // Injection asked for by a directed test, armed through the register bank
   bit apb_inject_request = 1'b0;

@@ -220,6 +220,7 @@ module lth_tb_uc_parity
               cover_hit(data_error ? "uc_data_flip_on_lookup" : "uc_tag_flip_on_lookup");
               uc_flip_cycle = tb_cycle;
               uc_flip_set = target_set;
+              uc_flip_cycle_of_set[target_set] = tb_cycle;
               started_events++;
               ask_redirect();
               enter(WAIT_REPORT);
