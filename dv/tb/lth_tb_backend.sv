@@ -574,6 +574,7 @@ module lth_tb_backend
         steady_visits = seen >= steady_from_visit ? seen - steady_from_visit : 0;
       end
     end
+    if (seen <= steady_from_visit) return;
     steady_known = 1'b1;
   endfunction
 
