@@ -592,7 +592,8 @@ listed in ``dv/tests/known_failures.txt`` fail for the reasons given there.
 
 On seeds 2 and 3 every test above that passes on seed 1 also passes,
 ``redirect_latency`` among them (5 cycles on every micro-op cache hit), and
-the recovery stays at or below 60 cycles. ``uc_parity_override_apb_data`` finds
+the recovery stays at or below 60 cycles. ``uc_guess_redirect`` and
+``uc_branch_flip`` fail there as on seed 1. ``uc_parity_override_apb_data`` finds
 only one to five data errors in the cycle of an override a run, because
 most injected rows are purged or rewritten before the overridden lookup
 reads them. The whole suite was also run on seeds 2 and 3. There
