@@ -230,13 +230,16 @@ keeps its older names, ``itlb_inject_apb`` and ``itlb_inject_backdoor``.
 The micro-BTB and the return stack are flops with no backdoor, so they are
 injected through ``INJECT`` only.
 
-Each run enables only the class's interrupt. We take the cycle in which
-``ras_irq`` rises as the detection, because that is the cycle the record is
-written, at most two cycles after the read that found the error. The
-testbench then reads the class's record, which must be valid and corrected,
-and its counter, which must have grown, clears both the record and the
-status bit, and checks that ``ras_irq`` falls unless another report came
-in the clearing cycle. The back-end model checks the committed stream
+Each run enables only the class's interrupt. When ``ras_irq`` rises the
+testbench reads the class's record, which must be valid and corrected, and
+its counter, which must have grown, clears both the record and the status
+bit, and checks that ``ras_irq`` falls unless another report came in the
+clearing cycle. The detection is the cycle before the class's report
+reaches the register bank, which is two cycles before ``ras_irq`` rises,
+and the sample takes its location from that report. The record is not used
+for this, because a report that lands between the handler's record clear
+and its status clear leaves a record that no interrupt announces, and the
+next error then reads that older location with the overflow bit set. The back-end model checks the committed stream
 against the trace as in every test, so an error that changes anything
 committed fails the test. One error is handled at a time. A flip that
 nothing reads stays in its array, so a later error can be found while an
@@ -275,9 +278,11 @@ Which micro-op ends the sample depends on the class:
        way the read did not hit, nothing is refetched and there is no
        sample
    * - Micro-op cache tag and data
-     - A micro-op of a block that starts in the reported set. An older
-       block of the same set still waiting in the queue also ends the
-       sample, so these figures can be low
+     - The micro-op at the start of the failing lookup, with its FTQ index.
+       For a tag error that is the lookup that left u1 in the detection
+       cycle, and for a data error the block that left u2, both found from
+       the unit's lookup and decision ports. A squash in the detection cycle
+       drops the sample, because it may remove that block
    * - FTQ
      - A micro-op of the reported entry or the one after it. Checkpoint
        and metadata errors refetch nothing and give no sample
@@ -285,15 +290,21 @@ Which micro-op ends the sample depends on the class:
      - The next correct-path micro-op, since the queue delivers again from
        the failing point
 
-A micro-op that was already offered at rename when the record was written
-never ends a sample, because it was fetched before the error was found.
+A micro-op that was already offered at rename when the report came never
+ends a sample, because it was fetched before the error was found.
 A back-end redirect or an idle window during the sample drops it, because
 fetch then goes elsewhere or rename holds, so no spurious mispredict and no
 idle window starts while a sample is open. A sample with no such micro-op
-within 1,000 cycles is dropped too, and so is an I-cache or micro-op cache
-sample whose set the correct path does not reach in its next 160
-instructions, because the error was then found for a block that the front
-end had already cut. The test prints
+within 1,000 cycles is dropped too, and so is an I-cache sample whose set,
+or a micro-op cache sample whose start address, the correct path does not
+reach in its next 160 instructions, because the error was then found for a
+block that the front end had already cut. A report of the class in the
+cycle of a back-end redirect, or in the cycle after one, starts no sample.
+An injection armed through ``INJECT`` before the detection flips the next
+word that the class writes, which can be the refill of the recovery itself.
+A sample during which the class reports an injection done is therefore
+dropped. For example, an ITLB refill whose VPN bits are flipped matches no
+lookup, finds no parity error and costs a second walk. The test prints
 ``MEASURE recovery_<class> max <n> mean <m> limit <l>`` per program and
 fails on any sample above the limit or when a program gives no sample.
 

@@ -50,9 +50,6 @@ module lth_tb_apb
   localparam int unsigned ARM_WAIT = 3000;
   localparam int unsigned POLL_GAP = 16;
   localparam int unsigned SAMPLE_GIVE_UP = 1000;
-  // The error record is written at most two cycles after the lookup, and the
-  // refetch request may leave in between
-  localparam int unsigned DETECT_SLACK = 4;
   // A counter read must include events older than this many cycles
   localparam int unsigned EVENT_SETTLE = 6;
 
@@ -854,8 +851,7 @@ module lth_tb_apb
     flipped_at[$sformatf("%0d.%0d", set, way)] = tb_cycle;
     // The sweep's lookup check must not judge a lookup that read the set
     // before this flip
-    uc_flip_cycle = tb_cycle;
-    uc_flip_set = set;
+    uc_flip_cycle[set] = tb_cycle;
     if (tag) lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(set, way, $urandom_range(61));
     else lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(set, way, $urandom_range(927));
     tb_info($sformatf("micro-op cache set %0d way %0d %s flipped", set, way, tag ? "tag " : "data"
@@ -975,16 +971,15 @@ module lth_tb_apb
     correct_path_q = !(lth_tb_top.u_backend.pend_valid ||
       lth_tb_top.u_backend.driving || lth_tb_top.u_backend.ending);
 
-  // Recovery time: from the cycle the class's record is written (ras_irq
-  // rises, since only this class is enabled) to the first micro-op of the
-  // refetched instruction taken by rename. Which micro-op that is depends
-  // on the class: one of the page walked again (ITLB), one of a line
-  // requested again from the L2 (I-cache), one of the reported set
-  // (micro-op cache), or simply the next one (FTQ and queue, which deliver
-  // again from the failing point). A back-end redirect or an idle window
-  // in between drops the sample.
+  // Recovery time: from the detection, the cycle before the class's report
+  // reaches the register bank, to the first micro-op of the refetched
+  // instruction taken by rename. Which micro-op that is depends on the
+  // class: one of the page walked again (ITLB), one of a line requested
+  // again from the L2 (I-cache), the first one of the failing lookup's FTQ
+  // entry at its start (micro-op cache), or simply the next one (FTQ and
+  // queue, which deliver again from the failing point). A back-end
+  // redirect or an idle window in between drops the sample.
   bit recovery_open;
-  bit recovery_location_known;
   logic [ERR_LOCATION_W-1:0] recovery_location;
   longint unsigned recovery_start;
   taken_t recovery_taken[$];
@@ -1003,9 +998,27 @@ module lth_tb_apb
   bit last_walk_valid;
   longint unsigned last_walk_at;
   bit [VPN_W-1:0] last_walk_vpn;
+  bit redirect_in_detection;
+
+  // Micro-op cache lookups as its u0 port and decision outputs show them.
+  // The lookup in u1 is the latest one accepted, and the block in u2 the
+  // one in u1 at the latest hit decision.
+  typedef struct packed {
+    bit valid;
+    bit [63:0] pc;
+    lth_fetch_pos_t pos;
+  } uc_block_t;
+
+  uc_block_t uc_u1_block;
+  uc_block_t uc_u2_block;
+  uc_block_t uc_u1_history[2];
+  uc_block_t uc_u2_history[2];
+  bit uc_squash_history[2];
+  lth_fetch_pos_t uc_squash_pos_history[2];
+  uc_block_t recovery_block;
 
   function automatic bit recovery_match(taken_t uop);
-    // Micro-ops offered at rename when the error was recorded were fetched
+    // Micro-ops offered at rename when the error was reported were fetched
     // before it
     foreach (offered_at_detection[i]) begin
       if (offered_at_detection[i] == {uop.ftq_idx, uop.offset}) return 1'b0;
@@ -1015,19 +1028,16 @@ module lth_tb_apb
       return walk_answered && uop.cycle > walk_answer_at &&
           uop.pc[VA_W-1:PAGE_OFFSET_W] == walk_vpn;
       ARRAY_IC_TAG, ARRAY_IC_DATA:
-      return recovery_location_known && uop.pc[13:6] == recovery_location[9:2] &&
-          uop.line_ok && l2_request_at.exists(
+      return uop.pc[13:6] == recovery_location[9:2] && uop.line_ok && l2_request_at.exists(
           uop.line
-      ) && l2_request_at[uop.line] + DETECT_SLACK >= recovery_start && l2_fill_at.exists(
+      ) && l2_request_at[uop.line] >= recovery_start && l2_fill_at.exists(
           uop.line
       ) && l2_fill_at[uop.line] > l2_request_at[uop.line] && uop.cycle > l2_fill_at[uop.line];
       ARRAY_UC_TAG, ARRAY_UC_DATA:
-      return recovery_location_known &&
-          6'((uop.pc - 64'(uop.offset)) >> LINE_OFFSET_W) == recovery_location[8:3];
+      return uop.ftq_idx == recovery_block.pos.ptr.idx && uop.pc == recovery_block.pc;
       ARRAY_FTQ:
-      return recovery_location_known &&
-          (uop.ftq_idx == recovery_location[FTQ_IDX_W-1:0] ||
-           uop.ftq_idx == recovery_location[FTQ_IDX_W-1:0] + 1'b1);
+      return uop.ftq_idx == recovery_location[FTQ_IDX_W-1:0] ||
+          uop.ftq_idx == recovery_location[FTQ_IDX_W-1:0] + 1'b1;
       default: return 1'b1;
     endcase
   endfunction
@@ -1041,12 +1051,15 @@ module lth_tb_apb
     return inject_class inside {ARRAY_IC_TAG, ARRAY_IC_DATA};
   endfunction
 
+  function automatic bit uc_class();
+    return inject_class inside {ARRAY_UC_TAG, ARRAY_UC_DATA};
+  endfunction
+
   // A line of the reported set was requested since the detection; the set
   // bits above the page offset may differ between virtual and physical
   function automatic bit set_requested();
     foreach (l2_request_at[line]) begin
-      if (line[5:0] == recovery_location[7:2] && l2_request_at[line] + DETECT_SLACK >= recovery_start)
-        return 1'b1;
+      if (line[5:0] == recovery_location[7:2] && l2_request_at[line] >= recovery_start) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -1061,11 +1074,7 @@ module lth_tb_apb
     for (int unsigned index = backend_cursor; index < last; index++) begin
       case (inject_class)
         ARRAY_IC_TAG, ARRAY_IC_DATA: if (trace_steps[index].pc[13:6] == location[9:2]) return 1'b1;
-        ARRAY_UC_TAG, ARRAY_UC_DATA:
-        if (trace_steps[index].pc[11:6] == location[8:3] ||
-            trace_steps[index].pc[11:6] == 6'(location[8:3] + 1)) begin
-          return 1'b1;
-        end
+        ARRAY_UC_TAG, ARRAY_UC_DATA: if (trace_steps[index].pc == recovery_block.pc) return 1'b1;
         default: return 1'b1;
       endcase
     end
@@ -1093,6 +1102,67 @@ module lth_tb_apb
     end
   endfunction
 
+  function automatic uc_block_t uc_block_of(lth_fetch_req_t req, lth_ctx_t ctx);
+    uc_block_t block;
+    block.valid = 1'b1;
+    block.pc = va_extend(req.start_va, ctx_mode(ctx)) + 64'(req.begin_offset);
+    block.pos = '{ptr: req.ptr, offset: req.begin_offset};
+    return block;
+  endfunction
+
+  // A report names the detection of the cycle before. A later error of the
+  // class starts the sample again, because its refetch is the one that ends
+  // it.
+  function automatic void recovery_report(lth_err_report_t report);
+    if (recovery_open) recovery_drop("another error before the recovery ended");
+    if (!measured_class || idle_now() || redirect_in_detection || lth_tb_top.be_ifu_redirect_valid)
+      return;
+    recovery_open = 1'b1;
+    recovery_location = report.location;
+    recovery_start = tb_cycle - 1;
+    recovery_taken.delete();
+    walk_seen = 1'b0;
+    walk_answered = 1'b0;
+    offered_at_detection.delete();
+    for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+      if (lth_tb_top.ifu_rename_valid[lane]) begin
+        offered_at_detection.push_back(
+            {lth_tb_top.ifu_rename_uop[lane].ftq_idx, lth_tb_top.ifu_rename_uop[lane].offset});
+      end
+    end
+    // The walk of the failing page is requested in the detection cycle or
+    // the one after
+    if (last_walk_valid && last_walk_at >= recovery_start) begin
+      walk_seen = 1'b1;
+      walk_vpn  = last_walk_vpn;
+    end
+    // A tag error is found as its lookup leaves u1, a data error as its
+    // block leaves u2, both in the detection cycle. A squash of the block
+    // then removes it, so nothing is refetched.
+    if (uc_class()) begin
+      recovery_block = inject_class == ARRAY_UC_TAG ? uc_u1_history[1] : uc_u2_history[1];
+      if (uc_squash_history[1] && pos_squashed(recovery_block.pos, uc_squash_pos_history[1])) begin
+        recovery_drop("failing micro-op cache block squashed");
+      end else if (!recovery_block.valid || int'(report.location) / UC_WAYS !=
+                   int'(recovery_block.pc[LINE_OFFSET_W+lth_uop_cache_pkg::UC_SET_W-1:LINE_OFFSET_W])) begin
+        tb_error($sformatf(
+                 "%s report at location %0d names no set of a lookup in the stage",
+                 label,
+                 report.location
+                 ));
+        recovery_drop("failing micro-op cache block unknown");
+      end
+    end
+    // Checkpoint and metadata errors of the FTQ refetch nothing
+    if (inject_class == ARRAY_FTQ && report.location[9])
+      recovery_drop("FTQ checkpoint or metadata error");
+    // A failing block that the correct path does not reach soon was read
+    // for a block that a squash inside the front end removed, so nothing is
+    // refetched
+    if (recovery_open && !set_ahead(report.location))
+      recovery_drop("refetched block not on the correct path ahead");
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       recovery_open = 1'b0;
@@ -1101,7 +1171,36 @@ module lth_tb_apb
       walk_seen = 1'b0;
       walk_answered = 1'b0;
       last_walk_valid = 1'b0;
+      redirect_in_detection = 1'b0;
+      uc_u1_block = '0;
+      uc_u2_block = '0;
+      uc_u1_history = '{default: '0};
+      uc_u2_history = '{default: '0};
+      uc_squash_history = '{default: 1'b0};
+      uc_squash_pos_history = '{default: '0};
     end else begin
+      // Lookup stages as they were in this cycle [0] and the one before [1]
+      uc_u1_history[1] = uc_u1_history[0];
+      uc_u2_history[1] = uc_u2_history[0];
+      uc_u1_history[0] = uc_u1_block;
+      uc_u2_history[0] = uc_u2_block;
+      uc_squash_history[1] = uc_squash_history[0];
+      uc_squash_history[0] = lth_tb_top.u_dut.u_uop_cache.recovery_uc_squash_valid;
+      uc_squash_pos_history[1] = uc_squash_pos_history[0];
+      uc_squash_pos_history[0] = lth_tb_top.u_dut.u_uop_cache.recovery_uc_squash.pos;
+
+      if (lth_tb_top.u_dut.all_ras_err_valid[inject_class]) begin
+        recovery_report(lth_tb_top.u_dut.all_ras_err[inject_class]);
+      end
+      redirect_in_detection = lth_tb_top.be_ifu_redirect_valid;
+
+      if (lth_tb_top.u_dut.u_uop_cache.uc_icache_take_valid_u1) uc_u2_block = uc_u1_block;
+      if (lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_valid_u0 &&
+          lth_tb_top.u_dut.u_uop_cache.uc_ftq_req_ready_u0) begin
+        uc_u1_block = uc_block_of(lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_u0,
+                                  lth_tb_top.u_dut.u_uop_cache.recovery_uc_ctx);
+      end
+
       if (lth_tb_top.ifu_l2_req_valid && lth_tb_top.l2_ifu_req_ready) begin
         l2_request_at[lth_tb_top.ifu_l2_req.line_addr] = tb_cycle;
         mshr_line[lth_tb_top.ifu_l2_req.mshr] = lth_tb_top.ifu_l2_req.line_addr;
@@ -1142,10 +1241,13 @@ module lth_tb_apb
       if (recovery_open) begin
         if (lth_tb_top.be_ifu_redirect_valid) recovery_drop("back-end redirect");
         else if (idle_now()) recovery_drop("idle window");
+        // An injection armed before the detection flips the next word the
+        // class writes, which can be the refill of the recovery itself
+        else if (lth_tb_top.u_dut.all_ras_inject_done[inject_class] && tb_cycle > recovery_start)
+          recovery_drop("injection done during the recovery");
         else if (tb_cycle - recovery_start > SAMPLE_GIVE_UP)
           recovery_drop("no micro-op of the refetched instruction");
-        else if (ic_class() && recovery_location_known && tb_cycle > recovery_start + REFETCH_WAIT &&
-                 !set_requested())
+        else if (ic_class() && tb_cycle > recovery_start + REFETCH_WAIT && !set_requested())
           recovery_drop("no refetch of the reported set");
       end
       while (recovery_open && recovery_taken.size() != 0) begin
@@ -1154,28 +1256,6 @@ module lth_tb_apb
       end
     end
   end
-
-  function automatic void recovery_begin();
-    recovery_open = 1'b1;
-    recovery_location_known = 1'b0;
-    recovery_start = tb_cycle;
-    recovery_taken.delete();
-    walk_seen = 1'b0;
-    walk_answered = 1'b0;
-    offered_at_detection.delete();
-    for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
-      if (lth_tb_top.ifu_rename_valid[lane]) begin
-        offered_at_detection.push_back(
-            {lth_tb_top.ifu_rename_uop[lane].ftq_idx, lth_tb_top.ifu_rename_uop[lane].offset});
-      end
-    end
-    // The walk of the failing page may be requested before the record is
-    // written
-    if (last_walk_valid && last_walk_at + DETECT_SLACK >= tb_cycle) begin
-      walk_seen = 1'b1;
-      walk_vpn  = last_walk_vpn;
-    end
-  endfunction
 
   // Detection: ras_irq rises when the class's record is written. The
   // handler reads the record and the counter, then clears the record and
@@ -1191,8 +1271,6 @@ module lth_tb_apb
     cover_hit($sformatf("%s_parity_error", label));
     if (wrong_path_now()) cover_hit($sformatf("%s_error_on_wrong_path", label));
     else cover_hit($sformatf("%s_error_on_correct_path", label));
-    if (recovery_open) recovery_drop("another error before the recovery ended");
-    if (measured_class && !idle_now() && !lth_tb_top.be_ifu_redirect_valid) recovery_begin();
     irq_handling = 1'b1;
     queue_op(1'b0, record_addr(inject_class), '0, DO_RECORD);
     queue_op(1'b0, count_addr(inject_class), '0, DO_COUNT);
@@ -1219,17 +1297,6 @@ module lth_tb_apb
         end
         if (data[30]) cover_hit($sformatf("%s_record_overflow", label));
         tb_info($sformatf("%s record %h", label, data));
-        if (recovery_open && !recovery_location_known) begin
-          recovery_location_known = 1'b1;
-          recovery_location = data[15:0];
-          // Checkpoint and metadata errors of the FTQ refetch nothing
-          if (inject_class == ARRAY_FTQ && data[9])
-            recovery_drop("FTQ checkpoint or metadata error");
-          // A failing set that the correct path does not reach soon was read
-          // for a block that a squash inside the front end removed, so
-          // nothing is refetched
-          if (!set_ahead(data[15:0])) recovery_drop("reported set not on the correct path ahead");
-        end
         if (inject_class == ARRAY_FTQ && s3_pending && data[FTQ_IDX_W-1:0] == s3_entry &&
             data[9:8] == 2'd0) begin
           s3_pending = 1'b0;

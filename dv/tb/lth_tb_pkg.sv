@@ -761,11 +761,11 @@ package lth_tb_pkg;
   longint unsigned directed_refetch_not_before = 0;
   longint unsigned directed_refetch_taken_at = 0;
 
-  // Latest backdoor flip of a micro-op cache line. Lookups of its set still
-  // in u0 or u1 may have read the tags before the flip, so the decision
-  // check leaves them alone.
-  longint unsigned uc_flip_cycle = 0;
-  int unsigned uc_flip_set = 0;
+  // Latest backdoor flip of a micro-op cache line in each set. Lookups of
+  // the set still in u0 or u1 may have read the tags before the flip, so
+  // the decision check leaves them alone. A lookup can wait in u1 across
+  // flips of other sets, so one cycle for the whole array is not enough.
+  longint unsigned uc_flip_cycle[UC_SETS] = '{default: 0};
 
   // Injection asked for by a directed test, armed through the register bank
   bit apb_inject_request = 1'b0;

@@ -218,8 +218,7 @@ module lth_tb_uc_parity
               if (data_error) lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(target_set, target_way, target_bit);
               else lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(target_set, target_way, target_bit);
               cover_hit(data_error ? "uc_data_flip_on_lookup" : "uc_tag_flip_on_lookup");
-              uc_flip_cycle = tb_cycle;
-              uc_flip_set = target_set;
+              uc_flip_cycle[target_set] = tb_cycle;
               started_events++;
               ask_redirect();
               enter(WAIT_REPORT);

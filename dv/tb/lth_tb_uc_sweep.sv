@@ -140,8 +140,7 @@ module lth_tb_uc_sweep
     way = random_range(0, UC_WAYS - 1);
     view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
     if (!view.valid || !view.tag_parity_ok || !view.data_parity_ok) return;
-    uc_flip_cycle = tb_cycle;
-    uc_flip_set = set;
+    uc_flip_cycle[set] = tb_cycle;
     if (chance(50)) lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(set, way, random_range(0, UC_TAG_STORED_W - 1));
     else lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(set, way, random_range(0, UC_ROW_STORED_W - 1));
     cover_hit("uc_parity_flip");
@@ -208,7 +207,7 @@ module lth_tb_uc_sweep
       if (lookup.guess || lookup.req.pred.end_offset <= view.covered_end) matching++;
       else short_line = 1'b1;
     end
-    if (uc_flip_set == set && uc_flip_cycle + 2 >= lookup.accepted_at) begin
+    if (uc_flip_cycle[set] + 2 >= lookup.accepted_at) begin
       return;
     end
     if (lookup.req.begin_offset != 0 || lookup.req.addr_exc != EXC_NONE) begin
