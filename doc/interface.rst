@@ -891,9 +891,10 @@ not-taken guess to the end of the block's 32-byte window, so the block keeps
 the micro-ops already delivered and still ends with one marked
 end-of-block. A failing checkpoint restarts prediction with cleared history
 and an empty return stack, and a committed entry with a failing field sends
-no predictor update. An error that only the update read finds refetches
-nothing, because every micro-op of the entry has already committed. For
-example, a flip of ``BIT`` 60 lands in the ``next_va`` of the
+no predictor update. An error in an entry whose micro-ops have all been
+delivered refetches nothing, whichever read finds it (the update read after
+commit, or an address-table read for a queue lane that holds no micro-op).
+For example, a flip of ``BIT`` 60 lands in the ``next_va`` of the
 next block allocated, and if that block sits in entry 9 its first read
 reports ``LOCATION`` 0x0109.
 
