@@ -292,14 +292,18 @@ Which micro-op ends the sample depends on the class:
 
 A micro-op that was already offered at rename when the report came never
 ends a sample, because it was fetched before the error was found.
-A back-end redirect or an idle window during the sample drops it, because
-fetch then goes elsewhere or rename holds, so no spurious mispredict and no
+A back-end redirect from the second cycle after the detection on, or an
+idle window during the sample, drops it, because fetch then goes elsewhere
+or rename holds, so no spurious mispredict and no
 idle window starts while a sample is open. A sample with no such micro-op
 within 1,000 cycles is dropped too, and so is an I-cache sample whose set,
 or a micro-op cache sample whose start address, the correct path does not
 reach in its next 160 instructions, because the error was then found for a
-block that the front end had already cut. A report of the class in the
-cycle of a back-end redirect, or in the cycle after one, starts no sample.
+block that the front end had already cut. A back-end redirect in the
+detection cycle or the one after squashes the failing block, so it starts
+no sample of the micro-op cache, FTQ and queue classes. ITLB and I-cache
+samples are still taken then, because they end on the page or line fetched
+again after the detection, whichever fetch asks for it.
 An injection armed through ``INJECT`` before the detection flips the next
 word that the class writes, which can be the refill of the recovery itself.
 A sample during which the class reports an injection done is therefore
@@ -423,9 +427,8 @@ not show.
      - pass
 
 The seconds are wall time of one seed on a loaded 8-core host, the longer
-figure from a tree where the class's check is built. The known failures, with their reasons in ``dv/tests/known_failures.txt``,
-are one micro-op cache data sample of 669 cycles in
-``inject_uc_data_backdoor`` and the FTQ backdoor case, in which the queue's
+figure from a tree where the class's check is built. The known failure, with its reason in ``dv/tests/known_failures.txt``,
+is the FTQ backdoor case, in which the queue's
 output read finds a flipped FTQ address after earlier micro-ops of the
 entry went to rename and the entry can be left with no end-of-block
 micro-op, which the back-end model refuses. The micro-op
@@ -565,9 +568,7 @@ only one to five data errors in the cycle of an override a run, because
 most injected rows are purged or rewritten before the overridden lookup
 reads them. The whole suite was also run on seeds 2 and 3. There
 ``redirect_latency_uc`` passes, the other tests of the known failures fail
-as on seed 1, and on seed 3 ``itlb_inject_apb`` measures an ITLB recovery
-of 83 cycles on ``straddle`` (55 without the micro-op cache) and
-``poison_random`` never poisons a fill.
+as on seed 1, and on seed 3 ``poison_random`` never poisons a fill.
 
 Planned tests
 =============

@@ -1112,11 +1112,16 @@ module lth_tb_apb
 
   // A report names the detection of the cycle before. A later error of the
   // class starts the sample again, because its refetch is the one that ends
-  // it.
+  // it. A back-end redirect in the detection cycle or the one after squashes
+  // the failing block, so only the ITLB and I-cache samples, which end on
+  // the page or line fetched again, are taken then.
   function automatic void recovery_report(lth_err_report_t report);
     if (recovery_open) recovery_drop("another error before the recovery ended");
-    if (!measured_class || idle_now() || redirect_in_detection || lth_tb_top.be_ifu_redirect_valid)
+    if (!measured_class || idle_now()) return;
+    if ((redirect_in_detection || lth_tb_top.be_ifu_redirect_valid) &&
+        !(ic_class() || inject_class == ARRAY_ITLB)) begin
       return;
+    end
     recovery_open = 1'b1;
     recovery_location = report.location;
     recovery_start = tb_cycle - 1;
@@ -1239,7 +1244,8 @@ module lth_tb_apb
         end
       end
       if (recovery_open) begin
-        if (lth_tb_top.be_ifu_redirect_valid) recovery_drop("back-end redirect");
+        if (lth_tb_top.be_ifu_redirect_valid && tb_cycle > recovery_start + 1)
+          recovery_drop("back-end redirect");
         else if (idle_now()) recovery_drop("idle window");
         // An injection armed before the detection flips the next word the
         // class writes, which can be the refill of the recovery itself
