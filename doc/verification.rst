@@ -269,8 +269,8 @@ Which micro-op ends the sample depends on the class:
    * - Class
      - End of the sample
    * - ITLB
-     - A micro-op of the page whose walk was requested at the detection or
-       after it, taken after that walk's answer
+     - A micro-op of the page whose walk was requested first after the
+       detection, taken after that walk's answer
    * - I-cache tag and data
      - A micro-op of the reported set whose line was requested from the L2
        at the detection or after it, taken after that line's fill. When no

@@ -1117,7 +1117,7 @@ module lth_tb_apb
   // the page or line fetched again, are taken then.
   function automatic void recovery_report(lth_err_report_t report);
     if (recovery_open) recovery_drop("another error before the recovery ended");
-    if (!measured_class || idle_now()) return;
+    if (!campaign || !measured_class || idle_now()) return;
     if ((redirect_in_detection || lth_tb_top.be_ifu_redirect_valid) &&
         !(ic_class() || inject_class == ARRAY_ITLB)) begin
       return;
@@ -1135,9 +1135,10 @@ module lth_tb_apb
             {lth_tb_top.ifu_rename_uop[lane].ftq_idx, lth_tb_top.ifu_rename_uop[lane].offset});
       end
     end
-    // The walk of the failing page is requested in the detection cycle or
-    // the one after
-    if (last_walk_valid && last_walk_at >= recovery_start) begin
+    // The walk of the failing page is requested from the cycle after the
+    // detection on, since a walk taken in the detection cycle was started
+    // by an older miss
+    if (last_walk_valid && last_walk_at > recovery_start) begin
       walk_seen = 1'b1;
       walk_vpn  = last_walk_vpn;
     end
