@@ -435,6 +435,15 @@ micro-op, which the back-end model refuses. The micro-op
 cache parity error in the same cycle as a redirect is left to the micro-op
 cache's top-level tests.
 
+The campaign tests of the classes that refetch were also run on seeds 1 to
+5. Every sample stayed within the limit of 80 cycles. The worst were 66
+cycles for the ITLB, 57 for the I-cache tags, 64 for the I-cache data, 19
+for the micro-op cache tags and data, 64 for the FTQ (APB) and 14 for the
+micro-op queue. ``inject_ftq_backdoor`` fails on every seed for the reason
+listed, ``inject_ic_tag_backdoor`` gets no sample on loops_calls with seed
+4, and ``inject_ic_tag_apb`` misses its cover point ``ic_tag_inject_idle``
+on loops_calls with seed 2.
+
 Micro-op cache at the top level
 ===============================
 

@@ -163,15 +163,15 @@ worst sample of the test's programs.
 | Override cost per taken branch on loop kernels, steady state | at most 0.18 cycles | 4.08 (kernel_alu), 4.06 (kernel_mixed), 0.08 (kernel_norvc) | `make top-override_budget` |
 | Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (16 updates dropped, 3.60 micro-ops a cycle) | `make top-bank_loop` |
 | Error recovery, ITLB | one L2 round trip + 60 cycles (80) | 60 (APB), 50 (backdoor) | `make top-itlb_inject_apb`, `_backdoor` |
-| Error recovery, I-cache tag | 80 cycles | 37 (APB), 39 (backdoor) | `make top-inject_ic_tag_apb`, `_backdoor` |
-| Error recovery, I-cache data | 80 cycles | 58 (APB), 53 (backdoor) | `make top-inject_ic_data_apb`, `_backdoor` |
+| Error recovery, I-cache tag | 80 cycles | 36 (APB), 42 (backdoor) | `make top-inject_ic_tag_apb`, `_backdoor` |
+| Error recovery, I-cache data | 80 cycles | 51 (APB), 53 (backdoor) | `make top-inject_ic_data_apb`, `_backdoor` |
 | Error recovery, micro-op cache tag | 80 cycles | 11 (APB), 18 (backdoor) | `make top-inject_uc_tag_apb`, `_backdoor` |
 | Error recovery, micro-op cache data | 80 cycles | 19 (APB), 14 (backdoor) | `make top-inject_uc_data_apb`, `_backdoor` |
 | Error recovery, micro-op cache error in the cycle of a back-end redirect or an override | 80 cycles | 32 (back end), 62 (override, APB) | `make top-uc_parity_backend_backdoor`, `make top-uc_parity_override_apb` |
 | Error recovery, FTQ | 80 cycles | 63 (APB), 10 (start flipped while its micro-ops wait in the queue); the backdoor test fails (listed below) | `make top-inject_ftq_apb`, `make top-ftq_queued_start` |
 | Error recovery, micro-op queue | 80 cycles | 13 (APB), 12 (backdoor) | `make top-inject_uq_apb`, `_backdoor` |
 | Predictor-array errors (micro-BTB, BTB, TAGE, ITTAGE, return stack) | committed stream unchanged | unchanged | `make top-pred_parity`, `make top-inject_btb_apb` (and the other predictor classes) |
-| Top-level tests | all pass | 75 of 81 pass on seed 1; delivery_upc, override_budget, inject_uc_data_backdoor, inject_ftq_backdoor, uc_parity_backend_apb and uc_parity_backend_apb_data fail (listed below) | `make test-top` |
+| Top-level tests | all pass | 76 of 81 pass on seed 1; delivery_upc, override_budget, inject_ftq_backdoor, uc_parity_backend_apb and uc_parity_backend_apb_data fail (listed below) | `make test-top` |
 | RTL line and branch coverage of the top-level tests | 90% | 93.7% of lines, 92.1% of branches (104 runs, bound checkers left out) | `make coverage` |
 | Mutants | all killed or proved equivalent | 28 of 30 killed, 2 waived (M15, M20, each with its reason in `dv/mutants/waivers.tsv`) | `make mutants` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | FTQ at 4 entries proved; the queue at 8 entries is undecided since the micro-op cache merge (listed below); every cover reached | `make formal` |
@@ -228,6 +228,15 @@ worst sample of the test's programs.
   out and cost a rebuild (review row R6 is covered only in part).
 - The micro-op cache unit testbench ties `recovery_uc_continue` high, so
   the last-lane end mark of a cut block is checked at the top level only.
+- Since recovery samples are timed from the error report, the campaign
+  runs draw different injections than before. On seeds other than 1,
+  `inject_ic_tag_backdoor` gets no I-cache tag sample on loops_calls with
+  seed 4 (every error found there is on a wrong path, a prefetch or next to
+  a redirect) and `inject_ic_tag_apb` misses its cover point
+  `ic_tag_inject_idle` on loops_calls with seed 2.
+- `ras_regs_top` fails on seeds 2, 3 and 5 (cover point
+  `write_meets_report_irq_status` never hit, and on seed 3 the register
+  bank checker's `a_quiet_in_reset`). CI runs seed 1, where it passes.
 - The campaign's interrupt handler clears the record before the status
   bit, so an error reported between the two writes raises no interrupt of
   its own. Its record stays valid and the next error only sets the
