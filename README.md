@@ -162,16 +162,16 @@ worst sample of the test's programs.
 | Back-end mispredicts per 1,000 instructions, whole run (after the second pass) | none after the second pass | 0.19 (0.00) kernel_alu, 6.64 (0.00) kernel_mixed, 2.50 (0.00) kernel_norvc | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
 | Override cost per taken branch on loop kernels, steady state | at most 0.18 cycles | 4.08 (kernel_alu), 4.06 (kernel_mixed), 0.08 (kernel_norvc) | `make top-override_budget` |
 | Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (16 updates dropped, 3.60 micro-ops a cycle) | `make top-bank_loop` |
-| Error recovery, ITLB | one L2 round trip + 60 cycles (80) | 58 (APB), 41 (backdoor) | `make top-itlb_inject_apb`, `_backdoor` |
-| Error recovery, I-cache tag | 80 cycles | 33 (APB), 45 (backdoor) | `make top-inject_ic_tag_apb`, `_backdoor` |
-| Error recovery, I-cache data | 80 cycles | 36 (APB), 51 (backdoor) | `make top-inject_ic_data_apb`, `_backdoor` |
-| Error recovery, micro-op cache tag | 80 cycles | 33 (APB), 26 (backdoor) | `make top-inject_uc_tag_apb`, `_backdoor` |
-| Error recovery, micro-op cache data | 80 cycles | 9 (APB); backdoor 669 in one sample, the others at most 9 (listed below) | `make top-inject_uc_data_apb`, `_backdoor` |
+| Error recovery, ITLB | one L2 round trip + 60 cycles (80) | 60 (APB), 50 (backdoor) | `make top-itlb_inject_apb`, `_backdoor` |
+| Error recovery, I-cache tag | 80 cycles | 36 (APB), 42 (backdoor) | `make top-inject_ic_tag_apb`, `_backdoor` |
+| Error recovery, I-cache data | 80 cycles | 51 (APB), 53 (backdoor) | `make top-inject_ic_data_apb`, `_backdoor` |
+| Error recovery, micro-op cache tag | 80 cycles | 11 (APB), 18 (backdoor) | `make top-inject_uc_tag_apb`, `_backdoor` |
+| Error recovery, micro-op cache data | 80 cycles | 19 (APB), 14 (backdoor) | `make top-inject_uc_data_apb`, `_backdoor` |
 | Error recovery, micro-op cache error in the cycle of a back-end redirect or an override | 80 cycles | 32 (back end), 62 (override, APB) | `make top-uc_parity_backend_backdoor`, `make top-uc_parity_override_apb` |
-| Error recovery, FTQ | 80 cycles | 61 (APB), 10 (start flipped while its micro-ops wait in the queue); the backdoor test fails (listed below) | `make top-inject_ftq_apb`, `make top-ftq_queued_start` |
-| Error recovery, micro-op queue | 80 cycles | 10 (APB), 10 (backdoor) | `make top-inject_uq_apb`, `_backdoor` |
+| Error recovery, FTQ | 80 cycles | 63 (APB), 10 (start flipped while its micro-ops wait in the queue); the backdoor test fails (listed below) | `make top-inject_ftq_apb`, `make top-ftq_queued_start` |
+| Error recovery, micro-op queue | 80 cycles | 13 (APB), 12 (backdoor) | `make top-inject_uq_apb`, `_backdoor` |
 | Predictor-array errors (micro-BTB, BTB, TAGE, ITTAGE, return stack) | committed stream unchanged | unchanged | `make top-pred_parity`, `make top-inject_btb_apb` (and the other predictor classes) |
-| Top-level tests | all pass | 75 of 81 pass on seed 1; delivery_upc, override_budget, inject_uc_data_backdoor, inject_ftq_backdoor, uc_parity_backend_apb and uc_parity_backend_apb_data fail (listed below) | `make test-top` |
+| Top-level tests | all pass | 76 of 81 pass on seed 1; delivery_upc, override_budget, inject_ftq_backdoor, uc_parity_backend_apb and uc_parity_backend_apb_data fail (listed below) | `make test-top` |
 | RTL line and branch coverage of the top-level tests | 90% | 93.7% of lines, 92.1% of branches (104 runs, bound checkers left out) | `make coverage` |
 | Mutants | all killed or proved equivalent | 28 of 30 killed, 2 waived (M15, M20, each with its reason in `dv/mutants/waivers.tsv`) | `make mutants` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | FTQ at 4 entries proved; the queue at 8 entries is undecided since the micro-op cache merge (listed below); every cover reached | `make formal` |
@@ -207,10 +207,6 @@ worst sample of the test's programs.
   whole trace but fail because the testbench times no micro-op cache
   recovery sample. None of the few errors that the APB arms in a run lies
   on the path the back end is about to fetch.
-- `inject_uc_data_backdoor` fails on kernel_mixed, seed 1: one recovery
-  sample measures 669 cycles against the limit of 80, while every other
-  sample of the run is at most 11. Whether the design or the sample's end
-  rule is at fault has not been analysed.
 - `inject_ftq_backdoor` fails on kernel_mixed, seed 1, on the recovery
   figure alone: five samples measure 86 to 105 cycles against 80, while
   the others are at most 10 (at most 20 on loops_calls). Each long sample
@@ -219,9 +215,6 @@ worst sample of the test's programs.
   stale queue lane. Nothing is fetched again for such an error, so the
   sample ends only when the FTQ index comes round again. The sample's end
   rule, not the design, sets these figures.
-- With the micro-op cache connected, `itlb_inject_apb` measured one ITLB
-  recovery of 83 cycles (limit 80) on seed 3; CI runs seed 1, where it
-  passes.
 - The micro-op queue's unit testbench no longer injects queue parity
   errors or FTQ error flags: its model follows the queue's order rule for
   the two delivery paths and predates the dequeue checks. Those paths are
@@ -238,9 +231,20 @@ worst sample of the test's programs.
   out and cost a rebuild (review row R6 is covered only in part).
 - The micro-op cache unit testbench ties `recovery_uc_continue` high, so
   the last-lane end mark of a cut block is checked at the top level only.
-- The recovery samples of the micro-op cache classes can end on an older
-  block of the same set still waiting in the queue, so those figures can be
-  low.
+- Since recovery samples are timed from the error report, the campaign
+  runs draw different injections than before. On seeds other than 1,
+  `inject_ic_tag_backdoor` gets no I-cache tag sample on loops_calls with
+  seed 4 (every error found there is on a wrong path, a prefetch or next to
+  a redirect) and `inject_ic_tag_apb` misses its cover point
+  `ic_tag_inject_idle` on loops_calls with seed 2.
+- `ras_regs_top` fails on seeds 2, 3 and 5 (cover point
+  `write_meets_report_irq_status` never hit, and on seed 3 the register
+  bank checker's `a_quiet_in_reset`). CI runs seed 1, where it passes.
+- The campaign's interrupt handler clears the record before the status
+  bit, so an error reported between the two writes raises no interrupt of
+  its own. Its record stays valid and the next error only sets the
+  overflow bit. Recovery samples take their location from the report, so
+  they are not affected, but the handler checks no record for that error.
 - An I-cache read that finds two or more failing ways of one class holds
   the array reads for up to 7 cycles, which can delay a redirect's first
   access or an invalidation acknowledge by as much. Nothing protects a line
