@@ -49,6 +49,7 @@ module lth_predecode_select
   logic [LANES-1:0][FRAME_HALFWORDS-1:0] lane_hot;
 
   // Lane fields taken through the one-hot selects
+  logic [LANES-1:0] lane_picked;
   logic [LANES-1:0] lane_exists;
   logic [LANES-1:0][FRAME_POS_W-1:0] lane_pos;
   logic [LANES-1:0][HALF_W-1:0] lane_low;
@@ -76,6 +77,7 @@ module lth_predecode_select
   logic [LANES-1:0] lane_wait;
   logic [FRAME_HALFWORDS-1:0] beyond;
   logic [FRAME_HALFWORDS-1:0] beyond_first;
+  logic beyond_picked;
   logic beyond_exists;
   logic beyond_cond;
   logic [LANES-1:0] lane_blocked;
@@ -137,6 +139,7 @@ module lth_predecode_select
   // One-hot selects
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
+      lane_picked[k] = |lane_hot[k];
       lane_exists[k] = |(lane_hot[k] & ~squashed);
       lane_pos[k] = '0;
       lane_low[k] = '0;
@@ -182,17 +185,21 @@ module lth_predecode_select
   end
 
   assign beyond_first  = beyond & (~beyond + FRAME_HALFWORDS'(1));
+  assign beyond_picked = |beyond;
   assign beyond_exists = |(beyond_first & ~squashed);
-  assign beyond_cond   = |(beyond_first & ~squashed & entry.cond);
+  assign beyond_cond   = |(beyond_first & entry.cond);
 
   // Conditional branches of the block up to each lane, and the kind of the
   // instruction after it: the next lane, the start after the lanes, or the
-  // first start of the block's next access
+  // first start of the block's next access. These take the lanes as picked.
+  // A squashed lane lies in the same access right behind the lane before
+  // it, so it gives the same answer as the access's branch flags, and the
+  // squash itself is left to the delivery chain.
   always_comb begin
     logic [1:0] conds;
     conds = select_cond_count_f4;
     for (int k = 0; k < LANES; k++) begin
-      if (lane_exists[k] && lane_cond[k] && (conds != 2'(BLOCK_MAX_CONDS))) begin
+      if (lane_picked[k] && lane_cond[k] && (conds != 2'(BLOCK_MAX_CONDS))) begin
         conds = conds + 2'd1;
       end
       lane_conds[k] = conds;
@@ -201,10 +208,10 @@ module lth_predecode_select
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      if ((k + 1 < LANES) && lane_exists[(k+1)%LANES]) begin
+      if ((k + 1 < LANES) && lane_picked[(k+1)%LANES]) begin
         lane_next_known[k] = 1'b1;
         lane_next_cond[k]  = lane_cond[(k+1)%LANES];
-      end else if ((k + 1 == LANES) && beyond_exists) begin
+      end else if ((k + 1 == LANES) && beyond_picked) begin
         lane_next_known[k] = 1'b1;
         lane_next_cond[k]  = beyond_cond;
       end else if (lane_end[k] < entry.last_offset) begin
