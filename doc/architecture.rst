@@ -479,7 +479,10 @@ that were never fetched, and predecode keeps up to 8 points.
 When the block grew, the old access no longer reaches the end, and the
 refetch from the old end continues the block. Predecode also selects in a
 squash cycle, from the head as the squash leaves it, so an override of the
-second block after a redirect does not cost the first one a cycle.
+second block after a redirect does not cost the first one a cycle. A squash
+only removes the starts from its point on, so select ranks the lanes on the
+head as it was and then drops the squashed lanes. The squash input arrives
+late in the cycle and would otherwise pass through the lane ranking.
 
 Speculative history and return stack
 ------------------------------------
