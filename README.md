@@ -176,7 +176,7 @@ worst sample of the test's programs.
 | Mutants | all killed or proved equivalent | 28 of 30 killed, 2 waived (M15, M20, each with its reason in `dv/mutants/waivers.tsv`) | `make mutants` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | FTQ at 4 entries proved; the queue at 8 entries is undecided since the micro-op cache merge (listed below); every cover reached | `make formal` |
 | Setup slack, whole design, slow corner, before placement | no negative slack at 2,500 ps | -664.8 ps (604,383 cells), before the micro-op cache was connected; per unit in `syn/README.rst` | `make synth` |
-| Setup slack, units synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | btb +543.4, bpu +122.0, tage +368.3, ittage +856.3, fag +80.9, ftq +81.3, icache +60.8, itlb +66.4, decode +791.5, recovery +551.1, uop_queue +41.1, ras +895.5, predecode -270.6, uop_cache -666.5 ps (several from earlier revisions, see `syn/README.rst`) | `make synth-UNIT` |
+| Setup slack, units synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | btb +543.4, bpu +122.0, tage +368.3, ittage +856.3, fag +80.9, ftq +81.3, icache +60.8, itlb +66.4, decode +791.5, recovery +551.1, uop_queue +41.1, ras +895.5, predecode +337.9, uop_cache -666.5 ps (several from earlier revisions, see `syn/README.rst`) | `make synth-UNIT` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
 | CI duration | 30 minutes | 23.4 minutes on an 8-core host that was also running a synthesis | `.ci/run` |
 
@@ -199,10 +199,6 @@ worst sample of the test's programs.
   input through the u2 kill term to the injection-done output, and by
   193.7 ps to the data-array address. The take pulse that reaches the
   I-cache fetch queue in the same cycle has not been timed.
-- Predecode misses the clock by 270.6 ps on its own (`make
-  synth-predecode`), on paths from the squash input to the predecode
-  buffer, after its squash-point search was rewritten to remove the f2
-  line path that failed in the whole-design run.
 - `uc_parity_backend_apb` and `uc_parity_backend_apb_data` commit the
   whole trace but fail because the testbench times no micro-op cache
   recovery sample. None of the few errors that the APB arms in a run lies
