@@ -540,9 +540,8 @@ listed in ``dv/tests/known_failures.txt`` fail for the reasons given there.
      - the whole trace commits, but no micro-op cache recovery sample is
        timed because no reported error lies on the back end's path
    * - ``redirect_latency_uc``
-     - fail
-     - predecode assertion ``a_end_once``, the same comparison across two
-       laps
+     - pass
+     - 5 cycles on every micro-op cache hit (55 samples)
    * - ``redirect_latency`` (``kernel_norvc``)
      - pass
      - 5 cycles on every micro-op cache hit (32 samples), 8 on I-cache hits
