@@ -318,12 +318,13 @@ read only in that cycle, and only for a hit.
 Hit rule
 --------
 
-A lookup is eligible when its begin offset is 0 and its address fault is
-``EXC_NONE``. Otherwise it never hits and never starts a build. In the
-decision cycle, way w matches when its valid bit is set, its stored tag equals
-the tag formed from the start address and the context that was on
-``recovery_uc_ctx`` when the lookup was accepted, and its tag word has no
-parity error. A matching way hits when
+A lookup is eligible when its begin offset is 0, its address fault is
+``EXC_NONE`` and bit 0 of its start address is clear. The tag leaves that
+bit out, and only a corrupted predictor target sets it. Otherwise the
+lookup never hits and never starts a build. In the decision cycle, way w
+matches when its valid bit is set, its stored tag equals the tag formed
+from the start address and the context that was on ``recovery_uc_ctx``
+when the lookup was accepted, and its tag word has no parity error. A matching way hits when
 
 * ``ftq_uc_req_guess_u0`` was clear and the predicted end
   (``pred.end_offset``) is at or before the line's covered end, or

@@ -263,7 +263,10 @@ module lth_uop_cache
 
   assign way_hit = way_match & way_end_ok;
   assign tag_error_ways = way_valid & tag_parity_error;
-  assign u1_eligible = (u1_req_q.begin_offset == '0) && (u1_req_q.addr_exc == EXC_NONE);
+  // The tag leaves out start bit 0, so a start with that bit set (only a
+  // corrupted predictor target gives one) must not take the even line
+  assign u1_eligible = (u1_req_q.begin_offset == '0) && (u1_req_q.addr_exc == EXC_NONE) &&
+      !u1_req_q.start_va[0];
   assign u1_hit = u1_eligible && (way_hit != '0) && (tag_error_ways == '0);
 
   always_comb begin

@@ -640,7 +640,7 @@ package lth_uop_cache_ref_pkg;
         bit tag_fail;
         int match;
         int match_count;
-        eligible = (u1.req.begin_offset == '0) && (u1.req.addr_exc == EXC_NONE);
+        eligible = (u1.req.begin_offset == '0) && (u1.req.addr_exc == EXC_NONE) && !u1.req.start_va[0];
         tag_fail = tag_check(u1.set);
         match = -1;
         match_count = 0;
