@@ -781,5 +781,7 @@ Assertions
 ``lth_uop_cache_checker`` is bound to the unit. It checks that a lookup hits
 at most one way, that the output lanes are packed, in offset order and held
 while not taken, that a row with a data parity error never reaches the output
-register, that the ready and valid outputs are low in reset, and that a clear
-leaves no valid bit and no build slot behind.
+register, that the ready and valid outputs are low in reset, that a clear
+leaves no valid bit and no build slot behind, that a guess hit takes only a
+line with its fixed-end bit set, and that ``uc_ftq_fix_yield`` comes only
+with the correction of a guess hit.
