@@ -191,6 +191,7 @@ module lth_tb_uc_sweep
     bit tag_error;
     bit other_context;
     bit short_line;
+    bit unknown_end;
     lookup = lookups[ptr.idx];
     if (!lookup.valid || lookup.req.ptr != ptr) begin
       tb_error($sformatf("micro-op cache: decision for FTQ entry %0d without its lookup", ptr.idx));
@@ -202,6 +203,7 @@ module lth_tb_uc_sweep
     tag_error = 1'b0;
     other_context = 1'b0;
     short_line = 1'b0;
+    unknown_end = 1'b0;
     for (int unsigned way = 0; way < UC_WAYS; way++) begin
       lth_uc_line_view_t view;
       view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
@@ -215,12 +217,16 @@ module lth_tb_uc_sweep
         other_context = 1'b1;
         continue;
       end
+      // A guess reads the line's end kind from a flop the backdoor does not
+      // show, and a row with a flipped bit can no longer tell it
+      if (lookup.guess && !view.data_parity_ok) unknown_end = 1'b1;
       if (lookup.guess ? takes_guess(view) : lookup.req.pred.end_offset <= view.covered_end) matching++;
       else short_line = 1'b1;
     end
     if (uc_flip_set == set && uc_flip_cycle + 2 >= lookup.accepted_at) begin
       return;
     end
+    if (unknown_end) return;
     if (lookup.req.begin_offset != 0 || lookup.req.addr_exc != EXC_NONE) begin
       if (taken) tb_error($sformatf("micro-op cache: hit of an ineligible lookup at %h", lookup.req.start_va));
       return;
