@@ -156,26 +156,26 @@ worst sample of the test's programs.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency` |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (every sample: 40 in `redirect_latency`, 55 in `redirect_latency_uc`) | `make top-redirect_latency`, `make top-redirect_latency_uc` |
-| The same while fills, prefetches and invalidations run | at most 9 / 5 cycles | 8 / 5 cycles (every sample) | `make top-redirect_latency_traffic` |
-| Micro-op delivery on loop kernels | at least 5.5 a cycle | 5.75 (kernel_norvc), 1.97 (kernel_alu), 1.98 (kernel_mixed) | `make top-delivery_upc` |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (every sample: 37 in `redirect_latency`, 57 in `redirect_latency_uc`, 326 in `uc_guess_redirect`, 138 of them guess hits of blocks the micro-BTB missed) | `make top-redirect_latency`, `make top-redirect_latency_uc`, `make top-uc_guess_redirect` |
+| The same while fills, prefetches and invalidations run | at most 9 / 5 cycles | 9 / 5 cycles | `make top-redirect_latency_traffic` |
+| Micro-op delivery on loop kernels | at least 5.5 a cycle | 5.76 (kernel_norvc), 2.00 (kernel_alu), 2.00 (kernel_mixed) | `make top-delivery_upc` |
 | Back-end mispredicts per 1,000 instructions, whole run (after the second pass) | none after the second pass | 0.19 (0.00) kernel_alu, 6.64 (0.00) kernel_mixed, 2.50 (0.00) kernel_norvc | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
 | Override cost per taken branch on loop kernels, steady state | at most 0.18 cycles | 4.08 (kernel_alu), 4.06 (kernel_mixed), 0.08 (kernel_norvc) | `make top-override_budget` |
 | Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (16 updates dropped, 3.60 micro-ops a cycle) | `make top-bank_loop` |
-| Error recovery, ITLB | one L2 round trip + 60 cycles (80) | 60 (APB), 50 (backdoor) | `make top-itlb_inject_apb`, `_backdoor` |
-| Error recovery, I-cache tag | 80 cycles | 36 (APB), 42 (backdoor) | `make top-inject_ic_tag_apb`, `_backdoor` |
-| Error recovery, I-cache data | 80 cycles | 51 (APB), 53 (backdoor) | `make top-inject_ic_data_apb`, `_backdoor` |
-| Error recovery, micro-op cache tag | 80 cycles | 11 (APB), 18 (backdoor) | `make top-inject_uc_tag_apb`, `_backdoor` |
-| Error recovery, micro-op cache data | 80 cycles | 19 (APB), 14 (backdoor) | `make top-inject_uc_data_apb`, `_backdoor` |
-| Error recovery, micro-op cache error in the cycle of a back-end redirect or an override | 80 cycles | 32 (back end), 62 (override, APB) | `make top-uc_parity_backend_backdoor`, `make top-uc_parity_override_apb` |
-| Error recovery, FTQ | 80 cycles | 63 (APB), 10 (start flipped while its micro-ops wait in the queue); the backdoor test fails (listed below) | `make top-inject_ftq_apb`, `make top-ftq_queued_start` |
-| Error recovery, micro-op queue | 80 cycles | 13 (APB), 12 (backdoor) | `make top-inject_uq_apb`, `_backdoor` |
+| Error recovery, ITLB | one L2 round trip + 60 cycles (80) | 61 (APB), 54 (backdoor) | `make top-itlb_inject_apb`, `_backdoor` |
+| Error recovery, I-cache tag | 80 cycles | 34 (APB); backdoor 767 in one sample, the others at most 42 (listed below) | `make top-inject_ic_tag_apb`, `_backdoor` |
+| Error recovery, I-cache data | 80 cycles | 47 (APB), 57 (backdoor) | `make top-inject_ic_data_apb`, `_backdoor` |
+| Error recovery, micro-op cache tag | 80 cycles | 8 (APB), 18 (backdoor) | `make top-inject_uc_tag_apb`, `_backdoor` |
+| Error recovery, micro-op cache data | 80 cycles | 11 (APB), 16 (backdoor) | `make top-inject_uc_data_apb`, `_backdoor` |
+| Error recovery, micro-op cache error in the cycle of a back-end redirect or an override | 80 cycles | 33 (back end), 33 (override, APB) | `make top-uc_parity_backend_backdoor`, `make top-uc_parity_override_apb` |
+| Error recovery, FTQ | 80 cycles | 63 (APB), 9 (start flipped while its micro-ops wait in the queue); the backdoor test fails on its figure (listed below) | `make top-inject_ftq_apb`, `make top-ftq_queued_start` |
+| Error recovery, micro-op queue | 80 cycles | 12 (APB), 12 (backdoor) | `make top-inject_uq_apb`, `_backdoor` |
 | Predictor-array errors (micro-BTB, BTB, TAGE, ITTAGE, return stack) | committed stream unchanged | unchanged | `make top-pred_parity`, `make top-inject_btb_apb` (and the other predictor classes) |
-| Top-level tests | all pass | 76 of 81 pass on seed 1; delivery_upc, override_budget, inject_ftq_backdoor, uc_parity_backend_apb and uc_parity_backend_apb_data fail (listed below) | `make test-top` |
+| Top-level tests | all pass | 76 of 83 pass on seed 1; delivery_upc, override_budget, inject_ftq_backdoor, inject_ic_tag_backdoor, uc_parity_backend_apb, uc_parity_backend_apb_data and uc_branch_flip fail (listed below) | `make test-top` |
 | RTL line and branch coverage of the top-level tests | 90% | 93.7% of lines, 92.1% of branches (104 runs, bound checkers left out) | `make coverage` |
 | Mutants | all killed or proved equivalent | 28 of 30 killed, 2 waived (M15, M20, each with its reason in `dv/mutants/waivers.tsv`) | `make mutants` |
-| FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | FTQ at 4 entries proved; the queue at 8 entries is undecided since the micro-op cache merge (listed below); every cover reached | `make formal` |
-| Setup slack, whole design, slow corner, before placement | no negative slack at 2,500 ps | -664.8 ps (604,383 cells), before the micro-op cache was connected; per unit in `syn/README.rst` | `make synth` |
+| FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | FTQ at 4 entries and the queue at 8 entries proved (the queue in 664 s, smtbmc with bitwuzla, 1-induction); every cover reached | `make formal` |
+| Setup slack, whole design, slow corner, before placement | no negative slack at 2,500 ps | -2,700.7 ps (796,625 cells), with the micro-op cache connected but before this revision's micro-op cache and predecode timing changes; per unit in `syn/README.rst` | `make synth` |
 | Setup slack, units synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | btb +543.4, bpu +122.0, tage +368.3, ittage +856.3, fag +80.9, ftq +81.3, icache +60.8, itlb +66.4, decode +791.5, recovery +551.1, uop_queue +41.1, ras +895.5, predecode +337.9, uop_cache -666.5 ps (several from earlier revisions, see `syn/README.rst`) | `make synth-UNIT` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
 | CI duration | 30 minutes | 23.4 minutes on an 8-core host that was also running a synthesis | `.ci/run` |
@@ -183,26 +183,69 @@ worst sample of the test's programs.
 ## Known issues
 
 - Delivery misses 5.5 micro-ops a cycle on two of the three kernels:
-  kernel_norvc reaches 5.75, but kernel_alu and kernel_mixed stay near 2.0.
+  kernel_norvc reaches 5.76, but kernel_alu and kernel_mixed stay at 2.00.
   Their blocks miss the 64-entry micro-BTB (below), so p2 overrides nearly
-  every block, and the top level holds the micro-op cache's guess flag low,
-  so a block the micro-BTB missed never hits the micro-op cache and goes
-  through the decode path at most 4 a cycle. The `delivery_upc` test fails
-  on the figure and is listed in `dv/tests/known_failures.txt`.
-- The guess flag is held low because a final prediction can equal p0's
-  not-taken default, and the top level cannot tell a micro-BTB miss from
-  it. The review's rule that a micro-BTB miss takes the line's covered end
-  as the block end is therefore not in effect, and the first block after a
-  redirect to a block the micro-BTB does not hold misses the micro-op cache.
-- The micro-op cache misses the 2,500 ps clock by 666.5 ps at the slow
-  corner on its own (`make synth-uop_cache`), on paths from the squash
-  input through the u2 kill term to the injection-done output, and by
-  193.7 ps to the data-array address. The take pulse that reaches the
-  I-cache fetch queue in the same cycle has not been timed.
+  every block and prediction restarts after each override. The micro-op
+  cache now hits those blocks through the guess flag (2,880 of 5,758
+  lookups on kernel_alu), so the overrides, not the delivery paths, set the
+  figure. The `delivery_upc` test fails on the figure and is listed in
+  `dv/tests/known_failures.txt`.
+- Timing is not closed. `make synth` of the design with the micro-op cache
+  connected, before this revision's timing changes, missed the 2,500 ps
+  clock by 2,700.7 ps at the slow corner (796,625 cells). The failing paths
+  form one chain in a single cycle from recovery's registered squash
+  through the micro-op queue's ready to the micro-op cache, the cache's
+  take of its u2 block, the I-cache fetch queue accept, and the cache's
+  build write choice into its data array address. The micro-op cache now
+  takes its write choice and data address from flops and registers its
+  injection done pulse, which removes the tail of that chain, and
+  predecode meets the clock on its own (`make synth-predecode`, +337.9 ps).
+  The squash still reaches the queue's ready and the take into the I-cache
+  in one cycle, and the whole design has not been synthesized since. This
+  is the second whole-design attempt (the first, before the micro-op cache
+  was connected, missed by 664.8 ps), so the miss is listed here.
+- A guess hit of a line whose first instruction is a branch that only the
+  level-2 BTB predicts can take 6 cycles from the redirect (limit 5). The
+  p3 override arrives in the cycle the block is written to the queue, and
+  that micro-op waits for its new end mark. It showed up once in 364
+  samples of `uc_guess_redirect` on one build; CI's run of the test
+  measures 5 in every sample.
+- A guess lookup rejects a line that ended just before a third conditional
+  branch, although that end does not depend on a prediction, because the
+  line does not record why it ended. This costs hits only. The line's
+  fixed-end bit has no parity, like its covered end, so a flip makes a
+  guess miss or lets a guess hit a line whose end depends on a prediction.
+- After a fetch-side correction and a taken p3 override of the same entry,
+  the predictor applies the correction's checkpoint repair rather than p3's
+  history bit, which costs prediction accuracy only. The recovery compare
+  that drops a p3 override made moot by a correction (60 bits) and the
+  micro-op cache's fixed-end select have not been through synthesis.
+- `uc_branch_flip` fails: once a loop's `beq` turns from taken to not taken,
+  the BTB update still writes the committed end at the not-taken branch and
+  predecode accepts an early predicted end, so the loop head stays one
+  block ending at the `beq` and the loop runs as three blocks an iteration
+  (4.0 micro-ops a cycle). Moving such an entry's end back to the window
+  broke 19 top-level tests and was not kept. A fix needs predecode to
+  report the block's instruction count or to extend such a block with a
+  correction.
 - `uc_parity_backend_apb` and `uc_parity_backend_apb_data` commit the
   whole trace but fail because the testbench times no micro-op cache
   recovery sample. None of the few errors that the APB arms in a run lies
-  on the path the back end is about to fetch.
+  on the path the back end is about to fetch. Arming more injections a run
+  or running a longer program was proposed and not tried.
+- `inject_ic_tag_backdoor` fails on kernel_mixed, seed 1, in CI's coverage
+  build: one I-cache tag recovery sample (set 20, detected at cycle 8,928)
+  ends only at the next fetch of that line a loop pass later, 767 cycles
+  on, while every other sample is at most 42. The sample rule, now timed
+  from the error report and ended by the refill of the failing line,
+  started a sample for this error; whether the lookup that found it was
+  on the fetched path has not been analysed.
+- Predecode's checker drops its records of an ended block once predecode
+  holds nothing, because FTQ pointers cannot be compared once the entry
+  may be freed, so a re-delivery across such a gap is caught only by the
+  queue's checker and the top-level model. The predecode unit testbench
+  ties `recovery_predecode_cut_valid` low and has no FTQ lap between
+  deliveries; both are exercised at the top level only.
 - `inject_ftq_backdoor` fails on kernel_mixed, seed 1, on the recovery
   figure alone: five samples measure 86 to 105 cycles against 80, while
   the others are at most 10 (at most 20 on loops_calls). Each long sample
@@ -360,23 +403,19 @@ worst sample of the test's programs.
 - `.ci/run` took 23.4 minutes on an 8-core host that was also running a
   synthesis. Its top-level tests, unit testbenches and mutants run JOBS at
   a time, so a 2-core host will take well over the 30-minute aim.
-- The 8-entry micro-op queue proof is undecided (its induction step fails
-  on `a_out_count`) since the queue took the micro-op cache's order rule
-  and the dequeue checks together; the harness's invariants were not
-  strengthened for the new state. `make formal` reports it as failed and
-  passes because `dv/formal/known_failures.txt` lists it.
+- The 8-entry queue proof takes 664 s on this host and relies on an input
+  rule for the override hold (it names a block inside the FTQ window and
+  every micro-op the queue holds is older), which the queue's checker
+  asserts in simulation (`a_hold_before_block`) but no proof shows at the
+  recovery end. Its drain bound allows one more ready cycle for micro-ops
+  held in their write cycle, and a cover shows that cycle is used. The rule
+  that the output lanes are full but in the cycle after a hold holds only
+  without parity errors, so it is a harness invariant and not a checker
+  assertion.
 - The 16-entry micro-op queue proof takes 20 to 40 minutes and runs only in
   `dv/formal/run.sh long`, so CI proves the queue at 8 entries.
-- Timing is not closed for the whole design. `make synth` of the design
-  with the predictors, before the micro-op cache was connected and before
-  the I-cache, FTQ and queue parity paths went in, missed the 2,500 ps
-  clock by 664.8 ps at the slow corner before placement (604,383 cells), on
-  a path from the FTQ's release pointer through fetch address generation
-  and the FTQ's first request into the I-cache pseudo-LRU, and by 209.7 ps
-  in predecode. Both units were changed since (see `syn/README.rst`), but
-  the whole design has not been synthesized again with the micro-op cache
-  connected. Only the decoder has been placed and routed; the top and the
-  FTQ need more memory than this 23 GB machine has for `make pnr`, and no
+- Only the decoder has been placed and routed; the top and the FTQ need
+  more memory than this 23 GB machine has for `make pnr`, and no
   gate-level simulation has been run.
 - The micro-op queue forms PCs a cycle before rename sees them. A squash
   that cut a block behind an end-of-block micro-op already in the output
