@@ -20,7 +20,15 @@ SVA_F := rtl/lth_ifu_sva.f
 
 all: ci
 
-ci: lint elab test coverage formal mutants
+# The proofs run one solver at a time, so they go beside the simulations
+ci: lint elab
+	mkdir -p $(BUILD)
+	$(MAKE) formal >$(BUILD)/formal.log 2>&1 & formal=$$!; \
+	$(MAKE) test coverage mutants; status=$$?; \
+	wait $$formal; formal_status=$$?; \
+	cat $(BUILD)/formal.log; \
+	echo "ci: simulations $$status, formal $$formal_status"; \
+	[ $$status -eq 0 ] && [ $$formal_status -eq 0 ]
 
 lint:
 	dv/scripts/lint.sh
