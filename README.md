@@ -137,8 +137,9 @@ and reports no latch, combinational loop, undriven or multiply driven net),
 `make test` (unit testbenches on three seeds, the FTQ's also on seed 5, and
 the top-level tests on one, JOBS at a time, with line coverage built in),
 `make coverage` (RTL line and branch coverage of those top-level runs,
-summed by lcov), `make formal` (the SymbiYosys proofs) and `make mutants`
-(the mutant table's rows). Verilator 5.052, slang, Yosys and SymbiYosys
+summed by lcov), `make formal` (the SymbiYosys proofs, run beside the
+simulations with its log in `build/formal.log`) and `make mutants` (the
+mutant table's rows). Verilator 5.052, slang, Yosys and SymbiYosys
 come with the machine image; `.ci/run` installs ccache, lcov and the RISC-V
 binutils from Debian.
 
