@@ -505,7 +505,10 @@ current cycle:
 * ``rstack_pred_top_valid`` is set when the top entry is valid and passes
   parity, and ``rstack_pred_top_addr`` is its address.
 * ``rstack_pred_state`` is the checkpoint, the pointer and the top entry's
-  address as stored, whether or not that entry is valid.
+  address as stored, whether or not that entry is valid. Bit 0 of the
+  address is replaced by a mark that is set when the entry is valid and
+  fails parity. Instruction addresses are even, so the bit carries no
+  address information.
 
 The stack changes as follows:
 
@@ -525,10 +528,12 @@ The stack changes as follows:
    * - Push and pop together
      - Taken as a push. The predictor top never sends both.
    * - Repair
-     - The checkpoint's address is written into the entry the checkpoint's
-       pointer names, with fresh parity and a set valid bit, and the pointer
-       is loaded from the checkpoint. The repair's own push or pop then
-       follows as above. A p2 operation in the same cycle is ignored.
+     - The checkpoint's address with bit 0 cleared is written into the entry
+       the checkpoint's pointer names, with a set valid bit, and the pointer
+       is loaded from the checkpoint. The parity bit is computed so that the
+       entry fails its check exactly when the checkpoint's mark is set. The
+       repair's own push or pop then follows as above. A p2 operation in
+       the same cycle is ignored.
    * - Repair with ``clear``
      - Every valid bit is cleared and the pointer becomes 0, then the
        repair's push or pop follows.
@@ -549,7 +554,11 @@ and ``u_bpu.u_rstack.valid_q[i]`` tells whether entry i is in use.
 Note that the checkpoint carries no valid bit, so a repair marks the
 restored entry valid even when it was empty at the checkpoint, and the
 stack may then predict a return to a stale address. This costs a
-mispredict at most.
+mispredict at most, and the address is even because the repair clears
+bit 0. The mark keeps a corrupted entry failing through a repair. Without
+it, a flipped address would come back with fresh parity and could be
+predicted as a return target, for example an odd target after a flip of
+bit 0.
 
 Repair
 ------

@@ -56,7 +56,11 @@ module lth_rstack
   assign rstack_pred_top_valid = valid_q[top_q] && !top_bad;
   assign rstack_pred_top_addr = addr_q[top_q];
   assign rstack_pred_state.top = top_q;
-  assign rstack_pred_state.top_entry = addr_q[top_q];
+
+  // Instruction addresses are even, so the checkpoint reuses bit 0 of the top
+  // entry to mark a valid entry that fails parity. A restore must not give such
+  // an entry fresh parity, or a flipped address would be predicted as good.
+  assign rstack_pred_state.top_entry = {addr_q[top_q][VA_W-1:1], valid_q[top_q] && top_bad};
 
   // Repair first, then the block's own operation
   assign restore = pred_rstack_repair_valid && !pred_rstack_repair.clear;
@@ -114,7 +118,7 @@ module lth_rstack
   // A restore and a push write different entries
   always_ff @(posedge clk) begin
     if (restore) begin
-      addr_q[pred_rstack_repair.state.top]   <= pred_rstack_repair.state.top_entry;
+      addr_q[pred_rstack_repair.state.top] <= {pred_rstack_repair.state.top_entry[VA_W-1:1], 1'b0};
       parity_q[pred_rstack_repair.state.top] <= ^pred_rstack_repair.state.top_entry;
     end
     if (op_valid && op.push) begin

@@ -86,7 +86,8 @@ package lth_rstack_ref_pkg;
         top = '0;
       end else begin
         top = r.state.top;
-        write_entry(top, r.state.top_entry, 1'b0);
+        write_entry(top, {r.state.top_entry[VA_W-1:1], 1'b0}, 1'b0);
+        bad[top] = r.state.top_entry[0];
       end
       void'(apply_op(r.op));
     endfunction
@@ -100,6 +101,11 @@ package lth_rstack_ref_pkg;
 
     function bit top_valid();
       return valid[top] && !bad[top];
+    endfunction
+
+    // Bit 0 of the checkpoint's address marks a valid entry that fails parity
+    function logic [VA_W-1:0] checkpoint_entry();
+      return {addr[top][VA_W-1:1], valid[top] && bad[top]};
     endfunction
   endclass
 

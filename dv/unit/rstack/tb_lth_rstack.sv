@@ -36,6 +36,7 @@ module tb_lth_rstack;
     COV_PUSH_AND_POP,
     COV_BACKDOOR_ADDRESS,
     COV_BACKDOOR_PARITY,
+    COV_FAILING_CHECKPOINT,
     COV_COUNT
   } cov_e;
 
@@ -64,7 +65,8 @@ module tb_lth_rstack;
       "flip_past_word",
       "push_and_pop",
       "backdoor_address",
-      "backdoor_parity"
+      "backdoor_parity",
+      "failing_checkpoint"
   };
 
   // A report the error port owes for a pop
@@ -179,8 +181,8 @@ module tb_lth_rstack;
     if (model.top_valid() && (top_addr != model.addr[model.top])) begin
       fail($sformatf("top address %h, model %h", top_addr, model.addr[model.top]));
     end
-    if (model.known[model.top] && (state.top_entry != model.addr[model.top])) begin
-      fail($sformatf("checkpoint top entry %h, model %h", state.top_entry, model.addr[model.top]));
+    if (model.known[model.top] && (state.top_entry != model.checkpoint_entry())) begin
+      fail($sformatf("checkpoint top entry %h, model %h", state.top_entry, model.checkpoint_entry()));
     end
   endtask
 
@@ -472,6 +474,32 @@ module tb_lth_rstack;
     endcase
   endtask
 
+  // A flipped entry checkpointed while on top, buried, then restored from
+  // that checkpoint. It must come back failing and be reported when popped,
+  // whichever bit flipped (bit 0 would give an odd return target).
+  task automatic failing_checkpoint_case();
+    lth_rstack_state_t saved;
+    lth_rstack_repair_t r;
+    inject.arm = 1'b1;
+    inject.array = ARRAY_RSTACK;
+    inject.bit_index = ($urandom_range(1) == 0) ? 10'd0 : 10'($urandom_range(VA_W - 1));
+    idle(1);
+    push(random_addr());
+    idle(2);
+    inject.arm = 1'b0;
+    saved = state;
+    push(random_addr());
+    push(random_addr());
+    r.clear = 1'b0;
+    r.state = saved;
+    r.op = make_op(1'b0, 1'b0);
+    step(1'b0, make_op(1'b0, 1'b0), 1'b1, r);
+    if (top_valid) fail("restored failing entry is offered as a return target");
+    cov[COV_FAILING_CHECKPOINT]++;
+    pop();
+    idle(2);
+  endtask
+
   // Bits flipped in place below the top, then met by pops, and now and then
   // restored over first
   task automatic backdoor_case();
@@ -578,6 +606,7 @@ module tb_lth_rstack;
     SC_PARITY,
     SC_CANCEL,
     SC_BACKDOOR,
+    SC_FAILING_CHECKPOINT,
     SC_TRAFFIC
   } scenario_e;
 
@@ -598,6 +627,7 @@ module tb_lth_rstack;
       5: return SC_CANCEL;
       6: return SC_RESET;
       7, 8: return SC_BACKDOOR;
+      9: return SC_FAILING_CHECKPOINT;
       default: begin
         case ($urandom_range(
             4
@@ -647,7 +677,16 @@ module tb_lth_rstack;
 
     // Directed cases first, then random traffic with them mixed in. Each
     // scenario is called from one place only, to keep the build small.
-    plan = '{SC_RESET, SC_DEEP, SC_RESTORE, SC_PARITY, SC_CANCEL, SC_BACKDOOR, SC_RESET};
+    plan = '{
+        SC_RESET,
+        SC_DEEP,
+        SC_RESTORE,
+        SC_PARITY,
+        SC_CANCEL,
+        SC_BACKDOOR,
+        SC_FAILING_CHECKPOINT,
+        SC_RESET
+    };
     first_cycle_arm = 1'b0;
     while ((plan.size() != 0) || first_cycle_arm || (cycle < cycle_limit)) begin
       scenario_e next;
@@ -664,6 +703,7 @@ module tb_lth_rstack;
         end
         SC_CANCEL: inject_cancel_case();
         SC_BACKDOOR: backdoor_case();
+        SC_FAILING_CHECKPOINT: failing_checkpoint_case();
         default: random_traffic(traffic_cycles, traffic_push_pct, traffic_repair_pct);
       endcase
     end
