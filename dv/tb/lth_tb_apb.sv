@@ -952,16 +952,23 @@ module lth_tb_apb
       s3_window = lth_tb_top.u_backend.idle_until;
       s3_entry  = lth_tb_top.ifu_rename_uop[0].ftq_idx + FTQ_IDX_W'(2);
       bit_index = $urandom_range(FTQ_START_BITS - 1, 1);
-      lth_tb_top.u_dut.u_ftq.backdoor_flip(int'(s3_entry), bit_index);
-      s3_pending = 1'b1;
-      s3_at = tb_cycle;
-      backdoor_flips++;
-      tb_info($sformatf(
-              "FTQ entry %0d start bit %0d flipped while its block waits in the queue",
-              s3_entry,
-              bit_index
-              ));
-      cover_hit("ftq_start_flipped_while_queued");
+      // The last flip's entry is often two blocks behind rename again in the
+      // next window, reported but with its lanes not yet dequeued. We skip
+      // such a window, because a second flip in that row would be a double
+      // error that parity cannot see.
+      if (word_clean($sformatf("f%0d", s3_entry), 1'b1)) begin
+        flipped_at[$sformatf("f%0d", s3_entry)] = tb_cycle;
+        lth_tb_top.u_dut.u_ftq.backdoor_flip(int'(s3_entry), bit_index);
+        s3_pending = 1'b1;
+        s3_at = tb_cycle;
+        backdoor_flips++;
+        tb_info($sformatf(
+                "FTQ entry %0d start bit %0d flipped while its block waits in the queue",
+                s3_entry,
+                bit_index
+                ));
+        cover_hit("ftq_start_flipped_while_queued");
+      end
     end
   end
 

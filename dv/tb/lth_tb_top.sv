@@ -126,6 +126,9 @@ module lth_tb_top;
   // Predictor parity: one-shot injections into a random predictor array,
   // forced onto the register bank's injection output so that no APB
   // sequence is needed. Each is held until the array reports it written.
+  // No injection is armed until the design's own synchronized reset ends,
+  // because the forced arm would otherwise show on the bank's output while
+  // the bank is still in reset.
   int pred_inject_permille;
   lth_inject_t pred_inject = '0;
   logic pred_inject_done;
@@ -156,7 +159,8 @@ module lth_tb_top;
       end else if (pred_inject_wait >= PRED_INJECT_WAIT) begin
         pred_inject.arm <= 1'b0;
       end
-    end else if (rst_n && pred_inject_permille > 0 && ($urandom % 1000) < pred_inject_permille) begin
+    end else if (rst_n && u_dut.rst_sync_n && pred_inject_permille > 0 &&
+                 ($urandom % 1000) < pred_inject_permille) begin
       pred_inject_wait <= 0;
       pred_inject.arm <= 1'b1;
       pred_inject.bit_index <= 10'($urandom % 48);
