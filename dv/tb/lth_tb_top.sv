@@ -159,8 +159,8 @@ module lth_tb_top;
       end else if (pred_inject_wait >= PRED_INJECT_WAIT) begin
         pred_inject.arm <= 1'b0;
       end
-    end else if (rst_n && u_dut.rst_sync_n && pred_inject_permille > 0 &&
-                 ($urandom % 1000) < pred_inject_permille) begin
+    end else if (rst_n && pred_inject_permille > 0 && ($urandom % 1000) < pred_inject_permille &&
+                 u_dut.rst_sync_n) begin
       pred_inject_wait <= 0;
       pred_inject.arm <= 1'b1;
       pred_inject.bit_index <= 10'($urandom % 48);

@@ -219,6 +219,13 @@ worst sample of the test's programs.
   stale queue lane. Nothing is fetched again for such an error, so the
   sample ends only when the FTQ index comes round again. The sample's end
   rule, not the design, sets these figures.
+- `ftq_queued_start` gives no FTQ recovery sample on loops_calls with
+  seeds 2 and 3 (seed 1 passes, and kernel_mixed passes on all three).
+  In that program each queued flip is found by the FTQ address read of a
+  queue lane that waits behind rename while rename holds its ready low,
+  and the testbench opens no recovery sample inside such an idle window.
+  Every one of these errors is reported and recovered, so the sample rule
+  rather than the design leaves the program without a figure.
 - With the micro-op cache connected, `itlb_inject_apb` measured one ITLB
   recovery of 83 cycles (limit 80) on seed 3; CI runs seed 1, where it
   passes.
