@@ -226,6 +226,14 @@ worst sample of the test's programs.
   and the testbench opens no recovery sample inside such an idle window.
   Every one of these errors is reported and recovered, so the sample rule
   rather than the design leaves the program without a figure.
+- `ras_regs_top` passes on seed 3 but not on seeds 1 and 2 (CI runs seed
+  1). On priv_sv48 one ITLB recovery sample measures 94 cycles (seed 1)
+  and one 88 cycles (seed 2) against the limit of 80, and on priv_sv39
+  with seed 1 the cover point `write_meets_report_ce_count` is never hit.
+  Before the testbench stopped arming forced predictor injections during
+  the design's synchronized reset, seed 1 stopped earlier at the bank
+  checker's `a_quiet_in_reset`, so these figures had not been reached.
+  The long ITLB samples have not been analysed.
 - With the micro-op cache connected, `itlb_inject_apb` measured one ITLB
   recovery of 83 cycles (limit 80) on seed 3; CI runs seed 1, where it
   passes.
