@@ -158,6 +158,7 @@ module tb_lth_rstack;
   // ---------------------------------------------------------------------------
 
   task automatic check_outputs();
+    logic [VA_W-1:0] expected_entry;
     if (!rst_n) begin
       if (top_valid) fail("top valid during reset");
       if (err_valid) fail("error report during reset");
@@ -181,8 +182,9 @@ module tb_lth_rstack;
     if (model.top_valid() && (top_addr != model.addr[model.top])) begin
       fail($sformatf("top address %h, model %h", top_addr, model.addr[model.top]));
     end
-    if (model.known[model.top] && (state.top_entry != model.checkpoint_entry())) begin
-      fail($sformatf("checkpoint top entry %h, model %h", state.top_entry, model.checkpoint_entry()));
+    expected_entry = model.checkpoint_entry();
+    if (model.known[model.top] && (state.top_entry != expected_entry)) begin
+      fail($sformatf("checkpoint top entry %h, model %h", state.top_entry, expected_entry));
     end
   endtask
 
@@ -478,7 +480,7 @@ module tb_lth_rstack;
   // that checkpoint. It must come back failing and be reported when popped,
   // whichever bit flipped (bit 0 would give an odd return target).
   task automatic failing_checkpoint_case();
-    lth_rstack_state_t saved;
+    lth_rstack_state_t  saved;
     lth_rstack_repair_t r;
     inject.arm = 1'b1;
     inject.array = ARRAY_RSTACK;
