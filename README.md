@@ -255,6 +255,21 @@ worst sample of the test's programs.
   stale queue lane. Nothing is fetched again for such an error, so the
   sample ends only when the FTQ index comes round again. The sample's end
   rule, not the design, sets these figures.
+- `ftq_queued_start` gives no FTQ recovery sample on loops_calls with
+  seeds 2 and 3 (seed 1 passes, and kernel_mixed passes on all three).
+  In that program each queued flip is found by the FTQ address read of a
+  queue lane that waits behind rename while rename holds its ready low,
+  and the testbench opens no recovery sample inside such an idle window.
+  Every one of these errors is reported and recovered, so the sample rule
+  rather than the design leaves the program without a figure.
+- `ras_regs_top` passes on seed 3 but not on seeds 1 and 2 (CI runs seed
+  1). On priv_sv48 one ITLB recovery sample measures 94 cycles (seed 1)
+  and one 88 cycles (seed 2) against the limit of 80, and on priv_sv39
+  with seed 1 the cover point `write_meets_report_ce_count` is never hit.
+  Before the testbench stopped arming forced predictor injections during
+  the design's synchronized reset, seed 1 stopped earlier at the bank
+  checker's `a_quiet_in_reset`, so these figures had not been reached.
+  The long ITLB samples have not been analysed.
 - The micro-op queue's unit testbench no longer injects queue parity
   errors or FTQ error flags: its model follows the queue's order rule for
   the two delivery paths and predates the dequeue checks. Those paths are
