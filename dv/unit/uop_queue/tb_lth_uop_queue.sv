@@ -14,7 +14,17 @@ module tb_lth_uop_queue;
   typedef struct {
     lth_uq_entry_t entry;
     bit parity_bad;
+    bit ftq_bad;
+    bit in_lanes;
+    bit counted;
+    int slot;
   } ref_item_t;
+
+  typedef enum int {
+    REQ_NONE,
+    REQ_RESTART,
+    REQ_FTQ_ERROR
+  } req_e;
 
   typedef enum int {
     COV_FULL,
@@ -36,6 +46,14 @@ module tb_lth_uop_queue;
     COV_SIX_TAKEN,
     COV_RESET_MID_TRAFFIC,
     COV_FIRST_CYCLE_WRITE,
+    COV_PARITY_INJECT,
+    COV_PARITY_BACKDOOR,
+    COV_DISCARD_KEEPS_LANES,
+    COV_DISCARD_AT_LANE0,
+    COV_FTQ_ERROR_START,
+    COV_FTQ_ERROR_INSIDE,
+    COV_FTQ_ERROR_IDLE_LANE,
+    COV_RESTART_PC_CHECKED,
     COV_COUNT
   } cov_e;
 
@@ -61,12 +79,33 @@ module tb_lth_uop_queue;
   lth_uop_t [RENAME_WIDTH-1:0] rename_uop;
   logic rename_ready;
   lth_inject_t inject;
+  logic predict_valid;
+  logic [XLEN-1:0] predict_va;
+  logic uq_restart_request;
+  logic [VA_W-1:0] uq_restart_va;
+  logic ftq_error_request;
+  logic [XLEN-1:0] ftq_error_pc;
+  logic ras_err_valid;
+  lth_err_report_t ras_err;
+  logic inject_done;
 
   // Reference queue and statistics
   ref_item_t ref_queue[$];
   int cov[COV_COUNT];
   bit trace;
   lth_fetch_pos_t ref_restart;
+  logic [XLEN-1:0] ref_restart_pc;
+  bit ref_restart_pc_known;
+  req_e ref_request;
+  int ref_reports_due;
+  int ref_report_deadline;
+  int ref_report_location;
+  bit inject_armed;
+  bit inject_written;
+  int inject_deadline;
+  logic [9:0] inject_bit;
+  int inject_rename_hold;
+  logic [6:0] head_at_start;
   bit ref_ready;
   bit ref_inject_seen;
   bit ref_inject_pending;
@@ -93,23 +132,25 @@ module tb_lth_uop_queue;
       .uq_ftq_addr_idx_q        (addr_idx),
       .ftq_uq_addr_q            (addr),
       .ftq_uq_fault_pc          (fault_pc),
-      .uq_recovery_restart_valid(restart_valid),
+      .uq_recovery_restart_valid(uq_restart_request),
       .uq_recovery_restart_pos  (restart_pos),
       .uq_rename_valid          (rename_valid),
       .uq_rename_uop            (rename_uop),
       .rename_uq_ready          (rename_ready),
-      .recovery_uq_restart_valid  (1'b0),
-      .recovery_uq_restart_va     ('0),
+      .recovery_uq_restart_valid  (predict_valid),
+      .recovery_uq_restart_va     (predict_va),
       .recovery_uq_cut_end        (squash_valid && !squash.delivery_only && !squash_refetch),
       .uq_recovery_restart_prior  (),
-      .uq_recovery_restart_va     (),
-      .uq_recovery_ftq_error_valid(),
-      .uq_recovery_ftq_error_pc   (),
+      .uq_recovery_restart_va     (uq_restart_va),
+      .uq_recovery_ftq_error_valid(ftq_error_request),
+      .uq_recovery_ftq_error_pc   (ftq_error_pc),
       .ras_uq_inject            (inject),
-      .uq_ras_err_valid         (),
-      .uq_ras_err               (),
-      .uq_ras_inject_done       ()
+      .uq_ras_err_valid         (ras_err_valid),
+      .uq_ras_err               (ras_err),
+      .uq_ras_inject_done       (inject_done)
   );
+
+  assign restart_valid = uq_restart_request;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -280,6 +321,14 @@ module tb_lth_uop_queue;
 
   int lanes_offered;
   bit reset_done_this_cycle;
+  lth_ftq_ptr_t idle_error_ptr;
+  int idle_error_left;
+  bit seen_restart;
+  bit seen_ftq_error;
+  logic [VA_W-1:0] seen_restart_va;
+  logic [XLEN-1:0] seen_ftq_error_pc;
+  lth_fetch_pos_t seen_restart_pos;
+  bit inject_done_seen;
 
   task automatic drive_idle();
     squash_valid = 0;
@@ -292,6 +341,88 @@ module tb_lth_uop_queue;
     rename_ready = 0;
     inject = '0;
     inject.array = ARRAY_IC_TAG;
+    predict_valid = 0;
+    predict_va = '0;
+  endtask
+
+  // Error helpers
+  function automatic int first_bad_lane();
+    for (int k = 0; k < RENAME_WIDTH && k < ref_queue.size(); k++) begin
+      if (ref_queue[k].parity_bad || ref_queue[k].ftq_bad) return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit errors_quiet();
+    foreach (ref_queue[i]) if (ref_queue[i].parity_bad || ref_queue[i].ftq_bad) return 0;
+    foreach (ftq_table[i]) if (ftq_table[i].error) return 0;
+    return ref_request == REQ_NONE && ref_reports_due == 0 && !inject_armed;
+  endfunction
+
+  function automatic bit entry_in_lanes(lth_ftq_ptr_t ptr);
+    for (int k = 0; k < RENAME_WIDTH && k < ref_queue.size(); k++) begin
+      if (ref_queue[k].entry.pos.ptr == ptr) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit entry_in_flight(lth_ftq_ptr_t ptr);
+    foreach (ref_queue[i]) if (ref_queue[i].entry.pos.ptr.idx == ptr.idx) return 1;
+    foreach (source[i]) if (source[i].pos.ptr.idx == ptr.idx) return 1;
+    return gen_in_block && gen_ptr.idx == ptr.idx;
+  endfunction
+
+  function automatic bit queue_count_matches();
+    return 7'(u_dut.tail_q - u_dut.head_q) == 7'(ref_queue.size());
+  endfunction
+
+  // Flips one stored bit of a held slot that the queue reads from its bank again
+  task automatic flip_backdoor();
+    int place;
+    int slot;
+    int unsigned flip_bit;
+    place = $urandom_range(ref_queue.size() - 1, 14);
+    slot = (int'(u_dut.head_q) + place) % UQ_DEPTH;
+    flip_bit = $urandom_range(119);
+    case (slot % 8)
+      0: u_dut.g_bank[0].u_bank.backdoor_flip(slot / 8, flip_bit);
+      1: u_dut.g_bank[1].u_bank.backdoor_flip(slot / 8, flip_bit);
+      2: u_dut.g_bank[2].u_bank.backdoor_flip(slot / 8, flip_bit);
+      3: u_dut.g_bank[3].u_bank.backdoor_flip(slot / 8, flip_bit);
+      4: u_dut.g_bank[4].u_bank.backdoor_flip(slot / 8, flip_bit);
+      5: u_dut.g_bank[5].u_bank.backdoor_flip(slot / 8, flip_bit);
+      6: u_dut.g_bank[6].u_bank.backdoor_flip(slot / 8, flip_bit);
+      default: u_dut.g_bank[7].u_bank.backdoor_flip(slot / 8, flip_bit);
+    endcase
+    ref_queue[place].parity_bad = 1;
+    ref_queue[place].slot = slot;
+    cov[COV_PARITY_BACKDOOR]++;
+    if (trace) $display("%0d backdoor flip slot %0d bit %0d", cycle, slot, flip_bit);
+  endtask
+
+  // Sets the FTQ error flag of an entry none of whose micro-ops sits in an
+  // output lane, so every lane of it loaded from now on carries the flag
+  task automatic set_ftq_error();
+    int pick;
+    lth_ftq_ptr_t ptr;
+    pick = $urandom_range(ref_queue.size() + source.size() - 1);
+    ptr = (pick < ref_queue.size()) ? ref_queue[pick].entry.pos.ptr :
+        source[pick-ref_queue.size()].pos.ptr;
+    if (entry_in_lanes(ptr)) return;
+    ftq_table[ptr.idx].error = 1;
+    if (trace) $display("%0d ftq error entry %0d", cycle, ptr.idx);
+  endtask
+
+  // An entry fully delivered and no longer in flight only reaches idle lanes
+  task automatic set_idle_ftq_error();
+    lth_ftq_ptr_t ptr;
+    if (ref_restart.offset != '0) return;
+    ptr = ref_restart.ptr - 1'b1;
+    if (entry_in_flight(ptr)) return;
+    ftq_table[ptr.idx].error = 1;
+    idle_error_ptr = ptr;
+    idle_error_left = 30;
+    cov[COV_FTQ_ERROR_IDLE_LANE]++;
   endtask
 
   // Picks a squash point among the micro-ops in flight
@@ -372,30 +503,84 @@ module tb_lth_uop_queue;
         cov[COV_CONTEXT_CHANGE]++;
       end
     end
+
+    // A cut predicts again from a new target
+    if (!squash_refetch) begin
+      predict_valid = 1;
+      predict_va = va_extend(random_va(), ctx_mode(ctx));
+    end
+  endtask
+
+  // Recovery answers a queue request with a squash at its point in the same cycle
+  task automatic answer_request();
+    squash_valid = 1;
+    squash.pos = ref_restart;
+    if (ref_request == REQ_RESTART) begin
+      squash.delivery_only = 1;
+      squash_refetch = 1;
+      ftq_table[ref_restart.ptr.idx].end_offset = '1;
+    end else begin
+      squash.delivery_only = 0;
+      squash_refetch = 0;
+      predict_valid = 1;
+      predict_va = ref_restart_pc_known ? ref_restart_pc : va_extend(random_va(), ctx_mode(ctx));
+    end
+    ftq_table[ref_restart.ptr.idx].error = 0;
   endtask
 
   task automatic drive_cycle();
     bit no_fault_in_flight;
+    bit arm_now;
     drive_idle();
+    arm_now = 0;
 
-    // Recovery
-    if ($urandom_range(
+    // Recovery. Random squashes keep clear of a discard, its request and an
+    // armed injection, whose outcome the specification leaves open.
+    if (ref_request != REQ_NONE) begin
+      answer_request();
+    end else if (first_bad_lane() < 0 && !(inject_armed && !inject_written) && ($urandom_range(
             59
         ) == 0 || (gen_stopped && ref_queue.size() == 0 && source.size() == 0 && $urandom_range(
             7
-        ) == 0)) begin
+        ) == 0))) begin
       choose_squash();
+    end
+
+    // Idle-lane FTQ error lasts a while, then goes away as a rewrite would
+    if (idle_error_left > 0) begin
+      idle_error_left--;
+      if (idle_error_left == 0) ftq_table[idle_error_ptr.idx].error = 0;
+    end
+
+    // New errors, one at a time
+    if (!squash_valid && errors_quiet() && idle_error_left == 0) begin
+      int pick;
+      pick = $urandom_range(1199);
+      if (pick < 3 && ref_queue.size() >= 40 && ref_queue.size() <= 50 && source.size() != 0 &&
+          queue_count_matches()) begin
+        inject_armed = 1;
+        inject_written = 0;
+        inject_bit = 10'($urandom_range(119));
+        arm_now = 1;
+      end else if (pick < 6 && ref_queue.size() >= 15 && queue_count_matches()) begin
+        flip_backdoor();
+      end else if (pick < 10 && ref_queue.size() + source.size() != 0) begin
+        set_ftq_error();
+      end else if (pick < 11) begin
+        set_idle_ftq_error();
+      end
     end
 
     // Rename: stalls come in bursts
     if ($urandom_range(99) < 3) rename_rate = $urandom_range(10);
     rename_ready = ($urandom_range(9) < rename_rate);
+    if (inject_armed && !inject_written) rename_ready = 0;
 
     // Decode lanes
     if ($urandom_range(99) < 3) source_rate = $urandom_range(10, 2);
     generate_uops();
     lanes_offered = 0;
-    if ($urandom_range(9) < source_rate || reset_done_this_cycle) begin
+    if (!arm_now && ($urandom_range(9) < source_rate || reset_done_this_cycle)) begin
       lanes_offered = $urandom_range(DECODE_WIDTH, 1);
       if (lanes_offered > source.size()) lanes_offered = source.size();
       for (int lane = 0; lane < lanes_offered; lane++) begin
@@ -405,10 +590,12 @@ module tb_lth_uop_queue;
       if (reset_done_this_cycle && lanes_offered != 0) cov[COV_FIRST_CYCLE_WRITE]++;
     end
 
-    // Injection armed for another class, which the queue must ignore. The
-    // queue's own parity errors discard and restart, which the top-level
-    // injection tests check.
-    if ($urandom_range(299) == 0) begin
+    // Injection, held until done like the register bank does
+    if (inject_armed) begin
+      inject.arm = 1;
+      inject.array = ARRAY_UQ;
+      inject.bit_index = inject_bit;
+    end else if ($urandom_range(299) == 0) begin
       inject.arm = 1;
       inject.array = ARRAY_ITLB;
       inject.bit_index = 10'(ENTRY_W);
@@ -421,13 +608,19 @@ module tb_lth_uop_queue;
 
   task automatic check_cycle();
     int expected_count;
+    int first_bad;
     bit expected_ready;
 
     expected_count = (ref_queue.size() < RENAME_WIDTH) ? ref_queue.size() : RENAME_WIDTH;
+    first_bad = first_bad_lane();
+    if (first_bad >= 0) begin
+      if (first_bad != 0) cov[COV_DISCARD_KEEPS_LANES]++;
+      else cov[COV_DISCARD_AT_LANE0]++;
+    end
     for (int k = 0; k < RENAME_WIDTH; k++) begin
       bit want;
       // Lanes at or after a squash point are withdrawn in the squash cycle
-      want = (k < expected_count) &&
+      want = (k < expected_count) && !(first_bad >= 0 && k >= first_bad) &&
           !(squash_valid && pos_squashed(ref_queue[k].entry.pos, squash.pos));
       if (rename_valid[k] !== want) begin
         fail($sformatf(
@@ -465,12 +658,8 @@ module tb_lth_uop_queue;
       fail($sformatf("decode ready %b, expected %b", decode_ready, expected_ready));
     end
     if (uc_ready !== 1'b0) fail("micro-op cache path ready");
-    if (restart_valid !== 1'b0) fail("restart valid");
-    // The position counts only with a restart, which this testbench never
-    // raises since the queue's own errors discard and restart
-    if (restart_valid && restart_pos !== ref_restart) begin
-      fail($sformatf("restart position %p, expected %p", restart_pos, ref_restart));
-    end
+    check_requests();
+    check_reports();
 
     // Statistics
     if (!ref_ready && ref_queue.size() > 64 - BLOCK_MAX_INSTS) cov[COV_FULL]++;
@@ -495,30 +684,114 @@ module tb_lth_uop_queue;
     if (decode_ready && lanes_offered != 0 && ref_queue.size() == 0) cov[COV_WRITE_INTO_EMPTY]++;
   endtask
 
+  // Requests are sampled before this cycle's squash is driven
+  task automatic sample_requests();
+    seen_restart = uq_restart_request;
+    seen_ftq_error = ftq_error_request;
+    seen_restart_pos = restart_pos;
+    seen_restart_va = uq_restart_va;
+    seen_ftq_error_pc = ftq_error_pc;
+  endtask
+
+  task automatic check_requests();
+    bit want_restart;
+    bit want_ftq_error;
+    want_restart = (ref_request == REQ_RESTART);
+    want_ftq_error = (ref_request == REQ_FTQ_ERROR);
+    if (seen_restart !== want_restart || seen_ftq_error !== want_ftq_error) begin
+      fail($sformatf("restart request %b and FTQ error request %b, expected %b and %b",
+                     seen_restart, seen_ftq_error, want_restart, want_ftq_error));
+    end else if (want_restart || want_ftq_error) begin
+      if (seen_restart_pos !== ref_restart) begin
+        fail($sformatf("request point %0d:%0d.%0d, expected %0d:%0d.%0d",
+                       seen_restart_pos.ptr.wrap, seen_restart_pos.ptr.idx,
+                       seen_restart_pos.offset, ref_restart.ptr.wrap, ref_restart.ptr.idx,
+                       ref_restart.offset));
+      end
+      if (ref_restart_pc_known) begin
+        cov[COV_RESTART_PC_CHECKED]++;
+        if (want_restart && seen_restart_va !== ref_restart_pc[VA_W-1:0]) begin
+          fail($sformatf("restart PC %h, expected %h", seen_restart_va,
+                         ref_restart_pc[VA_W-1:0]));
+        end
+        if (want_ftq_error && seen_ftq_error_pc !== ref_restart_pc) begin
+          fail($sformatf("FTQ error PC %h, expected %h", seen_ftq_error_pc, ref_restart_pc));
+        end
+      end
+    end
+  endtask
+
+  // One ARRAY_UQ report per parity discard, within three cycles of it
+  task automatic check_reports();
+    if (ras_err_valid === 1'b1) begin
+      if (ref_reports_due == 0) begin
+        fail($sformatf("unexpected error report, location %0d", ras_err.location));
+      end else begin
+        if (ras_err.array != ARRAY_UQ || ras_err.corrected !== 1'b1) begin
+          fail($sformatf("error report class %0d corrected %b", ras_err.array, ras_err.corrected));
+        end
+        if (ref_report_location >= 0 && int'(ras_err.location) != ref_report_location) begin
+          fail($sformatf("error report location %0d, expected %0d", ras_err.location,
+                         ref_report_location));
+        end
+        ref_reports_due--;
+      end
+    end else if (ras_err_valid !== 1'b0) begin
+      fail("error report valid unknown");
+    end
+    if (ref_reports_due != 0 && cycle > ref_report_deadline) begin
+      fail("parity discard without an error report");
+      ref_reports_due = 0;
+    end
+
+    if (inject_done === 1'b1) begin
+      if (!inject_armed) fail("injection done while not armed");
+      inject_done_seen = 1;
+    end
+    if (inject_armed && inject_written && !inject_done_seen && cycle > inject_deadline) begin
+      fail("injection written without done");
+      inject_armed = 0;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Reference update at the rising edge
   // ---------------------------------------------------------------------------
 
+  // Moves the restart point past a micro-op rename took or a discard kept
+  task automatic count_delivered(ref_item_t item);
+    lth_uop_t u;
+    u = expected_uop(item.entry);
+    if (u.end_of_block) begin
+      ref_restart.ptr = item.entry.pos.ptr + 1'b1;
+      ref_restart.offset = '0;
+    end else begin
+      ref_restart.ptr = item.entry.pos.ptr;
+      ref_restart.offset = item.entry.pos.offset + (item.entry.rvc ? 2 : 4);
+    end
+    ref_restart_pc = u.pred_next_pc;
+    ref_restart_pc_known = 1;
+  endtask
+
   task automatic ref_step();
     int taken;
-    lth_fetch_pos_t candidate;
+    int first_bad;
+    bit discard;
     bit inject_request;
 
-    // Rename takes the lanes that survive the squash
+    ref_request = REQ_NONE;
+    first_bad = first_bad_lane();
+    discard = (first_bad >= 0);
+
+    // Rename takes the lanes that survive the squash, up to a failing one
     taken = 0;
-    candidate = ref_restart;
     if (rename_ready) begin
       int presented;
       presented = (ref_queue.size() < RENAME_WIDTH) ? ref_queue.size() : RENAME_WIDTH;
+      if (discard) presented = first_bad;
       for (int k = 0; k < presented; k++) begin
         if (squash_valid && pos_squashed(ref_queue[0].entry.pos, squash.pos)) break;
-        if (expected_uop(ref_queue[0].entry).end_of_block) begin
-          candidate.ptr = ref_queue[0].entry.pos.ptr + 1'b1;
-          candidate.offset = '0;
-        end else begin
-          candidate.ptr = ref_queue[0].entry.pos.ptr;
-          candidate.offset = ref_queue[0].entry.pos.offset + (ref_queue[0].entry.rvc ? 2 : 4);
-        end
+        if (!ref_queue[0].counted) count_delivered(ref_queue[0]);
         void'(ref_queue.pop_front());
         taken++;
       end
@@ -529,6 +802,7 @@ module tb_lth_uop_queue;
         $display("%0d squash %0d:%0d.%0d refetch %0b", cycle, squash.pos.ptr.wrap,
                  squash.pos.ptr.idx, squash.pos.offset, squash_refetch);
       end
+      if (discard) $display("%0d discard at lane %0d", cycle, first_bad);
       for (int lane = 0; lane < lanes_offered; lane++) begin
         if (decode_ready) begin
           $display("%0d write %0d:%0d.%0d end %0b", cycle, decode_entry[lane].pos.ptr.wrap,
@@ -538,16 +812,24 @@ module tb_lth_uop_queue;
       end
     end
 
-    // Writes, then the squash
+    // Writes, then the squash. A discard drops this cycle's writes.
     if (decode_ready) begin
       bit first_written;
       first_written = (lanes_offered != 0) &&
-          !(squash_valid && pos_squashed(source[0].pos, squash.pos));
+          !(squash_valid && pos_squashed(source[0].pos, squash.pos)) && !discard;
       for (int lane = 0; lane < lanes_offered; lane++) begin
         ref_item_t item;
+        item = '{default: 0};
         item.entry = source.pop_front();
-        item.parity_bad = (lane == 0) && ref_inject_pending;
-        ref_queue.push_back(item);
+        item.slot = -1;
+        if (lane == 0 && ref_inject_pending && first_written) begin
+          item.parity_bad = (inject_bit < 10'(ENTRY_W + 1));
+          item.slot = (int'(head_at_start) + taken + ref_queue.size()) % UQ_DEPTH;
+          inject_written = 1;
+          inject_deadline = cycle + 3;
+          if (item.parity_bad) cov[COV_PARITY_INJECT]++;
+        end
+        if (!discard) ref_queue.push_back(item);
       end
       // A squashed lane is never written, so an armed flip waits for a write
       if (first_written) ref_inject_pending = 0;
@@ -558,14 +840,64 @@ module tb_lth_uop_queue;
       )) begin
         void'(ref_queue.pop_back());
       end
-      if (pos_squashed(candidate, squash.pos)) candidate = squash.pos;
+      // A squash at or before the point moves it. A cut goes on at the next
+      // entry, which reuses the index when the cut empties its own.
+      if (pos_squashed(ref_restart, squash.pos)) begin
+        if (squash_refetch) begin
+          ref_restart = squash.pos;
+          ref_restart_pc_known = 0;
+        end else begin
+          ref_restart.ptr = (squash.pos.offset == '0) ? squash.pos.ptr : squash.pos.ptr + 1'b1;
+          ref_restart.offset = '0;
+          ref_restart_pc = predict_va;
+          ref_restart_pc_known = predict_valid;
+        end
+      end
     end
-    ref_restart = candidate;
+
+    // Discard: the lanes in front of the failing one stay and count as
+    // delivered, and everything behind them is dropped
+    if (discard) begin
+      ref_item_t failing;
+      int kept;
+      kept = first_bad - taken;
+      failing = ref_queue[kept];
+      for (int k = 0; k < kept; k++) begin
+        if (!ref_queue[k].counted) count_delivered(ref_queue[k]);
+        ref_queue[k].counted = 1;
+      end
+      while (ref_queue.size() > kept) void'(ref_queue.pop_back());
+      if (failing.parity_bad) begin
+        ref_request = REQ_RESTART;
+        ref_reports_due++;
+        ref_report_deadline = cycle + 3;
+        ref_report_location = failing.slot;
+      end else if (ref_restart.offset == '0) begin
+        ref_request = REQ_FTQ_ERROR;
+        cov[COV_FTQ_ERROR_START]++;
+      end else begin
+        ref_request = REQ_RESTART;
+        cov[COV_FTQ_ERROR_INSIDE]++;
+      end
+    end
     ref_ready = (64 - ref_queue.size()) >= BLOCK_MAX_INSTS;
+
+    // Output lanes take the FTQ error flag when they are loaded
+    for (int k = 0; k < RENAME_WIDTH && k < ref_queue.size(); k++) begin
+      if (!ref_queue[k].in_lanes) begin
+        ref_queue[k].in_lanes = 1;
+        ref_queue[k].ftq_bad = ftq_table[ref_queue[k].entry.pos.ptr.idx].error;
+      end
+    end
 
     inject_request = inject.arm && (inject.array == ARRAY_UQ);
     if (inject_request && !ref_inject_seen) ref_inject_pending = 1;
     ref_inject_seen = inject_request;
+    if (inject_done_seen) begin
+      if (!inject_written) fail("injection done before its write");
+      inject_armed = 0;
+      inject_done_seen = 0;
+    end
 
     // Source after a squash: drop what is squashed, then refetch the block
     // from the squash offset or start the next block
@@ -594,7 +926,7 @@ module tb_lth_uop_queue;
       end
     end
 
-    if (taken != 0 || ref_queue.size() == 0) idle_cycles = 0;
+    if (taken != 0 || ref_queue.size() == 0 || inject_armed) idle_cycles = 0;
     else idle_cycles++;
     if (idle_cycles > WATCHDOG_CYCLES) $fatal(1, "no delivery for %0d cycles", idle_cycles);
   endtask
@@ -609,6 +941,16 @@ module tb_lth_uop_queue;
     ref_queue.delete();
     source.delete();
     ref_restart = '0;
+    ref_restart_pc = '0;
+    ref_restart_pc_known = 0;
+    ref_request = REQ_NONE;
+    ref_reports_due = 0;
+    ref_report_location = -1;
+    inject_armed = 0;
+    inject_written = 0;
+    inject_done_seen = 0;
+    idle_error_left = 0;
+    foreach (ftq_table[i]) ftq_table[i].error = 0;
     ref_ready = 0;
     ref_inject_seen = 0;
     ref_inject_pending = 0;
@@ -669,6 +1011,10 @@ module tb_lth_uop_queue;
       end else if (cycle != 0) begin
         @(negedge clk);
       end
+      drive_idle();
+      #1;
+      sample_requests();
+      head_at_start = u_dut.head_q;
       drive_cycle();
       #1;
       check_cycle();
