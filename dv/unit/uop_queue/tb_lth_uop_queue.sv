@@ -54,6 +54,7 @@ module tb_lth_uop_queue;
     COV_FTQ_ERROR_INSIDE,
     COV_FTQ_ERROR_IDLE_LANE,
     COV_RESTART_PC_CHECKED,
+    COV_PRIOR_COUNT_CHECKED,
     COV_COUNT
   } cov_e;
 
@@ -82,6 +83,7 @@ module tb_lth_uop_queue;
   logic predict_valid;
   logic [XLEN-1:0] predict_va;
   logic uq_restart_request;
+  lth_block_prior_t restart_prior;
   logic [VA_W-1:0] uq_restart_va;
   logic ftq_error_request;
   logic [XLEN-1:0] ftq_error_pc;
@@ -96,6 +98,8 @@ module tb_lth_uop_queue;
   lth_fetch_pos_t ref_restart;
   logic [XLEN-1:0] ref_restart_pc;
   bit ref_restart_pc_known;
+  int ref_prior_count;
+  bit ref_prior_known;
   req_e ref_request;
   int ref_reports_due;
   int ref_report_deadline;
@@ -140,7 +144,7 @@ module tb_lth_uop_queue;
       .recovery_uq_restart_valid  (predict_valid),
       .recovery_uq_restart_va     (predict_va),
       .recovery_uq_cut_end        (squash_valid && !squash.delivery_only && !squash_refetch),
-      .uq_recovery_restart_prior  (),
+      .uq_recovery_restart_prior  (restart_prior),
       .uq_recovery_restart_va     (uq_restart_va),
       .uq_recovery_ftq_error_valid(ftq_error_request),
       .uq_recovery_ftq_error_pc   (ftq_error_pc),
@@ -329,6 +333,7 @@ module tb_lth_uop_queue;
   logic [XLEN-1:0] seen_ftq_error_pc;
   lth_fetch_pos_t seen_restart_pos;
   bit inject_done_seen;
+  lth_block_prior_t seen_prior;
 
   task automatic drive_idle();
     squash_valid = 0;
@@ -689,6 +694,7 @@ module tb_lth_uop_queue;
     seen_restart = uq_restart_request;
     seen_ftq_error = ftq_error_request;
     seen_restart_pos = restart_pos;
+    seen_prior = restart_prior;
     seen_restart_va = uq_restart_va;
     seen_ftq_error_pc = ftq_error_pc;
   endtask
@@ -707,6 +713,16 @@ module tb_lth_uop_queue;
                        seen_restart_pos.ptr.wrap, seen_restart_pos.ptr.idx,
                        seen_restart_pos.offset, ref_restart.ptr.wrap, ref_restart.ptr.idx,
                        ref_restart.offset));
+      end
+      // The conditional-branch mask is not modelled. A block refetched from
+      // inside can run past eight instructions here, which the count field
+      // cannot hold, so those points are left out.
+      if (ref_prior_known && ref_prior_count < BLOCK_MAX_INSTS) begin
+        cov[COV_PRIOR_COUNT_CHECKED]++;
+        if (int'(seen_prior.count) != ref_prior_count) begin
+          fail($sformatf("restart prior count %0d, expected %0d", seen_prior.count,
+                         ref_prior_count));
+        end
       end
       if (ref_restart_pc_known) begin
         cov[COV_RESTART_PC_CHECKED]++;
@@ -762,7 +778,14 @@ module tb_lth_uop_queue;
   task automatic count_delivered(ref_item_t item);
     lth_uop_t u;
     u = expected_uop(item.entry);
+    if (item.entry.pos.ptr != ref_restart.ptr) begin
+      ref_prior_count = 0;
+      ref_prior_known = (item.entry.pos.offset == '0);
+    end
+    ref_prior_count++;
     if (u.end_of_block) begin
+      ref_prior_count = 0;
+      ref_prior_known = 1;
       ref_restart.ptr = item.entry.pos.ptr + 1'b1;
       ref_restart.offset = '0;
     end else begin
@@ -846,7 +869,10 @@ module tb_lth_uop_queue;
         if (squash_refetch) begin
           ref_restart = squash.pos;
           ref_restart_pc_known = 0;
+          ref_prior_known = 0;
         end else begin
+          ref_prior_count = 0;
+          ref_prior_known = 1;
           ref_restart.ptr = (squash.pos.offset == '0) ? squash.pos.ptr : squash.pos.ptr + 1'b1;
           ref_restart.offset = '0;
           ref_restart_pc = predict_va;
@@ -943,6 +969,8 @@ module tb_lth_uop_queue;
     ref_restart = '0;
     ref_restart_pc = '0;
     ref_restart_pc_known = 0;
+    ref_prior_count = 0;
+    ref_prior_known = 1;
     ref_request = REQ_NONE;
     ref_reports_due = 0;
     ref_report_location = -1;

@@ -254,12 +254,16 @@ worst sample of the test's programs.
   stale queue lane. Nothing is fetched again for such an error, so the
   sample ends only when the FTQ index comes round again. The sample's end
   rule, not the design, sets these figures.
-- The micro-op queue's unit testbench no longer injects queue parity
-  errors or FTQ error flags: its model follows the queue's order rule for
-  the two delivery paths and predates the dequeue checks. Those paths are
-  checked at the top level only (`inject_uq_apb`, `inject_uq_backdoor`,
-  `uq_error_with_override`, `ftq_queued_start`), and the unit testbench
-  checks the queue's restart position only with a restart.
+- The micro-op queue's unit testbench injects stored-word parity errors
+  (through `ras_uq_inject` and the bank backdoor) and FTQ error flags, but
+  keeps its random squashes out of the discard cycle, the request cycle and
+  an armed injection, and answers every request in the cycle it is raised.
+  A check failure meeting a redirect or an override, and a request dropped
+  because a squash already covers its point, are therefore checked at the
+  top level only (`uq_error_with_override`, `ftq_queued_start`). It flips
+  only words that the queue reads back from a bank, and it checks neither
+  the conditional-branch mask of the restart prior nor the point's PC after
+  a squash that continues its entry.
 - A micro-op cache block cut by a squash reports no block facts to the FTQ,
   and the join's 4-entry facts queue drops its oldest entry when full. Both
   cost prediction accuracy only.
