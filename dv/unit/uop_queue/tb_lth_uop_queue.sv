@@ -48,6 +48,7 @@ module tb_lth_uop_queue;
     COV_FIRST_CYCLE_WRITE,
     COV_PARITY_INJECT,
     COV_PARITY_BACKDOOR,
+    COV_INJECT_PAST_WORD,
     COV_DISCARD_KEEPS_LANES,
     COV_DISCARD_AT_LANE0,
     COV_FTQ_ERROR_START,
@@ -561,17 +562,19 @@ module tb_lth_uop_queue;
     if (!squash_valid && errors_quiet() && idle_error_left == 0) begin
       int pick;
       pick = $urandom_range(1199);
-      if (pick < 3 && ref_queue.size() >= 40 && ref_queue.size() <= 50 && source.size() != 0 &&
+      if (pick < 5 && ref_queue.size() >= 40 && ref_queue.size() <= 50 && source.size() != 0 &&
           queue_count_matches()) begin
         inject_armed = 1;
         inject_written = 0;
-        inject_bit = 10'($urandom_range(119));
+        // A bit past the 120-bit word changes nothing but still completes
+        inject_bit = ($urandom_range(3) == 0) ? 10'($urandom_range(1023, 120)) :
+            10'($urandom_range(119));
         arm_now = 1;
-      end else if (pick < 6 && ref_queue.size() >= 15 && queue_count_matches()) begin
+      end else if (pick < 8 && ref_queue.size() >= 15 && queue_count_matches()) begin
         flip_backdoor();
-      end else if (pick < 10 && ref_queue.size() + source.size() != 0) begin
+      end else if (pick < 12 && ref_queue.size() + source.size() != 0) begin
         set_ftq_error();
-      end else if (pick < 11) begin
+      end else if (pick < 13) begin
         set_idle_ftq_error();
       end
     end
@@ -822,8 +825,8 @@ module tb_lth_uop_queue;
 
     if (trace) begin
       if (squash_valid) begin
-        $display("%0d squash %0d:%0d.%0d refetch %0b", cycle, squash.pos.ptr.wrap,
-                 squash.pos.ptr.idx, squash.pos.offset, squash_refetch);
+        $display("%0d squash %0d:%0d.%0d refetch %0b target %0b %h", cycle, squash.pos.ptr.wrap,
+                 squash.pos.ptr.idx, squash.pos.offset, squash_refetch, predict_valid, predict_va);
       end
       if (discard) $display("%0d discard at lane %0d", cycle, first_bad);
       for (int lane = 0; lane < lanes_offered; lane++) begin
@@ -851,6 +854,7 @@ module tb_lth_uop_queue;
           inject_written = 1;
           inject_deadline = cycle + 3;
           if (item.parity_bad) cov[COV_PARITY_INJECT]++;
+          else cov[COV_INJECT_PAST_WORD]++;
         end
         if (!discard) ref_queue.push_back(item);
       end

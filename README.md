@@ -264,6 +264,12 @@ worst sample of the test's programs.
   only words that the queue reads back from a bank, and it checks neither
   the conditional-branch mask of the restart prior nor the point's PC after
   a squash that continues its entry.
+- The micro-op queue's unit testbench fails on seed 2. Two cuts at the
+  same point in consecutive cycles (cycles 47,396 and 47,397, both at entry
+  0 offset 0 with a new target each) leave the queue's kept PC at the first
+  target, so the FTQ-field request at cycle 47,404 sends 0xffffa9b06cf57878
+  instead of the second target 0x00003460866ac9c0. The second squash lands
+  at the point, which should move the PC to its target.
 - A micro-op cache block cut by a squash reports no block facts to the FTQ,
   and the join's 4-entry facts queue drops its oldest entry when full. Both
   cost prediction accuracy only.
