@@ -270,12 +270,22 @@ worst sample of the test's programs.
   the design's synchronized reset, seed 1 stopped earlier at the bank
   checker's `a_quiet_in_reset`, so these figures had not been reached.
   The long ITLB samples have not been analysed.
-- The micro-op queue's unit testbench no longer injects queue parity
-  errors or FTQ error flags: its model follows the queue's order rule for
-  the two delivery paths and predates the dequeue checks. Those paths are
-  checked at the top level only (`inject_uq_apb`, `inject_uq_backdoor`,
-  `uq_error_with_override`, `ftq_queued_start`), and the unit testbench
-  checks the queue's restart position only with a restart.
+- The micro-op queue's unit testbench injects stored-word parity errors
+  (through `ras_uq_inject` and the bank backdoor) and FTQ error flags, but
+  keeps its random squashes out of the discard cycle, the request cycle and
+  an armed injection, and answers every request in the cycle it is raised.
+  A check failure meeting a redirect or an override, and a request dropped
+  because a squash already covers its point, are therefore checked at the
+  top level only (`uq_error_with_override`, `ftq_queued_start`). It flips
+  only words that the queue reads back from a bank, and it checks neither
+  the conditional-branch mask of the restart prior nor the point's PC after
+  a squash that continues its entry.
+- The micro-op queue's unit testbench fails on seed 2. Two cuts at the
+  same point in consecutive cycles (cycles 47,396 and 47,397, both at entry
+  0 offset 0 with a new target each) leave the queue's kept PC at the first
+  target, so the FTQ-field request at cycle 47,404 sends 0xffffa9b06cf57878
+  instead of the second target 0x00003460866ac9c0. The second squash lands
+  at the point, which should move the PC to its target.
 - A micro-op cache block cut by a squash reports no block facts to the FTQ,
   and the join's 4-entry facts queue drops its oldest entry when full. Both
   cost prediction accuracy only.
