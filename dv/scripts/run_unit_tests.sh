@@ -37,7 +37,7 @@ for script in "${scripts[@]}"; do
   log="$BUILD/unit/$unit.log"
   if [ "$(cat "$BUILD/unit/$unit.status" 2>/dev/null)" = 0 ]; then
     echo "unit $unit: PASS"
-  elif grep -qx "unit $unit" "$known" 2>/dev/null; then
+  elif grep -Eq "^unit ${unit}(:|$)" "$known" 2>/dev/null; then
     echo "unit $unit: FAIL (known issue, listed in $known)"
     tail -5 "$log"
   else
