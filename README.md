@@ -228,11 +228,21 @@ worst sample of the test's programs.
   broke 19 top-level tests and was not kept. A fix needs predecode to
   report the block's instruction count or to extend such a block with a
   correction.
-- `uc_parity_backend_apb` and `uc_parity_backend_apb_data` commit the
-  whole trace but fail because the testbench times no micro-op cache
-  recovery sample. None of the few errors that the APB arms in a run lies
-  on the path the back end is about to fetch. Arming more injections a run
-  or running a longer program was proposed and not tried.
+- `uc_parity_backend_apb` and `uc_parity_backend_apb_data` pass on seeds 1
+  to 3 with little margin. A run arms only 8 to 19 errors, because each one
+  waits for a build write and then for a lookup of its set a loop pass
+  later, so a seed can still end with no sample or without the back-end
+  redirect cover. On seeds 4 to 10 the tag test gives no sample on seed 8
+  and one sample of 81 cycles (limit 80, at 0x8000100c) on seed 6, and the
+  data test misses both on seed 8. Seed 7 fails at cycle 5 on the micro-op
+  cache checker's `a_quiet_in_reset`, also in a run of kernel_norvc with no
+  plusargs, so it comes from the random initial state and not from the test.
+- With APB data errors at 70% rename readiness and 20 per mille
+  invalidations (`uc_parity_backend_apb_data` with those two values, seed 2)
+  the front end delivers the block at 0x80000d54 at cycle 5,278 where the
+  predicted path continues at 0x80000d48, and the previous block ends
+  without `end_of_block`. This has not been analysed and no listed test
+  runs that setting.
 - `inject_ic_tag_backdoor` fails on kernel_mixed, seed 1, in CI's coverage
   build: one I-cache tag recovery sample (set 20, detected at cycle 8,928)
   ends only at the next fetch of that line a loop pass later, 767 cycles
