@@ -238,11 +238,12 @@ worst sample of the test's programs.
   cache checker's `a_quiet_in_reset`, also in a run of kernel_norvc with no
   plusargs, so it comes from the random initial state and not from the test.
 - With APB data errors at 70% rename readiness and 20 per mille
-  invalidations (`uc_parity_backend_apb_data` with those two values, seed 2)
-  the front end delivers the block at 0x80000d54 at cycle 5,278 where the
+  invalidations (`uc_parity_backend_apb_data` with those two values, seed 2,
+  coverage build) the front end delivers the block at 0x80000d54 at cycle 5,278 where the
   predicted path continues at 0x80000d48, and the previous block ends
-  without `end_of_block`. This has not been analysed and no listed test
-  runs that setting.
+  without `end_of_block`. The build without coverage passes that run, so
+  it depends on the initial state. This has not been analysed and no listed
+  test runs that setting.
 - `inject_ic_tag_backdoor` fails on kernel_mixed, seed 1, in CI's coverage
   build: one I-cache tag recovery sample (set 20, detected at cycle 8,928)
   ends only at the next fetch of that line a loop pass later, 767 cycles
