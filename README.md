@@ -167,11 +167,11 @@ worst sample of the test's programs.
 | Error recovery, I-cache data | 80 cycles | 47 (APB), 57 (backdoor) | `make top-inject_ic_data_apb`, `_backdoor` |
 | Error recovery, micro-op cache tag | 80 cycles | 8 (APB), 18 (backdoor) | `make top-inject_uc_tag_apb`, `_backdoor` |
 | Error recovery, micro-op cache data | 80 cycles | 11 (APB), 16 (backdoor) | `make top-inject_uc_data_apb`, `_backdoor` |
-| Error recovery, micro-op cache error in the cycle of a back-end redirect or an override | 80 cycles | 33 (back end), 33 (override, APB) | `make top-uc_parity_backend_backdoor`, `make top-uc_parity_override_apb` |
+| Error recovery, micro-op cache error in the cycle of a back-end redirect or an override | 80 cycles | 33 (back end), 32 and 21 (back end, APB tag and data), 33 (override, APB) | `make top-uc_parity_backend_backdoor`, `make top-uc_parity_backend_apb`, `_apb_data`, `make top-uc_parity_override_apb` |
 | Error recovery, FTQ | 80 cycles | 63 (APB), 9 (start flipped while its micro-ops wait in the queue); the backdoor test fails on its figure (listed below) | `make top-inject_ftq_apb`, `make top-ftq_queued_start` |
 | Error recovery, micro-op queue | 80 cycles | 12 (APB), 12 (backdoor) | `make top-inject_uq_apb`, `_backdoor` |
 | Predictor-array errors (micro-BTB, BTB, TAGE, ITTAGE, return stack) | committed stream unchanged | unchanged | `make top-pred_parity`, `make top-inject_btb_apb` (and the other predictor classes) |
-| Top-level tests | all pass | 76 of 83 pass on seed 1; delivery_upc, override_budget, inject_ftq_backdoor, inject_ic_tag_backdoor, uc_parity_backend_apb, uc_parity_backend_apb_data and uc_branch_flip fail (listed below) | `make test-top` |
+| Top-level tests | all pass | 78 of 83 pass on seed 1; delivery_upc, override_budget, inject_ftq_backdoor, inject_ic_tag_backdoor and uc_branch_flip fail (listed below) | `make test-top` |
 | RTL line and branch coverage of the top-level tests | 90% | 93.7% of lines, 92.1% of branches (104 runs, bound checkers left out) | `make coverage` |
 | Mutants | all killed or proved equivalent | 28 of 30 killed, 2 waived (M15, M20, each with its reason in `dv/mutants/waivers.tsv`) | `make mutants` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | FTQ at 4 entries and the queue at 8 entries proved (the queue in 664 s, smtbmc with bitwuzla, 1-induction); every cover reached | `make formal` |
