@@ -168,11 +168,11 @@ worst sample of the test's programs.
 | Error recovery, I-cache data | 80 cycles | 47 (APB), 57 (backdoor) | `make top-inject_ic_data_apb`, `_backdoor` |
 | Error recovery, micro-op cache tag | 80 cycles | 8 (APB), 18 (backdoor) | `make top-inject_uc_tag_apb`, `_backdoor` |
 | Error recovery, micro-op cache data | 80 cycles | 11 (APB), 16 (backdoor) | `make top-inject_uc_data_apb`, `_backdoor` |
-| Error recovery, micro-op cache error in the cycle of a back-end redirect or an override | 80 cycles | 33 (back end), 33 (override, APB) | `make top-uc_parity_backend_backdoor`, `make top-uc_parity_override_apb` |
+| Error recovery, micro-op cache error in the cycle of a back-end redirect or an override | 80 cycles | 33 (back end), 32 and 21 (back end, APB tag and data), 33 (override, APB) | `make top-uc_parity_backend_backdoor`, `make top-uc_parity_backend_apb`, `_apb_data`, `make top-uc_parity_override_apb` |
 | Error recovery, FTQ | 80 cycles | 63 (APB), 9 (start flipped while its micro-ops wait in the queue); the backdoor test fails on its figure (listed below) | `make top-inject_ftq_apb`, `make top-ftq_queued_start` |
 | Error recovery, micro-op queue | 80 cycles | 12 (APB), 12 (backdoor) | `make top-inject_uq_apb`, `_backdoor` |
 | Predictor-array errors (micro-BTB, BTB, TAGE, ITTAGE, return stack) | committed stream unchanged | unchanged | `make top-pred_parity`, `make top-inject_btb_apb` (and the other predictor classes) |
-| Top-level tests | all pass | 76 of 83 pass on seed 1; delivery_upc, override_budget, inject_ftq_backdoor, inject_ic_tag_backdoor, uc_parity_backend_apb, uc_parity_backend_apb_data and uc_branch_flip fail (listed below) | `make test-top` |
+| Top-level tests | all pass | 78 of 83 pass on seed 1; delivery_upc, override_budget, inject_ftq_backdoor, inject_ic_tag_backdoor and uc_branch_flip fail (listed below) | `make test-top` |
 | RTL line and branch coverage of the top-level tests | 90% | 93.7% of lines, 92.1% of branches (104 runs, bound checkers left out) | `make coverage` |
 | Mutants | all killed or proved equivalent | 28 of 30 killed, 2 waived (M15, M20, each with its reason in `dv/mutants/waivers.tsv`) | `make mutants` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | FTQ at 4 entries and the queue at 8 entries proved (the queue in 664 s, smtbmc with bitwuzla, 1-induction); every cover reached | `make formal` |
@@ -229,11 +229,22 @@ worst sample of the test's programs.
   broke 19 top-level tests and was not kept. A fix needs predecode to
   report the block's instruction count or to extend such a block with a
   correction.
-- `uc_parity_backend_apb` and `uc_parity_backend_apb_data` commit the
-  whole trace but fail because the testbench times no micro-op cache
-  recovery sample. None of the few errors that the APB arms in a run lies
-  on the path the back end is about to fetch. Arming more injections a run
-  or running a longer program was proposed and not tried.
+- `uc_parity_backend_apb` and `uc_parity_backend_apb_data` pass on seeds 1
+  to 3 with little margin. A run arms only 8 to 19 errors, because each one
+  waits for a build write and then for a lookup of its set a loop pass
+  later, so a seed can still end with no sample or without the back-end
+  redirect cover. On seeds 4 to 10 the tag test gives no sample on seed 8
+  and one sample of 81 cycles (limit 80, at 0x8000100c) on seed 6, and the
+  data test misses both on seed 8. Seed 7 fails at cycle 5 on the micro-op
+  cache checker's `a_quiet_in_reset`, also in a run of kernel_norvc with no
+  plusargs, so it comes from the random initial state and not from the test.
+- With APB data errors at 70% rename readiness and 20 per mille
+  invalidations (`uc_parity_backend_apb_data` with those two values, seed 2,
+  coverage build) the front end delivers the block at 0x80000d54 at cycle 5,278 where the
+  predicted path continues at 0x80000d48, and the previous block ends
+  without `end_of_block`. The build without coverage passes that run, so
+  it depends on the initial state. This has not been analysed and no listed
+  test runs that setting.
 - `inject_ic_tag_backdoor` fails on kernel_mixed, seed 1, in CI's coverage
   build: one I-cache tag recovery sample (set 20, detected at cycle 8,928)
   ends only at the next fetch of that line a loop pass later, 767 cycles
