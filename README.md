@@ -173,11 +173,11 @@ worst sample of the test's programs.
 | Error recovery, micro-op queue | 80 cycles | 12 (APB), 12 (backdoor) | `make top-inject_uq_apb`, `_backdoor` |
 | Predictor-array errors (micro-BTB, BTB, TAGE, ITTAGE, return stack) | committed stream unchanged | unchanged | `make top-pred_parity`, `make top-inject_btb_apb` (and the other predictor classes) |
 | Top-level tests | all pass | 78 of 83 pass on seed 1; delivery_upc, override_budget, inject_ftq_backdoor, inject_ic_tag_backdoor and uc_branch_flip fail (listed below) | `make test-top` |
-| RTL line and branch coverage of the top-level tests | 90% | 93.7% of lines, 92.1% of branches (104 runs, bound checkers left out) | `make coverage` |
+| RTL line and branch coverage of the top-level tests | 90% | 93.9% of lines, 92.3% of branches (107 runs, bound checkers left out) | `make coverage` |
 | Mutants | all killed or proved equivalent | 28 of 30 killed, 2 waived (M15, M20, each with its reason in `dv/mutants/waivers.tsv`) | `make mutants` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | FTQ at 4 entries and the queue at 8 entries proved (the queue in 664 s, smtbmc with bitwuzla, 1-induction); every cover reached | `make formal` |
 | Setup slack, whole design, slow corner, before placement | no negative slack at 2,500 ps | -2,700.7 ps (796,625 cells), with the micro-op cache connected but before this revision's micro-op cache and predecode timing changes; per unit in `syn/README.rst` | `make synth` |
-| Setup slack, units synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | btb +543.4, bpu +122.0, tage +368.3, ittage +856.3, fag +80.9, ftq +81.3, icache +60.8, itlb +66.4, decode +791.5, recovery +551.1, uop_queue +41.1, ras +895.5, predecode +337.9, uop_cache -666.5 ps (several from earlier revisions, see `syn/README.rst`) | `make synth-UNIT` |
+| Setup slack, units synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | btb +543.4, bpu +122.0, tage +368.3, ittage +856.3, fag +80.9, ftq +81.3, icache +60.8, itlb +66.4, decode +791.5, recovery +551.1, uop_queue +41.1, ras +895.5, predecode +337.9, uop_cache +96.2 ps (several from earlier revisions, see `syn/README.rst`) | `make synth-UNIT` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
 | CI duration | 30 minutes | 23.4 minutes on an 8-core host that was also running a synthesis | `.ci/run` |
 
@@ -200,7 +200,8 @@ worst sample of the test's programs.
   build write choice into its data array address. The micro-op cache now
   takes its write choice and data address from flops and registers its
   injection done pulse, which removes the tail of that chain, and
-  predecode meets the clock on its own (`make synth-predecode`, +337.9 ps).
+  predecode and the micro-op cache meet the clock on their own (`make
+  synth-predecode` +337.9 ps, `make synth-uop_cache` +96.2 ps).
   The squash still reaches the queue's ready and the take into the I-cache
   in one cycle, and the whole design has not been synthesized since. This
   is the second whole-design attempt (the first, before the micro-op cache
@@ -273,14 +274,15 @@ worst sample of the test's programs.
   and the testbench opens no recovery sample inside such an idle window.
   Every one of these errors is reported and recovered, so the sample rule
   rather than the design leaves the program without a figure.
-- `ras_regs_top` passes on seed 3 but not on seeds 1 and 2 (CI runs seed
-  1). On priv_sv48 one ITLB recovery sample measures 94 cycles (seed 1)
-  and one 88 cycles (seed 2) against the limit of 80, and on priv_sv39
-  with seed 1 the cover point `write_meets_report_ce_count` is never hit.
+- `ras_regs_top` passes on seed 1 in CI's build. On an earlier revision
+  of this design it failed on seeds 1 and 2: on priv_sv48 one ITLB
+  recovery sample measured 94 cycles (seed 1) and one 88 cycles (seed 2)
+  against the limit of 80, and on priv_sv39 with seed 1 the cover point
+  `write_meets_report_ce_count` was never hit. Seeds 2 and 3 have not been
+  run on this revision, and the long ITLB samples have not been analysed.
   Before the testbench stopped arming forced predictor injections during
-  the design's synchronized reset, seed 1 stopped earlier at the bank
-  checker's `a_quiet_in_reset`, so these figures had not been reached.
-  The long ITLB samples have not been analysed.
+  the design's synchronized reset, the run stopped earlier at the bank
+  checker's `a_quiet_in_reset`.
 - The micro-op queue's unit testbench injects stored-word parity errors
   (through `ras_uq_inject` and the bank backdoor) and FTQ error flags, but
   keeps its random squashes out of the discard cycle, the request cycle and
@@ -313,9 +315,6 @@ worst sample of the test's programs.
   seed 4 (every error found there is on a wrong path, a prefetch or next to
   a redirect) and `inject_ic_tag_apb` misses its cover point
   `ic_tag_inject_idle` on loops_calls with seed 2.
-- `ras_regs_top` fails on seeds 2, 3 and 5 (cover point
-  `write_meets_report_irq_status` never hit, and on seed 3 the register
-  bank checker's `a_quiet_in_reset`). CI runs seed 1, where it passes.
 - The campaign's interrupt handler clears the record before the status
   bit, so an error reported between the two writes raises no interrupt of
   its own. Its record stays valid and the next error only sets the
