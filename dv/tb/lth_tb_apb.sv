@@ -1017,6 +1017,42 @@ module lth_tb_apb
   lth_fetch_pos_t uc_squash_pos_history[2];
   uc_block_t recovery_block;
 
+  // The read that found each I-cache error, kept by location until the
+  // error is reported. Only a fetch that rename goes on to take needs the
+  // line again. A prefetch or invalidation probe, a fetch that a squash
+  // removes and a block that the micro-op cache delivers instead refetch
+  // nothing the back end waits for, so no sample is timed for them. A squash
+  // often restarts fetch inside the same line, so a squashed fetch counts as
+  // needed when a fetch reads its line again within a few cycles.
+  typedef enum int unsigned {
+    FOUND_BY_FETCH,
+    FOUND_BY_PREFETCH,
+    FOUND_BY_PROBE
+  } found_by_e;
+
+  typedef struct packed {
+    found_by_e source;
+    lth_fetch_pos_t pos;
+    logic [VA_W-LINE_OFFSET_W-1:0] line_va;
+    bit squashed;
+    longint unsigned squash_cycle;
+    bit read_again;
+    bit uc_taken;
+  } found_read_t;
+
+  localparam int unsigned UC_TAKE_CYCLES = 4;
+  localparam int unsigned READ_AGAIN_WAIT = 8;
+
+  found_read_t last_read;
+  bit last_read_valid;
+  found_read_t error_found[bit [ERR_LOCATION_W-1:0]];
+  found_read_t recovery_found;
+  bit recovery_found_known;
+  bit [UC_TAKE_CYCLES-1:0] uc_take_valid_history;
+  lth_ftq_ptr_t uc_take_ptr_history[UC_TAKE_CYCLES];
+  int unsigned unneeded_errors;
+  int unsigned unneeded_by[string];
+
   function automatic bit recovery_match(taken_t uop);
     // Micro-ops offered at rename when the error was reported were fetched
     // before it
@@ -1110,6 +1146,119 @@ module lth_tb_apb
     return block;
   endfunction
 
+  function automatic string unneeded_reason(found_read_t found);
+    case (found.source)
+      FOUND_BY_PREFETCH: return "found by a prefetch tag probe";
+      FOUND_BY_PROBE: return "found by an invalidation probe";
+      default: begin
+        if (found.squashed && !found.read_again && tb_cycle > found.squash_cycle + READ_AGAIN_WAIT)
+          return "found by a fetch that a squash removed";
+        if (found.uc_taken) return "found by a fetch of a block the micro-op cache delivered";
+        return "";
+      end
+    endcase
+  endfunction
+
+  function automatic void count_unneeded(string reason);
+    unneeded_errors++;
+    if (!unneeded_by.exists(reason)) unneeded_by[reason] = 0;
+    unneeded_by[reason]++;
+    tb_info($sformatf("%s error needs no refetch: %s", label, reason));
+  endfunction
+
+  function automatic string unneeded_summary();
+    string summary;
+    summary = $sformatf("%0d", unneeded_errors);
+    foreach (unneeded_by[reason]) summary = {summary, $sformatf(", %0d %s", unneeded_by[reason], reason)};
+    return summary;
+  endfunction
+
+  function automatic found_read_t found_update(found_read_t found, bit take_valid,
+                                               lth_ftq_ptr_t take_ptr, bit squash_valid,
+                                               lth_fetch_pos_t squash_pos);
+    if (found.source == FOUND_BY_FETCH) begin
+      if (squash_valid && pos_squashed(found.pos, squash_pos) && !found.squashed) begin
+        found.squashed = 1'b1;
+        found.squash_cycle = tb_cycle;
+      end
+      if (found.squashed && lth_tb_top.u_dut.u_icache.arrays_lookup_grant_f0 &&
+          lth_tb_top.u_dut.u_icache.queue_lookup_access_f0.line_va == found.line_va) begin
+        found.read_again = 1'b1;
+      end
+      if (take_valid && take_ptr == found.pos.ptr && !found.squashed) found.uc_taken = 1'b1;
+    end
+    return found;
+  endfunction
+
+  // Parity checks a read in the cycle after it, so a failing way belongs to
+  // the read of the cycle before. A squash in the read cycle is left out,
+  // because the fetch read then is already the first block after it. A
+  // micro-op cache take can come a few cycles ahead of the I-cache read of
+  // the same block.
+  function automatic void track_error_reads();
+    bit take_valid;
+    lth_ftq_ptr_t take_ptr;
+    bit squash_valid;
+    lth_fetch_pos_t squash_pos;
+    logic [IC_WAYS-1:0] fail;
+    take_valid = lth_tb_top.u_dut.u_icache.uc_icache_take_valid_u1;
+    take_ptr = lth_tb_top.u_dut.u_icache.uc_icache_take_ptr_u1;
+    squash_valid = lth_tb_top.u_dut.recovery_all_squash_valid;
+    squash_pos = lth_tb_top.u_dut.recovery_all_squash.pos;
+
+    // A squash frees the pointers of the takes it removes for new blocks
+    for (int i = 0; i < UC_TAKE_CYCLES; i++) begin
+      if (squash_valid && pos_squashed('{ptr: uc_take_ptr_history[i], offset: '0}, squash_pos)) begin
+        uc_take_valid_history[i] = 1'b0;
+      end
+    end
+    uc_take_valid_history = {uc_take_valid_history[UC_TAKE_CYCLES-2:0], take_valid};
+    for (int i = UC_TAKE_CYCLES - 1; i > 0; i--) uc_take_ptr_history[i] = uc_take_ptr_history[i-1];
+    uc_take_ptr_history[0] = take_ptr;
+
+    foreach (error_found[location]) begin
+      error_found[location] = found_update(error_found[location], take_valid, take_ptr,
+                                           squash_valid, squash_pos);
+    end
+    if (recovery_found_known) begin
+      recovery_found = found_update(recovery_found, take_valid, take_ptr, squash_valid,
+                                    squash_pos);
+    end
+
+    fail = inject_class == ARRAY_IC_TAG ? lth_tb_top.u_dut.u_icache.u_parity.tag_fail :
+        lth_tb_top.u_dut.u_icache.u_parity.data_fail;
+    if (fail != '0 && last_read_valid) begin
+      found_read_t found;
+      found = last_read;
+      for (int i = 0; i < UC_TAKE_CYCLES; i++) begin
+        found = found_update(found, uc_take_valid_history[i], uc_take_ptr_history[i], 1'b0,
+                             '0);
+      end
+      found = found_update(found, 1'b0, '0, squash_valid, squash_pos);
+      for (int w = 0; w < IC_WAYS; w++) begin
+        if (fail[w]) begin
+          error_found[ERR_LOCATION_W'({lth_tb_top.u_dut.u_icache.u_parity.check_set_q, IC_WAY_W'(w)})]
+              = found;
+        end
+      end
+    end
+
+    last_read_valid = lth_tb_top.u_dut.u_icache.all_arrays_read_valid;
+    last_read = '0;
+    if (lth_tb_top.u_dut.u_icache.arrays_probe_read_grant) begin
+      last_read.source = FOUND_BY_PROBE;
+    end else if (lth_tb_top.u_dut.u_icache.arrays_lookup_grant_f0) begin
+      last_read.source = FOUND_BY_FETCH;
+      last_read.pos = '{
+          ptr: lth_tb_top.u_dut.u_icache.queue_lookup_access_f0.ptr,
+          offset: lth_tb_top.u_dut.u_icache.queue_lookup_access_f0.first_offset
+      };
+      last_read.line_va = lth_tb_top.u_dut.u_icache.queue_lookup_access_f0.line_va;
+    end else begin
+      last_read.source = FOUND_BY_PREFETCH;
+    end
+  endfunction
+
   // A report names the detection of the cycle before. A later error of the
   // class starts the sample again, because its refetch is the one that ends
   // it. A back-end redirect in the detection cycle or the one after squashes
@@ -1117,7 +1266,22 @@ module lth_tb_apb
   // the page or line fetched again, are taken then.
   function automatic void recovery_report(lth_err_report_t report);
     if (recovery_open) recovery_drop("another error before the recovery ended");
+    recovery_found_known = 1'b0;
+    if (ic_class()) begin
+      if (error_found.exists(report.location)) begin
+        recovery_found_known = 1'b1;
+        recovery_found = error_found[report.location];
+        error_found.delete(report.location);
+      end else begin
+        tb_error($sformatf("%s report at location %0d names no failing read", label,
+                           report.location));
+      end
+    end
     if (!campaign || !measured_class || idle_now()) return;
+    if (recovery_found_known && unneeded_reason(recovery_found) != "") begin
+      count_unneeded(unneeded_reason(recovery_found));
+      return;
+    end
     if ((redirect_in_detection || lth_tb_top.be_ifu_redirect_valid) &&
         !(ic_class() || inject_class == ARRAY_ITLB)) begin
       return;
@@ -1178,6 +1342,10 @@ module lth_tb_apb
       walk_answered = 1'b0;
       last_walk_valid = 1'b0;
       redirect_in_detection = 1'b0;
+      last_read_valid = 1'b0;
+      error_found.delete();
+      recovery_found_known = 1'b0;
+      uc_take_valid_history = '0;
       uc_u1_block = '0;
       uc_u2_block = '0;
       uc_u1_history = '{default: '0};
@@ -1195,6 +1363,7 @@ module lth_tb_apb
       uc_squash_pos_history[1] = uc_squash_pos_history[0];
       uc_squash_pos_history[0] = lth_tb_top.u_dut.u_uop_cache.recovery_uc_squash.pos;
 
+      if (ic_class()) track_error_reads();
       if (lth_tb_top.u_dut.all_ras_err_valid[inject_class]) begin
         recovery_report(lth_tb_top.u_dut.all_ras_err[inject_class]);
       end
@@ -1254,7 +1423,10 @@ module lth_tb_apb
           recovery_drop("injection done during the recovery");
         else if (tb_cycle - recovery_start > SAMPLE_GIVE_UP)
           recovery_drop("no micro-op of the refetched instruction");
-        else if (ic_class() && tb_cycle > recovery_start + REFETCH_WAIT && !set_requested())
+        else if (recovery_found_known && unneeded_reason(recovery_found) != "") begin
+          recovery_open = 1'b0;
+          count_unneeded(unneeded_reason(recovery_found));
+        end else if (ic_class() && tb_cycle > recovery_start + REFETCH_WAIT && !set_requested())
           recovery_drop("no refetch of the reported set");
       end
       while (recovery_open && recovery_taken.size() != 0) begin

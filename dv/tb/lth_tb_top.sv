@@ -372,6 +372,9 @@ module lth_tb_top;
           "STATS %s injections: %0d armed, %0d seen done, %0d cancelled, %0d backdoor flips, %0d errors detected, %0d recovery samples (%0d dropped)",
           u_apb.label, u_apb.injections_armed, u_apb.injections_done, u_apb.injections_cancelled,
           u_apb.backdoor_flips, u_apb.detections, u_apb.recovery_samples, u_apb.recovery_dropped);
+      if (u_apb.ic_class()) begin
+        $display("STATS %s errors that need no refetch: %s", u_apb.label, u_apb.unneeded_summary());
+      end
     end
     if (u_apb.checks) begin
       $display("STATS register checks: %0d APB accesses, %0d error reports", u_apb.accesses,
