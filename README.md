@@ -269,11 +269,11 @@ worst sample of the test's programs.
 - The micro-op cache unit testbench ties `recovery_uc_continue` high, so
   the last-lane end mark of a cut block is checked at the top level only.
 - Since recovery samples are timed from the error report, the campaign
-  runs draw different injections than before. On seeds other than 1,
-  `inject_ic_tag_backdoor` gets no I-cache tag sample on loops_calls with
-  seed 4 (every error found there is on a wrong path, a prefetch or next to
-  a redirect) and `inject_ic_tag_apb` misses its cover point
-  `ic_tag_inject_idle` on loops_calls with seed 2.
+  runs draw different injections than before. Both I-cache tag tests pass
+  on seeds 1 to 3. On seeds 4 and 5, `inject_ic_tag_backdoor` gets no
+  I-cache tag sample on loops_calls, because every error found there needs
+  no refetch or lies off the correct path ahead, and `inject_ic_tag_apb`
+  misses its cover point `ic_tag_inject_idle` on loops_calls with seed 4.
 - `ras_regs_top` fails on seeds 2, 3 and 5 (cover point
   `write_meets_report_irq_status` never hit, and on seed 3 the register
   bank checker's `a_quiet_in_reset`). CI runs seed 1, where it passes.
