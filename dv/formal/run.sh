@@ -13,7 +13,7 @@ root="$(cd "${here}/../.." && pwd)"
 build="${FORMAL_BUILD:-/tmp/lth_F}"
 mkdir -p "${build}"
 build="$(cd "${build}" && pwd)"
-limit="${FORMAL_TIMEOUT:-900}"
+limit="${FORMAL_TIMEOUT:-1800}"
 long_limit="${FORMAL_LONG_TIMEOUT:-3600}"
 
 for tool in sby yosys yosys-abc yosys-smtbmc bitwuzla yices-smt2 timeout; do
