@@ -173,13 +173,13 @@ worst sample of the test's programs.
 | Error recovery, micro-op queue | 80 cycles | 12 (APB), 12 (backdoor) | `make top-inject_uq_apb`, `_backdoor` |
 | Predictor-array errors (micro-BTB, BTB, TAGE, ITTAGE, return stack) | committed stream unchanged | unchanged | `make top-pred_parity`, `make top-inject_btb_apb` (and the other predictor classes) |
 | Top-level tests | all pass | 79 of 83 pass on seed 1; delivery_upc, override_budget, inject_ftq_backdoor and uc_branch_flip fail (listed below) | `make test-top` |
-| RTL line and branch coverage of the top-level tests | 90% | 93.9% of lines, 92.3% of branches (107 runs, bound checkers left out) | `make coverage` |
+| RTL line and branch coverage of the top-level tests | 90% | 93.9% of lines, 92.3% of branches (108 runs, bound checkers left out) | `make coverage` |
 | Mutants | all killed or proved equivalent | 28 of 30 killed, 2 waived (M15, M20, each with its reason in `dv/mutants/waivers.tsv`) | `make mutants` |
-| FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | FTQ at 4 entries and the queue at 8 entries proved (the queue in 664 s, smtbmc with bitwuzla, 1-induction); every cover reached | `make formal` |
+| FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | FTQ at 4 entries and the queue at 8 entries proved (the queue in 640 s in CI, smtbmc with bitwuzla, 1-induction); every cover reached | `make formal` |
 | Setup slack, whole design, slow corner, before placement | no negative slack at 2,500 ps | -2,700.7 ps (796,625 cells), with the micro-op cache connected but before this revision's micro-op cache and predecode timing changes; per unit in `syn/README.rst` | `make synth` |
 | Setup slack, units synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | btb +543.4, bpu +122.0, tage +368.3, ittage +856.3, fag +80.9, ftq +81.3, icache +60.8, itlb +66.4, decode +791.5, recovery +551.1, uop_queue +41.1, ras +895.5, predecode +337.9, uop_cache +96.2 ps (several from earlier revisions, see `syn/README.rst`) | `make synth-UNIT` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
-| CI duration | 30 minutes | 23.4 minutes on an 8-core host that was also running a synthesis | `.ci/run` |
+| CI duration | 30 minutes | 23.7 minutes on an 8-core host, with the proofs beside the simulations | `.ci/run` |
 
 ## Known issues
 
@@ -434,10 +434,10 @@ worst sample of the test's programs.
   survives and is waived: the flop's value in the first cycle after reset
   is masked by valid bits the same reset clears. It was not proved
   equivalent with eqy.
-- `.ci/run` took 23.4 minutes on an 8-core host that was also running a
-  synthesis. Its top-level tests, unit testbenches and mutants run JOBS at
-  a time, so a 2-core host will take well over the 30-minute aim.
-- The 8-entry queue proof takes 664 s on this host and relies on an input
+- `.ci/run` took 23.7 minutes on an 8-core host. Its top-level tests, unit
+  testbenches and mutants run JOBS at a time and the proofs beside them, so
+  a 2-core host will take well over the 30-minute aim.
+- The 8-entry queue proof takes 640 to 811 s in CI and relies on an input
   rule for the override hold (it names a block inside the FTQ window and
   every micro-op the queue holds is older), which the queue's checker
   asserts in simulation (`a_hold_before_block`) but no proof shows at the
