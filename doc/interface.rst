@@ -628,12 +628,13 @@ back end sends a fence.i redirect only after every older store has been made
 at the L2. ``ifu_l2_inv_ready`` stays low from the cycle an invalidation is
 taken until its acknowledge, so one invalidation is in progress at a time.
 The acknowledge comes at most 20 cycles after the cycle the invalidation is
-taken, plus two cycles for every squash in between (a back-end redirect, or
-a correction the front end makes itself), because the first line accesses
-after a squash go ahead of the probe's tag reads. It also waits one cycle
-for every cycle in which the I-cache holds its array reads for parity
-reports, which happens only when one read finds two or more failing ways of
-a class, for at most 7 cycles each time.
+taken, however often the front end is squashed meanwhile (by back-end
+redirects or by its own corrections). It waits one more cycle for every
+cycle in which the I-cache holds its array reads for parity reports, which
+happens only when one read finds two or more failing ways of a class, for
+at most 7 cycles each time. For example, an invalidation taken at cycle 100
+is acknowledged by cycle 120, or by cycle 123 if a hold of 3 cycles falls
+in between.
 
 An invalidation names a physical line. The front end removes every copy of
 it from the I-cache (a physical line can sit in four sets, because the cache
