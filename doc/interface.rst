@@ -1081,7 +1081,10 @@ The targets are measured by the top-level tests.
      - The same, with the target's line in the I-cache and not in the
        micro-op cache (8 cycles, or 9 when the first instruction crosses
        two lines), whatever fills, prefetches and invalidations are in
-       progress.
+       progress. The one exception is an invalidation whose tag reads have
+       already waited 14 cycles for fills and for the first accesses of
+       earlier squashes. Its remaining reads (at most four) go first, and
+       the redirect is late by as many cycles.
    * - Error recovery
      - within one L2 round trip plus 60 cycles
      - With the L2 model at 20 cycles: from the cycle a parity error is

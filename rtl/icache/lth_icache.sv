@@ -6,9 +6,10 @@
 // Invalidation probes, fills and prefetch tag probes share the one RAM port
 // with fetch: a fill wins, then a probe, then fetch, then prefetch. The two
 // line accesses of the first block after a squash go ahead of fills and
-// probes, so background traffic never adds to the redirect latency. Every
-// read is checked for parity in the next cycle, and a failing way is cleared
-// before f2 can hit on it, so the fetch refetches the line from the L2.
+// probes, so background traffic does not add to the redirect latency, until
+// a probe has waited long enough that its reads go first. Every read is
+// checked for parity in the next cycle, and a failing way is cleared before
+// f2 can hit on it, so the fetch refetches the line from the L2.
 module lth_icache
   import lth_pkg::*;
   import lth_icache_pkg::*;
@@ -91,6 +92,8 @@ module lth_icache
   logic [1:0] first_left_q;
   logic [1:0] held_q;
   logic [1:0] held_base;
+  logic [IC_PROBE_WAIT_W-1:0] probe_wait_q;
+  logic probe_overdue;
   logic first_access_f0;
   logic first_priority_f0;
   logic background_request;
@@ -202,15 +205,22 @@ module lth_icache
 
   // RAM port: fill, then invalidation probe, then fetch, then prefetch. A
   // first access goes ahead of a waiting fill or probe read for at most two
-  // cycles after each squash, which bounds how long those can wait.
+  // cycles after each squash.
   assign first_access_f0 = recovery_icache_squash_valid || (first_left_q != '0);
   assign held_base = recovery_icache_squash_valid ? '0 : held_q;
   assign background_request = mshr_arrays_install_request || probe_read_request;
-  assign first_priority_f0 = lookup_read_request_f0 && first_access_f0 && (held_base != 2'd2);
 
-  assign arrays_mshr_install_grant = !first_priority_f0;
-  assign arrays_probe_read_grant = probe_read_request && !mshr_arrays_install_request &&
-      !first_priority_f0;
+  // Squashes every other cycle would otherwise hold a probe back for as long
+  // as they last. Once its reads have waited IC_PROBE_WAIT_CYCLES in all, we
+  // give them the port ahead of fills and first accesses, which bounds the
+  // acknowledge whatever the squash rate.
+  assign probe_overdue = probe_read_request && (probe_wait_q == IC_PROBE_WAIT_W'(IC_PROBE_WAIT_CYCLES));
+  assign first_priority_f0 = lookup_read_request_f0 && first_access_f0 && (held_base != 2'd2) &&
+      !probe_overdue;
+
+  assign arrays_mshr_install_grant = !first_priority_f0 && !probe_overdue;
+  assign arrays_probe_read_grant = probe_overdue ||
+      (probe_read_request && !mshr_arrays_install_request && !first_priority_f0);
   assign arrays_lookup_grant_f0 = lookup_read_request_f0 &&
       (first_priority_f0 || !background_request);
   assign arrays_prefetch_read_grant = prefetch_read_request && !background_request &&
@@ -227,6 +237,18 @@ module lth_icache
         first_left_q <= first_left_q - 1'b1;
       end
       held_q <= (first_priority_f0 && background_request) ? held_base + 1'b1 : '0;
+    end
+  end
+
+  // Probe wait, counted over the whole invalidation. Cycles of a parity hold
+  // do not count, because the hold stops every read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_wait_q <= '0;
+    end else if (!probe_arrays_read_request) begin
+      probe_wait_q <= '0;
+    end else if (probe_read_request && !arrays_probe_read_grant) begin
+      probe_wait_q <= probe_wait_q + 1'b1;
     end
   end
 

@@ -87,7 +87,7 @@ module lth_icache_checker
   // Shadow of the installed tags, to catch a line installed twice in a set
   logic [IC_TAG_W-1:0] shadow_tag[IC_SETS][IC_WAYS];
   logic duplicate_install;
-  // The specification's acknowledge bound without squashes
+  // The specification's acknowledge bound, whatever the squash rate
   localparam int unsigned INV_ACK_CYCLES = 20;
 
   int unsigned inv_taken;
@@ -166,10 +166,9 @@ module lth_icache_checker
       inv_taken <= inv_taken + 32'(l2_icache_inv_valid && icache_l2_inv_ready);
       if (l2_icache_inv_valid && icache_l2_inv_ready) begin
         inv_age <= 0;
-        inv_allowance <= INV_ACK_CYCLES + (recovery_icache_squash_valid ? 2 : 0);
+        inv_allowance <= INV_ACK_CYCLES;
       end else if (inv_taken != inv_acked) begin
         inv_age <= inv_age + 1;
-        inv_allowance <= inv_allowance + (recovery_icache_squash_valid ? 2 : 0);
       end
       inv_acked <= inv_acked + 32'(icache_l2_inv_ack);
       if (parity_read_hold && (inv_taken != inv_acked)) begin
@@ -313,7 +312,7 @@ module lth_icache_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (inv_acked <= inv_taken) && (inv_taken - inv_acked <= 1));
 
-  // First accesses after each squash may hold the probe back for two cycles
+  // Only parity holds stretch the bound
   a_inv_ack_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     (inv_taken == inv_acked) || (inv_age < inv_allowance));

@@ -23,6 +23,10 @@ package lth_icache_pkg;
   // The demand miss always finds this MSHR unless a demand fill holds it
   localparam int unsigned IC_DEMAND_MSHR = 0;
 
+  // Cycles an invalidation probe's reads give way before they go first
+  localparam int unsigned IC_PROBE_WAIT_CYCLES = 14;
+  localparam int unsigned IC_PROBE_WAIT_W = $clog2(IC_PROBE_WAIT_CYCLES + 1);
+
   typedef logic [VA_W-LINE_OFFSET_W-1:0] lth_icache_line_va_t;
   typedef logic [LINE_ADDR_W-1:0] lth_icache_line_pa_t;
   typedef logic [IC_BQ_PTR_W-1:0] lth_icache_bq_ptr_t;

@@ -27,6 +27,8 @@ module tb_lth_icache;
   localparam logic [LINE_ADDR_W-1:0] PA_BASE_LINE = LINE_ADDR_W'(VPN_BASE) << 6;
   localparam int unsigned WATCHDOG_CYCLES = 4000;
   localparam int unsigned ACK_BOUND = 200;
+  // The specification's acknowledge bound with no parity hold
+  localparam int unsigned INV_ACK_LIMIT = 20;
   localparam int unsigned MAX_ERRORS = 10;
   // One L2 round trip plus 60 cycles at an L2 latency of 20, less the four
   // stages from the I-cache output to rename
@@ -430,6 +432,8 @@ module tb_lth_icache;
   invalidation_t inv_taken[$];
   bit inv_paused = 1'b0;
   int unsigned inv_acks = 0;
+  int unsigned inv_limit = ACK_BOUND;
+  int unsigned inv_ack_max = 0;
 
   task automatic store_line(int index, bit send_invalidation);
     invalidation_t inv;
@@ -450,6 +454,7 @@ module tb_lth_icache;
     end
     inv = inv_taken.pop_front();
     inv_acks++;
+    if (cycle - inv.taken_cycle > inv_ack_max) inv_ack_max = cycle - inv.taken_cycle;
     if (floor_version[inv.pa_index] < int'(inv.version)) floor_version[inv.pa_index] = inv.version;
   endtask
 
@@ -798,8 +803,12 @@ module tb_lth_icache;
         inv.taken_cycle = cycle;
         inv_taken.push_back(inv);
       end
-      if ((inv_taken.size() != 0) && (cycle - inv_taken[0].taken_cycle > ACK_BOUND)) begin
-        tb_error("invalidation not acknowledged in time");
+      if ((inv_taken.size() != 0) && (cycle - inv_taken[0].taken_cycle > inv_limit)) begin
+        tb_error($sformatf(
+                 "invalidation taken at cycle %0d not acknowledged within %0d cycles",
+                 inv_taken[0].taken_cycle,
+                 inv_limit
+                 ));
         inv_taken[0].taken_cycle = cycle;
       end
 
@@ -1387,12 +1396,16 @@ module tb_lth_icache;
   // squash whose first block is presented in the squash cycle. That block
   // must be taken and issued at once, so its first line access is out 3
   // cycles later like any hit. The missing line is the last of its page, so
-  // no next-line prefetch fill takes the RAM port.
+  // no next-line prefetch fill takes the RAM port. With probe set, an
+  // invalidation is taken in the cycle before the squash, so its first tag
+  // read meets the first access.
   task automatic bypass_case(string name, bit stall, bit wrong_miss, int unsigned wrong_hits,
-                             int unsigned squash_offset, bit delivery_only, block_spec_t next);
+                             int unsigned squash_offset, bit delivery_only, block_spec_t next,
+                             bit probe = 1'b0);
     int unsigned saved_ready;
     lth_fetch_pos_t pos;
     int unsigned start;
+    logic [VA_W-1:0] probe_va;
     saved_ready   = ready_percent;
     ready_percent = stall ? 0 : 100;
     if (wrong_miss) begin
@@ -1405,6 +1418,11 @@ module tb_lth_icache;
       tb_error($sformatf("bypass case %s: nothing left in flight to squash", name));
       ready_percent = saved_ready;
       return;
+    end
+    if (probe) begin
+      probe_va = page_va(30, 64 * bypass_cases);
+      store_line(pa_index_of_va_line(probe_va[VA_W-1:6]), 1'b1);
+      @(negedge clk);
     end
     pos.ptr = expected[0].ptr;
     pos.offset = BLOCK_OFFSET_W'(squash_offset);
@@ -1453,11 +1471,57 @@ module tb_lth_icache;
     // Delivery-only squash: the same entry again from the squash offset
     bypass_case("rewind", 1'b0, 1'b0, 5, 12, 1'b1, next);
     bypass_case("rewind, stalled", 1'b1, 1'b0, 5, 12, 1'b1, next);
+    bypass_case("whole entry, stalled, probe reading", 1'b1, 1'b0, 5, 0, 1'b0, next, 1'b1);
     next.start_va = page_va(26, 64 - 12);
     bypass_case("line crossing", 1'b1, 1'b0, 5, 0, 1'b0, next);
+    bypass_case("line crossing, probe reading", 1'b1, 1'b0, 5, 0, 1'b0, next, 1'b1);
     next.start_va = page_va(26, 300);
     next.addr_exc = EXC_PAGE_FAULT;
     bypass_case("address fault", 1'b0, 1'b1, 2, 0, 1'b0, next);
+  endtask
+
+  // A squash every other cycle while invalidations keep arriving. Each
+  // squash's first accesses go ahead of the probe's tag reads, but the
+  // acknowledge must still come within the specification's bound.
+  task automatic test_probe_squash_storm();
+    int unsigned stop;
+    int unsigned acks_before;
+    int unsigned squashes_before;
+    logic [VA_W-1:0] va;
+    $display("test: invalidations under a squash every other cycle");
+    for (int page = 20; page < 22; page++) begin
+      for (int offset = 0; offset < 4096; offset += 32) fetch_block(page_va(page, offset), 0, 32);
+    end
+    wait_quiet();
+    stream_pages.delete();
+    stream_pages.push_back(20);
+    stream_pages.push_back(21);
+    stream_pc = page_va(20, 0);
+    stream_enable = 1'b1;
+    ready_percent = 100;
+    inv_limit = INV_ACK_LIMIT;
+    inv_ack_max = 0;
+    acks_before = inv_acks;
+    squashes_before = squashes;
+    stop = cycle + 2000;
+    while (cycle < stop) begin
+      @(negedge clk);
+      if (cycle % 2 == 0) begin
+        random_squash();
+        command_fencei = 1'b0;
+      end
+      if (inv_pending.size() == 0) begin
+        va = page_va(20 + $urandom_range(1, 0), 64 * $urandom_range(63, 0));
+        store_line(pa_index_of_va_line(va[VA_W-1:6]), 1'b1);
+      end
+    end
+    stream_enable = 1'b0;
+    wait_quiet();
+    inv_limit = ACK_BOUND;
+    ready_percent = 85;
+    $display("stats: %0d squashes, %0d invalidations, acknowledge at most %0d cycles",
+             squashes - squashes_before, inv_acks - acks_before, inv_ack_max);
+    if (inv_acks - acks_before < 50) tb_error("too few invalidations under the squashes");
   endtask
 
   // Blocks across lines and pages, including into a faulting page
@@ -2308,6 +2372,7 @@ module tb_lth_icache;
     test_pipeline();
     test_crossing();
     test_squash_bypass();
+    test_probe_squash_storm();
     test_invalidation_race();
     test_alias_invalidation();
     test_marked_prefetch();
