@@ -2208,12 +2208,23 @@ module tb_lth_icache;
     expect_no_flips("another class");
   endtask
 
+  function automatic bit flip_listed(flip_t flip);
+    foreach (flips[i]) begin
+      if ((flips[i].array == flip.array) && (flips[i].set == flip.set) &&
+          (flips[i].way == flip.way)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Flips left after random traffic whose way is still valid must be found
   // by the next read that checks them: an invalidation probe of another line
   // with the same alias sets for a tag flip, a fetch of both halves of the
   // line for a data flip (its tag word is intact and names the line)
   task automatic sweep_flips();
     flip_t left[$];
+    bit listed[$];
     int unsigned tag_before;
     int unsigned data_before;
     int unsigned expected_tag;
@@ -2232,11 +2243,24 @@ module tb_lth_icache;
     data_before = data_reports;
     expected_tag = 0;
     expected_data = 0;
+    foreach (left[i]) listed.push_back(1'b0);
     foreach (left[i]) begin
-      if (!dut.u_arrays.valid_q[left[i].set][left[i].way]) continue;
-      flips.push_back(left[i]);
+      // A flip expected earlier is done once reported, and its way may
+      // already hold a new line
+      if (listed[i] ? !flip_listed(left[i]) : !dut.u_arrays.valid_q[left[i].set][left[i].way]) begin
+        continue;
+      end
+      // One read of the set can find every flip left in it, so they are all
+      // expected before the first read
+      foreach (left[j]) begin
+        if (listed[j] || (left[j].set != left[i].set)) continue;
+        if (!dut.u_arrays.valid_q[left[j].set][left[j].way]) continue;
+        listed[j] = 1'b1;
+        flips.push_back(left[j]);
+        if (left[j].array == ARRAY_IC_TAG) expected_tag++;
+        else expected_data++;
+      end
       if (left[i].array == ARRAY_IC_TAG) begin
-        expected_tag++;
         store_line(int'(left[i].set % LINES_PER_PAGE), 1'b1);
       end else begin
         case (left[i].way)
@@ -2251,7 +2275,6 @@ module tb_lth_icache;
         // is reached through the alias page that has them
         if (page == int'(ALIAS_TARGET)) page = int'(ALIAS_FIRST) + int'(left[i].set / 64);
         va = page_va(page, 64 * (left[i].set % 64));
-        expected_data++;
         fetch_block(va, 0, 32);
         fetch_block(va + VA_W'(32), 0, 32);
       end
