@@ -248,10 +248,19 @@ The cache is indexed by VA[13:6] and tagged with PA[47:12], with valid bits
 and tree pseudo-LRU in flops. The pseudo-LRU takes the touches of fills and
 hits a cycle late, because the fill grant is decided late in the f0 cycle,
 and a fill's victim choice applies the touches still waiting, so it picks
-the same way as an immediate update would. Each way's 256x64 tag RAM also holds that
-line's 16 data parity bits, and the data sits in eight 256x256 RAMs, one per
-way and half line, so a lookup reads the whole line of all four ways. A block
-that crosses a line takes a second access.
+the same way as an immediate update would. Every micro-op cache hit also
+touches the I-cache lines it was built from (its start line and its spill
+line). The I-cache registers these touches on arrival, so they add no path
+from the micro-op cache into the replacement logic, and a loop that streams
+from the micro-op cache keeps its I-cache lines young. Touches of one set
+in one cycle are all applied, in the order micro-op cache start line,
+micro-op cache spill line, fill, fetch hit, so the fetch's own hit is the
+most recent. For example, when a micro-op cache touch of way 2 and a fill
+into way 1 meet on one set, the fill counts as the later and the next
+victim is way 3. Each way's 256x64 tag RAM also holds that line's 16 data
+parity bits, and the data sits in eight 256x256 RAMs, one per way and half
+line, so a lookup reads the whole line of all four ways. A block that
+crosses a line takes a second access.
 
 Four MSHRs hold misses, each with a line buffer, and one is kept for demand.
 The waiting fetch reads its line from the MSHR. The fill is written after the

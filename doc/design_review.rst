@@ -82,11 +82,11 @@ Plan review
      - Medium
      - A micro-op cache hit updates the I-cache pseudo-LRU of the lines it
        was built from.
-     - Partly. The I-cache still reads the first line of every block, which
-       keeps that line young, and the touch outputs are left open. A spill
-       line in which no block of the loop starts is not read and can age
-       out, which costs a rebuild. ``delivery_upc`` streams its kernels with
-       fills and prefetches going on. No test counts the purges.
+     - Partly. The touch outputs of every hit reach the I-cache
+       pseudo-LRU for the start and spill lines, and the I-cache unit
+       testbench checks touches that meet a fill or a hit in one set.
+       ``delivery_upc`` streams its kernels with fills and prefetches going
+       on. No top-level test counts the purges.
    * - R7
      - The first block after a redirect is delivered with the micro-BTB's
        prediction before p3 changes it, and the back end follows a stale

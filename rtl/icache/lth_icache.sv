@@ -65,6 +65,10 @@ module lth_icache
     // Blocks the micro-op cache took, in its decision cycle
     input logic uc_icache_take_valid_u1,
     input lth_ftq_ptr_t uc_icache_take_ptr_u1,
+    // Start line (0) and spill line (1) of each micro-op cache hit
+    input logic [1:0] uc_icache_touch_valid,
+    input logic [IC_SET_W-1:0] uc_icache_touch_set[2],
+    input logic [IC_WAY_W-1:0] uc_icache_touch_way[2],
 
     input lth_inject_t ras_icache_inject,
     output logic icache_ras_poison_fill,
@@ -299,7 +303,10 @@ module lth_icache
       .probe_all_clear_set         (parity_all_clear_set),
       .probe_all_clear_ways        (parity_all_clear_ways),
       .lookup_arrays_touch_f2      (lookup_arrays_touch_f2),
-      .lookup_arrays_touch_way_f2  (lookup_arrays_touch_way_f2)
+      .lookup_arrays_touch_way_f2  (lookup_arrays_touch_way_f2),
+      .uc_icache_touch_valid       (uc_icache_touch_valid),
+      .uc_icache_touch_set         (uc_icache_touch_set),
+      .uc_icache_touch_way         (uc_icache_touch_way)
   );
 
   lth_icache_lookup u_lookup (

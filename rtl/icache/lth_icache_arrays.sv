@@ -49,7 +49,10 @@ module lth_icache_arrays
     input logic [IC_SET_W-1:0] probe_all_clear_set,
     input logic [IC_WAYS-1:0] probe_all_clear_ways,
     input logic lookup_arrays_touch_f2,
-    input logic [IC_WAY_W-1:0] lookup_arrays_touch_way_f2
+    input logic [IC_WAY_W-1:0] lookup_arrays_touch_way_f2,
+    input logic [1:0] uc_icache_touch_valid,
+    input logic [IC_SET_W-1:0] uc_icache_touch_set[2],
+    input logic [IC_WAY_W-1:0] uc_icache_touch_way[2]
 );
 
   localparam int unsigned TAG_STORED_W = IC_TAG_WORD_W + 1;
@@ -69,6 +72,9 @@ module lth_icache_arrays
   logic hit_touch_q;
   logic [IC_SET_W-1:0] hit_touch_set_q;
   logic [IC_WAY_W-1:0] hit_touch_way_q;
+  logic [1:0] uc_touch_q;
+  logic [IC_SET_W-1:0] uc_touch_set_q[2];
+  logic [IC_WAY_W-1:0] uc_touch_way_q[2];
   logic [IC_PLRU_W-1:0] install_plru;
 
   // Victim choice
@@ -106,11 +112,16 @@ module lth_icache_arrays
   logic [DATA_BIT_W-1:0] data_inject_bit;
 
   // Victim: the lowest invalid way, else the pseudo-LRU way. The touches
-  // still waiting in registers are applied on the way in, so the choice is
-  // the one an up-to-date state would give.
+  // still waiting in registers are applied on the way in, in the same order
+  // as below, so the choice is the one an up-to-date state would give.
   assign install_row_valid = valid_q[mshr_all_install_set];
   always_comb begin
     install_plru = plru_q[mshr_all_install_set];
+    for (int t = 0; t < 2; t++) begin
+      if (uc_touch_q[t] && (uc_touch_set_q[t] == mshr_all_install_set)) begin
+        install_plru = plru_touch(install_plru, uc_touch_way_q[t]);
+      end
+    end
     if (fill_touch_q && (fill_touch_set_q == mshr_all_install_set)) begin
       install_plru = plru_touch(install_plru, fill_touch_way_q);
     end
@@ -232,13 +243,20 @@ module lth_icache_arrays
     end
   end
 
-  // Replacement: touches are registered and written a cycle later, the
-  // fill's first, then the hit's. This keeps the fill grant, which arrives
-  // late from the f0 arbitration, off the 256 rows of next-state logic.
+  // Replacement: touches are registered and written a cycle later, in the
+  // order micro-op cache start line, its spill line, fill, fetch hit, so a
+  // fetch's own hit ends up the most recent. Registering keeps the fill
+  // grant, which arrives late from the f0 arbitration, and the micro-op
+  // cache's touches off the 256 rows of next-state logic.
   always_comb begin
     plru_d = plru_q;
+    for (int t = 0; t < 2; t++) begin
+      if (uc_touch_q[t]) begin
+        plru_d[uc_touch_set_q[t]] = plru_touch(plru_d[uc_touch_set_q[t]], uc_touch_way_q[t]);
+      end
+    end
     if (fill_touch_q) begin
-      plru_d[fill_touch_set_q] = plru_touch(plru_q[fill_touch_set_q], fill_touch_way_q);
+      plru_d[fill_touch_set_q] = plru_touch(plru_d[fill_touch_set_q], fill_touch_way_q);
     end
     if (hit_touch_q) begin
       plru_d[hit_touch_set_q] = plru_touch(plru_d[hit_touch_set_q], hit_touch_way_q);
@@ -250,10 +268,12 @@ module lth_icache_arrays
       plru_q <= '0;
       fill_touch_q <= 1'b0;
       hit_touch_q <= 1'b0;
+      uc_touch_q <= '0;
     end else begin
       plru_q <= plru_d;
       fill_touch_q <= mshr_all_install_valid;
       hit_touch_q <= lookup_arrays_touch_f2;
+      uc_touch_q <= uc_icache_touch_valid;
     end
   end
 
@@ -265,6 +285,12 @@ module lth_icache_arrays
     if (lookup_arrays_touch_f2) begin
       hit_touch_set_q <= lookup_arrays_set_f2;
       hit_touch_way_q <= lookup_arrays_touch_way_f2;
+    end
+    for (int t = 0; t < 2; t++) begin
+      if (uc_icache_touch_valid[t]) begin
+        uc_touch_set_q[t] <= uc_icache_touch_set[t];
+        uc_touch_way_q[t] <= uc_icache_touch_way[t];
+      end
     end
   end
 

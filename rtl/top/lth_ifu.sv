@@ -122,13 +122,10 @@ module lth_ifu
   logic [BLOCK_OFFSET_W-1:0] uc_icache_decide_begin_u1;
   logic uc_icache_take_valid_u1;
   lth_ftq_ptr_t uc_icache_take_ptr_u1;
-  // The I-cache path still reads the first line of every block, so its own
-  // touch keeps the lines of a hit young
-  // verilator lint_off UNUSEDSIGNAL
+  // Hits keep the I-cache lines they were built from young
   logic [1:0] uc_icache_touch_valid;
   logic [IC_SET_W-1:0] uc_icache_touch_set[2];
   logic [IC_WAY_W-1:0] uc_icache_touch_way[2];
-  // verilator lint_on UNUSEDSIGNAL
   logic [1:0] icache_uc_purge_valid;
   logic [1:0][IC_SET_W-1:0] icache_uc_purge_set;
   logic [1:0][IC_WAYS-1:0] icache_uc_purge_ways;
@@ -541,6 +538,9 @@ module lth_ifu
       .icache_uc_purge_ways        (icache_uc_purge_ways),
       .uc_icache_take_valid_u1     (uc_icache_take_valid_u1),
       .uc_icache_take_ptr_u1       (uc_icache_take_ptr_u1),
+      .uc_icache_touch_valid       (uc_icache_touch_valid),
+      .uc_icache_touch_set         (uc_icache_touch_set),
+      .uc_icache_touch_way         (uc_icache_touch_way),
       .ras_icache_inject           (ras_all_inject),
       .icache_ras_poison_fill      (icache_ras_poison_fill),
       .icache_ras_tag_err_valid    (icache_ras_tag_err_valid),

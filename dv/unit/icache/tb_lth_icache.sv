@@ -103,6 +103,9 @@ module tb_lth_icache;
   logic data_err_valid;
   lth_err_report_t data_err;
   logic data_inject_done;
+  logic [1:0] uc_touch_valid;
+  logic [IC_SET_W-1:0] uc_touch_set[2];
+  logic [IC_WAY_W-1:0] uc_touch_way[2];
 
   lth_icache dut (
       .clk                         (clk),
@@ -138,6 +141,9 @@ module tb_lth_icache;
       .icache_l2_inv_ack           (inv_ack),
       .uc_icache_take_valid_u1     (1'b0),
       .uc_icache_take_ptr_u1       ('0),
+      .uc_icache_touch_valid       (uc_touch_valid),
+      .uc_icache_touch_set         (uc_touch_set),
+      .uc_icache_touch_way         (uc_touch_way),
       .ras_icache_inject           (inject),
       .icache_ras_poison_fill      (poison_fill),
       .icache_ras_tag_err_valid    (tag_err_valid),
@@ -1524,6 +1530,118 @@ module tb_lth_icache;
     if (inv_acks - acks_before < 50) tb_error("too few invalidations under the squashes");
   endtask
 
+  // Micro-op cache touches that meet a fill or a fetch hit of one set. While
+  // enabled, both touches name touch_meet_set with the ways the sequencer
+  // chose, in exactly the cycles in which a fill installs into that set or a
+  // fetch hits in it.
+  bit touch_meet = 1'b0;
+  logic [IC_SET_W-1:0] touch_meet_set = '0;
+  logic [IC_WAY_W-1:0] touch_meet_way[2];
+  int unsigned touch_meets = 0;
+  logic touch_event;
+
+  assign touch_event = touch_meet &&
+      ((dut.mshr_all_install_valid && (dut.mshr_all_install_set == touch_meet_set)) ||
+       (dut.lookup_arrays_touch_f2 && (dut.lookup_arrays_set_f2 == touch_meet_set)));
+  assign uc_touch_valid = {2{touch_event}};
+  assign uc_touch_set[0] = touch_meet_set;
+  assign uc_touch_set[1] = touch_meet_set;
+  assign uc_touch_way[0] = touch_meet_way[0];
+  assign uc_touch_way[1] = touch_meet_way[1];
+
+  always @(posedge clk) begin
+    if (rst_n && touch_event) touch_meets++;
+  end
+
+  // Tree pseudo-LRU of one set: bit 0 points at the older pair, bits 1 and
+  // 2 at the older way of pairs 0 and 1
+  function automatic logic [2:0] model_touch(logic [2:0] state, int way);
+    logic [2:0] next;
+    next = state;
+    next[0] = way < 2;
+    if (way < 2) next[1] = way == 0;
+    else next[2] = way == 2;
+    return next;
+  endfunction
+
+  function automatic int model_victim(logic [2:0] state);
+    if (state[0]) return state[2] ? 3 : 2;
+    return state[1] ? 1 : 0;
+  endfunction
+
+  // One fill or hit of way in the touch set, met by the two micro-op cache
+  // touches of the ways in the other pair. The documented order applies
+  // the micro-op cache's start line, then its spill line, then the fill or
+  // hit.
+  task automatic touch_step(logic [VA_W-1:0] va, int way, ref logic [2:0] state);
+    int unsigned meets_before;
+    touch_meet_way[0] = IC_WAY_W'(way ^ 2);
+    touch_meet_way[1] = IC_WAY_W'(way ^ 3);
+    meets_before = touch_meets;
+    touch_meet = 1'b1;
+    fetch_block(va, 0, 32);
+    wait_quiet();
+    touch_meet = 1'b0;
+    if (touch_meets != meets_before + 1) begin
+      tb_error($sformatf(
+               "touch step at %h: %0d meeting cycles, not 1", va, touch_meets - meets_before));
+    end
+    state = model_touch(model_touch(model_touch(state, way ^ 2), way ^ 3), way);
+  endtask
+
+  // Six lines of one set: four fill the empty set, a fifth and a sixth
+  // evict the ways the model picks, with a hit in between. Which four lines
+  // stay tells the order in which the touches were applied.
+  task automatic test_plru_touches();
+    logic [VA_W-1:0] va[6];
+    int way_line[4];
+    int victim;
+    int index;
+    int unsigned requests_before;
+    bit present;
+    logic [2:0] state;
+    $display("test: micro-op cache touches meeting fills and hits in one set");
+    for (int k = 0; k < 6; k++) va[k] = page_va(16 + 4 * k, 2048);
+    touch_meet_set = va[0][13:6];
+    squash_all(1'b1);
+    wait_quiet();
+    state = '0;
+    for (int k = 0; k < 4; k++) begin
+      touch_step(va[k], k, state);
+      way_line[k] = k;
+    end
+    victim = model_victim(state);
+    touch_step(va[4], victim, state);
+    way_line[victim] = 4;
+    index = pa_index_of_va_line(va[way_line[3]][VA_W-1:6]);
+    requests_before = request_count[index];
+    touch_step(va[way_line[3]], 3, state);
+    if (request_count[index] != requests_before) tb_error("touch step hit missed");
+    victim = model_victim(state);
+    touch_step(va[5], victim, state);
+    way_line[victim] = 5;
+    $display("model: set %0d holds lines %0d %0d %0d %0d", touch_meet_set, way_line[0],
+             way_line[1], way_line[2], way_line[3]);
+    // Lines the model keeps first, since their hits evict nothing
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int k = 0; k < 6; k++) begin
+        present = 1'b0;
+        foreach (way_line[w]) if (way_line[w] == k) present = 1'b1;
+        if (present != (pass == 0)) continue;
+        index = pa_index_of_va_line(va[k][VA_W-1:6]);
+        requests_before = request_count[index];
+        fetch_block(va[k], 0, 32);
+        wait_quiet();
+        if (present && (request_count[index] != requests_before)) begin
+          tb_error($sformatf("line %0d of the touch set was evicted", k));
+        end
+        if (!present && (request_count[index] == requests_before)) begin
+          tb_error($sformatf("line %0d of the touch set was kept", k));
+        end
+      end
+    end
+  endtask
+
   // Blocks across lines and pages, including into a faulting page
   task automatic test_crossing();
     $display("test: line and page crossings");
@@ -2403,6 +2521,7 @@ module tb_lth_icache;
     test_poison();
     test_squash_miss();
     test_evictions();
+    test_plru_touches();
     test_fill_backpressure();
     test_fill_cycle_miss();
     test_mshr_full();
