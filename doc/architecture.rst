@@ -248,10 +248,19 @@ The cache is indexed by VA[13:6] and tagged with PA[47:12], with valid bits
 and tree pseudo-LRU in flops. The pseudo-LRU takes the touches of fills and
 hits a cycle late, because the fill grant is decided late in the f0 cycle,
 and a fill's victim choice applies the touches still waiting, so it picks
-the same way as an immediate update would. Each way's 256x64 tag RAM also holds that
-line's 16 data parity bits, and the data sits in eight 256x256 RAMs, one per
-way and half line, so a lookup reads the whole line of all four ways. A block
-that crosses a line takes a second access.
+the same way as an immediate update would. Every micro-op cache hit also
+touches the I-cache lines it was built from (its start line and its spill
+line). The I-cache registers these touches on arrival, so they add no path
+from the micro-op cache into the replacement logic, and a loop that streams
+from the micro-op cache keeps its I-cache lines young. Touches of one set
+in one cycle are all applied, in the order micro-op cache start line,
+micro-op cache spill line, fill, fetch hit, so the fetch's own hit is the
+most recent. For example, when a micro-op cache touch of way 2 and a fill
+into way 1 meet on one set, the fill counts as the later and the next
+victim is way 3. Each way's 256x64 tag RAM also holds that line's 16 data
+parity bits, and the data sits in eight 256x256 RAMs, one per way and half
+line, so a lookup reads the whole line of all four ways. A block that
+crosses a line takes a second access.
 
 Four MSHRs hold misses, each with a line buffer, and one is kept for demand.
 The waiting fetch reads its line from the MSHR. The fill is written after the
@@ -265,10 +274,16 @@ next-line on a demand miss plus FTQ-directed.
 The tag and data RAMs have one port. A fill write goes first, then an
 invalidation probe's tag read, then fetch, then a prefetch tag probe. The
 exception is the first two line accesses after a squash, which go ahead of
-fills and probe reads so that background traffic never delays a redirect.
+fills and probe reads so that background traffic does not delay a redirect.
 They can hold a fill or probe read back for at most two cycles after each
-squash. A completed fill keeps its line in the MSHR until the write is
-granted. A fetch that misses on the line meanwhile, in the same set, takes
+squash. Squashes every other cycle would then keep a probe waiting for as
+long as they last, so we count the cycles in which the probe's reads wait
+for fills and first accesses, over the whole invalidation. Once that count
+reaches 14 the remaining reads take the port ahead of both. The four reads,
+14 waiting cycles, the last compare and the acknowledge pulse make the
+20-cycle bound. A first access that meets such an overdue probe waits for
+its remaining reads, at most four cycles. A completed fill keeps its line
+in the MSHR until the write is granted. A fetch that misses on the line meanwhile, in the same set, takes
 it from the MSHR, so the line never gets a second copy in that set.
 
 The ITLB is a 48-entry CAM of 4 KiB to 512 GiB pages tagged with ASID, global

@@ -27,6 +27,8 @@ module tb_lth_icache;
   localparam logic [LINE_ADDR_W-1:0] PA_BASE_LINE = LINE_ADDR_W'(VPN_BASE) << 6;
   localparam int unsigned WATCHDOG_CYCLES = 4000;
   localparam int unsigned ACK_BOUND = 200;
+  // The specification's acknowledge bound with no parity hold
+  localparam int unsigned INV_ACK_LIMIT = 20;
   localparam int unsigned MAX_ERRORS = 10;
   // One L2 round trip plus 60 cycles at an L2 latency of 20, less the four
   // stages from the I-cache output to rename
@@ -101,6 +103,9 @@ module tb_lth_icache;
   logic data_err_valid;
   lth_err_report_t data_err;
   logic data_inject_done;
+  logic [1:0] uc_touch_valid;
+  logic [IC_SET_W-1:0] uc_touch_set[2];
+  logic [IC_WAY_W-1:0] uc_touch_way[2];
 
   lth_icache dut (
       .clk                         (clk),
@@ -136,6 +141,9 @@ module tb_lth_icache;
       .icache_l2_inv_ack           (inv_ack),
       .uc_icache_take_valid_u1     (1'b0),
       .uc_icache_take_ptr_u1       ('0),
+      .uc_icache_touch_valid       (uc_touch_valid),
+      .uc_icache_touch_set         (uc_touch_set),
+      .uc_icache_touch_way         (uc_touch_way),
       .ras_icache_inject           (inject),
       .icache_ras_poison_fill      (poison_fill),
       .icache_ras_tag_err_valid    (tag_err_valid),
@@ -430,6 +438,8 @@ module tb_lth_icache;
   invalidation_t inv_taken[$];
   bit inv_paused = 1'b0;
   int unsigned inv_acks = 0;
+  int unsigned inv_limit = ACK_BOUND;
+  int unsigned inv_ack_max = 0;
 
   task automatic store_line(int index, bit send_invalidation);
     invalidation_t inv;
@@ -450,6 +460,7 @@ module tb_lth_icache;
     end
     inv = inv_taken.pop_front();
     inv_acks++;
+    if (cycle - inv.taken_cycle > inv_ack_max) inv_ack_max = cycle - inv.taken_cycle;
     if (floor_version[inv.pa_index] < int'(inv.version)) floor_version[inv.pa_index] = inv.version;
   endtask
 
@@ -798,8 +809,12 @@ module tb_lth_icache;
         inv.taken_cycle = cycle;
         inv_taken.push_back(inv);
       end
-      if ((inv_taken.size() != 0) && (cycle - inv_taken[0].taken_cycle > ACK_BOUND)) begin
-        tb_error("invalidation not acknowledged in time");
+      if ((inv_taken.size() != 0) && (cycle - inv_taken[0].taken_cycle > inv_limit)) begin
+        tb_error($sformatf(
+                 "invalidation taken at cycle %0d not acknowledged within %0d cycles",
+                 inv_taken[0].taken_cycle,
+                 inv_limit
+                 ));
         inv_taken[0].taken_cycle = cycle;
       end
 
@@ -1387,12 +1402,16 @@ module tb_lth_icache;
   // squash whose first block is presented in the squash cycle. That block
   // must be taken and issued at once, so its first line access is out 3
   // cycles later like any hit. The missing line is the last of its page, so
-  // no next-line prefetch fill takes the RAM port.
+  // no next-line prefetch fill takes the RAM port. With probe set, an
+  // invalidation is taken in the cycle before the squash, so its first tag
+  // read meets the first access.
   task automatic bypass_case(string name, bit stall, bit wrong_miss, int unsigned wrong_hits,
-                             int unsigned squash_offset, bit delivery_only, block_spec_t next);
+                             int unsigned squash_offset, bit delivery_only, block_spec_t next,
+                             bit probe = 1'b0);
     int unsigned saved_ready;
     lth_fetch_pos_t pos;
     int unsigned start;
+    logic [VA_W-1:0] probe_va;
     saved_ready   = ready_percent;
     ready_percent = stall ? 0 : 100;
     if (wrong_miss) begin
@@ -1405,6 +1424,11 @@ module tb_lth_icache;
       tb_error($sformatf("bypass case %s: nothing left in flight to squash", name));
       ready_percent = saved_ready;
       return;
+    end
+    if (probe) begin
+      probe_va = page_va(30, 64 * bypass_cases);
+      store_line(pa_index_of_va_line(probe_va[VA_W-1:6]), 1'b1);
+      @(negedge clk);
     end
     pos.ptr = expected[0].ptr;
     pos.offset = BLOCK_OFFSET_W'(squash_offset);
@@ -1453,11 +1477,169 @@ module tb_lth_icache;
     // Delivery-only squash: the same entry again from the squash offset
     bypass_case("rewind", 1'b0, 1'b0, 5, 12, 1'b1, next);
     bypass_case("rewind, stalled", 1'b1, 1'b0, 5, 12, 1'b1, next);
+    bypass_case("whole entry, stalled, probe reading", 1'b1, 1'b0, 5, 0, 1'b0, next, 1'b1);
     next.start_va = page_va(26, 64 - 12);
     bypass_case("line crossing", 1'b1, 1'b0, 5, 0, 1'b0, next);
+    bypass_case("line crossing, probe reading", 1'b1, 1'b0, 5, 0, 1'b0, next, 1'b1);
     next.start_va = page_va(26, 300);
     next.addr_exc = EXC_PAGE_FAULT;
     bypass_case("address fault", 1'b0, 1'b1, 2, 0, 1'b0, next);
+  endtask
+
+  // A squash every other cycle while invalidations keep arriving. Each
+  // squash's first accesses go ahead of the probe's tag reads, but the
+  // acknowledge must still come within the specification's bound.
+  task automatic test_probe_squash_storm();
+    int unsigned stop;
+    int unsigned acks_before;
+    int unsigned squashes_before;
+    logic [VA_W-1:0] va;
+    $display("test: invalidations under a squash every other cycle");
+    for (int page = 20; page < 22; page++) begin
+      for (int offset = 0; offset < 4096; offset += 32) fetch_block(page_va(page, offset), 0, 32);
+    end
+    wait_quiet();
+    stream_pages.delete();
+    stream_pages.push_back(20);
+    stream_pages.push_back(21);
+    stream_pc = page_va(20, 0);
+    stream_enable = 1'b1;
+    ready_percent = 100;
+    inv_limit = INV_ACK_LIMIT;
+    inv_ack_max = 0;
+    acks_before = inv_acks;
+    squashes_before = squashes;
+    stop = cycle + 2000;
+    while (cycle < stop) begin
+      @(negedge clk);
+      if (cycle % 2 == 0) begin
+        random_squash();
+        command_fencei = 1'b0;
+      end
+      if (inv_pending.size() == 0) begin
+        va = page_va(20 + $urandom_range(1, 0), 64 * $urandom_range(63, 0));
+        store_line(pa_index_of_va_line(va[VA_W-1:6]), 1'b1);
+      end
+    end
+    stream_enable = 1'b0;
+    wait_quiet();
+    inv_limit = ACK_BOUND;
+    ready_percent = 85;
+    $display("stats: %0d squashes, %0d invalidations, acknowledge at most %0d cycles",
+             squashes - squashes_before, inv_acks - acks_before, inv_ack_max);
+    if (inv_acks - acks_before < 50) tb_error("too few invalidations under the squashes");
+  endtask
+
+  // Micro-op cache touches that meet a fill or a fetch hit of one set. While
+  // enabled, both touches name touch_meet_set with the ways the sequencer
+  // chose, in exactly the cycles in which a fill installs into that set or a
+  // fetch hits in it.
+  bit touch_meet = 1'b0;
+  logic [IC_SET_W-1:0] touch_meet_set = '0;
+  logic [IC_WAY_W-1:0] touch_meet_way[2];
+  int unsigned touch_meets = 0;
+  logic touch_event;
+
+  assign touch_event = touch_meet &&
+      ((dut.mshr_all_install_valid && (dut.mshr_all_install_set == touch_meet_set)) ||
+       (dut.lookup_arrays_touch_f2 && (dut.lookup_arrays_set_f2 == touch_meet_set)));
+  assign uc_touch_valid = {2{touch_event}};
+  assign uc_touch_set[0] = touch_meet_set;
+  assign uc_touch_set[1] = touch_meet_set;
+  assign uc_touch_way[0] = touch_meet_way[0];
+  assign uc_touch_way[1] = touch_meet_way[1];
+
+  always @(posedge clk) begin
+    if (rst_n && touch_event) touch_meets++;
+  end
+
+  // Tree pseudo-LRU of one set: bit 0 points at the older pair, bits 1 and
+  // 2 at the older way of pairs 0 and 1
+  function automatic logic [2:0] model_touch(logic [2:0] state, int way);
+    logic [2:0] next;
+    next = state;
+    next[0] = way < 2;
+    if (way < 2) next[1] = way == 0;
+    else next[2] = way == 2;
+    return next;
+  endfunction
+
+  function automatic int model_victim(logic [2:0] state);
+    if (state[0]) return state[2] ? 3 : 2;
+    return state[1] ? 1 : 0;
+  endfunction
+
+  // One fill or hit of way in the touch set, met by the two micro-op cache
+  // touches of the ways in the other pair. The documented order applies
+  // the micro-op cache's start line, then its spill line, then the fill or
+  // hit.
+  task automatic touch_step(logic [VA_W-1:0] va, int way, ref logic [2:0] state);
+    int unsigned meets_before;
+    touch_meet_way[0] = IC_WAY_W'(way ^ 2);
+    touch_meet_way[1] = IC_WAY_W'(way ^ 3);
+    meets_before = touch_meets;
+    touch_meet = 1'b1;
+    fetch_block(va, 0, 32);
+    wait_quiet();
+    touch_meet = 1'b0;
+    if (touch_meets != meets_before + 1) begin
+      tb_error($sformatf(
+               "touch step at %h: %0d meeting cycles, not 1", va, touch_meets - meets_before));
+    end
+    state = model_touch(model_touch(model_touch(state, way ^ 2), way ^ 3), way);
+  endtask
+
+  // Six lines of one set: four fill the empty set, a fifth and a sixth
+  // evict the ways the model picks, with a hit in between. Which four lines
+  // stay tells the order in which the touches were applied.
+  task automatic test_plru_touches();
+    logic [VA_W-1:0] va[6];
+    int way_line[4];
+    int victim;
+    int index;
+    int unsigned requests_before;
+    bit present;
+    logic [2:0] state;
+    $display("test: micro-op cache touches meeting fills and hits in one set");
+    for (int k = 0; k < 6; k++) va[k] = page_va(16 + 4 * k, 2048);
+    touch_meet_set = va[0][13:6];
+    squash_all(1'b1);
+    wait_quiet();
+    state = '0;
+    for (int k = 0; k < 4; k++) begin
+      touch_step(va[k], k, state);
+      way_line[k] = k;
+    end
+    victim = model_victim(state);
+    touch_step(va[4], victim, state);
+    way_line[victim] = 4;
+    index = pa_index_of_va_line(va[way_line[3]][VA_W-1:6]);
+    requests_before = request_count[index];
+    touch_step(va[way_line[3]], 3, state);
+    if (request_count[index] != requests_before) tb_error("touch step hit missed");
+    victim = model_victim(state);
+    touch_step(va[5], victim, state);
+    way_line[victim] = 5;
+    $display("model: set %0d holds lines %0d %0d %0d %0d", touch_meet_set, way_line[0],
+             way_line[1], way_line[2], way_line[3]);
+    // Lines the model keeps first, since their hits evict nothing
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int k = 0; k < 6; k++) begin
+        present = 1'b0;
+        foreach (way_line[w]) if (way_line[w] == k) present = 1'b1;
+        if (present != (pass == 0)) continue;
+        index = pa_index_of_va_line(va[k][VA_W-1:6]);
+        requests_before = request_count[index];
+        fetch_block(va[k], 0, 32);
+        wait_quiet();
+        if (present && (request_count[index] != requests_before)) begin
+          tb_error($sformatf("line %0d of the touch set was evicted", k));
+        end
+        if (!present && (request_count[index] == requests_before)) begin
+          tb_error($sformatf("line %0d of the touch set was kept", k));
+        end
+      end
+    end
   endtask
 
   // Blocks across lines and pages, including into a faulting page
@@ -2144,12 +2326,23 @@ module tb_lth_icache;
     expect_no_flips("another class");
   endtask
 
+  function automatic bit flip_listed(flip_t flip);
+    foreach (flips[i]) begin
+      if ((flips[i].array == flip.array) && (flips[i].set == flip.set) &&
+          (flips[i].way == flip.way)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Flips left after random traffic whose way is still valid must be found
   // by the next read that checks them: an invalidation probe of another line
   // with the same alias sets for a tag flip, a fetch of both halves of the
   // line for a data flip (its tag word is intact and names the line)
   task automatic sweep_flips();
     flip_t left[$];
+    bit listed[$];
     int unsigned tag_before;
     int unsigned data_before;
     int unsigned expected_tag;
@@ -2168,11 +2361,24 @@ module tb_lth_icache;
     data_before = data_reports;
     expected_tag = 0;
     expected_data = 0;
+    foreach (left[i]) listed.push_back(1'b0);
     foreach (left[i]) begin
-      if (!dut.u_arrays.valid_q[left[i].set][left[i].way]) continue;
-      flips.push_back(left[i]);
+      // A flip expected earlier is done once reported, and its way may
+      // already hold a new line
+      if (listed[i] ? !flip_listed(left[i]) : !dut.u_arrays.valid_q[left[i].set][left[i].way]) begin
+        continue;
+      end
+      // One read of the set can find every flip left in it, so they are all
+      // expected before the first read
+      foreach (left[j]) begin
+        if (listed[j] || (left[j].set != left[i].set)) continue;
+        if (!dut.u_arrays.valid_q[left[j].set][left[j].way]) continue;
+        listed[j] = 1'b1;
+        flips.push_back(left[j]);
+        if (left[j].array == ARRAY_IC_TAG) expected_tag++;
+        else expected_data++;
+      end
       if (left[i].array == ARRAY_IC_TAG) begin
-        expected_tag++;
         store_line(int'(left[i].set % LINES_PER_PAGE), 1'b1);
       end else begin
         case (left[i].way)
@@ -2187,7 +2393,6 @@ module tb_lth_icache;
         // is reached through the alias page that has them
         if (page == int'(ALIAS_TARGET)) page = int'(ALIAS_FIRST) + int'(left[i].set / 64);
         va = page_va(page, 64 * (left[i].set % 64));
-        expected_data++;
         fetch_block(va, 0, 32);
         fetch_block(va + VA_W'(32), 0, 32);
       end
@@ -2308,6 +2513,7 @@ module tb_lth_icache;
     test_pipeline();
     test_crossing();
     test_squash_bypass();
+    test_probe_squash_storm();
     test_invalidation_race();
     test_alias_invalidation();
     test_marked_prefetch();
@@ -2315,6 +2521,7 @@ module tb_lth_icache;
     test_poison();
     test_squash_miss();
     test_evictions();
+    test_plru_touches();
     test_fill_backpressure();
     test_fill_cycle_miss();
     test_mshr_full();
