@@ -259,6 +259,13 @@ module lth_tb_backend
   int unsigned guess_sum[uc_end_e];
   int unsigned guess_dropped;
 
+  // Guess hits whose first instruction is a conditional branch that a p3
+  // override makes taken, so its end mark comes from the level-2 BTB
+  longint unsigned p3_override_cycle;
+  int unsigned level2_samples;
+  int unsigned level2_max;
+  int unsigned level2_sum;
+
   // Delivery measurement over the kernel's steady state
   bit steady_known;
   int unsigned steady_from_visit;
@@ -1176,6 +1183,7 @@ module lth_tb_backend
     int unsigned limit;
     bit guess_hit;
     bit uc_written;
+    bit level2;
     latency = int'(tb_cycle - measure_from);
     guess_hit = uc_guess_hit_start.exists(measure_target[VA_W-1:0]) &&
         uc_guess_hit_start[measure_target[VA_W-1:0]] > measure_from;
@@ -1202,10 +1210,19 @@ module lth_tb_backend
       guess_hits[guess_end]++;
       cover_hit($sformatf("uc_guess_redirect_%s", uc_end_name(guess_end)));
     end
+    level2 = guess_hit && p3_override_cycle > measure_from && uop.end_of_block && uop.pred_taken &&
+        br_type_of(uop.raw, uop.rvc) == BR_COND;
+    if (level2) begin
+      level2_samples++;
+      level2_sum += latency;
+      if (latency > level2_max) level2_max = latency;
+      cover_hit("uc_guess_hit_level2_override");
+    end
     limit = guess_end == UC_END_OTHER ? REDIRECT_LIMIT_ICACHE_HIT : REDIRECT_LIMIT_UC_HIT;
     if (latency > limit) begin
       string how;
-      if (guess_hit) how = "guess hit";
+      if (level2) how = "guess hit, first instruction taken by a p3 override";
+      else if (guess_hit) how = "guess hit";
       else if (uc_written) how = "micro-op cache hit";
       else how = "micro-op cache miss";
       tb_error($sformatf("back end: redirect to %h, whose line ends at %s, took %0d cycles (limit %0d, %s)",
@@ -1244,6 +1261,7 @@ module lth_tb_backend
       commit_driving = 1'b0;
       next_idx_known = 1'b0;
       measure_armed = 1'b0;
+      p3_override_cycle = 0;
       reset_released = 1'b0;
       block_checker = new();
       hold_until = 0;
@@ -1282,6 +1300,9 @@ module lth_tb_backend
         start_at = tb_cycle + (first_cycle_redirect ? 0 : random_range(0, start_delay_max));
       end
 
+      if (lth_tb_top.u_dut.fag_recovery_override_valid && lth_tb_top.u_dut.fag_pred_override_p3) begin
+        p3_override_cycle = tb_cycle;
+      end
       redirect_handshake = be_ifu_redirect_valid && ifu_be_redirect_ready;
       commit_handshake   = be_ifu_commit_valid && ifu_be_commit_ready;
 

@@ -76,6 +76,7 @@ module lth_tb_top;
   int max_steady_update_holds;
   int unsigned min_uc_latency_samples;
   int unsigned min_guess_samples;
+  int unsigned min_level2_samples;
   int unsigned min_final_uc_hits;
   int unsigned max_blocks_per_visit;
   int unsigned min_icache_latency_samples;
@@ -172,11 +173,17 @@ module lth_tb_top;
         default: pred_inject.array <= ARRAY_RSTACK;
       endcase
     end
-    if (u_dut.fag_ras_err_valid) cover_hit("parity_error_ubtb");
-    if (u_dut.btb_ras_err_valid) cover_hit("parity_error_btb");
-    if (u_dut.tage_ras_err_valid) cover_hit("parity_error_tage");
-    if (u_dut.ittage_ras_err_valid) cover_hit("parity_error_ittage");
-    if (u_dut.rstack_ras_err_valid) cover_hit("parity_error_rstack");
+
+    // Count reports only out of reset. The reset edge at time 1 comes before
+    // the first clock, when the report valids still hold their random
+    // initial values.
+    if (rst_n && u_dut.rst_sync_n) begin
+      if (u_dut.fag_ras_err_valid) cover_hit("parity_error_ubtb");
+      if (u_dut.btb_ras_err_valid) cover_hit("parity_error_btb");
+      if (u_dut.tage_ras_err_valid) cover_hit("parity_error_tage");
+      if (u_dut.ittage_ras_err_valid) cover_hit("parity_error_ittage");
+      if (u_dut.rstack_ras_err_valid) cover_hit("parity_error_rstack");
+    end
   end
 
   lth_ifu u_dut (
@@ -347,7 +354,7 @@ module lth_tb_top;
                    real'(u_backend.guess_sum[kind]) / real'(u_backend.guess_samples[kind]),
                    u_backend.guess_samples[kind], u_backend.guess_hits[kind]);
         end
-        if (kind != UC_END_OTHER &&
+        if (kind != UC_END_OTHER && min_guess_samples != 0 &&
             (!u_backend.guess_samples.exists(kind) || u_backend.guess_samples[kind] < min_guess_samples)) begin
           tb_error($sformatf("%0d redirects to lines that end at the %s, at least %0d needed",
                              u_backend.guess_samples.exists(kind) ? u_backend.guess_samples[kind] : 0,
@@ -355,6 +362,19 @@ module lth_tb_top;
         end
       end
       $display("STATS redirects to micro-op cache lines: %0d samples dropped", u_backend.guess_dropped);
+      if (u_backend.level2_samples != 0) begin
+        $display("MEASURE redirect_latency_uc_level2_branch max %0d mean %0.2f samples %0d",
+                 u_backend.level2_max,
+                 real'(u_backend.level2_sum) / real'(u_backend.level2_samples),
+                 u_backend.level2_samples);
+      end
+      if (u_backend.level2_samples < min_level2_samples) begin
+        tb_error($sformatf(
+                 "%0d guess hits whose first branch a p3 override took, at least %0d needed",
+                 u_backend.level2_samples,
+                 min_level2_samples
+                 ));
+      end
     end
     if (u_backend.measure_latency && min_icache_latency_samples != 0) begin
       if (u_backend.latency_samples == 0) begin
@@ -523,6 +543,7 @@ module lth_tb_top;
     max_steady_update_holds = arg_int("max_steady_update_holds", -1);
     min_uc_latency_samples = arg_int("min_uc_latency_samples", 0);
     min_guess_samples = arg_int("min_guess_samples", 0);
+    min_level2_samples = arg_int("min_level2_branch_samples", 0);
     min_final_uc_hits = arg_int("min_final_uc_hits", 0);
     max_blocks_per_visit = arg_int("max_blocks_per_visit", 0);
     min_icache_latency_samples = arg_int("min_icache_latency_samples", 1);

@@ -19,10 +19,39 @@ module lth_tb_uc_sweep
   longint unsigned uc_blocks_written = 0;
   longint unsigned last_ack_swept = 0;
 
+  // Block starts whose lines must stay in the delivery window
+  bit resident_given = 1'b0;
+  bit [63:0] resident_low;
+  bit [63:0] resident_high;
+  bit resident_hit_start[bit [VA_W-1:0]];
+  bit [LINE_ADDR_W-1:0] resident_spill_line[bit [IC_SET_W-1:0]];
+  longint unsigned resident_lookups = 0;
+  longint unsigned resident_misses = 0;
+  longint unsigned resident_lost = 0;
+  longint unsigned spill_set_fills = 0;
+
+  // Hits of spilling resident lines, and whether the I-cache read the spill
+  // line itself within SPILL_READ_WINDOW cycles of the decision
+  localparam int unsigned SPILL_READ_WINDOW = 6;
+  typedef struct {
+    bit [VA_W-LINE_OFFSET_W-1:0] line;
+    longint unsigned deadline;
+    bit read;
+  } spill_watch_t;
+  spill_watch_t spill_watches[$];
+  longint unsigned spill_hits = 0;
+  longint unsigned spill_unread = 0;
+
   initial begin
+    string text;
     period = arg_int("uc_sweep_period", 64);
     flip_permille = arg_int("uc_flip_permille", 0);
     for (int i = 0; i < FTQ_DEPTH; i++) uc_block_written_cycle[i] = 0;
+    if ($value$plusargs("uc_resident=%s", text)) begin
+      resident_given = 1'b1;
+      if ($sscanf(text, "%h-%h", resident_low, resident_high) != 2 || resident_high <= resident_low)
+        tb_error($sformatf("bad +uc_resident range '%s'", text));
+    end
   end
 
   // A line whose memory changed is left alone until its invalidation has
@@ -300,6 +329,7 @@ module lth_tb_uc_sweep
       uc_last_take_cycle = tb_cycle;
     end
     if (taken && lookup.guess) uc_guess_hit_start[lookup.req.start_va] = tb_cycle;
+    if (resident_given) check_resident(lookup, taken, matching != 0 || short_line);
 
     // Lookups of the delivery window, and the hits that close it
     if (lth_tb_top.u_backend.steady_first_seen && !lth_tb_top.u_backend.steady_last_seen) begin
@@ -312,6 +342,82 @@ module lth_tb_uc_sweep
       end
     end
   endfunction
+
+  function automatic bit in_delivery_window();
+    return lth_tb_top.u_backend.steady_first_seen && !lth_tb_top.u_backend.steady_last_seen;
+  endfunction
+
+  // A block start of the resident range that has hit once must keep its
+  // line. A miss beside a line of the same start (a guess on a line that
+  // ended at a branch, or a short covered end) keeps the line and is only
+  // counted, but a miss with no such line means the line was purged.
+  function automatic void check_resident(lookup_t lookup, bit taken, bit line_present);
+    bit [63:0] start;
+    int unsigned start_offset;
+    start = va_extend(lookup.req.start_va, ctx_mode(lookup.ctx));
+    if (start < resident_low || start >= resident_high) return;
+
+    if (taken && !resident_hit_start.exists(lookup.req.start_va)) begin
+      resident_hit_start[lookup.req.start_va] = 1'b1;
+    end
+    start_offset = start[LINE_OFFSET_W-1:0];
+    for (int unsigned way = 0; taken && way < UC_WAYS; way++) begin
+      lth_uc_line_view_t view;
+      view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(
+          lookup.req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W], way);
+      if (!view.valid || view.start_va != lookup.req.start_va || !same_context(view, lookup.ctx)) continue;
+      if (start_offset + int'(view.covered_end) > LINE_BYTES) begin
+        bit [PA_W-1:0] paddr;
+        bit ok;
+        paddr = fetch_paddr(start + 64'(LINE_BYTES), lookup.ctx, ok);
+        if (ok) resident_spill_line[paddr[LINE_OFFSET_W+IC_SET_W-1:LINE_OFFSET_W]] = paddr[PA_W-1:LINE_OFFSET_W];
+        if (in_delivery_window()) begin
+          cover_hit("uc_resident_spill_hit");
+          spill_hits++;
+          spill_watches.push_back('{line: lookup.req.start_va[VA_W-1:LINE_OFFSET_W] + 1'b1,
+                                    deadline: tb_cycle + SPILL_READ_WINDOW, read: 1'b0});
+        end
+      end
+    end
+
+    if (!in_delivery_window()) return;
+    resident_lookups++;
+    if (taken) return;
+    resident_misses++;
+    if (!line_present && resident_hit_start.exists(lookup.req.start_va)) begin
+      resident_lost++;
+      if (resident_lost <= 8) begin
+        tb_info($sformatf("micro-op cache: the line of the resident block at %h was lost before cycle %0d",
+                          start, tb_cycle));
+      end
+    end
+  endfunction
+
+  // Fills of other lines into the I-cache set of a resident line's spill line
+  always @(posedge clk) begin
+    if (lth_tb_top.u_dut.u_uop_cache.icache_uc_line_valid_f2) begin
+      foreach (spill_watches[i]) begin
+        if (spill_watches[i].line == lth_tb_top.u_dut.u_uop_cache.icache_uc_line_f2.line_va)
+          spill_watches[i].read = 1'b1;
+      end
+    end
+    while (spill_watches.size() != 0 && spill_watches[0].deadline <= tb_cycle) begin
+      if (!spill_watches[0].read) begin
+        spill_unread++;
+        cover_hit("uc_spill_line_not_read");
+      end
+      void'(spill_watches.pop_front());
+    end
+    if (rst_n && resident_given && in_delivery_window() && lth_tb_top.ifu_l2_req_valid &&
+        lth_tb_top.l2_ifu_req_ready) begin
+      bit [IC_SET_W-1:0] set;
+      set = lth_tb_top.ifu_l2_req.line_addr[IC_SET_W-1:0];
+      if (resident_spill_line.exists(set) && resident_spill_line[set] != lth_tb_top.ifu_l2_req.line_addr) begin
+        spill_set_fills++;
+        cover_hit("uc_spill_set_filled");
+      end
+    end
+  end
 
   // Clears, decisions, lookups and queue writes
   always @(posedge clk) begin
@@ -394,6 +500,24 @@ module lth_tb_uc_sweep
              eligible_misses, short_line_misses);
     $display("STATS micro-op cache sweep: %0d sweeps, %0d lines checked, %0d left while their memory changed",
              sweeps, lines_checked, lines_skipped);
+    if (resident_given) begin
+      $display(
+          "MEASURE uc_resident_lost %s %0d (%0d misses in %0d lookups, %0d fills into spill line sets)",
+          lth_tb_top.program_name, resident_lost, resident_misses, resident_lookups,
+          spill_set_fills);
+      $display(
+          "STATS resident lines: %0d hits of lines that spill, %0d of them without an I-cache read of the spill line",
+          spill_hits, spill_unread);
+      if (!lth_tb_top.u_backend.measure_delivery)
+        tb_error("+uc_resident needs +measure_delivery for its window");
+      else if (resident_lookups == 0)
+        tb_error("no lookup of the resident range in the delivery window");
+      if (resident_lost != 0) begin
+        tb_error(
+            $sformatf(
+            "%0d lookups of resident blocks found their micro-op cache lines gone", resident_lost));
+      end
+    end
   endfunction
 
 endmodule
