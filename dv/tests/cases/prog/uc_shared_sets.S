@@ -1,0 +1,96 @@
+// Mispredicts into the heads of five groups whose steps share I-cache sets
+#include "lth_test.h"
+
+#define PASSES 120
+#define GROUPS 5
+#define STEPS 20
+
+  .altmacro
+
+// Seven instructions and a jump over a gap, so every step needs a micro-BTB
+// entry and the 100 steps of a pass keep replacing the entries of the heads
+.macro step index
+  add a0, a0, a1
+  xori a1, a1, (\index * 29) % 1024
+  sub a2, a2, a0
+  slli a3, a2, \index % 11
+  or a4, a4, a3
+  and a5, a5, a4
+  addw a6, a6, a5
+  j 1f
+  nop
+1:
+.endm
+
+.macro steps first, last
+  step \first
+  .if \last - \first
+  steps %(\first + 1), \last
+  .endif
+.endm
+
+// Group k starts at 0x80008000 + k * 16 KiB with its random branch and
+// steps, so the five groups' steps share I-cache sets and keep refilling
+// them, which purges their micro-op cache lines. The heads are placed as
+// in uc_level2_guess.S.
+.macro group index, next
+  .balign 16384
+group_\index:
+  slli t0, s6, 13
+  xor s6, s6, t0
+  srli t0, s6, 7
+  xor s6, s6, t0
+  slli t0, s6, 17
+  xor s6, s6, t0
+  andi t1, s6, 1
+  bnez t1, head_\index
+  steps %(\index * STEPS), %(\index * STEPS + STEPS - 1)
+  j head_\index
+
+  // Not taken in the first pass, so the line is built with eight
+  // instructions, and taken from then on
+  .balign 1024
+  .rept ((0x12 ^ (\index + 2)) - 0x10) * 16
+  nop
+  .endr
+head_\index:
+  beq s5, zero, tail_\index
+  add t2, t2, a0
+  xor t3, t3, t2
+  addi t4, t4, 1
+  sub t5, t5, t3
+  or t6, t6, t5
+  add a7, a7, t6
+  addi s3, s3, 1
+tail_\index:
+  .if \next == GROUPS
+  j pass_end
+  .else
+  j group_\next
+  .endif
+.endm
+
+  .text
+  .globl main
+main:
+  li s2, PASSES
+  li s3, 0
+  li s5, 1
+  li s6, 0x2545f4914f6cdd1d
+  j group_0
+
+pass_end:
+  li s5, 0
+  addi s2, s2, -1
+  beqz s2, done
+  j group_0
+done:
+  expect s3, GROUPS, 0xe1
+  li a0, 0
+  ret
+
+  group 0, 1
+  group 1, 2
+  group 2, 3
+  group 3, 4
+  group 4, 5
