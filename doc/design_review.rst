@@ -86,7 +86,8 @@ Plan review
        keeps that line young, and the touch outputs are left open. A spill
        line in which no block of the loop starts is not read and can age
        out, which costs a rebuild. ``delivery_upc`` streams its kernels with
-       fills and prefetches going on. No test counts the purges.
+       fills and prefetches going on. ``uc_spill_touch`` counts the lines
+       that such a loop loses and fails while the touch outputs are open.
    * - R7
      - The first block after a redirect is delivered with the micro-BTB's
        prediction before p3 changes it, and the back end follows a stale
