@@ -82,11 +82,12 @@ Plan review
      - Medium
      - A micro-op cache hit updates the I-cache pseudo-LRU of the lines it
        was built from.
-     - Partly. The touch outputs of every hit reach the I-cache
-       pseudo-LRU for the start and spill lines, and the I-cache unit
-       testbench checks touches that meet a fill or a hit in one set.
-       ``delivery_upc`` streams its kernels with fills and prefetches going
-       on. No top-level test counts the purges.
+     - The touch outputs of every hit reach the I-cache pseudo-LRU for
+       the start and spill lines, and the I-cache unit testbench checks
+       touches that meet a fill or a hit in one set. ``uc_spill_touch``
+       counts the lines that a loop streaming from the micro-op cache loses
+       while fills from other code run, and ``delivery_upc`` streams its
+       kernels with fills and prefetches going on.
    * - R7
      - The first block after a redirect is delivered with the micro-BTB's
        prediction before p3 changes it, and the back end follows a stale
