@@ -86,6 +86,7 @@ module lth_tb_backend
   localparam int unsigned XMOD_PROBE_WAIT = 300;
   localparam int unsigned XMOD_STREAM_SPACING = 400;
   localparam int unsigned XMOD_STREAMING_WINDOW = 40;
+  localparam int unsigned PAIR_ERROR_WINDOW = 40;
 
   typedef struct packed {
     lth_redirect_t redirect;
@@ -99,6 +100,8 @@ module lth_tb_backend
     bit [63:0] fall_through;
     bit final_one;
     bit initial_one;
+    bit pair;
+    bit storm;
     longint unsigned not_before;
     int unsigned resume_step;
   } pending_t;
@@ -131,6 +134,10 @@ module lth_tb_backend
   int unsigned xmod_stream_left;
   bit xmod_stream_any;
   bit [FTQ_IDX_W-1:0] initial_ftq_idx;
+  int unsigned redirect_pair_pct;
+  int unsigned redirect_storm_permille;
+  int unsigned redirect_storm_cycles;
+  int unsigned eob_redirect_pct;
   bit verbose;
 
   initial begin
@@ -167,6 +174,10 @@ module lth_tb_backend
     xmod_stream_any = arg_int("xmod_stream_any", 0) != 0;
     // Any index may name the first redirect's entry
     initial_ftq_idx = FTQ_IDX_W'(arg_int("initial_ftq_idx", 0));
+    redirect_pair_pct = arg_int("redirect_pair_pct", 0);
+    redirect_storm_permille = arg_int("redirect_storm_permille", 0);
+    redirect_storm_cycles = arg_int("redirect_storm_cycles", 200);
+    eob_redirect_pct = arg_int("eob_redirect_pct", 0);
   end
 
   // State
@@ -192,6 +203,23 @@ module lth_tb_backend
   bit sfence_waiting;
   longint unsigned hold_until;
   longint unsigned last_redirect_cycle;
+  lth_redirect_t last_redirect;
+  longint unsigned pair_taken_cycle;
+  bit [FTQ_IDX_W-1:0] pair_idx;
+
+  // Redirect storm: the youngest delivered instruction is sent the wrong way
+  // and back, one redirect every other cycle, and held back from commit
+  // meanwhile so that every redirect still names a live instruction
+  longint unsigned storm_until;
+  bit storm_holding;
+  int unsigned storm_seq;
+  int unsigned storms;
+  int unsigned storm_redirects;
+
+  // Squashes beside end-of-block micro-ops: the cycle the latest one was
+  // taken, and a refetch waiting for the first micro-op after it
+  longint unsigned eob_taken_cycle;
+  bit eob_next_armed;
   // Rename holds its ready low until this cycle, so the queue fills and
   // the front end stands still
   longint unsigned idle_until;
@@ -412,7 +440,20 @@ module lth_tb_backend
       endcase
     end
     if (tb_cycle == last_redirect_cycle + 1) cover_hit("redirect_back_to_back");
+    if (!driven.initial_one && tb_cycle == last_redirect_cycle + 1 &&
+        driven.redirect.ftq_idx == last_redirect.ftq_idx && driven.redirect.offset == last_redirect.offset &&
+        driven.redirect.target != last_redirect.target) begin
+      cover_hit("redirect_pair_same_point");
+      pair_taken_cycle = tb_cycle;
+      pair_idx = driven.redirect.ftq_idx;
+    end
+    if (!driven.initial_one && eob_taken_cycle != 0 && tb_cycle == eob_taken_cycle + 1)
+      cover_hit("redirect_after_eob_taken");
+    if (!driven.initial_one && eob_offered(driven.redirect.ftq_idx))
+      cover_hit("eob_offered_in_redirect_cycle");
+    if (driven.storm) storm_redirects++;
     last_redirect_cycle = tb_cycle;
+    last_redirect = driven.redirect;
     cursor = driven.resume_step;
     if (!driven.initial_one) begin
       block_checker.squash(driven.redirect.ftq_idx,
@@ -501,8 +542,47 @@ module lth_tb_backend
       pend.redirect.target = driven.true_target;
       pend.redirect.br_taken = driven.true_target != driven.fall_through;
       pend.not_before = tb_cycle + random_range(0, mispredict_delay_max);
+      // A pair's correction is presented at once, so it is taken in the next
+      // cycle, and a storm's one cycle later
+      if (driven.pair) pend.not_before = tb_cycle;
+      if (driven.storm) pend.not_before = tb_cycle + 1;
+      pend.pair = 1'b0;
       pend_valid = 1'b1;
     end
+  endfunction
+
+  // A wrong target that the instruction could have gone to
+  function automatic bit [63:0] wrong_target(lth_uop_t uop, bit [63:0] true_next);
+    bit [63:0] fall_through;
+    bit [63:0] wrong;
+    fall_through = uop.pc + size_of(uop.rvc);
+    if (br_type_of(uop.raw, uop.rvc) == BR_NONE) wrong = fall_through + 64'd64;
+    else if (true_next != fall_through) wrong = fall_through;
+    else wrong = direct_target(uop.pc, uop.raw, uop.rvc);
+    if (wrong == true_next) wrong = fall_through + 64'd64;
+    return wrong;
+  endfunction
+
+  // Redirect pair: the mispredict goes to a wrong target first, and its
+  // correction follows in the next cycle at the same point
+  function automatic pending_t paired(pending_t request, lth_uop_t uop, bit [63:0] true_next);
+    request.spurious = 1'b1;
+    request.pair = 1'b1;
+    request.true_target = true_next;
+    request.fall_through = uop.pc + size_of(uop.rvc);
+    request.redirect.target = wrong_target(uop, true_next);
+    request.redirect.br_taken = request.redirect.target != request.fall_through;
+    request.redirect.br_type = br_type_of(uop.raw, uop.rvc);
+    return request;
+  endfunction
+
+  // An end-of-block micro-op of this entry is offered at rename
+  function automatic bit eob_offered(bit [FTQ_IDX_W-1:0] idx);
+    for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+      if (ifu_rename_valid[lane] && ifu_rename_uop[lane].end_of_block && ifu_rename_uop[lane].ftq_idx == idx)
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic pending_t make_pending(lth_cause_e cause, rob_entry_t entry, bit [63:0] target,
@@ -1044,6 +1124,7 @@ module lth_tb_backend
       pend.redirect.br_taken = true_next != uop.pc + size_of(uop.rvc);
       pend.redirect.br_type = br_type_of(uop.raw, uop.rvc);
       pend.not_before = tb_cycle + random_range(0, mispredict_delay_max);
+      if (redirect_pair_pct != 0 && chance(redirect_pair_pct)) pend = paired(pend, uop, true_next);
       pend_valid = 1'b1;
       cover_hit("mispredict");
       mispredict_count++;
@@ -1131,9 +1212,69 @@ module lth_tb_backend
       pend.true_target = true_next;
       pend.fall_through = uop.pc + size_of(uop.rvc);
       pend.not_before = tb_cycle + random_range(0, mispredict_delay_max);
+      pend.pair = redirect_pair_pct != 0 && wait_for == WAIT_NONE && chance(redirect_pair_pct);
       pend_valid = 1'b1;
       cover_hit("spurious_mispredict");
       return;
+    end
+
+    // Squashes at and beside end-of-block micro-ops, presented at once
+    if (eob_redirect_pct != 0 && !lth_tb_top.u_apb.recovery_open) begin
+      if (eob_next_armed) begin
+        eob_next_armed = 1'b0;
+        entry.hold = HOLD_AT;
+        rob.push_back(entry);
+        pend = make_pending(CAUSE_REFETCH, entry, uop.pc, entry.step, 1'b1);
+        pend_valid = 1'b1;
+        cover_hit("eob_refetch_next");
+        return;
+      end
+      // A pair inside a block comes an eighth as often, since a block has
+      // several micro-ops before its last one. Its squash can meet that
+      // end-of-block micro-op in the output lanes.
+      if (!uop.end_of_block && chance(eob_redirect_pct / 8)) begin
+        entry.hold = HOLD_PENDING;
+        rob.push_back(entry);
+        pend =
+            paired(make_pending(CAUSE_MISPREDICT, entry, true_next, cursor, 1'b0), uop, true_next);
+        pend_valid = 1'b1;
+        cover_hit("eob_pair_inside_block");
+        return;
+      end
+      if (uop.end_of_block && chance(eob_redirect_pct)) begin
+        case ($urandom_range(
+            3
+        ))
+          0: begin
+            entry.hold = HOLD_PENDING;
+            rob.push_back(entry);
+            pend = paired(make_pending(CAUSE_MISPREDICT, entry, true_next, cursor, 1'b0), uop,
+                          true_next);
+            cover_hit("eob_mispredict_pair");
+          end
+          1: begin
+            entry.hold = HOLD_AT;
+            rob.push_back(entry);
+            pend = make_pending(CAUSE_REFETCH, entry, uop.pc, entry.step, 1'b1);
+            cover_hit("eob_refetch_at");
+          end
+          2: begin
+            // Named by the block's end offset, just after its last instruction
+            entry.hold = HOLD_PENDING;
+            rob.push_back(entry);
+            pend = make_pending(CAUSE_REFETCH, entry, true_next, cursor, 1'b0);
+            pend.redirect.offset = uop.offset + (uop.rvc ? 6'd2 : 6'd4);
+            cover_hit("eob_refetch_end");
+          end
+          default: begin
+            rob.push_back(entry);
+            eob_next_armed = 1'b1;
+            return;
+          end
+        endcase
+        pend_valid = 1'b1;
+        return;
+      end
     end
 
     rob.push_back(entry);
@@ -1265,6 +1406,12 @@ module lth_tb_backend
       steady_taken = 0;
       steady_blocks = 0;
       last_redirect_cycle = 0;
+      last_redirect = '0;
+      pair_taken_cycle = 0;
+      storm_until = 0;
+      storm_holding = 1'b0;
+      eob_taken_cycle = 0;
+      eob_next_armed = 1'b0;
       l2tlb_hold = 1'b0;
       l2tlb_hold_lure = 1'b0;
       rename_ifu_ready <= 1'b0;
@@ -1318,6 +1465,7 @@ module lth_tb_backend
         for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
           if (ifu_rename_valid[lane]) begin
             if (steady_first_seen && !steady_last_seen) steady_taken++;
+            if (ifu_rename_uop[lane].end_of_block) eob_taken_cycle = tb_cycle;
             if (verbose) begin
               tb_info($sformatf(
                       "back end: %s pc %h ftq %0d offset %0d raw %h exc %0d eob %0d next %h",
@@ -1481,6 +1629,11 @@ module lth_tb_backend
         if (go) begin
           pend_valid = 1'b0;
           present_redirect(pend);
+          if (pend.storm && storm_holding && tb_cycle + 1 < storm_until) begin
+            int position;
+            position = rob_find(pend.seq);
+            if (position >= 0) rob[position].hold = HOLD_PENDING;
+          end
         end
       end
 
@@ -1493,6 +1646,45 @@ module lth_tb_backend
           cover_hit("directed_refetch");
         end else if (tb_cycle > directed_refetch_not_before + 20) begin
           directed_refetch_request = 1'b0;
+        end
+      end
+
+      // Redirect storm
+      if (started && !ending && redirect_storm_permille != 0) begin
+        if (tb_cycle >= storm_until && chance_permille(redirect_storm_permille)) begin
+          storm_until = tb_cycle + redirect_storm_cycles;
+          storms++;
+          cover_hit("redirect_storm");
+        end
+        if (storm_holding && (tb_cycle >= storm_until || rob.size() == 0 || rob[$].seq != storm_seq)) begin
+          int position;
+          position = rob_find(storm_seq);
+          if (position >= 0 && !(pend_valid && pend.seq == storm_seq) && !(driving && driven.seq == storm_seq)) begin
+            rob[position].hold = HOLD_NONE;
+            storm_holding = 1'b0;
+          end else if (position < 0) begin
+            storm_holding = 1'b0;
+          end
+        end
+        if (tb_cycle < storm_until && !pend_valid && !driving && tb_cycle > last_redirect_cycle &&
+            rob.size() != 0 && (rob[$].hold == HOLD_NONE || (storm_holding && rob[$].seq == storm_seq))) begin
+          pending_t request;
+          step_t step;
+          bit [63:0] true_next;
+          step = trace_steps[rob[$].step];
+          true_next = trace_steps[rob[$].step+1].pc;
+          request =
+              make_pending(CAUSE_MISPREDICT, rob[$], true_next + 64'd64, rob[$].step + 1, 1'b0);
+          request.redirect.br_type =
+              br_type_of(step.rvc ? {16'h0, step.insn[15:0]} : step.insn, step.rvc);
+          request.redirect.br_taken = 1'b1;
+          request.spurious = 1'b1;
+          request.storm = 1'b1;
+          request.true_target = true_next;
+          request.fall_through = rob[$].pc + size_of(rob[$].rvc);
+          present_redirect(request);
+          storm_holding = 1'b1;
+          storm_seq = rob[$].seq;
         end
       end
 
@@ -1556,6 +1748,18 @@ module lth_tb_backend
           cover_hit("poison_refill_requested");
         end
         poison_refill_next = cursor + POISON_LURE_SPACING;
+      end
+
+      // An FTQ start or prediction error soon after a pair, in its entry or
+      // the next one, whose restart uses the PC the queue kept from the
+      // second redirect
+      if (lth_tb_top.u_dut.all_ras_err_valid[ARRAY_FTQ] && pair_taken_cycle != 0 &&
+          tb_cycle - pair_taken_cycle <= PAIR_ERROR_WINDOW) begin
+        lth_err_report_t report;
+        report = lth_tb_top.u_dut.all_ras_err[ARRAY_FTQ];
+        if (!report.location[9] && (report.location[FTQ_IDX_W-1:0] == pair_idx ||
+                                    report.location[FTQ_IDX_W-1:0] == FTQ_IDX_W'(pair_idx + 1'b1)))
+          cover_hit("ftq_error_after_redirect_pair");
       end
 
       backend_cursor = cursor;

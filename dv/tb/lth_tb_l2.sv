@@ -51,6 +51,9 @@ module lth_tb_l2
   bit read_per_beat;
   int unsigned beat_gap;
   int unsigned store_inv_delay;
+  bit measure_inv_ack;
+  int unsigned inv_ack_limit;
+  int unsigned inv_ack_per_squash;
 
   initial begin
     latency = arg_int("l2_latency", 20);
@@ -68,6 +71,9 @@ module lth_tb_l2
     store_make_delay = arg_int("l2_store_delay", 1);
     inv_at_commit = arg_int("l2_inv_at_commit", 0) != 0;
     store_inv_delay = arg_int("l2_store_inv_delay", 0);
+    measure_inv_ack = arg_int("measure_inv_ack", 0) != 0;
+    inv_ack_limit = arg_int("inv_ack_limit", 20);
+    inv_ack_per_squash = arg_int("inv_ack_per_squash", 2);
   end
 
   // State
@@ -89,6 +95,75 @@ module lth_tb_l2
   bit inv_presenting;
   bit inv_first_pending;
   int unsigned l2_requests;
+
+  // Acknowledge time of the invalidation in progress, from the cycle it was
+  // taken, with the squashes and back-end redirects since that cycle
+  localparam int unsigned STORM_REDIRECTS = 8;
+  longint unsigned inv_presented_at;
+  longint unsigned inv_taken_presented_at;
+  int unsigned inv_squashes;
+  int unsigned inv_redirects;
+  int unsigned inv_ack_samples;
+  longint unsigned inv_ack_sum;
+  int unsigned inv_ack_max;
+  int unsigned inv_ack_max_squashes;
+  int unsigned inv_ack_max_redirects;
+  int unsigned inv_request_ack_max;
+  int unsigned inv_ack_storm_samples;
+  int unsigned inv_ack_storm_max;
+  int unsigned inv_ack_calm_max;
+
+  function automatic void inv_ack_sample(longint unsigned taken_at);
+    int unsigned took;
+    int unsigned squashes;
+    int unsigned limit;
+    took = int'(tb_cycle - taken_at);
+    // A back-end redirect may reach recovery's squash a cycle later, so the
+    // larger count is taken
+    squashes = inv_squashes > inv_redirects ? inv_squashes : inv_redirects;
+    limit = inv_ack_limit + inv_ack_per_squash * squashes;
+    inv_ack_samples++;
+    inv_ack_sum += took;
+    if (took > inv_ack_max) begin
+      inv_ack_max = took;
+      inv_ack_max_squashes = inv_squashes;
+      inv_ack_max_redirects = inv_redirects;
+    end
+    if (int'(tb_cycle - inv_taken_presented_at) > inv_request_ack_max)
+      inv_request_ack_max = int'(tb_cycle - inv_taken_presented_at);
+    if (inv_redirects >= STORM_REDIRECTS) begin
+      inv_ack_storm_samples++;
+      if (took > inv_ack_storm_max) inv_ack_storm_max = took;
+      cover_hit("inv_ack_in_redirect_storm");
+    end else if (took > inv_ack_calm_max) begin
+      inv_ack_calm_max = took;
+    end
+    if (measure_inv_ack && took > limit) begin
+      tb_error($sformatf(
+               "L2: invalidation taken at %0d acknowledged after %0d cycles, limit %0d for %0d squashes",
+               taken_at,
+               took,
+               limit,
+               squashes
+               ));
+    end
+  endfunction
+
+  function automatic void report_inv_ack();
+    if (!measure_inv_ack) return;
+    if (inv_ack_samples == 0) begin
+      tb_error("L2: no invalidation was acknowledged");
+      return;
+    end
+    $display(
+        "MEASURE inv_ack max %0d mean %0.2f samples %0d, request to acknowledge max %0d, in redirect storms max %0d samples %0d, outside them max %0d (limit %0d plus %0d a squash)",
+        inv_ack_max, real'(inv_ack_sum) / real'(inv_ack_samples), inv_ack_samples,
+        inv_request_ack_max, inv_ack_storm_max, inv_ack_storm_samples, inv_ack_calm_max,
+        inv_ack_limit, inv_ack_per_squash);
+    $display(
+        "STATS worst invalidation acknowledge: %0d squashes, %0d back-end redirects while it was in progress",
+        inv_ack_max_squashes, inv_ack_max_redirects);
+  endfunction
 
   // Another agent rewrites a code line far ahead of the correct path with
   // garbage, then puts it back; both writes are followed by an invalidation,
@@ -215,6 +290,8 @@ module lth_tb_l2
       inv_wait_cycles = 0;
       inv_presenting = 1'b0;
       inv_first_pending = 1'b0;
+      inv_squashes = 0;
+      inv_redirects = 0;
       xmod_active = 1'b0;
       xmod_window = 1'b0;
       l2_fills_outstanding = 0;
@@ -350,6 +427,9 @@ module lth_tb_l2
         end
         inv_sent_at.push_back(tb_cycle);
         inv_sent_line.push_back(l2_ifu_inv_line);
+        inv_taken_presented_at = inv_presented_at;
+        inv_squashes = 0;
+        inv_redirects = 0;
         l2_invalidations++;
         if (inv_first_pending) cover_hit("first_cycle_inv_taken");
         inv_first_pending = 1'b0;
@@ -368,7 +448,9 @@ module lth_tb_l2
       end
       if (ifu_l2_inv_ack) begin
         if (inv_sent_at.size() == 0) tb_error("L2: invalidation acknowledge with none outstanding");
-        else if (inv_sent_line.size() != 0) line_acked_at[inv_sent_line.pop_front()] = inv_sent_at.pop_front();
+        else inv_ack_sample(inv_sent_at[0]);
+        if (inv_sent_at.size() != 0 && inv_sent_line.size() != 0)
+          line_acked_at[inv_sent_line.pop_front()] = inv_sent_at.pop_front();
         latest_ack_at = tb_cycle;
       end
       if (inv_sent_at.size() != 0 && tb_cycle - inv_sent_at[0] > inv_ack_bound) begin
@@ -380,8 +462,13 @@ module lth_tb_l2
         void'(inv_sent_at.pop_front());
         if (inv_sent_line.size() != 0) void'(inv_sent_line.pop_front());
       end
+      if (inv_sent_at.size() != 0) begin
+        if (lth_tb_top.u_dut.recovery_all_squash_valid) inv_squashes++;
+        if (lth_tb_top.be_ifu_redirect_valid && lth_tb_top.ifu_be_redirect_ready) inv_redirects++;
+      end
       if (!l2_ifu_inv_valid || ifu_l2_inv_ready) begin
         inv_presenting = inv_queue.size() != 0 && inv_sent_at.size() < inv_max_outstanding;
+        if (inv_presenting) inv_presented_at = tb_cycle + 1;
         l2_ifu_inv_valid <= inv_presenting;
         if (inv_presenting) l2_ifu_inv_line <= inv_queue.pop_front();
       end

@@ -313,6 +313,11 @@ module lth_tb_top;
         u_l2.l2_invalidations, u_l2tlb.walks, u_l2tlb.stale_answers);
     u_uc_sweep.report();
     u_uc_parity.report();
+    u_l2.report_inv_ack();
+    if (u_backend.storms != 0) begin
+      $display("STATS redirect storms %0d, %0d redirects in them", u_backend.storms,
+               u_backend.storm_redirects);
+    end
     names = "";
     foreach (cover_count[name]) names = {names, $sformatf(" %s=%0d", name, cover_count[name])};
     $display("COVER%s", names);
