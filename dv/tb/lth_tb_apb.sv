@@ -1060,6 +1060,85 @@ module lth_tb_apb
   int unsigned unneeded_errors;
   int unsigned unneeded_by[string];
 
+  // FTQ entries as rename and commit show them. An error in an entry whose
+  // micro-ops have all been delivered refetches nothing, so it has no
+  // recovery time. The update read of a committed entry comes within a few
+  // cycles of its commit, after which the index may hold a new block.
+  localparam int unsigned UPDATE_READ_WAIT = 6;
+
+  typedef struct packed {
+    bit live;
+    bit delivered;
+    bit committed;
+    longint unsigned committed_at;
+  } ftq_seen_t;
+
+  ftq_seen_t ftq_seen[FTQ_DEPTH];
+  bit [FTQ_IDX_W-1:0] ftq_rename_order[$];
+  int unsigned ftq_no_refetch_errors;
+  int unsigned ftq_meta_errors;
+
+  function automatic void ftq_forget(bit [FTQ_IDX_W-1:0] idx);
+    foreach (ftq_rename_order[i]) begin
+      if (ftq_rename_order[i] == idx) begin
+        ftq_rename_order.delete(i);
+        break;
+      end
+    end
+    ftq_seen[idx] = '0;
+  endfunction
+
+  // Takes of the cycle first, then a back-end redirect, which removes the
+  // younger blocks and cuts its own one (dropped at offset 0), then a commit
+  function automatic void ftq_track();
+    bit [FTQ_IDX_W-1:0] idx;
+    if (lth_tb_top.rename_ifu_ready) begin
+      for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+        if (lth_tb_top.ifu_rename_valid[lane]) begin
+          idx = lth_tb_top.ifu_rename_uop[lane].ftq_idx;
+          if (ftq_rename_order.size() == 0 || ftq_rename_order[$] != idx || ftq_seen[idx].delivered) begin
+            ftq_forget(idx);
+            ftq_rename_order.push_back(idx);
+            ftq_seen[idx].live = 1'b1;
+          end
+          if (lth_tb_top.ifu_rename_uop[lane].end_of_block) ftq_seen[idx].delivered = 1'b1;
+        end
+      end
+    end
+    if (lth_tb_top.be_ifu_redirect_valid && lth_tb_top.ifu_be_redirect_ready) begin
+      lth_redirect_t redirect;
+      int position;
+      redirect = lth_tb_top.be_ifu_redirect;
+      position = -1;
+      foreach (ftq_rename_order[i]) if (ftq_rename_order[i] == redirect.ftq_idx) position = i;
+      if (position >= 0) begin
+        while (ftq_rename_order.size() > position + 1) ftq_forget(ftq_rename_order[$]);
+        if (redirect.offset == 0 && redirect.cause inside {CAUSE_EXCEPTION, CAUSE_REFETCH}) begin
+          ftq_forget(redirect.ftq_idx);
+        end else begin
+          ftq_seen[redirect.ftq_idx].delivered = 1'b1;
+        end
+      end
+    end
+    if (lth_tb_top.be_ifu_commit_valid && lth_tb_top.ifu_be_commit_ready) begin
+      idx = lth_tb_top.be_ifu_commit_ftq_idx;
+      ftq_seen[idx].committed = 1'b1;
+      ftq_seen[idx].committed_at = tb_cycle;
+    end
+  endfunction
+
+  // An end-of-block micro-op offered when the report comes was fetched
+  // before the error, like every micro-op offered then
+  function automatic bit ftq_all_delivered(bit [FTQ_IDX_W-1:0] idx);
+    for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+      if (lth_tb_top.ifu_rename_valid[lane] && lth_tb_top.ifu_rename_uop[lane].end_of_block &&
+          lth_tb_top.ifu_rename_uop[lane].ftq_idx == idx)
+        return 1'b1;
+    end
+    return ftq_seen[idx].live && ftq_seen[idx].delivered &&
+        (!ftq_seen[idx].committed || tb_cycle - ftq_seen[idx].committed_at <= UPDATE_READ_WAIT);
+  endfunction
+
   function automatic bit recovery_match(taken_t uop);
     // Micro-ops offered at rename when the error was reported were fetched
     // before it
@@ -1289,6 +1368,17 @@ module lth_tb_apb
       count_unneeded(unneeded_reason(recovery_found));
       return;
     end
+    if (inject_class == ARRAY_FTQ && report.location[9]) ftq_meta_errors++;
+    if (inject_class == ARRAY_FTQ && !report.location[9] && ftq_all_delivered(
+            report.location[FTQ_IDX_W-1:0]
+        )) begin
+      ftq_no_refetch_errors++;
+      tb_info($sformatf(
+              "ftq error in entry %0d, whose micro-ops were all delivered, refetches nothing",
+              report.location[FTQ_IDX_W-1:0]
+              ));
+      return;
+    end
     if ((redirect_in_detection || lth_tb_top.be_ifu_redirect_valid) &&
         !(ic_class() || inject_class == ARRAY_ITLB)) begin
       return;
@@ -1359,6 +1449,8 @@ module lth_tb_apb
       uc_u2_history = '{default: '0};
       uc_squash_history = '{default: 1'b0};
       uc_squash_pos_history = '{default: '0};
+      ftq_rename_order.delete();
+      foreach (ftq_seen[i]) ftq_seen[i] = '0;
     end else begin
       // Lookup stages as they were in this cycle [0] and the one before [1]
       uc_u1_history[1] = uc_u1_history[0];
@@ -1371,6 +1463,7 @@ module lth_tb_apb
       uc_squash_pos_history[0] = lth_tb_top.u_dut.u_uop_cache.recovery_uc_squash.pos;
 
       if (ic_class()) track_error_reads();
+      ftq_track();
       if (lth_tb_top.u_dut.all_ras_err_valid[inject_class]) begin
         recovery_report(lth_tb_top.u_dut.all_ras_err[inject_class]);
       end

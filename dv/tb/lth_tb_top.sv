@@ -390,6 +390,11 @@ module lth_tb_top;
                u_apb.reports_seen);
     end
     if (arg_int("measure_recovery", 0) != 0) begin
+      if (u_apb.inject_class == ARRAY_FTQ) begin
+        $display(
+            "MEASURE recovery_ftq_no_refetch %0d errors in delivered entries, %0d checkpoint or metadata errors",
+            u_apb.ftq_no_refetch_errors, u_apb.ftq_meta_errors);
+      end
       if (u_apb.recovery_samples == 0) begin
         tb_error($sformatf("no %s recovery sample", u_apb.label));
       end else begin
