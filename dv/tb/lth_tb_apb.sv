@@ -59,6 +59,7 @@ module lth_tb_apb
     DO_POLL,
     DO_CANCEL,
     DO_RECORD,
+    DO_RECORD_CLEAR,
     DO_COUNT,
     DO_IRQ_CLEAR,
     DO_EXPECT
@@ -1537,12 +1538,16 @@ module lth_tb_apb
   end
 
   // Detection: ras_irq rises when the class's record is written. The
-  // handler reads the record and the counter, then clears the record and
-  // the status bit. In the register checks the first records are left set
+  // handler clears the status bit first, then reads the record and the
+  // counter and clears the record bits it read. An error reported after the
+  // status clear then raises ras_irq again, even when it only overflowed the
+  // record it met. In the register checks the first records are left set
   // so that later reports overflow them.
   bit irq_handling;
   bit irq_was_high;
   bit expect_irq_low;
+  bit overflow_noted;
+  bit record_was_valid;
 
   function automatic void detection();
     detections++;
@@ -1551,10 +1556,9 @@ module lth_tb_apb
     if (wrong_path_now()) cover_hit($sformatf("%s_error_on_wrong_path", label));
     else cover_hit($sformatf("%s_error_on_correct_path", label));
     irq_handling = 1'b1;
+    queue_op(1'b1, IRQ_STATUS, 32'h1 << inject_class, DO_IRQ_CLEAR);
     queue_op(1'b0, record_addr(inject_class), '0, DO_RECORD);
     queue_op(1'b0, count_addr(inject_class), '0, DO_COUNT);
-    queue_op(1'b1, record_addr(inject_class), RECORD_CLEAR, DO_PLAIN);
-    queue_op(1'b1, IRQ_STATUS, 32'h1 << inject_class, DO_IRQ_CLEAR);
   endfunction
 
   // Half the FTQ injections go to the address word, the only one whose
@@ -1569,13 +1573,20 @@ module lth_tb_apb
   function automatic void directed_done(apb_op_t op, logic [31:0] data);
     case (op.purpose)
       DO_RECORD: begin
-        if (!data[31]) begin
+        // A record with VALID clear belongs to an error that overflowed the
+        // record the handler met before, so an overflow must have been seen
+        record_was_valid = data[31];
+        if (!data[31] && !data[30] && !overflow_noted) begin
           tb_error($sformatf("APB: ras_irq rose but ERR_RECORD[%0d] reads %h", inject_class, data));
+        end else if (!data[31]) begin
+          cover_hit("ras_irq_for_overflowed_error");
         end else if (!data[16]) begin
           tb_error($sformatf("APB: ERR_RECORD[%0d] reads %h, not corrected", inject_class, data));
         end
         if (data[30]) cover_hit($sformatf("%s_record_overflow", label));
+        overflow_noted = data[30];
         tb_info($sformatf("%s record %h", label, data));
+        queue_op(1'b1, record_addr(inject_class), data & RECORD_CLEAR, DO_RECORD_CLEAR);
         if (inject_class == ARRAY_FTQ && s3_pending && data[FTQ_IDX_W-1:0] == s3_entry &&
             data[9:8] == 2'd0) begin
           s3_pending = 1'b0;
@@ -1583,8 +1594,10 @@ module lth_tb_apb
         end
       end
       DO_COUNT: begin
-        // Only the campaign writes this counter, and only by counting
-        if (data <= campaign_count && data != CE_MAX) begin
+        // Only the campaign writes this counter, and only by counting. An
+        // error known only by an overflow may have been counted at the
+        // previous read.
+        if (data <= campaign_count && data != CE_MAX && record_was_valid) begin
           tb_error($sformatf(
                    "APB: CE_COUNT[%0d] reads %h after an error, %h before it",
                    inject_class,
@@ -1696,6 +1709,8 @@ module lth_tb_apb
       irq_handling = 1'b0;
       irq_was_high = 1'b0;
       expect_irq_low = 1'b0;
+      overflow_noted = 1'b0;
+      record_was_valid = 1'b1;
       reset_reads_queued = 1'b0;
       s3_pending = 1'b0;
       model_status = '0;
@@ -1757,8 +1772,9 @@ module lth_tb_apb
       p2_override_q = lth_tb_top.u_dut.fag_recovery_override_valid &&
           !lth_tb_top.u_dut.fag_pred_override_p3;
 
-      // The cycle after a status clear, ras_irq stays up only for a report
-      // in the clearing cycle, which the handler then takes as a new one
+      // The cycle after the handler's record clear, ras_irq is up only for a
+      // report since its status clear, which the handler then takes as a new
+      // error
       if (expect_irq_low) begin
         expect_irq_low = 1'b0;
         if (!ras_irq) begin
@@ -1796,7 +1812,7 @@ module lth_tb_apb
           end
           if (current_directed) begin
             directed_done(current, apb_prdata);
-            if (current.purpose == DO_IRQ_CLEAR) expect_irq_low = 1'b1;
+            if (current.purpose == DO_RECORD_CLEAR) expect_irq_low = 1'b1;
           end
           current_directed = 1'b0;
           apb_psel <= 1'b0;
