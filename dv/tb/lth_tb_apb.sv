@@ -59,6 +59,7 @@ module lth_tb_apb
     DO_POLL,
     DO_CANCEL,
     DO_RECORD,
+    DO_RECORD_CLEAR,
     DO_COUNT,
     DO_IRQ_CLEAR,
     DO_EXPECT
@@ -1060,6 +1061,85 @@ module lth_tb_apb
   int unsigned unneeded_errors;
   int unsigned unneeded_by[string];
 
+  // FTQ entries as rename and commit show them. An error in an entry whose
+  // micro-ops have all been delivered refetches nothing, so it has no
+  // recovery time. The update read of a committed entry comes within a few
+  // cycles of its commit, after which the index may hold a new block.
+  localparam int unsigned UPDATE_READ_WAIT = 6;
+
+  typedef struct packed {
+    bit live;
+    bit delivered;
+    bit committed;
+    longint unsigned committed_at;
+  } ftq_seen_t;
+
+  ftq_seen_t ftq_seen[FTQ_DEPTH];
+  bit [FTQ_IDX_W-1:0] ftq_rename_order[$];
+  int unsigned ftq_no_refetch_errors;
+  int unsigned ftq_meta_errors;
+
+  function automatic void ftq_forget(bit [FTQ_IDX_W-1:0] idx);
+    foreach (ftq_rename_order[i]) begin
+      if (ftq_rename_order[i] == idx) begin
+        ftq_rename_order.delete(i);
+        break;
+      end
+    end
+    ftq_seen[idx] = '0;
+  endfunction
+
+  // Takes of the cycle first, then a back-end redirect, which removes the
+  // younger blocks and cuts its own one (dropped at offset 0), then a commit
+  function automatic void ftq_track();
+    bit [FTQ_IDX_W-1:0] idx;
+    if (lth_tb_top.rename_ifu_ready) begin
+      for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+        if (lth_tb_top.ifu_rename_valid[lane]) begin
+          idx = lth_tb_top.ifu_rename_uop[lane].ftq_idx;
+          if (ftq_rename_order.size() == 0 || ftq_rename_order[$] != idx || ftq_seen[idx].delivered) begin
+            ftq_forget(idx);
+            ftq_rename_order.push_back(idx);
+            ftq_seen[idx].live = 1'b1;
+          end
+          if (lth_tb_top.ifu_rename_uop[lane].end_of_block) ftq_seen[idx].delivered = 1'b1;
+        end
+      end
+    end
+    if (lth_tb_top.be_ifu_redirect_valid && lth_tb_top.ifu_be_redirect_ready) begin
+      lth_redirect_t redirect;
+      int position;
+      redirect = lth_tb_top.be_ifu_redirect;
+      position = -1;
+      foreach (ftq_rename_order[i]) if (ftq_rename_order[i] == redirect.ftq_idx) position = i;
+      if (position >= 0) begin
+        while (ftq_rename_order.size() > position + 1) ftq_forget(ftq_rename_order[$]);
+        if (redirect.offset == 0 && redirect.cause inside {CAUSE_EXCEPTION, CAUSE_REFETCH}) begin
+          ftq_forget(redirect.ftq_idx);
+        end else begin
+          ftq_seen[redirect.ftq_idx].delivered = 1'b1;
+        end
+      end
+    end
+    if (lth_tb_top.be_ifu_commit_valid && lth_tb_top.ifu_be_commit_ready) begin
+      idx = lth_tb_top.be_ifu_commit_ftq_idx;
+      ftq_seen[idx].committed = 1'b1;
+      ftq_seen[idx].committed_at = tb_cycle;
+    end
+  endfunction
+
+  // An end-of-block micro-op offered when the report comes was fetched
+  // before the error, like every micro-op offered then
+  function automatic bit ftq_all_delivered(bit [FTQ_IDX_W-1:0] idx);
+    for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+      if (lth_tb_top.ifu_rename_valid[lane] && lth_tb_top.ifu_rename_uop[lane].end_of_block &&
+          lth_tb_top.ifu_rename_uop[lane].ftq_idx == idx)
+        return 1'b1;
+    end
+    return ftq_seen[idx].live && ftq_seen[idx].delivered &&
+        (!ftq_seen[idx].committed || tb_cycle - ftq_seen[idx].committed_at <= UPDATE_READ_WAIT);
+  endfunction
+
   function automatic bit recovery_match(taken_t uop);
     // Micro-ops offered at rename when the error was reported were fetched
     // before it
@@ -1289,6 +1369,17 @@ module lth_tb_apb
       count_unneeded(unneeded_reason(recovery_found));
       return;
     end
+    if (inject_class == ARRAY_FTQ && report.location[9]) ftq_meta_errors++;
+    if (inject_class == ARRAY_FTQ && !report.location[9] && ftq_all_delivered(
+            report.location[FTQ_IDX_W-1:0]
+        )) begin
+      ftq_no_refetch_errors++;
+      tb_info($sformatf(
+              "ftq error in entry %0d, whose micro-ops were all delivered, refetches nothing",
+              report.location[FTQ_IDX_W-1:0]
+              ));
+      return;
+    end
     if ((redirect_in_detection || lth_tb_top.be_ifu_redirect_valid) &&
         !(ic_class() || inject_class == ARRAY_ITLB)) begin
       return;
@@ -1359,6 +1450,8 @@ module lth_tb_apb
       uc_u2_history = '{default: '0};
       uc_squash_history = '{default: 1'b0};
       uc_squash_pos_history = '{default: '0};
+      ftq_rename_order.delete();
+      foreach (ftq_seen[i]) ftq_seen[i] = '0;
     end else begin
       // Lookup stages as they were in this cycle [0] and the one before [1]
       uc_u1_history[1] = uc_u1_history[0];
@@ -1371,6 +1464,7 @@ module lth_tb_apb
       uc_squash_pos_history[0] = lth_tb_top.u_dut.u_uop_cache.recovery_uc_squash.pos;
 
       if (ic_class()) track_error_reads();
+      ftq_track();
       if (lth_tb_top.u_dut.all_ras_err_valid[inject_class]) begin
         recovery_report(lth_tb_top.u_dut.all_ras_err[inject_class]);
       end
@@ -1444,12 +1538,16 @@ module lth_tb_apb
   end
 
   // Detection: ras_irq rises when the class's record is written. The
-  // handler reads the record and the counter, then clears the record and
-  // the status bit. In the register checks the first records are left set
+  // handler clears the status bit first, then reads the record and the
+  // counter and clears the record bits it read. An error reported after the
+  // status clear then raises ras_irq again, even when it only overflowed the
+  // record it met. In the register checks the first records are left set
   // so that later reports overflow them.
   bit irq_handling;
   bit irq_was_high;
   bit expect_irq_low;
+  bit overflow_noted;
+  bit record_was_valid;
 
   function automatic void detection();
     detections++;
@@ -1458,10 +1556,9 @@ module lth_tb_apb
     if (wrong_path_now()) cover_hit($sformatf("%s_error_on_wrong_path", label));
     else cover_hit($sformatf("%s_error_on_correct_path", label));
     irq_handling = 1'b1;
+    queue_op(1'b1, IRQ_STATUS, 32'h1 << inject_class, DO_IRQ_CLEAR);
     queue_op(1'b0, record_addr(inject_class), '0, DO_RECORD);
     queue_op(1'b0, count_addr(inject_class), '0, DO_COUNT);
-    queue_op(1'b1, record_addr(inject_class), RECORD_CLEAR, DO_PLAIN);
-    queue_op(1'b1, IRQ_STATUS, 32'h1 << inject_class, DO_IRQ_CLEAR);
   endfunction
 
   // Half the FTQ injections go to the address word, the only one whose
@@ -1476,13 +1573,20 @@ module lth_tb_apb
   function automatic void directed_done(apb_op_t op, logic [31:0] data);
     case (op.purpose)
       DO_RECORD: begin
-        if (!data[31]) begin
+        // A record with VALID clear belongs to an error that overflowed the
+        // record the handler met before, so an overflow must have been seen
+        record_was_valid = data[31];
+        if (!data[31] && !data[30] && !overflow_noted) begin
           tb_error($sformatf("APB: ras_irq rose but ERR_RECORD[%0d] reads %h", inject_class, data));
+        end else if (!data[31]) begin
+          cover_hit("ras_irq_for_overflowed_error");
         end else if (!data[16]) begin
           tb_error($sformatf("APB: ERR_RECORD[%0d] reads %h, not corrected", inject_class, data));
         end
         if (data[30]) cover_hit($sformatf("%s_record_overflow", label));
+        overflow_noted = data[30];
         tb_info($sformatf("%s record %h", label, data));
+        queue_op(1'b1, record_addr(inject_class), data & RECORD_CLEAR, DO_RECORD_CLEAR);
         if (inject_class == ARRAY_FTQ && s3_pending && data[FTQ_IDX_W-1:0] == s3_entry &&
             data[9:8] == 2'd0) begin
           s3_pending = 1'b0;
@@ -1490,8 +1594,10 @@ module lth_tb_apb
         end
       end
       DO_COUNT: begin
-        // Only the campaign writes this counter, and only by counting
-        if (data <= campaign_count && data != CE_MAX) begin
+        // Only the campaign writes this counter, and only by counting. An
+        // error known only by an overflow may have been counted at the
+        // previous read.
+        if (data <= campaign_count && data != CE_MAX && record_was_valid) begin
           tb_error($sformatf(
                    "APB: CE_COUNT[%0d] reads %h after an error, %h before it",
                    inject_class,
@@ -1603,6 +1709,8 @@ module lth_tb_apb
       irq_handling = 1'b0;
       irq_was_high = 1'b0;
       expect_irq_low = 1'b0;
+      overflow_noted = 1'b0;
+      record_was_valid = 1'b1;
       reset_reads_queued = 1'b0;
       s3_pending = 1'b0;
       model_status = '0;
@@ -1664,8 +1772,9 @@ module lth_tb_apb
       p2_override_q = lth_tb_top.u_dut.fag_recovery_override_valid &&
           !lth_tb_top.u_dut.fag_pred_override_p3;
 
-      // The cycle after a status clear, ras_irq stays up only for a report
-      // in the clearing cycle, which the handler then takes as a new one
+      // The cycle after the handler's record clear, ras_irq is up only for a
+      // report since its status clear, which the handler then takes as a new
+      // error
       if (expect_irq_low) begin
         expect_irq_low = 1'b0;
         if (!ras_irq) begin
@@ -1703,7 +1812,7 @@ module lth_tb_apb
           end
           if (current_directed) begin
             directed_done(current, apb_prdata);
-            if (current.purpose == DO_IRQ_CLEAR) expect_irq_low = 1'b1;
+            if (current.purpose == DO_RECORD_CLEAR) expect_irq_low = 1'b1;
           end
           current_directed = 1'b0;
           apb_psel <= 1'b0;

@@ -320,6 +320,11 @@ module lth_tb_top;
         u_l2.l2_invalidations, u_l2tlb.walks, u_l2tlb.stale_answers);
     u_uc_sweep.report();
     u_uc_parity.report();
+    u_l2.report_inv_ack();
+    if (u_backend.storms != 0) begin
+      $display("STATS redirect storms %0d, %0d redirects in them", u_backend.storms,
+               u_backend.storm_redirects);
+    end
     names = "";
     foreach (cover_count[name]) names = {names, $sformatf(" %s=%0d", name, cover_count[name])};
     $display("COVER%s", names);
@@ -405,6 +410,11 @@ module lth_tb_top;
                u_apb.reports_seen);
     end
     if (arg_int("measure_recovery", 0) != 0) begin
+      if (u_apb.inject_class == ARRAY_FTQ) begin
+        $display(
+            "MEASURE recovery_ftq_no_refetch %0d errors in delivered entries, %0d checkpoint or metadata errors",
+            u_apb.ftq_no_refetch_errors, u_apb.ftq_meta_errors);
+      end
       if (u_apb.recovery_samples == 0) begin
         tb_error($sformatf("no %s recovery sample", u_apb.label));
       end else begin
