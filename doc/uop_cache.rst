@@ -639,9 +639,13 @@ cycle and drops the block's second access when it has not left the queue,
 so a block that crosses a line costs the I-cache one cycle, not two. A
 filter (``lth_uop_cache_filter``) between the I-cache and predecode holds
 each line access until the UC has decided its entry, and drops the
-accesses of a block the UC took. Because the I-cache reads the first line
-of every block, its own lookups keep the lines of a streaming loop young,
-and the ``uc_icache_touch`` outputs are left unconnected.
+accesses of a block the UC took. For a squash inside such an entry, also
+one that the UC takes in the squash cycle, the filter tells predecode to
+keep no cut point. No access of that entry reaches predecode to retire the
+point, so it would stay until the FTQ pointer came round and then cut
+another block. Because the I-cache reads the first line of every block, its
+own lookups keep the lines of a streaming loop young, and the
+``uc_icache_touch`` outputs are left unconnected.
 
 The queue writes whichever path holds the next block in FTQ order. A UC block
 goes first when it is next, and otherwise waits in the output register while

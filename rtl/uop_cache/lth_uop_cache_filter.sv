@@ -49,6 +49,7 @@ module lth_uop_cache_filter
   logic [FTQ_IDX_W-1:0] line_idx;
   logic decided;
   logic owned;
+  logic take_now;
   logic rollback;
   lth_ftq_ptr_t rollback_ptr;
 
@@ -110,11 +111,16 @@ module lth_uop_cache_filter
   end
 
   // Predecode keeps no cut point for a squash inside an entry that the micro-op
-  // cache took, because none of that entry's accesses before the point reach it
-  assign filter_predecode_cut_skip = recovery_filter_squash_valid && decided_valid_q &&
+  // cache took, because none of that entry's accesses before the point reach it.
+  // A take in the squash cycle counts too. Its point would otherwise stay until
+  // the pointer came round again and then cut an unrelated block.
+  assign take_now = uc_filter_decide_valid_u1 && uc_filter_take_valid_u1 &&
+      (uc_filter_decide_begin_u1 == '0) &&
+      (uc_filter_decide_ptr_u1 == recovery_filter_squash.pos.ptr);
+  assign filter_predecode_cut_skip = recovery_filter_squash_valid && ((decided_valid_q &&
       !ftq_younger(
       recovery_filter_squash.pos.ptr, decided_q
-  ) && take_q[recovery_filter_squash.pos.ptr.idx];
+  ) && take_q[recovery_filter_squash.pos.ptr.idx]) || take_now);
 
   // A squash at or before the last decided entry rolls the decisions back to
   // the last entry that survives it
