@@ -1570,9 +1570,8 @@ module tb_lth_icache;
   endfunction
 
   // One fill or hit of way in the touch set, met by the two micro-op cache
-  // touches of the ways in the other pair. The documented order applies
-  // the micro-op cache's start line, then its spill line, then the fill or
-  // hit.
+  // touches of the ways in the other pair. The model applies the micro-op
+  // cache's start line, then its spill line, then the fill or hit.
   task automatic touch_step(logic [VA_W-1:0] va, int way, ref logic [2:0] state);
     int unsigned meets_before;
     touch_meet_way[0] = IC_WAY_W'(way ^ 2);
