@@ -438,9 +438,39 @@ We train it from the p2 answer. An entry changes only when the p2 answer
 overrides, and then it is written with the final prediction when that ends
 in a taken branch or anywhere but start+32, and erased otherwise (an
 ordinary block needs no entry). A hit rewrites its own entry and a miss
-takes the next entry of a round-robin pointer. Because an override cuts
-every block looked up before the write, one block start never sits in two
-entries.
+installs the block in a free entry. Because an override cuts every block
+looked up before the write, one block start never sits in two entries.
+
+Replacement keeps a resident set when a loop has more blocks than the
+table, instead of letting each pass evict what the next pass needs. Each
+entry has two use bits, one for the current epoch and one for the epoch
+before, and the current bit is set when the entry is written or when a
+block that hit it reaches p2 uncut. An entry is free when it is invalid or
+both bits are clear. The victim is the lowest-numbered free entry, chosen a
+cycle ahead from the registered bits so that nothing is added to the p0
+loop. The entry chosen in the previous cycle is left out of the choice,
+because an install may be taking it, unless it is the only free one. A miss
+that finds no free entry is not installed, and the lookup keeps missing.
+
+Such refusals are counted, and every 512th one ends the epoch, which moves
+the current bits to the previous ones and clears them. An entry that is neither
+hit nor rewritten for two whole epochs thus becomes free, so the table
+never freezes on an old working set. A loop whose blocks miss at most 512
+times a pass hits every pass on the same 64 blocks once its first pass has
+filled the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Loop
+     - Micro-BTB hits per pass from the second pass
+   * - Up to 64 blocks with an entry
+     - every block
+   * - More than 64, at most 576 blocks
+     - 64 blocks
+   * - Another loop after the first
+     - as above, after at most two epochs (1,024 refusals) and a pass
 
 An entry that fails parity on a lookup is invalidated, the lookup misses,
 and ``fag_ras_err`` reports ``ARRAY_UBTB`` with the entry number as the

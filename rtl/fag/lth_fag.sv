@@ -63,6 +63,10 @@ module lth_fag
   localparam int unsigned SV39_TOP_BIT = 38;
   localparam int unsigned SV48_TOP_BIT = 47;
   localparam int unsigned UBTB_IDX_W = $clog2(UBTB_ENTRIES);
+  // Refused installs in one replacement epoch. A loop keeps its resident
+  // entries while it misses at most this many times a pass.
+  localparam int unsigned UBTB_EPOCH_REFUSALS = 512;
+  localparam int unsigned UBTB_EPOCH_W = $clog2(UBTB_EPOCH_REFUSALS);
   localparam int unsigned INJECT_W = $bits(lth_inject_t) - $bits(lth_array_e) - 1;
 
   // Micro-BTB word: the block start (2-byte aligned) and its prediction
@@ -109,7 +113,19 @@ module lth_fag
   // Packed, so that synthesis keeps the entries in flops for the compare
   ubtb_word_t [UBTB_ENTRIES-1:0] ubtb_word_q;
   logic [UBTB_ENTRIES-1:0] ubtb_parity_q;
+  logic [UBTB_ENTRIES-1:0] ubtb_recent_q;
+  logic [UBTB_ENTRIES-1:0] ubtb_older_q;
+  logic [UBTB_ENTRIES-1:0] ubtb_free;
+  logic [UBTB_ENTRIES-1:0] ubtb_candidate;
   logic [UBTB_IDX_W-1:0] ubtb_victim_q;
+  logic ubtb_victim_valid_q;
+  logic [UBTB_IDX_W-1:0] ubtb_next_victim;
+  logic ubtb_next_victim_valid;
+  logic [UBTB_EPOCH_W-1:0] ubtb_refusals_q;
+  logic ubtb_install;
+  logic ubtb_refuse;
+  logic ubtb_epoch_end;
+  logic ubtb_used_p2;
   logic [UBTB_ENTRIES-1:0] ubtb_match_p0;
   logic [UBTB_ENTRIES-1:0] ubtb_bad_p0;
   logic [UBTB_ENTRIES-1:0] ubtb_good_p0;
@@ -174,7 +190,7 @@ module lth_fag
   // The predictor top's hold delays a restart too, because an update that
   // must not be dropped could otherwise find its queue full
   assign active_p0 = recovery_fag_restart_valid || running_q;
-  assign fire_p0 = active_p0 && pred_fag_init_done && ftq_fag_alloc_ready && !pred_fag_hold_p0;
+  assign fire_p0   = active_p0 && pred_fag_init_done && ftq_fag_alloc_ready && !pred_fag_hold_p0;
 
   // Micro-BTB lookup. Parity is checked on every entry beside its tag
   // compare, so a failing entry never reaches the hit mux.
@@ -313,7 +329,9 @@ module lth_fag
   // a block start is never written into two entries. A block that ends at
   // start+32 without a taken branch needs no entry.
   assign ubtb_keep_p2 = final_pred_p2.taken || (final_pred_p2.end_offset != FALLTHROUGH_END);
-  assign ubtb_write = override_p2 && ubtb_keep_p2;
+  assign ubtb_install = override_p2 && ubtb_keep_p2 && !block_p2_q.ubtb_hit && ubtb_victim_valid_q;
+  assign ubtb_refuse = override_p2 && ubtb_keep_p2 && !block_p2_q.ubtb_hit && !ubtb_victim_valid_q;
+  assign ubtb_write = (override_p2 && ubtb_keep_p2 && block_p2_q.ubtb_hit) || ubtb_install;
   assign ubtb_erase = override_p2 && !ubtb_keep_p2 && block_p2_q.ubtb_hit;
   assign ubtb_write_idx = block_p2_q.ubtb_hit ? block_p2_q.ubtb_idx : ubtb_victim_q;
   assign ubtb_write_word.tag = block_p2_q.tag;
@@ -333,8 +351,7 @@ module lth_fag
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ubtb_valid_q  <= '0;
-      ubtb_victim_q <= '0;
+      ubtb_valid_q <= '0;
     end else begin
       if (ubtb_error_p0) begin
         ubtb_valid_q[ubtb_error_idx_p0] <= 1'b0;
@@ -344,9 +361,66 @@ module lth_fag
       end else if (ubtb_erase) begin
         ubtb_valid_q[ubtb_write_idx] <= 1'b0;
       end
-      if (ubtb_write && !block_p2_q.ubtb_hit) begin
-        ubtb_victim_q <= ubtb_victim_q + 1'b1;
+    end
+  end
+
+  // Replacement. An entry that was used or written in this epoch or the one
+  // before is kept, and a miss that finds no free entry is not installed.
+  // Ending the epoch after a fixed number of such refusals ages out entries
+  // that stopped hitting, so the table never freezes.
+  assign ubtb_used_p2 = live_p2 && block_p2_q.ubtb_hit;
+  assign ubtb_epoch_end = ubtb_refuse && (&ubtb_refusals_q);
+  assign ubtb_free = ~ubtb_valid_q | ~(ubtb_recent_q | ubtb_older_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ubtb_recent_q   <= '0;
+      ubtb_older_q    <= '0;
+      ubtb_refusals_q <= '0;
+    end else begin
+      if (ubtb_refuse) begin
+        ubtb_refusals_q <= ubtb_refusals_q + 1'b1;
       end
+
+      if (ubtb_epoch_end) begin
+        ubtb_older_q  <= ubtb_recent_q;
+        ubtb_recent_q <= '0;
+      end
+
+      if (ubtb_used_p2) begin
+        ubtb_recent_q[block_p2_q.ubtb_idx] <= 1'b1;
+      end
+
+      if (ubtb_install) begin
+        ubtb_recent_q[ubtb_victim_q] <= 1'b1;
+        ubtb_older_q[ubtb_victim_q]  <= 1'b0;
+      end
+    end
+  end
+
+  // The victim is chosen a cycle ahead from the registered state. The
+  // current victim is left out of the next choice because an install may
+  // take it in this cycle, and it is kept only when no other entry is free.
+  assign ubtb_candidate = ubtb_free & ~(UBTB_ENTRIES'(1) << ubtb_victim_q);
+
+  always_comb begin
+    ubtb_next_victim = ubtb_victim_q;
+    ubtb_next_victim_valid = ubtb_victim_valid_q && ubtb_free[ubtb_victim_q] && !ubtb_install;
+    for (int e = UBTB_ENTRIES - 1; e >= 0; e--) begin
+      if (ubtb_candidate[e]) begin
+        ubtb_next_victim = UBTB_IDX_W'(e);
+        ubtb_next_victim_valid = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ubtb_victim_q <= '0;
+      ubtb_victim_valid_q <= 1'b0;
+    end else begin
+      ubtb_victim_q <= ubtb_next_victim;
+      ubtb_victim_valid_q <= ubtb_next_victim_valid;
     end
   end
 

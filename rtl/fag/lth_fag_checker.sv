@@ -17,7 +17,10 @@ module lth_fag_checker
     input logic valid_p3_q,
     input lth_ftq_ptr_t ptr_p3_q,
     input logic running_q,
-    input logic [UBTB_ENTRIES-1:0] ubtb_match_p0
+    input logic [UBTB_ENTRIES-1:0] ubtb_match_p0,
+    input logic [UBTB_ENTRIES-1:0] ubtb_free,
+    input logic ubtb_install,
+    input logic [$clog2(UBTB_ENTRIES)-1:0] ubtb_victim_q
 );
 
   // Expected p3 occupant: every requested block that no cut removed
@@ -29,6 +32,7 @@ module lth_fag_checker
   lth_ftq_ptr_t shadow_ptr_p3_q;
   logic removed_p1;
   logic removed_p2;
+  logic [UBTB_ENTRIES-1:0] ubtb_free_q;
 
   function automatic logic cut_removes(lth_ftq_ptr_t ptr, logic cut_valid, lth_fetch_pos_t cut_pos);
     lth_fetch_pos_t pos;
@@ -53,6 +57,7 @@ module lth_fag_checker
   end
 
   always_ff @(posedge clk) begin
+    ubtb_free_q <= ubtb_free;
     shadow_ptr_p1_q <= fag_pred_req_ptr_p0;
     shadow_ptr_p2_q <= shadow_ptr_p1_q;
     shadow_ptr_p3_q <= shadow_ptr_p2_q;
@@ -98,6 +103,10 @@ module lth_fag_checker
       ubtb_match_p0
   ));
 
+  // An install takes an entry that was free when the victim was chosen
+  a_ubtb_install_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !ubtb_install || ubtb_free_q[ubtb_victim_q]);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -118,5 +127,8 @@ bind lth_fag lth_fag_checker u_lth_fag_checker (
     .valid_p3_q                (valid_p3_q),
     .ptr_p3_q                  (ptr_p3_q),
     .running_q                 (running_q),
-    .ubtb_match_p0             (ubtb_match_p0)
+    .ubtb_match_p0             (ubtb_match_p0),
+    .ubtb_free                 (ubtb_free),
+    .ubtb_install              (ubtb_install),
+    .ubtb_victim_q             (ubtb_victim_q)
 );
