@@ -13,9 +13,9 @@ module tb_lth_fag;
   localparam logic [VA_W-1:0] SECOND_LOOP_BASE = VA_W'(64'h8004_0000);
   localparam logic [BLOCK_OFFSET_W-1:0] JUMP_END = BLOCK_OFFSET_W'(8);
 
-  // Refused installs in one replacement epoch, as the architecture document
-  // gives it. Every block of the second loop misses until the first loop's
-  // entries have aged out, which takes two epochs at most.
+  // Refused installs in one replacement epoch of the micro-BTB. Every block
+  // of the second loop misses until the first loop's entries have aged out,
+  // which takes two epochs at most.
   localparam int unsigned EPOCH_REFUSALS = 512;
   localparam int unsigned FIRST_LOOP_PASSES = 20;
   localparam int unsigned SETTLE_PASSES = (2 * EPOCH_REFUSALS + LOOP_BLOCKS - 1) / LOOP_BLOCKS + 2;
@@ -254,7 +254,7 @@ module tb_lth_fag;
   end
 
   // Pass counting on the blocks that p2 finalizes. A pass starts at the
-  // loop's first block and every block of it must be seen in order.
+  // loop's first block and must hold every block of the loop.
   always_ff @(posedge clk or negedge rst_n) begin
     int number;
     logic [VA_W-1:0] start;
