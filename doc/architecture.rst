@@ -741,6 +741,47 @@ the line accesses of a block the micro-op cache took. A miss goes down the
 I-cache path, and the decoder's micro-ops of that block are built into a new
 line.
 
+The table lists the signals between the micro-op cache and the I-cache
+path. None of them adds a cycle. The ready and the take come from logic,
+not flops. Both follow u1's squash compare and the queue's ready to the
+output register in the same cycle, and the take reaches the fetch queue's
+issue select. We keep the take there because a take from a flop would come
+a cycle after the decision, when the fetch queue has already issued the
+second access of a block that crosses a line. Such a block then costs the
+I-cache two reads, which took ``delivery_upc`` on kernel_norvc from 5.76 to
+4.91 micro-ops a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 36 34
+
+   * - Signal
+     - Meaning
+     - Driven by
+   * - ``uc_ftq_req_ready_u0``
+     - The micro-op cache takes the FTQ request. It gates the I-cache's
+       request valid, so both accept the same blocks.
+     - Logic on u1's valid flop, the squash compare of u1 and the free
+       state of u2 and the output register (``out_valid_q`` and the
+       queue's ready), held low by the write wait counter
+   * - ``uc_icache_take_valid_u1``, ``uc_icache_take_ptr_u1``
+     - The block hit in its decision cycle. The fetch queue drops its
+       second access if it has not been issued, and the filter drops its
+       line accesses at f2.
+     - The tag compare in u1 and the same free state as the ready
+   * - ``uc_icache_decide_valid_u1``, ``_ptr_u1``, ``_begin_u1``
+     - The lookup left u1 by its decision, for the filter only
+     - u1 logic, registered in the filter
+   * - ``filter_icache_ready_f2``
+     - The filter lets the f2 access go, to predecode or dropped
+     - The filter's decision flops and predecode's ready
+   * - ``icache_uc_purge_valid``, ``_set``, ``_ways``
+     - I-cache lines evicted or invalidated in this cycle
+     - The I-cache
+
+The build write and the data array address of the micro-op cache do not
+depend on the FTQ request, so the I-cache's accept does not reach them.
+
 The queue writes the two paths in FTQ order. A hit waits in the micro-op
 cache's output register while the decoder writes older blocks. The block
 check of a hit runs in u2 like predecode's, and its correction reaches

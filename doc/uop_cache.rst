@@ -512,11 +512,15 @@ One completed slot is written a cycle, the lowest-numbered first. The slot
 is chosen from the state at the start of the cycle, so a drop of that slot
 in the cycle cancels the write, and the next slot is written a cycle later.
 We do this to keep the squash and purge compares off the way choice and the
-data array address. The write gives way to lookups: it waits while a hit in
-u1 reads the data array,
-while a lookup of the slot's set is presented in u0, accepted or not, and
-while that set is held in u1. A loop whose blocks share
-a set can keep that up every cycle, so once a completed slot has waited
+data array address. The write waits while a hit in u1 reads the data array,
+but never for the lookup request in u0, so the I-cache's ready (which gates
+that request) does not reach the write choice or the data address. A write
+of the set of the lookup in u1, made in the cycle that lookup reads its tags
+or while it is held there, is missing from the tag word it read. u1
+therefore keeps that write's way and tag, with the parity error of an
+injected flip, and compares against them for that way. A second such write
+waits until the lookup has left u1. A loop whose blocks hit every cycle can
+keep the data array busy, so once a completed slot has waited
 ``UC_WRITE_WAIT`` cycles (4) with no squash, ``uc_ftq_req_ready_u0`` is
 held low until the write is done. Ready is never held in a squash cycle,
 so the first lookup after a redirect keeps its latency. A purge that names

@@ -108,6 +108,13 @@ module lth_uop_cache
   logic u1_cut_continue_q;
   logic u1_cut_continue;
   logic [UC_SET_W-1:0] u1_set;
+  logic u1_forward_valid_q;
+  logic forward_capture;
+  logic [UC_WAY_W-1:0] u1_forward_way_q;
+  lth_uc_tag_t u1_forward_tag_q;
+  logic u1_forward_error_q;
+  lth_uc_tag_t tag_word_read[UC_WAYS];
+  logic [UC_WAYS-1:0] tag_word_error;
   lth_uc_tag_t tag_read[UC_WAYS];
   logic [UC_WAYS-1:0] tag_parity_error;
   logic [UC_WAYS-1:0] way_valid;
@@ -188,6 +195,8 @@ module lth_uop_cache
   lth_uc_spill_key_t write_spill_key;
   lth_uc_slot_t [UC_SLOTS-1:0] write_row;
   logic write_fire;
+  logic write_ready;
+  logic write_blocked;
   logic data_read;
   logic [UC_WRITE_WAIT_W-1:0] write_wait_q;
   logic write_urgent;
@@ -244,9 +253,39 @@ module lth_uop_cache
       u1_cut_offset_q <= '0;
       u1_cut_continue_q <= 1'b0;
     end else if (u1_valid_q) begin
-      u1_cut_valid_q  <= u1_cut_valid;
+      u1_cut_valid_q <= u1_cut_valid;
       u1_cut_offset_q <= u1_cut_offset;
       u1_cut_continue_q <= u1_cut_continue;
+    end
+  end
+
+  // A build write of the set in the tag read cycle, or while the lookup is
+  // held, is not in the word read. We keep that one write's tag beside the
+  // lookup, and a second write of the set waits until the lookup has left.
+  assign forward_capture = write_fire && (write_set == (accept_u0 ? set_u0 : u1_set));
+
+  always_ff @(posedge clk) begin
+    if (accept_u0) begin
+      u1_forward_valid_q <= forward_capture;
+    end else if (forward_capture) begin
+      u1_forward_valid_q <= 1'b1;
+    end
+    if (forward_capture) begin
+      u1_forward_way_q   <= write_way;
+      u1_forward_tag_q   <= write_tag;
+      u1_forward_error_q <= (tag_inject_done != '0) && (inject_tag_bit != TAG_BIT_NONE);
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < UC_WAYS; w++) begin
+      if (u1_forward_valid_q && (u1_forward_way_q == UC_WAY_W'(w))) begin
+        tag_read[w] = u1_forward_tag_q;
+        tag_parity_error[w] = u1_forward_error_q;
+      end else begin
+        tag_read[w] = tag_word_read[w];
+        tag_parity_error[w] = tag_word_error[w];
+      end
     end
   end
 
@@ -256,7 +295,7 @@ module lth_uop_cache
 
   always_comb begin
     for (int w = 0; w < UC_WAYS; w++) begin
-      way_match[w]  = way_valid[w] && (tag_read[w] == u1_tag_q) && !tag_parity_error[w];
+      way_match[w] = way_valid[w] && (tag_read[w] == u1_tag_q) && !tag_parity_error[w];
       way_end_ok[w] = u1_guess_q ? fixed_end_q[u1_set][w] :
           (u1_req_q.pred.end_offset <= covered_q[u1_set][w]);
     end
@@ -298,11 +337,11 @@ module lth_uop_cache
   assign u1_cut_now = recovery_uc_squash_valid && !u1_kill &&
       (recovery_uc_squash.pos.ptr == u1_req_q.ptr);
   always_comb begin
-    u1_cut_valid  = u1_cut_valid_q;
+    u1_cut_valid = u1_cut_valid_q;
     u1_cut_offset = u1_cut_offset_q;
     u1_cut_continue = u1_cut_continue_q;
     if (u1_cut_now && (!u1_cut_valid_q || (recovery_uc_squash.pos.offset < u1_cut_offset_q))) begin
-      u1_cut_valid  = 1'b1;
+      u1_cut_valid = 1'b1;
       u1_cut_continue = recovery_uc_continue;
       u1_cut_offset = recovery_uc_squash.pos.offset;
     end
@@ -343,7 +382,7 @@ module lth_uop_cache
       u2_cut_offset_q <= u1_cut_offset;
       u2_cut_continue_q <= u1_cut_continue;
     end else if (u2_valid_q) begin
-      u2_cut_valid_q  <= u2_cut_valid;
+      u2_cut_valid_q <= u2_cut_valid;
       u2_cut_offset_q <= u2_cut_offset;
       u2_cut_continue_q <= u2_cut_continue;
     end
@@ -363,11 +402,11 @@ module lth_uop_cache
   assign u2_cut_now = recovery_uc_squash_valid && !u2_kill &&
       (recovery_uc_squash.pos.ptr == u2_ptr_q);
   always_comb begin
-    u2_cut_valid  = u2_cut_valid_q;
+    u2_cut_valid = u2_cut_valid_q;
     u2_cut_offset = u2_cut_offset_q;
     u2_cut_continue = u2_cut_continue_q;
     if (u2_cut_now && (!u2_cut_valid_q || (recovery_uc_squash.pos.offset < u2_cut_offset_q))) begin
-      u2_cut_valid  = 1'b1;
+      u2_cut_valid = 1'b1;
       u2_cut_continue = recovery_uc_continue;
       u2_cut_offset = recovery_uc_squash.pos.offset;
     end
@@ -517,16 +556,16 @@ module lth_uop_cache
       .slot_busy        (build_busy)
   );
 
-  // The write waits for the data port and for sets being looked up
-  // It also gives way to a hit or a request that a squash removes in the same
-  // cycle, which keeps most of the squash logic off the write and injection
-  // paths
+  // The write waits for the data port and never for the lookup request, so
+  // the I-cache's ready stays off the write choice and the data address. It
+  // also gives way to a hit that a squash removes in the same cycle, which
+  // keeps the squash off the write and injection paths.
+  assign write_blocked = u1_valid_q && (u1_set == write_set) && u1_forward_valid_q;
+  assign write_ready = write_valid && live_q && !recovery_uc_clear_valid && !write_blocked;
   assign data_read = u1_valid_q && u1_hit && u2_free;
-  assign write_fire = write_valid && live_q && !recovery_uc_clear_valid &&
-      !data_read && !(ftq_uc_req_valid_u0 && !write_urgent && (set_u0 == write_set)) &&
-      !(u1_valid_q && (u1_set == write_set));
+  assign write_fire = write_ready && !data_read;
 
-  // A loop whose blocks share a set can look up every cycle, so after
+  // A loop whose blocks hit every cycle keeps the data port busy, so after
   // UC_WRITE_WAIT cycles without a squash we hold new lookups off until the
   // write is done
   always_ff @(posedge clk or negedge rst_n) begin
@@ -681,7 +720,7 @@ module lth_uop_cache
         .rd_en          (accept_u0),
         .rd_addr        (set_u0),
         .rd_data        (tag_word),
-        .rd_parity_error(tag_parity_error[w]),
+        .rd_parity_error(tag_word_error[w]),
         .wr_en          (write_fire && (write_way == UC_WAY_W'(w))),
         .wr_addr        (write_set),
         .wr_data        (write_tag),
@@ -690,7 +729,7 @@ module lth_uop_cache
         .inject_done    (tag_inject_done[w])
     );
 
-    assign tag_read[w] = lth_uc_tag_t'(tag_word);
+    assign tag_word_read[w] = lth_uc_tag_t'(tag_word);
   end
 
   lth_sram_1p #(

@@ -21,7 +21,7 @@ package lth_uop_cache_pkg;
   localparam int unsigned UC_BUILDS = 4;
   localparam int unsigned UC_BUILD_W = $clog2(UC_BUILDS);
 
-  // Cycles a completed build waits for lookups before they are held off
+  // Cycles a completed build waits for the data port before lookups are held
   localparam int unsigned UC_WRITE_WAIT = 4;
   localparam int unsigned UC_WRITE_WAIT_W = $clog2(UC_WRITE_WAIT + 1);
 

@@ -62,6 +62,8 @@ package lth_uop_cache_ref_pkg;
     int set;
     int way;
     uc_line_t snap;
+    // A build write of the set reached the lookup after its tag read
+    bit written;
   } uc_stage_t;
 
   typedef struct {
@@ -171,6 +173,7 @@ package lth_uop_cache_ref_pkg;
     bit purged_spill;
     bit inject_done;
     bit held_for_order;
+    bit write_forwarded;
     // Guess lookup whose tag matched: the line's end kind, and whether it hit
     bit guess_matched;
     bit guess_hit;
@@ -584,8 +587,6 @@ package lth_uop_cache_ref_pkg;
       bit out_free;
       bit u2_free;
       bit hit;
-      bit u1_was_valid;
-      int u1_set;
       int write_slot;
 
       late = '{default: '0};
@@ -596,8 +597,6 @@ package lth_uop_cache_ref_pkg;
       take_valid = 1'b0;
       sq = in.squash_valid;
       sp = in.squash;
-      u1_was_valid = u1.valid;
-      u1_set = u1.set;
 
       // Squash on the output register
       out_free = !out_valid || in.uq_ready;
@@ -745,9 +744,11 @@ package lth_uop_cache_ref_pkg;
           problem($sformatf("build of %h written to set %0d way %0d, model way %0d", b.start_va, b.set,
                             in.write_way, want));
         end
-        if ((u1_was_valid && (u1_set == b.set)) ||
-            (in.req_valid && in.req_ready && (int'(in.req.start_va[11:6]) == b.set))) begin
-          problem($sformatf("build write to set %0d while a lookup of that set is in u0 or u1", b.set));
+        // The lookup keeps one write of its set beside its tag word
+        if (u1.valid && (u1.set == b.set)) begin
+          if (u1.written) problem($sformatf("second build write to set %0d while a lookup of it is in u1", b.set));
+          u1.written = 1'b1;
+          ev.write_forwarded = 1'b1;
         end
         flip = in.inject.arm && !in.inject_rise && !inject_taken &&
             (in.inject.array inside {ARRAY_UC_TAG, ARRAY_UC_DATA});

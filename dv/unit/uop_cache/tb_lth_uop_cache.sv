@@ -127,6 +127,7 @@ module tb_lth_uop_cache;
     COV_INJECT_DATA,
     COV_RESET,
     COV_MODE_ALIAS_HIT,
+    COV_WRITE_FORWARD,
     COV_COUNT
   } cov_e;
 
@@ -1198,6 +1199,7 @@ module tb_lth_uop_cache;
     if (ev.purged_lines != 0) cov[COV_PURGE_START]++;
     if (ev.purged_spill) cov[COV_PURGE_SPILL]++;
     if (ev.held_for_order) cov[COV_HELD_FOR_ORDER]++;
+    if (ev.write_forwarded) cov[COV_WRITE_FORWARD]++;
     if (ev.wrote) cov[COV_BUILD_WRITE]++;
     if (ev.write_overwrote) cov[COV_OVERWRITE]++;
     if (ev.write_victim) cov[COV_VICTIM]++;
