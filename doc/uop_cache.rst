@@ -11,6 +11,12 @@ decoder's micro-ops of that block are collected and written back as a new
 line. The cache stays inclusive of the I-cache, because every line remembers
 which I-cache lines it was built from and is purged with them.
 
+``lth_uop_cache`` holds the lookup stages, the output register and the
+choice of the build write. The line state flops sit in
+``lth_uop_cache_lines``, and the tag register files, the data array and the
+error injection in ``lth_uop_cache_arrays``. Builds, the block check, the
+filter, the join and the order stage have modules of their own.
+
 Organization
 ============
 

@@ -80,19 +80,14 @@ module lth_uop_cache
     output logic uc_ras_inject_done
 );
 
-  localparam int unsigned TAG_BIT_W = $clog2(UC_TAG_STORED_W + 1);
-  localparam int unsigned ROW_BIT_W = $clog2(UC_ROW_STORED_W + 1);
-  localparam logic [TAG_BIT_W-1:0] TAG_BIT_NONE = '1;
-
   logic live_q;
 
-  // Line state
-  logic [UC_WAYS-1:0] valid_q[UC_SETS];
-  logic [BLOCK_OFFSET_W-1:0] covered_q[UC_SETS][UC_WAYS];
-  logic [UC_WAYS-1:0] fixed_end_q[UC_SETS];
-  lth_uc_start_key_t start_key_q[UC_SETS][UC_WAYS];
-  lth_uc_spill_key_t spill_key_q[UC_SETS][UC_WAYS];
-  logic [UC_PLRU_W-1:0] plru_q[UC_SETS];
+  // Line state of the set in u1
+  logic [UC_WAYS-1:0] line_valid;
+  logic [BLOCK_OFFSET_W-1:0] line_covered[UC_WAYS];
+  logic [UC_WAYS-1:0] line_fixed_end;
+  lth_uc_start_key_t line_start_key[UC_WAYS];
+  lth_uc_spill_key_t line_spill_key[UC_WAYS];
 
   // u0
   logic accept_u0;
@@ -190,7 +185,6 @@ module lth_uop_cache
   logic write_replace;
   logic [UC_WAY_W-1:0] write_replace_way;
   logic [BLOCK_OFFSET_W-1:0] write_covered_end;
-  logic write_fixed_end;
   lth_uc_start_key_t write_start_key;
   lth_uc_spill_key_t write_spill_key;
   lth_uc_slot_t [UC_SLOTS-1:0] write_row;
@@ -201,25 +195,12 @@ module lth_uop_cache
   logic [UC_WRITE_WAIT_W-1:0] write_wait_q;
   logic write_urgent;
   logic [UC_WAY_W-1:0] write_way;
-  logic [UC_WAYS-1:0] write_set_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [UC_BUILDS-1:0] build_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Purge
-  logic [UC_PURGES-1:0][IC_SET_W-1:0] purge_previous;
-  logic [UC_WAYS-1:0] purge_hit[UC_SETS];
-
   // Injection
-  logic inject_request;
-  logic inject_seen_q;
-  logic inject_pending_q;
-  logic inject_live;
-  logic inject_data_q;
-  logic [9:0] inject_bit_q;
-  logic [TAG_BIT_W-1:0] inject_tag_bit;
-  logic [UC_WAYS-1:0] tag_inject_done;
-  logic data_inject_done;
+  logic write_tag_flipped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -273,7 +254,7 @@ module lth_uop_cache
     if (forward_capture) begin
       u1_forward_way_q   <= write_way;
       u1_forward_tag_q   <= write_tag;
-      u1_forward_error_q <= (tag_inject_done != '0) && (inject_tag_bit != TAG_BIT_NONE);
+      u1_forward_error_q <= write_tag_flipped;
     end
   end
 
@@ -291,13 +272,13 @@ module lth_uop_cache
 
   // u1: compare, decide, read the data row
   assign u1_set = uc_set_of(u1_req_q.start_va);
-  assign way_valid = valid_q[u1_set];
+  assign way_valid = line_valid;
 
   always_comb begin
     for (int w = 0; w < UC_WAYS; w++) begin
       way_match[w] = way_valid[w] && (tag_read[w] == u1_tag_q) && !tag_parity_error[w];
-      way_end_ok[w] = u1_guess_q ? fixed_end_q[u1_set][w] :
-          (u1_req_q.pred.end_offset <= covered_q[u1_set][w]);
+      way_end_ok[w] = u1_guess_q ? line_fixed_end[w] :
+          (u1_req_q.pred.end_offset <= line_covered[w]);
     end
   end
 
@@ -377,7 +358,7 @@ module lth_uop_cache
       u2_guess_q <= u1_guess_q;
       u2_set_q <= u1_set;
       u2_way_q <= hit_way;
-      u2_covered_q <= covered_q[u1_set][hit_way];
+      u2_covered_q <= line_covered[hit_way];
       u2_cut_valid_q <= u1_cut_valid;
       u2_cut_offset_q <= u1_cut_offset;
       u2_cut_continue_q <= u1_cut_continue;
@@ -582,101 +563,37 @@ module lth_uop_cache
   // latency
   assign write_urgent = (write_wait_q == UC_WRITE_WAIT_W'(UC_WRITE_WAIT)) &&
       !recovery_uc_squash_valid;
-  assign write_set_valid = valid_q[write_set];
-
-  always_comb begin
-    write_way = uc_plru_victim(plru_q[write_set]);
-    for (int w = UC_WAYS - 1; w >= 0; w--) begin
-      if (!write_set_valid[w]) begin
-        write_way = UC_WAY_W'(w);
-      end
-    end
-    if (write_replace) begin
-      write_way = write_replace_way;
-    end
-  end
-
-  // Purge keys of I-cache set S: start lines in UC set S, spill lines in S-1
-  always_comb begin
-    for (int p = 0; p < UC_PURGES; p++) begin
-      purge_previous[p] = icache_uc_purge_set[p] - 1'b1;
-    end
-    for (int s = 0; s < UC_SETS; s++) begin
-      for (int w = 0; w < UC_WAYS; w++) begin
-        purge_hit[s][w] = 1'b0;
-        for (int p = 0; p < UC_PURGES; p++) begin
-          if (icache_uc_purge_valid[p] &&
-              (((UC_SET_W'(s) == icache_uc_purge_set[p][UC_SET_W-1:0]) &&
-                (start_key_q[s][w].set_high == icache_uc_purge_set[p][IC_SET_W-1:UC_SET_W]) &&
-                icache_uc_purge_ways[p][start_key_q[s][w].way]) ||
-               ((UC_SET_W'(s) == purge_previous[p][UC_SET_W-1:0]) && spill_key_q[s][w].valid &&
-                (start_key_q[s][w].set_high == purge_previous[p][IC_SET_W-1:UC_SET_W]) &&
-                icache_uc_purge_ways[p][spill_key_q[s][w].way]))) begin
-            purge_hit[s][w] = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // Valid bits: clear, then the write, then invalidations
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < UC_SETS; s++) begin
-        valid_q[s] <= '0;
-      end
-    end else begin
-      for (int s = 0; s < UC_SETS; s++) begin
-        for (int w = 0; w < UC_WAYS; w++) begin
-          if (recovery_uc_clear_valid) begin
-            valid_q[s][w] <= 1'b0;
-          end else if (write_fire && (UC_SET_W'(s) == write_set) && (UC_WAY_W'(w) == write_way)) begin
-            valid_q[s][w] <= 1'b1;
-          end else if (purge_hit[s][w] ||
-                       (u1_leave && (UC_SET_W'(s) == u1_set) && tag_error_ways[w]) ||
-                       (u2_invalidate && (UC_SET_W'(s) == u2_set_q) &&
-                        (UC_WAY_W'(w) == u2_way_q))) begin
-            valid_q[s][w] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // A guess may take a line only when its end does not depend on a
-  // prediction: eight micro-ops or a direct jump. No instruction is longer
-  // than 4 bytes, so a line that reaches the window end holds eight.
-  always_comb begin
-    write_fixed_end = write_row[UC_SLOTS-1].valid;
-    for (int k = 0; k < UC_SLOTS; k++) begin
-      if (write_row[k].valid && ((k == UC_SLOTS - 1) || !write_row[(k+1)%UC_SLOTS].valid) &&
-          ((write_row[k].br_type == BR_JAL) || (write_row[k].br_type == BR_CALL))) begin
-        write_fixed_end = 1'b1;
-      end
-    end
-  end
-
-  // Line facts are only read under a valid bit
-  always_ff @(posedge clk) begin
-    if (write_fire) begin
-      covered_q[write_set][write_way]   <= write_covered_end;
-      fixed_end_q[write_set][write_way] <= write_fixed_end;
-      start_key_q[write_set][write_way] <= write_start_key;
-      spill_key_q[write_set][write_way] <= write_spill_key;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < UC_SETS; s++) begin
-        plru_q[s] <= '0;
-      end
-    end else if (take) begin
-      plru_q[u1_set] <= uc_plru_touch(plru_q[u1_set], hit_way);
-    end else if (write_fire) begin
-      plru_q[write_set] <= uc_plru_touch(plru_q[write_set], write_way);
-    end
-  end
+  // Line state
+  lth_uop_cache_lines u_lines (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear_valid      (recovery_uc_clear_valid),
+      .purge_valid      (icache_uc_purge_valid),
+      .purge_set        (icache_uc_purge_set),
+      .purge_ways       (icache_uc_purge_ways),
+      .lookup_set       (u1_set),
+      .lookup_valid     (line_valid),
+      .lookup_covered   (line_covered),
+      .lookup_fixed_end (line_fixed_end),
+      .lookup_start_key (line_start_key),
+      .lookup_spill_key (line_spill_key),
+      .tag_error_valid  (u1_leave),
+      .tag_error_ways   (tag_error_ways),
+      .touch_valid      (take),
+      .touch_way        (hit_way),
+      .refuse_valid     (u2_invalidate),
+      .refuse_set       (u2_set_q),
+      .refuse_way       (u2_way_q),
+      .write_fire       (write_fire),
+      .write_set        (write_set),
+      .write_replace    (write_replace),
+      .write_replace_way(write_replace_way),
+      .write_covered_end(write_covered_end),
+      .write_start_key  (write_start_key),
+      .write_spill_key  (write_spill_key),
+      .write_row        (write_row),
+      .write_way        (write_way)
+  );
 
   // Pseudo-LRU touches of the I-cache lines behind a hit
   always_ff @(posedge clk or negedge rst_n) begin
@@ -684,101 +601,41 @@ module lth_uop_cache
       uc_icache_touch_valid <= '0;
     end else begin
       uc_icache_touch_valid[0] <= take;
-      uc_icache_touch_valid[1] <= take && spill_key_q[u1_set][hit_way].valid;
+      uc_icache_touch_valid[1] <= take && line_spill_key[hit_way].valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (take) begin
-      uc_icache_touch_set[0] <= {start_key_q[u1_set][hit_way].set_high, u1_set};
-      uc_icache_touch_set[1] <= {start_key_q[u1_set][hit_way].set_high, u1_set} + 1'b1;
-      uc_icache_touch_way[0] <= start_key_q[u1_set][hit_way].way;
-      uc_icache_touch_way[1] <= spill_key_q[u1_set][hit_way].way;
+      uc_icache_touch_set[0] <= {line_start_key[hit_way].set_high, u1_set};
+      uc_icache_touch_set[1] <= {line_start_key[hit_way].set_high, u1_set} + 1'b1;
+      uc_icache_touch_way[0] <= line_start_key[hit_way].way;
+      uc_icache_touch_way[1] <= line_spill_key[hit_way].way;
     end
   end
 
   // Arrays
-  assign inject_request = ras_uc_inject.arm &&
-      ((ras_uc_inject.array == ARRAY_UC_TAG) || (ras_uc_inject.array == ARRAY_UC_DATA));
-  // A cancelled injection is forgotten, even by a write in the cycle arm falls
-  assign inject_live = inject_pending_q && ras_uc_inject.arm;
-  assign inject_tag_bit = (32'(inject_bit_q) < UC_TAG_STORED_W) ?
-      TAG_BIT_W'(inject_bit_q) : TAG_BIT_NONE;
-
-  for (genvar w = 0; w < UC_WAYS; w++) begin : g_way
-    logic [UC_TAG_W-1:0] tag_word;
-
-    // Each way's tags fill one 64x64 register-file macro, which is smaller
-    // than the same bits in flops, so the macro is asked for below the
-    // wrapper's flop limit
-    lth_regfile_1r1w #(
-        .DEPTH       (UC_SETS),
-        .WIDTH       (UC_TAG_W),
-        .PREFER_MACRO(1'b1)
-    ) u_tag (
-        .clk            (clk),
-        .rd_en          (accept_u0),
-        .rd_addr        (set_u0),
-        .rd_data        (tag_word),
-        .rd_parity_error(tag_word_error[w]),
-        .wr_en          (write_fire && (write_way == UC_WAY_W'(w))),
-        .wr_addr        (write_set),
-        .wr_data        (write_tag),
-        .inject_arm     (inject_live && !inject_data_q && (write_way == UC_WAY_W'(w))),
-        .inject_bit     (inject_tag_bit),
-        .inject_done    (tag_inject_done[w])
-    );
-
-    assign tag_word_read[w] = lth_uc_tag_t'(tag_word);
-  end
-
-  lth_sram_1p #(
-      .DEPTH       (UC_ROWS),
-      .WIDTH       (UC_ROW_W),
-      .PARITY_GRAIN(UC_SLOT_W)
-  ) u_data (
-      .clk               (clk),
-      .req               (data_read || write_fire),
-      .we                (write_fire),
-      .addr              (data_read ? {u1_set, hit_way} : {write_set, write_way}),
-      .wdata             (write_row),
-      .rdata             (row_read),
-      .rdata_parity_error(row_parity_error),
-      .inject_arm        (inject_live && inject_data_q),
-      .inject_bit        (ROW_BIT_W'(inject_bit_q)),
-      .inject_done       (data_inject_done)
+  lth_uop_cache_arrays u_arrays (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tag_read_en      (accept_u0),
+      .tag_read_set     (set_u0),
+      .tag_word         (tag_word_read),
+      .tag_error        (tag_word_error),
+      .data_read        (data_read),
+      .data_read_set    (u1_set),
+      .data_read_way    (hit_way),
+      .row              (row_read),
+      .row_error        (row_parity_error),
+      .write_fire       (write_fire),
+      .write_set        (write_set),
+      .write_way        (write_way),
+      .write_tag        (write_tag),
+      .write_row        (write_row),
+      .write_tag_flipped(write_tag_flipped),
+      .ras_inject       (ras_uc_inject),
+      .ras_inject_done  (uc_ras_inject_done)
   );
-
-  // Injection flips a bit of the next tag or row written after arming
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inject_seen_q <= 1'b0;
-      inject_pending_q <= 1'b0;
-    end else begin
-      inject_seen_q <= inject_request;
-      if (inject_request && !inject_seen_q) begin
-        inject_pending_q <= 1'b1;
-      end else if (write_fire || !ras_uc_inject.arm) begin
-        inject_pending_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (inject_request && !inject_seen_q) begin
-      inject_data_q <= ras_uc_inject.array == ARRAY_UC_DATA;
-      inject_bit_q  <= ras_uc_inject.bit_index;
-    end
-  end
-
-  // Done goes out from a flop, a cycle after the write that took the flip
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      uc_ras_inject_done <= 1'b0;
-    end else begin
-      uc_ras_inject_done <= (tag_inject_done != '0) || data_inject_done;
-    end
-  end
 
   // Parity reports
   always_ff @(posedge clk or negedge rst_n) begin
@@ -806,21 +663,6 @@ module lth_uop_cache
 
 `ifndef SYNTHESIS
   // Testbench backdoor
-  function automatic logic [UC_TAG_STORED_W-1:0] backdoor_tag_word(input int unsigned set,
-                                                                   input int unsigned way);
-    case (way)
-      0: return g_way[0].u_tag.backdoor_read(set);
-      1: return g_way[1].u_tag.backdoor_read(set);
-      2: return g_way[2].u_tag.backdoor_read(set);
-      3: return g_way[3].u_tag.backdoor_read(set);
-      4: return g_way[4].u_tag.backdoor_read(set);
-      5: return g_way[5].u_tag.backdoor_read(set);
-      6: return g_way[6].u_tag.backdoor_read(set);
-      7: return g_way[7].u_tag.backdoor_read(set);
-      default: return '0;
-    endcase
-  endfunction
-
   function automatic lth_uc_line_view_t backdoor_read_line(input int unsigned set,
                                                            input int unsigned way);
     lth_uc_line_view_t view;
@@ -831,17 +673,17 @@ module lth_uop_cache
     if ((set >= UC_SETS) || (way >= UC_WAYS)) begin
       return view;
     end
-    tag_word = backdoor_tag_word(set, way);
-    row_word = u_data.backdoor_read(set * UC_WAYS + way);
+    tag_word = u_arrays.backdoor_tag_word(set, way);
+    row_word = u_arrays.backdoor_row_word(set, way);
     tag = lth_uc_tag_t'(tag_word[UC_TAG_W-1:0]);
-    view.valid = valid_q[set][way];
+    view.valid = u_lines.valid_q[set][way];
     view.start_va = {tag.va_high, UC_SET_W'(set), tag.va_low, 1'b0};
     view.priv = tag.priv;
     view.mode = uc_mode_of(tag.mode);
     view.asid = tag.asid;
-    view.covered_end = covered_q[set][way];
-    view.start_key = start_key_q[set][way];
-    view.spill_key = spill_key_q[set][way];
+    view.covered_end = u_lines.covered_q[set][way];
+    view.start_key = u_lines.start_key_q[set][way];
+    view.spill_key = u_lines.spill_key_q[set][way];
     view.tag_parity_ok = !(^tag_word);
     view.data_parity_ok = 1'b1;
     for (int k = 0; k < UC_SLOTS; k++) begin
@@ -855,24 +697,12 @@ module lth_uop_cache
 
   function automatic void backdoor_flip_tag(input int unsigned set, input int unsigned way,
                                             input int unsigned bit_index);
-    case (way)
-      0: g_way[0].u_tag.backdoor_flip(set, bit_index);
-      1: g_way[1].u_tag.backdoor_flip(set, bit_index);
-      2: g_way[2].u_tag.backdoor_flip(set, bit_index);
-      3: g_way[3].u_tag.backdoor_flip(set, bit_index);
-      4: g_way[4].u_tag.backdoor_flip(set, bit_index);
-      5: g_way[5].u_tag.backdoor_flip(set, bit_index);
-      6: g_way[6].u_tag.backdoor_flip(set, bit_index);
-      7: g_way[7].u_tag.backdoor_flip(set, bit_index);
-      default: ;
-    endcase
+    u_arrays.backdoor_flip_tag(set, way, bit_index);
   endfunction
 
   function automatic void backdoor_flip_data(input int unsigned set, input int unsigned way,
                                              input int unsigned bit_index);
-    if ((set < UC_SETS) && (way < UC_WAYS)) begin
-      u_data.backdoor_flip(set * UC_WAYS + way, bit_index);
-    end
+    u_arrays.backdoor_flip_data(set, way, bit_index);
   endfunction
 `endif
 
