@@ -177,6 +177,8 @@ package lth_uop_cache_ref_pkg;
     // Guess lookup whose tag matched: the line's end kind, and whether it hit
     bit guess_matched;
     bit guess_hit;
+    // The line has a conditional branch that ends in its first 4 bytes
+    bit guess_early;
     uc_end_kind_e guess_kind;
   } uc_event_t;
 
@@ -307,6 +309,16 @@ package lth_uop_cache_ref_pkg;
       end
       if (found) ev.tag_error = 1'b1;
       return found;
+    endfunction
+
+    function bit early_branch(uc_line_t l);
+      for (int k = 0; k < UC_WIDTH; k++) begin
+        if (l.slot[k].valid && (l.slot[k].br_type == BR_COND) &&
+            ((int'(l.slot[k].offset) + inst_size(l.slot[k].rvc)) <= 4)) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
     endfunction
 
     function uc_end_kind_e end_kind(uc_line_t l);
@@ -662,6 +674,7 @@ package lth_uop_cache_ref_pkg;
           ev.guess_matched = 1'b1;
           ev.guess_kind = end_kind(line[u1.set][match]);
           ev.guess_hit = ev.guess_kind inside {END_EIGHT, END_JUMP};
+          ev.guess_early = early_branch(line[u1.set][match]);
         end
         if (eligible && !tag_fail && (match >= 0) &&
             (u1.guess ? ev.guess_hit : (int'(u1.req.pred.end_offset) <= line[u1.set][match].covered_end))) begin

@@ -128,6 +128,7 @@ module tb_lth_uop_cache;
     COV_RESET,
     COV_MODE_ALIAS_HIT,
     COV_WRITE_FORWARD,
+    COV_GUESS_EARLY_BRANCH,
     COV_COUNT
   } cov_e;
 
@@ -329,6 +330,62 @@ module tb_lth_uop_cache;
     end
     code[CODE_HALVES-2] = 16'h0001;
     code[CODE_HALVES-1] = 16'h0001;
+    place_early_branch_lines();
+  endtask
+
+  // Lines that a guess takes by their end, each with a conditional branch
+  // near the start: a bne at offset 0 before a jal, a c.beqz at offset 2 in
+  // eight micro-ops, and a beq at offset 4 before a call. In the top level a
+  // p3 override of the first two branches lands while a guess hit of the
+  // line is written to the queue.
+  localparam int unsigned EARLY_LINES = 3;
+  logic [VA_W-1:0] early_start[EARLY_LINES];
+
+  task automatic put_word(inout int h, input logic [31:0] w);
+    boundary[h] = 1'b1;
+    code[h] = w[15:0];
+    boundary[h+1] = 1'b0;
+    code[h+1] = w[31:16];
+    h += 2;
+  endtask
+
+  task automatic put_half(inout int h, input logic [15:0] w);
+    boundary[h] = 1'b1;
+    code[h] = w;
+    h += 1;
+  endtask
+
+  task automatic place_early_branch_lines();
+    int h;
+    for (int l = 0; l < EARLY_LINES; l++) begin
+      early_start[l] = CODE_BASE + VA_W'((13 + l) * 4096 + (17 + l) * 64);
+      h = half_index(early_start[l]);
+      case (l)
+        0: begin
+          put_word(h, enc_b(13'd64, 5'd11, 5'd10, 3'b001));
+          for (int k = 0; k < 4; k++) put_word(h, word32(0));
+          put_word(h, enc_j(21'd256, 5'd0));
+        end
+        1: begin
+          put_half(h, rvc_word(0));
+          put_half(h, rvc_word(4));
+          for (int k = 0; k < 6; k++) put_word(h, word32(1));
+        end
+        default: begin
+          put_half(h, rvc_word(0));
+          put_half(h, rvc_word(1));
+          put_word(h, enc_b(13'd32, 5'd12, 5'd13, 3'b000));
+          for (int k = 0; k < 3; k++) put_word(h, word32(0));
+          put_word(h, enc_j(21'd128, 5'd1));
+        end
+      endcase
+      // Pad to the next instruction of the random image
+      while (!boundary[h]) begin
+        code[h] = 16'h0001;
+        boundary[h] = 1'b1;
+        h++;
+      end
+    end
   endtask
 
   function automatic int half_index(logic [VA_W-1:0] va);
@@ -390,6 +447,7 @@ module tb_lth_uop_cache;
     // Same address in other contexts, and a pair that only differ above the UC index
     pool[1] = pool[0];
     pool[2] = pool[0];
+    for (int l = 0; l < EARLY_LINES; l++) pool[3+l] = early_start[l];
     contexts[0] = '{priv: PRIV_S, mode: SATP_SV39, asid: 16'h0001};
     contexts[1] = '{priv: PRIV_S, mode: SATP_SV39, asid: 16'h0002};
     contexts[2] = '{priv: PRIV_U, mode: SATP_SV39, asid: 16'h0001};
@@ -441,6 +499,8 @@ module tb_lth_uop_cache;
       e.start = last_start;
     end else if (($urandom_range(0, 99) < knob.repeat_block) && (entries.size() != 0)) begin
       e.start = last_start;
+    end else if ($urandom_range(0, 99) < 3) begin
+      e.start = early_start[$urandom_range(0, EARLY_LINES - 1)];
     end else if ($urandom_range(0, 99) < 70) begin
       e.start = pool[(hot_base + $urandom_range(0, knob.hot - 1)) % POOL];
     end else begin
@@ -1200,6 +1260,7 @@ module tb_lth_uop_cache;
     if (ev.purged_spill) cov[COV_PURGE_SPILL]++;
     if (ev.held_for_order) cov[COV_HELD_FOR_ORDER]++;
     if (ev.write_forwarded) cov[COV_WRITE_FORWARD]++;
+    if (ev.guess_matched && ev.guess_early) cov[COV_GUESS_EARLY_BRANCH]++;
     if (ev.wrote) cov[COV_BUILD_WRITE]++;
     if (ev.write_overwrote) cov[COV_OVERWRITE]++;
     if (ev.write_victim) cov[COV_VICTIM]++;
