@@ -62,6 +62,8 @@ package lth_uop_cache_ref_pkg;
     int set;
     int way;
     uc_line_t snap;
+    // A build write of the set reached the lookup after its tag read
+    bit written;
   } uc_stage_t;
 
   typedef struct {
@@ -171,9 +173,12 @@ package lth_uop_cache_ref_pkg;
     bit purged_spill;
     bit inject_done;
     bit held_for_order;
+    bit write_forwarded;
     // Guess lookup whose tag matched: the line's end kind, and whether it hit
     bit guess_matched;
     bit guess_hit;
+    // The line has a conditional branch that ends in its first 4 bytes
+    bit guess_early;
     uc_end_kind_e guess_kind;
   } uc_event_t;
 
@@ -304,6 +309,16 @@ package lth_uop_cache_ref_pkg;
       end
       if (found) ev.tag_error = 1'b1;
       return found;
+    endfunction
+
+    function bit early_branch(uc_line_t l);
+      for (int k = 0; k < UC_WIDTH; k++) begin
+        if (l.slot[k].valid && (l.slot[k].br_type == BR_COND) &&
+            ((int'(l.slot[k].offset) + inst_size(l.slot[k].rvc)) <= 4)) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
     endfunction
 
     function uc_end_kind_e end_kind(uc_line_t l);
@@ -584,8 +599,6 @@ package lth_uop_cache_ref_pkg;
       bit out_free;
       bit u2_free;
       bit hit;
-      bit u1_was_valid;
-      int u1_set;
       int write_slot;
 
       late = '{default: '0};
@@ -596,8 +609,6 @@ package lth_uop_cache_ref_pkg;
       take_valid = 1'b0;
       sq = in.squash_valid;
       sp = in.squash;
-      u1_was_valid = u1.valid;
-      u1_set = u1.set;
 
       // Squash on the output register
       out_free = !out_valid || in.uq_ready;
@@ -663,6 +674,7 @@ package lth_uop_cache_ref_pkg;
           ev.guess_matched = 1'b1;
           ev.guess_kind = end_kind(line[u1.set][match]);
           ev.guess_hit = ev.guess_kind inside {END_EIGHT, END_JUMP};
+          ev.guess_early = early_branch(line[u1.set][match]);
         end
         if (eligible && !tag_fail && (match >= 0) &&
             (u1.guess ? ev.guess_hit : (int'(u1.req.pred.end_offset) <= line[u1.set][match].covered_end))) begin
@@ -745,9 +757,11 @@ package lth_uop_cache_ref_pkg;
           problem($sformatf("build of %h written to set %0d way %0d, model way %0d", b.start_va, b.set,
                             in.write_way, want));
         end
-        if ((u1_was_valid && (u1_set == b.set)) ||
-            (in.req_valid && in.req_ready && (int'(in.req.start_va[11:6]) == b.set))) begin
-          problem($sformatf("build write to set %0d while a lookup of that set is in u0 or u1", b.set));
+        // The lookup keeps one write of its set beside its tag word
+        if (u1.valid && (u1.set == b.set)) begin
+          if (u1.written) problem($sformatf("second build write to set %0d while a lookup of it is in u1", b.set));
+          u1.written = 1'b1;
+          ev.write_forwarded = 1'b1;
         end
         flip = in.inject.arm && !in.inject_rise && !inject_taken &&
             (in.inject.array inside {ARRAY_UC_TAG, ARRAY_UC_DATA});
