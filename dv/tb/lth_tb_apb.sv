@@ -50,6 +50,11 @@ module lth_tb_apb
   localparam int unsigned ARM_WAIT = 3000;
   localparam int unsigned POLL_GAP = 16;
   localparam int unsigned SAMPLE_GIVE_UP = 1000;
+  // Injections are armed this many times as often inside an idle window.
+  // The handler runs again for every error reported after its status
+  // clear, and a class whose errors repeat on every read keeps it busy
+  // through most of a short window.
+  localparam int unsigned IDLE_INJECT_FACTOR = 10;
   // A counter read must include events older than this many cycles
   localparam int unsigned EVENT_SETTLE = 6;
 
@@ -1546,8 +1551,6 @@ module lth_tb_apb
   bit irq_handling;
   bit irq_was_high;
   bit expect_irq_low;
-  bit overflow_noted;
-  bit record_was_valid;
 
   function automatic void detection();
     detections++;
@@ -1573,18 +1576,22 @@ module lth_tb_apb
   function automatic void directed_done(apb_op_t op, logic [31:0] data);
     case (op.purpose)
       DO_RECORD: begin
-        // A record with VALID clear belongs to an error that overflowed the
-        // record the handler met before, so an overflow must have been seen
-        record_was_valid = data[31];
-        if (!data[31] && !data[30] && !overflow_noted) begin
-          tb_error($sformatf("APB: ras_irq rose but ERR_RECORD[%0d] reads %h", inject_class, data));
+        // An error reported between the status clear and this read is
+        // already in the record, so the interrupt it raises again can find
+        // the record empty. The bank model says what the record holds.
+        if (model_valid && data != model_record[inject_class]) begin
+          tb_error($sformatf(
+                   "APB: ERR_RECORD[%0d] reads %h, model %h",
+                   inject_class,
+                   data,
+                   model_record[inject_class]
+                   ));
         end else if (!data[31]) begin
-          cover_hit("ras_irq_for_overflowed_error");
+          cover_hit("ras_irq_with_record_read_before");
         end else if (!data[16]) begin
           tb_error($sformatf("APB: ERR_RECORD[%0d] reads %h, not corrected", inject_class, data));
         end
         if (data[30]) cover_hit($sformatf("%s_record_overflow", label));
-        overflow_noted = data[30];
         tb_info($sformatf("%s record %h", label, data));
         queue_op(1'b1, record_addr(inject_class), data & RECORD_CLEAR, DO_RECORD_CLEAR);
         if (inject_class == ARRAY_FTQ && s3_pending && data[FTQ_IDX_W-1:0] == s3_entry &&
@@ -1594,16 +1601,16 @@ module lth_tb_apb
         end
       end
       DO_COUNT: begin
-        // Only the campaign writes this counter, and only by counting. An
-        // error known only by an overflow may have been counted at the
-        // previous read.
-        if (data <= campaign_count && data != CE_MAX && record_was_valid) begin
+        // The counter may already hold the error, counted at the previous
+        // read, so it is compared with the bank model
+        if (model_valid && data != model_count[inject_class]) begin
+          tb_error(
+              $sformatf(
+              "APB: CE_COUNT[%0d] reads %h, model %h", inject_class, data, model_count[inject_class]
+              ));
+        end else if (!model_valid && data < campaign_count) begin
           tb_error($sformatf(
-                   "APB: CE_COUNT[%0d] reads %h after an error, %h before it",
-                   inject_class,
-                   data,
-                   campaign_count
-                   ));
+                   "APB: CE_COUNT[%0d] fell from %h to %h", inject_class, campaign_count, data));
         end
         campaign_count = data;
       end
@@ -1709,8 +1716,6 @@ module lth_tb_apb
       irq_handling = 1'b0;
       irq_was_high = 1'b0;
       expect_irq_low = 1'b0;
-      overflow_noted = 1'b0;
-      record_was_valid = 1'b1;
       reset_reads_queued = 1'b0;
       s3_pending = 1'b0;
       model_status = '0;
@@ -1867,7 +1872,7 @@ module lth_tb_apb
         queue_op(1'b0, INJECT, '0, DO_POLL);
       end else if (inject_permille != 0 && !inject_armed && !recovery_open && !irq_handling &&
                    chance_permille(
-              inject_permille
+              idle_now() ? IDLE_INJECT_FACTOR * inject_permille : inject_permille
           )) begin
         // One error at a time: no new injection while one is handled or timed
         note_injection_point();
