@@ -73,7 +73,7 @@ module lth_tb_l2
     store_inv_delay = arg_int("l2_store_inv_delay", 0);
     measure_inv_ack = arg_int("measure_inv_ack", 0) != 0;
     inv_ack_limit = arg_int("inv_ack_limit", 20);
-    inv_ack_per_squash = arg_int("inv_ack_per_squash", 2);
+    inv_ack_per_squash = arg_int("inv_ack_per_squash", 0);
   end
 
   // State
