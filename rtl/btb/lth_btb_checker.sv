@@ -58,13 +58,15 @@ module lth_btb_checker
   // Assertions sample the asynchronous reset as a disable condition
   /* verilator lint_off SYNCASYNCNET */
 
-  // A reset that is low from time zero gives no reset edge before the first
-  // clock edge, so the quiet check starts at the second edge of reset
+  // The flag is set by the falling edge of reset, so the quiet checks start at
+  // the first clock edge of reset. When random initial state leaves the
+  // synchronized reset low from time zero there is no falling edge, the first
+  // clock edge resets the unit, and the checks start at the second edge.
   // verilator lint_off PROCASSINIT
   logic reset_applied_q = 1'b0;
   // verilator lint_on PROCASSINIT
 
-  always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_applied_q <= 1'b1;
     end

@@ -23,15 +23,17 @@ module lth_ras_regs_checker
     input logic [ARRAY_CLASSES:0] irq_enable_q
 );
 
-  // Simulation starts from random flop state, so the reset checks start at
-  // the second cycle of reset
+  // The flag is set by the falling edge of reset, so the quiet checks start at
+  // the first clock edge of reset. When random initial state leaves the
+  // synchronized reset low from time zero there is no falling edge, the first
+  // clock edge resets the unit, and the checks start at the second edge.
   // verilator lint_off PROCASSINIT
   // Testbench-only flag: the declaration gives its start value
   logic reset_applied_q = 1'b0;
   // verilator lint_on PROCASSINIT
   // The flag samples the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
-  always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_applied_q <= 1'b1;
     end

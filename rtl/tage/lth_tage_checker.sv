@@ -39,15 +39,17 @@ module lth_tage_checker
     lookup_hist_q <= tage_pred_lookup_hist_p0;
   end
 
-  // A reset that is low from time zero gives no reset edge before the first
-  // clock edge, so the quiet check starts at the second edge of reset
+  // The flag is set by the falling edge of reset, so the quiet checks start at
+  // the first clock edge of reset. When random initial state leaves the
+  // synchronized reset low from time zero there is no falling edge, the first
+  // clock edge resets the unit, and the checks start at the second edge.
   // verilator lint_off PROCASSINIT
   logic reset_applied_q = 1'b0;
   // verilator lint_on PROCASSINIT
 
   /* verilator lint_off SYNCASYNCNET */
 
-  always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_applied_q <= 1'b1;
     end

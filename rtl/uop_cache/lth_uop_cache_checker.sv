@@ -43,20 +43,26 @@ module lth_uop_cache_checker
     input logic uc_ftq_fix_yield
 );
 
-  logic reset_applied_q;
   logic [UC_WIDTH-1:0] lanes_ordered;
   logic any_line_valid;
   logic write_line_purged;
   int unsigned write_waited_q;
 
-  // Asynchronous reset is sampled on purpose here, to check the quiet outputs
+  // The flag is set by the falling edge of reset, so the quiet checks start at
+  // the first clock edge of reset. When random initial state leaves the
+  // synchronized reset low from time zero there is no falling edge, the first
+  // clock edge resets the unit, and the checks start at the second edge.
+  // verilator lint_off PROCASSINIT
+  // Testbench-only flag: the declaration gives its start value
+  logic reset_applied_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+  // The flag and the assertions sample the asynchronous reset on purpose
   /* verilator lint_off SYNCASYNCNET */
-  always_ff @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_applied_q <= 1'b1;
     end
   end
-  /* verilator lint_on SYNCASYNCNET */
 
   always_comb begin
     for (int k = 0; k < UC_WIDTH; k++) begin
@@ -167,6 +173,8 @@ module lth_uop_cache_checker
   assert property (@(posedge clk)
     rst_n || !reset_applied_q || (!uc_ftq_req_ready_u0 && (uc_uq_valid_u2 == '0) &&
     !uc_icache_take_valid_u1));
+
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
