@@ -976,39 +976,36 @@ loads its own next address, and a restart loads the restart address. When a
 rewind or an extension moves fetch back into a held entry, the register
 loads that entry's start plus the offset. A block handed to fetch straight
 from p0 was never read, so a flip in its stored start can first show up at
-such a move. We therefore keep the start and fault code of the last 8
-blocks handed to fetch (``fired_start_q``), which covers the reach of a p2,
-p3 or predecode extension. If the entry's start fails and the entry is in
-that history, the move takes the kept copy, rewrites the entry with it and
-reports the error, and fetch goes on with no restart. A queue rewind can
-come much later, so we also mark at allocation each entry whose start is
-the next address of the held block before it (``linked_q``). Any later
-change of that prediction is a cut that drops the entry too, so while both
-are held the block before still says where the entry starts. A move from
-inside a linked entry whose start fails takes that address, with no fault
-code, because a block left from inside has more than one instruction.
+such a move, and a queue rewind or a micro-op cache refetch can come long
+after the block was fetched. We therefore keep a second copy of every
+entry's start and fault code (``copy_start_q`` in ``lth_ftq_continue``),
+with its own parity bit, written at allocation together with the address
+word. If the entry's start fails at a move, the move takes the copy,
+rewrites the entry with it and reports the error, and fetch goes on with no
+restart. This works from any offset and for any held entry, whether or not
+the block before it is still held or led to it. An injection through
+``INJECT`` never reaches the copy, so the copy fails only when a second
+flip lands in it.
 
-A queue restart comes with the queue's PC of its next undelivered micro-op
-(``uq_recovery_restart_va``), which was formed from the start while it still
-passed. Recovery subtracts the offset and registers the result with the
-rewind (``recovery_ftq_queue_start``), and the move takes it when neither
-copy above is there, as for the first block after a restart or one whose
-predecessor was released. From inside the entry the move rewrites the start
-with it, again with no fault code. At offset 0 the entry might be a fault
-block, so we do not rewrite it. The value only becomes the continue
-address, and the read error at f0 drops the entry and predicts again from
-there. The PC goes with the restart only when the queue's own point wins
-against a micro-op cache refetch in the top level, since the refetch names
-another position. Without any copy the register is marked unknown. A cut
-forgets the history entries it drops.
+A queue restart also comes with the queue's PC of its next undelivered
+micro-op (``uq_recovery_restart_va``), which was formed from the start while
+it still passed. Recovery subtracts the offset and registers the result with
+the rewind (``recovery_ftq_queue_start``), and the move takes it only when
+the copy fails too. From inside the entry the move rewrites the start with
+it, with no fault code, because a block left from inside has more than one
+instruction. At offset 0 the entry might be a fault block, so we do not
+rewrite it. The value only becomes the continue address, and the read error
+at f0 drops the entry and predicts again from there. The PC goes with the
+restart only when the queue's own point wins against a micro-op cache
+refetch in the top level, since the refetch names another position. With
+both copies failing and no PC the register is marked unknown.
 
 For example, entry 5 is the first block after a redirect, starts at 0x1000
 and was handed to fetch straight from p0. Its micro-ops at offsets 0 to 8
 have reached rename when a flip in its start makes the micro-op at offset 12
-fail at the queue output. The queue restarts at (5, 12) with PC 0x100c,
-recovery passes on 0x1000, the move rewrites entry 5 with it and reports
-the error, and fetch reads the rest of the block from offset 12 with no
-prediction restart.
+fail at the queue output. The queue restarts at (5, 12), the move rewrites
+entry 5 with 0x1000 from the copy and reports the error, and fetch reads the
+rest of the block from offset 12 with no prediction restart.
 
 A read parity restart squashes at (entry, begin offset). From offset 0 no
 micro-op of the entry has been delivered, so the entry is dropped and
@@ -1025,8 +1022,8 @@ not-taken guess that ends at the window end (offset 32, or 34 when fetch
 reads from 32 on), the rest of it is fetched again from the begin offset,
 and prediction restarts at start plus that end. Predecode then checks the
 rest of the block against the guess as usual. The start is trusted here,
-because a failing start found by the move was rewritten from the history,
-the block before or the queue's PC, or left the continue address unknown. The checkpoint of the entry is restored
+because a failing start found by the move was rewritten from the copy or
+the queue's PC, or left the continue address unknown. The checkpoint of the entry is restored
 when p2 has written it. Otherwise the block had not reached p2, so the
 history and the return stack do not include it yet and need no repair.
 

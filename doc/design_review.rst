@@ -226,7 +226,7 @@ Second reading
        offered only delivers again, so the entry keeps its end of block,
        and the FTQ checks and repairs the entry when fetch reads it again.
        The restart carries the queue's PC, from which the FTQ rebuilds a
-       failing start that no kept copy covers (FTQ unit test cases
+       failing start when its second copy fails too (FTQ unit test cases
        ``rewind_queue_start_mid_block`` and ``rewind_queue_start_at_entry``).
        Recovery unit test: the request cuts the entry, predicts from that
        PC and drops an override of the same cycle. Top level:

@@ -882,11 +882,14 @@ reads them to form PCs, and when the committed entry is read for its
 predictor update. The checkpoint is checked when a redirect restores it,
 and the update metadata when it is read for the update. Every FTQ error is
 recovered. A failing entry is never handed to fetch. Prediction restarts
-at the address the block before it gave. When fetch goes back into a block
-it already took, a failing start is rewritten from a copy kept for the last
-8 blocks taken, from the next address of the block before it, or, when the
-micro-op queue sent fetch back, from the queue's PC of its next undelivered
-micro-op less that micro-op's offset. A failing prediction is replaced by a
+at the address the block before it gave. Every entry also keeps a second
+copy of its start address and fault code with its own parity bit, written at
+allocation with the address word, which no injection reaches. When fetch
+goes back into a block it already took, by a queue restart, a micro-op cache
+refetch or a correction that extends the block, a failing start is
+rewritten from that copy. Only when the copy fails too and the micro-op
+queue sent fetch back is the start rebuilt from the queue's PC of its next
+undelivered micro-op less that micro-op's offset. A failing prediction is replaced by a
 not-taken guess to the end of the block's 32-byte window, so the block keeps
 the micro-ops already delivered and still ends with one marked
 end-of-block. A failing checkpoint restarts prediction with cleared history
@@ -897,13 +900,6 @@ commit, or an address-table read for a queue lane that holds no micro-op).
 For example, a flip of ``BIT`` 60 lands in the ``next_va`` of the
 next block allocated, and if that block sits in entry 9 its first read
 reports ``LOCATION`` 0x0109.
-
-In this release one case is reported but not recovered: fetch going back
-into a block whose start fails, by a micro-op cache refetch or by a
-correction that extends the block rather than by a queue restart, when the
-block is not among the last 8 blocks taken and its predecessor is no longer
-held or did not lead to it (the first block after a redirect). Fetch then
-waits at that block.
 
 An error is in the registers by the second cycle after the lookup that
 found it. An ITLB error is found by a fetch lookup of the entry. The

@@ -8,15 +8,12 @@
 // bytes before the squash offset) or rewinds only the fetch pointer.
 // Start address and prediction carry parity in the entry flops, checked on
 // every read. A failing entry is never fetched, and recovery restarts it from
-// the address the block before it gave.
+// the address the block before it gave, or from a second copy of its start.
 module lth_ftq
   import lth_pkg::*;
   import lth_ftq_pkg::*;
 #(
-    parameter int unsigned DEPTH = FTQ_DEPTH,
-    // Blocks handed to fetch whose start is kept, enough for the reach of an
-    // extension by p2, p3 or predecode
-    parameter int unsigned FETCH_HISTORY = 8
+    parameter int unsigned DEPTH = FTQ_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -237,11 +234,6 @@ module lth_ftq
   logic [DEPTH-1:0] start_parity_q;
   logic [DEPTH-1:0] pred_parity_q;
   logic [DEPTH-1:0] final_written_q;
-  logic [DEPTH-1:0] linked_q;
-  logic [IDX_W-1:0] alloc_prev_idx;
-  logic [VA_W-1:0] alloc_prev_next_va;
-  logic alloc_prev_pass;
-  logic alloc_linked;
   lth_ftq_addr_word_t alloc_word;
   logic fetch_start_fail;
   logic fetch_pred_fail;
@@ -264,12 +256,9 @@ module lth_ftq
   // Address at which fetch continues at the fetch pointer
   logic [VA_W-1:0] continue_va_q;
   logic continue_known_q;
-  ptr_t move_ptr;
   logic [IDX_W-1:0] move_idx;
   logic [BLOCK_OFFSET_W-1:0] move_offset;
   logic move_start_fail;
-  logic [IDX_W-1:0] move_prev_idx;
-  logic move_link_valid;
   logic move_scrub;
   logic [VA_W-1:0] move_start;
   lth_exc_e move_exc;
@@ -455,31 +444,23 @@ module lth_ftq
   assign release_idx = release_q[IDX_W-1:0];
   assign ftq_recovery_head = from_ptr(head_q);
 
-  // Continue address and the copy of the start of recent fetches
-  assign move_ptr = recovery_ftq_rewind_valid ? rewind_ptr : cut_ptr;
-  assign move_idx = move_ptr[IDX_W-1:0];
+  // Continue address and the second copy of the start
+  assign move_idx = recovery_ftq_rewind_valid ? rewind_ptr[IDX_W-1:0] : cut_idx;
   assign move_offset = recovery_ftq_rewind_valid ? rewind_offset : cut_offset;
   assign move_start_fail = start_parity_q[move_idx] != start_parity(
       start_q[move_idx], exc_q[move_idx]
   );
 
-  // The block before a linked entry says where it starts while it is held
-  assign move_prev_idx = move_idx - 1'b1;
-  assign move_link_valid = linked_q[move_idx] && (move_ptr != release_q) &&
-      (move_offset != '0) && (pred_parity_q[move_prev_idx] == pred_parity(
-      pred_q[move_prev_idx]
-  ));
-
   lth_ftq_continue #(
-      .DEPTH  (DEPTH),
-      .HISTORY(FETCH_HISTORY)
+      .DEPTH(DEPTH)
   ) u_continue (
       .clk               (clk),
       .rst_n             (rst_n),
+      .alloc             (alloc),
+      .alloc_idx         (alloc_idx),
+      .alloc_start       (fag_ftq_alloc_p0.start_va),
+      .alloc_exc         (fag_ftq_alloc_p0.addr_exc),
       .fetch_fire        (fetch_fire),
-      .fetch_ptr         (ftq_icache_req_f0.ptr),
-      .fetch_start       (ftq_icache_req_f0.start_va),
-      .fetch_exc         (ftq_icache_req_f0.addr_exc),
       .fetch_next_va     (ftq_icache_req_f0.pred.next_va),
       .rewind_valid      (recovery_ftq_rewind_valid),
       .rewind_to_tail    (rewind_age >= tail_cut_age),
@@ -487,18 +468,13 @@ module lth_ftq
       .cut_extend        (cut_extend),
       .restart_into_empty(recovery_ftq_cut_valid && !cut_live && (fetch_age == tail_age)),
       .restart_va        (recovery_ftq_restart_va),
-      .move_ptr          (move_ptr),
+      .move_idx          (move_idx),
       .move_offset       (move_offset),
       .stored_start      (start_q[move_idx]),
       .stored_exc        (exc_q[move_idx]),
       .stored_start_fail (move_start_fail),
-      .link_valid        (move_link_valid),
-      .link_start        (pred_q[move_prev_idx].next_va),
       .queue_start_valid (recovery_ftq_queue_start_valid),
       .queue_start       (recovery_ftq_queue_start),
-      .cut_live          (cut_live),
-      .release_q         (release_q),
-      .tail_cut_age      (tail_cut_age),
       .continue_va_q     (continue_va_q),
       .continue_known_q  (continue_known_q),
       .move_scrub        (move_scrub),
@@ -605,29 +581,6 @@ module lth_ftq
           pred_parity_q[e] <= pred_parity_q[e] ^ (^pred_q[e].end_offset) ^ (^cut_offset);
         end
       end
-    end
-  end
-
-  // An allocation is linked when the held block before it, passing its check,
-  // says it continues at this start. Any later change of that prediction is a
-  // cut that drops this entry too.
-  assign alloc_prev_idx = alloc_idx - 1'b1;
-
-  always_comb begin
-    alloc_prev_next_va = pred_q[alloc_prev_idx].next_va;
-    alloc_prev_pass = pred_parity_q[alloc_prev_idx] == pred_parity(pred_q[alloc_prev_idx]);
-    if (cut_live && (cut_idx == alloc_prev_idx) && recovery_ftq_cut_pred_valid) begin
-      alloc_prev_next_va = recovery_ftq_cut_pred.next_va;
-      alloc_prev_pass = 1'b1;
-    end
-  end
-
-  assign alloc_linked = (tail_cut_age != '0) && alloc_prev_pass &&
-      (alloc_prev_next_va == fag_ftq_alloc_p0.start_va);
-
-  always_ff @(posedge clk) begin
-    if (alloc) begin
-      linked_q[alloc_idx] <= alloc_linked;
     end
   end
 

@@ -1,27 +1,28 @@
-// FTQ continue address and fetch history
+// FTQ continue address and second start copy
 //
 // The continue address is where fetch goes on at the fetch pointer, as the
 // block before it said, and a read parity restart restarts prediction there.
-// A move back into a held entry loads that entry's start plus the offset. A
-// failing stored start is replaced by the copy kept for the last blocks handed
-// to fetch, by the next address of the block before, or by the start that a
-// queue rewind derives from its next undelivered PC. Without any of them the
-// address is unknown.
+// A move back into a held entry loads that entry's start plus the offset.
+// Every entry keeps a second copy of its start with its own parity, written at
+// allocation, which replaces a failing stored start. The start that a queue
+// rewind derives from its next undelivered PC is used only when both fail.
 module lth_ftq_continue
   import lth_pkg::*;
 #(
-    parameter  int unsigned DEPTH   = FTQ_DEPTH,
-    parameter  int unsigned HISTORY = 8,
-    localparam int unsigned IDX_W   = $clog2(DEPTH)
+    parameter  int unsigned DEPTH = FTQ_DEPTH,
+    localparam int unsigned IDX_W = $clog2(DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
 
+    // Allocation writes the copy
+    input logic alloc,
+    input logic [IDX_W-1:0] alloc_idx,
+    input logic [VA_W-1:0] alloc_start,
+    input lth_exc_e alloc_exc,
+
     // Fetch handshake
     input logic fetch_fire,
-    input lth_ftq_ptr_t fetch_ptr,
-    input logic [VA_W-1:0] fetch_start,
-    input lth_exc_e fetch_exc,
     input logic [VA_W-1:0] fetch_next_va,
 
     // Fetch pointer moves of this cycle
@@ -31,22 +32,14 @@ module lth_ftq_continue
     input logic cut_extend,
     input logic restart_into_empty,
     input logic [VA_W-1:0] restart_va,
-    input logic [IDX_W:0] move_ptr,
+    input logic [IDX_W-1:0] move_idx,
     input logic [BLOCK_OFFSET_W-1:0] move_offset,
     input logic [VA_W-1:0] stored_start,
     input lth_exc_e stored_exc,
     input logic stored_start_fail,
-    // Start as the block before said, usable for a move from inside the block
-    input logic link_valid,
-    input logic [VA_W-1:0] link_start,
     // Start given by the queue's next undelivered PC, with a rewind only
     input logic queue_start_valid,
     input logic [VA_W-1:0] queue_start,
-
-    // A cut drops the history entries at or after the new tail
-    input logic cut_live,
-    input logic [IDX_W:0] release_q,
-    input logic [IDX_W:0] tail_cut_age,
 
     output logic [VA_W-1:0] continue_va_q,
     output logic continue_known_q,
@@ -55,22 +48,31 @@ module lth_ftq_continue
     output lth_exc_e move_exc
 );
 
-  typedef logic [IDX_W:0] ptr_t;
+  logic [VA_W-1:0] copy_start_q[DEPTH];
+  lth_exc_e copy_exc_q[DEPTH];
+  logic [DEPTH-1:0] copy_parity_q;
 
-  logic [HISTORY-1:0] fired_valid_q;
-  ptr_t fired_ptr_q[HISTORY];
-  logic [VA_W-1:0] fired_start_q[HISTORY];
-  lth_exc_e fired_exc_q[HISTORY];
-  logic [HISTORY-1:0] fired_dropped;
-
+  logic copy_fail;
   logic move_back;
   logic move_start_known;
   logic move_start_copied;
   logic [VA_W-1:0] continue_va_next;
   logic continue_known_next;
 
-  // Kept copy of a failing start. A block that is left from inside has more
-  // than one instruction, so it is no fault block and its fault code is none.
+  // Second copy of the start
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      copy_start_q[alloc_idx]  <= alloc_start;
+      copy_exc_q[alloc_idx]    <= alloc_exc;
+      copy_parity_q[alloc_idx] <= ^{alloc_exc, alloc_start};
+    end
+  end
+
+  assign copy_fail = copy_parity_q[move_idx] != ^{copy_exc_q[move_idx], copy_start_q[move_idx]};
+
+  // Replacement of a failing start. A block that is left from inside has more
+  // than one instruction, so it is no fault block and the queue's start
+  // carries no fault code.
   always_comb begin
     move_start = stored_start;
     move_exc = stored_exc;
@@ -81,19 +83,11 @@ module lth_ftq_continue
       move_exc = EXC_NONE;
       move_start_known = 1'b1;
     end
-    if (stored_start_fail && link_valid) begin
-      move_start = link_start;
-      move_exc = EXC_NONE;
+    if (stored_start_fail && !copy_fail) begin
+      move_start = copy_start_q[move_idx];
+      move_exc = copy_exc_q[move_idx];
       move_start_known = 1'b1;
       move_start_copied = 1'b1;
-    end
-    for (int h = 0; h < HISTORY; h++) begin
-      if (stored_start_fail && fired_valid_q[h] && (fired_ptr_q[h] == move_ptr)) begin
-        move_start = fired_start_q[h];
-        move_exc = fired_exc_q[h];
-        move_start_known = 1'b1;
-        move_start_copied = 1'b1;
-      end
     end
   end
 
@@ -145,35 +139,18 @@ module lth_ftq_continue
     continue_va_q <= continue_va_next;
   end
 
-  // Fetch history, newest first. The pointers of dropped blocks will be used
-  // again, so a cut forgets them.
-  always_comb begin
-    for (int h = 0; h < HISTORY; h++) begin
-      fired_dropped[h] = cut_live && (ptr_t'(fired_ptr_q[h] - release_q) >= tail_cut_age);
+`ifndef SYNTHESIS
+  // Testbench backdoor that flips one bit of an entry's copy, the start
+  // address from bit 0, then the fault code and the parity
+  function automatic void backdoor_flip(input int unsigned row, input int unsigned bit_index);
+    logic [VA_W+$bits(lth_exc_e):0] word;
+    if ((row >= DEPTH) || (bit_index > VA_W + $bits(lth_exc_e))) begin
+      return;
     end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fired_valid_q <= '0;
-    end else if (fetch_fire) begin
-      fired_valid_q <= {fired_valid_q[HISTORY-2:0] & ~fired_dropped[HISTORY-2:0], 1'b1};
-    end else begin
-      fired_valid_q <= fired_valid_q & ~fired_dropped;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fetch_fire) begin
-      fired_ptr_q[0]   <= {fetch_ptr.wrap, fetch_ptr.idx[IDX_W-1:0]};
-      fired_start_q[0] <= fetch_start;
-      fired_exc_q[0]   <= fetch_exc;
-      for (int h = 1; h < HISTORY; h++) begin
-        fired_ptr_q[h]   <= fired_ptr_q[h-1];
-        fired_start_q[h] <= fired_start_q[h-1];
-        fired_exc_q[h]   <= fired_exc_q[h-1];
-      end
-    end
-  end
+    word = {copy_parity_q[row], copy_exc_q[row], copy_start_q[row]};
+    word[bit_index] = ~word[bit_index];
+    {copy_parity_q[row], copy_exc_q[row], copy_start_q[row]} = word;
+  endfunction
+`endif
 
 endmodule

@@ -27,6 +27,8 @@ package ftq_ref_pkg;
     bit pred_fail;
     bit ckpt_fail;
     bit meta_fail;
+    // The second copy of the start carries a flip
+    bit copy_fail;
     int final_cycle;
     // The block before said this block starts here, when it was written
     bit linked;
@@ -150,11 +152,9 @@ package ftq_ref_pkg;
     bit restart_now;
     logic [VA_W-1:0] restart_va_now;
 
-    // Address at which fetch continues at the fetch pointer, and the last
-    // eight blocks handed to fetch, newest first, whose start it may use
+    // Address at which fetch continues at the fetch pointer
     logic [VA_W-1:0] continue_va;
     bit continue_known;
-    int fired[$];
     // Entries below this one have been read out for their update
     int release_seq;
 
@@ -183,7 +183,6 @@ package ftq_ref_pkg;
       restart_va_now = '0;
       continue_va = '0;
       continue_known = 0;
-      fired.delete();
       release_seq = 0;
     endfunction
 
@@ -243,29 +242,18 @@ package ftq_ref_pkg;
     function void continue_from_entry(int seq, int offset, bit queue_pc = 0);
       continue_va = ent[seq].start_va + VA_W'(offset);
       continue_known = !ent[seq].start_fail;
-      // The queue's PC gives the start back from inside the block. At offset
-      // 0 it gives only the continue address, and the entry keeps failing.
+      // The second copy rewrites a failing start from any offset
+      if (ent[seq].start_fail && !ent[seq].copy_fail) begin
+        continue_known = 1;
+        ent[seq].start_fail = 0;
+      end
+      // With both failing, the queue's PC gives the start back from inside
+      // the block. At offset 0 it gives only the continue address, and the
+      // entry keeps failing.
       if (ent[seq].start_fail && queue_pc) begin
         continue_known = 1;
         if (offset != 0) ent[seq].start_fail = 0;
       end
-      // From inside a linked block, the next address of the block before
-      if (ent[seq].start_fail && (offset != 0) && ent[seq].linked && prev_says_start(seq)) begin
-        continue_known = 1;
-        ent[seq].start_fail = 0;
-      end
-      // The copy kept at fetch also rewrites the failing start
-      foreach (fired[f]) begin
-        if (fired[f] == seq) begin
-          continue_known = 1;
-          ent[seq].start_fail = 0;
-        end
-      end
-    endfunction
-
-    function void fetched(int seq);
-      fired.push_front(seq);
-      if (fired.size() > 8) void'(fired.pop_back());
     endfunction
 
     // Cut at (seq, offset): the entry keeps its bytes below the offset,
@@ -276,9 +264,6 @@ package ftq_ref_pkg;
       new_tail = (offset == 0) ? seq : seq + 1;
       for (int s = new_tail; s < tail; s++) begin
         ent.delete(s);
-      end
-      foreach (fired[f]) begin
-        if (fired[f] >= new_tail) fired[f] = -1;
       end
       if ((fetch_seq > seq) || ((fetch_seq == seq) && (offset <= fetch_begin))) begin
         if (extend) begin
@@ -443,6 +428,7 @@ package ftq_ref_pkg;
       e.pred_fail = 0;
       e.ckpt_fail = 0;
       e.meta_fail = 0;
+      e.copy_fail = 0;
       e.final_cycle = -1;
       e.linked = prev_says_start(tail) && (ent[tail-1].pred.next_va == exp_blk.start_va);
       e.ckpt_before = '0;

@@ -1127,7 +1127,6 @@ module tb_lth_ftq;
         int ready_cycle;
         model.continue_va = model.ent[model.fetch_seq].pred.next_va;
         model.continue_known = 1;
-        model.fetched(model.fetch_seq);
         ready_cycle = cycle + 5 + int'(pick(4));
         if ((fetch_items.size() > 0) && (fetch_items[$].ready_cycle > ready_cycle)) begin
           ready_cycle = fetch_items[$].ready_cycle;
@@ -1640,6 +1639,11 @@ module tb_lth_ftq;
     engine_on = 0;
     if (test == "all") begin
       run_random_phase(cycles, reset_points);
+    end
+
+    // These cases run after the random phase, so they do not move its draws
+    if ((test == "all") || (test == "directed")) begin
+      run_copy_cases();
     end
 
     if (model.errors != 0) begin

@@ -993,8 +993,8 @@ endtask
 
 // A flip in the start address of a block handed to fetch straight from p0,
 // which p2 then extends past its old end. Fetch goes back into the entry at
-// the old end: the copy of the start kept at fetch rewrites the entry, the
-// error is reported, and the rest of the block is fetched from start + 32.
+// the old end: the second copy of the start rewrites the entry, the error is
+// reported, and the rest of the block is fetched from start + 32.
 task automatic case_extend_after_start_error();
   logic [VA_W-1:0] victim_start;
   lth_block_pred_t extend_pred;
@@ -1129,9 +1129,9 @@ task automatic case_read_error_with_redirect();
 endtask
 
 // A flip in the start of a block handed to fetch straight from p0, found
-// only when a queue restart rewinds into it long after its fetch, beyond the
-// kept copies. The block before it still says where it starts, so the entry
-// is rewritten from that and fetched again from offset 12 with no restart.
+// only when a queue restart rewinds into it long after its fetch. The entry
+// is rewritten from the second copy and fetched again from offset 12 with no
+// restart.
 task automatic case_rewind_after_start_error();
   logic [VA_W-1:0] victim_start;
   int victim;
@@ -1182,11 +1182,11 @@ task automatic case_rewind_after_start_error();
   case_end();
 endtask
 
-// A flip in the start of the first block after a redirect, which no block
-// before it links to, found when a queue restart rewinds into it long after
-// its fetch. Only the queue's next undelivered PC still says where the block
-// starts. From offset 12 the entry is rewritten from that PC and fetched again
-// with no restart. From offset 0 the entry is dropped by a read restart and
+// Flips in the start of the first block after a redirect and in its second
+// copy, found when a queue restart rewinds into it long after its fetch.
+// Only the queue's next undelivered PC still says where the block starts.
+// From offset 12 the entry is rewritten from that PC and fetched again with
+// no restart. From offset 0 the entry is dropped by a read restart and
 // prediction starts again at that PC.
 task automatic case_rewind_queue_start(int offset);
   logic [VA_W-1:0] victim_start;
@@ -1213,6 +1213,8 @@ task automatic case_rewind_queue_start(int offset);
               "setup: the flip missed the first block after the redirect");
   expect_that(model.ent[victim].start_fail && (model.fetch_seq > victim + 10),
               "setup: the failing block is not 10 fetches behind");
+  u_ftq.u_continue.backdoor_flip(victim % FTQ_DEPTH, 5);
+  model.ent[victim].copy_fail = 1;
   restarts_before = cover_read_restart;
   fetch_log.delete();
   alloc_log.delete();
@@ -1250,5 +1252,191 @@ task automatic case_rewind_queue_start(int offset);
     expect_that(cover_read_restart == restarts_before, "a read restart was raised");
   end
   expect_that(uid_reported(victim_uid, 0), "the error was not reported");
+  case_end();
+endtask
+
+// Failing starts that only the second copy can rebuild
+task automatic run_copy_cases();
+  inject_random = 0;
+  case_rewind_start_released();
+  case_refetch_start_first_block(12);
+  case_refetch_start_first_block(0);
+  case_extend_start_first_block();
+  inject_cmd = '0;
+  engine_on = 0;
+  directed_mode = 0;
+endtask
+
+// Fetch is sent back into a failing block and the second copy of the start
+// must rewrite it. The block was fetched long before, and the case looks for
+// its refetch from offset with the right start, no read restart and the
+// error reported.
+task automatic expect_copy_refetch(int victim, int victim_uid, logic [VA_W-1:0] victim_start,
+                                   int offset, int restarts_before);
+  bit refetched;
+  refetched = 0;
+  foreach (fetch_log[f]) begin
+    if (fetch_log[f].fired && (fetch_log[f].req.ptr == model.ptr_of(victim)) &&
+        (fetch_log[f].req.begin_offset == BLOCK_OFFSET_W'(offset))) begin
+      refetched = 1;
+      expect_that(fetch_log[f].req.start_va == victim_start, $sformatf(
+                  "refetch with start %0h, expected %0h", fetch_log[f].req.start_va,
+                  victim_start));
+    end
+  end
+  expect_that(refetched, $sformatf("the block was not fetched again from offset %0d", offset));
+  expect_that(cover_read_restart == restarts_before, "a read restart was raised");
+  expect_that(!model.ent[victim].start_fail, "the failing start was not rewritten");
+  expect_that(uid_reported(victim_uid, 0), "the error was not reported");
+endtask
+
+// A flip in the start of a linked block whose predecessor has been committed
+// and released, so no held block says where it starts. A micro-op cache
+// refetch (a queue restart without a PC) rewinds into it at offset 12 long
+// after its fetch.
+task automatic case_rewind_start_released();
+  logic [VA_W-1:0] victim_start;
+  int victim;
+  int victim_uid;
+  int restarts_before;
+  bit done;
+  bit reached;
+
+  case_start("rewind_start_error_released");
+  directed_reset(bare_target(), 0);
+  idle(6);
+  arm_injection(7);
+  wait_injection_done(done);
+  if (!done) begin
+    case_end();
+    return;
+  end
+  victim = inject_last_seq;
+  victim_uid = model.ent[victim].uid;
+  victim_start = model.ent[victim].start_va;
+
+  // Commit up to the block before the victim and let its update leave
+  reached = 0;
+  directed_commit = 1;
+  for (int i = 0; (i < CASE_TIMEOUT) && !reached; i++) begin
+    step_begin();
+    if (model.head >= victim) directed_commit = 0;
+    step_end();
+    reached = model.head >= victim;
+  end
+  directed_commit = 0;
+  idle(14);
+  expect_that(reached && (model.head == victim), "setup: the victim is not the oldest block");
+  expect_that(model.ent[victim].linked && !model.prev_says_start(victim),
+              "setup: the block before the victim is still held");
+  expect_that(model.ent[victim].start_fail && (model.fetch_seq > victim + 10),
+              "setup: the failing block is not 10 fetches behind");
+  restarts_before = cover_read_restart;
+  fetch_log.delete();
+
+  step_begin();
+  uq_recovery_restart_valid = 1'b1;
+  uq_recovery_restart_pos.ptr = model.ptr_of(victim);
+  uq_recovery_restart_pos.offset = BLOCK_OFFSET_W'(12);
+  uq_seq = victim;
+  step_end();
+  idle(8);
+
+  expect_copy_refetch(victim, victim_uid, victim_start, 12, restarts_before);
+  case_end();
+endtask
+
+// A flip in the start of the first block after a redirect, which no block
+// before it links to. A micro-op cache refetch rewinds into it long after its
+// fetch, from inside the block or from its start.
+task automatic case_refetch_start_first_block(int offset);
+  logic [VA_W-1:0] victim_start;
+  int victim;
+  int victim_uid;
+  int restarts_before;
+  bit done;
+
+  case_start(offset == 0 ? "refetch_start_error_first_block_at_entry" :
+                           "refetch_start_error_first_block_mid_block");
+  directed_reset(bare_target(), 0);
+  arm_injection(7);
+  wait_injection_done(done);
+  if (!done) begin
+    case_end();
+    return;
+  end
+  victim = inject_last_seq;
+  victim_uid = model.ent[victim].uid;
+  victim_start = model.ent[victim].start_va;
+  idle(14);
+  expect_that((victim == 0) && !model.ent[victim].linked,
+              "setup: the flip missed the first block after the redirect");
+  expect_that(model.ent[victim].start_fail && (model.fetch_seq > victim + 10),
+              "setup: the failing block is not 10 fetches behind");
+  restarts_before = cover_read_restart;
+  fetch_log.delete();
+
+  step_begin();
+  uq_recovery_restart_valid = 1'b1;
+  uq_recovery_restart_pos.ptr = model.ptr_of(victim);
+  uq_recovery_restart_pos.offset = BLOCK_OFFSET_W'(offset);
+  uq_seq = victim;
+  step_end();
+  idle(8);
+
+  expect_copy_refetch(victim, victim_uid, victim_start, offset, restarts_before);
+  case_end();
+endtask
+
+// A flip in the start of the first block after a redirect, long after its
+// fetch, when predecode extends the block past its old end by a 32-bit
+// instruction that starts 2 bytes before it. Fetch goes back into the entry
+// at the old end.
+task automatic case_extend_start_first_block();
+  logic [VA_W-1:0] victim_start;
+  lth_block_pred_t extend_pred;
+  int victim;
+  int victim_uid;
+  int restarts_before;
+  bit done;
+
+  case_start("extend_start_error_first_block");
+  directed_reset(bare_target(), 0);
+  arm_injection(7);
+  wait_injection_done(done);
+  if (!done) begin
+    case_end();
+    return;
+  end
+  victim = inject_last_seq;
+  victim_uid = model.ent[victim].uid;
+  victim_start = model.ent[victim].start_va;
+  idle(14);
+  expect_that((victim == 0) && !model.ent[victim].linked,
+              "setup: the flip missed the first block after the redirect");
+  expect_that(model.ent[victim].start_fail && (model.fetch_seq > victim + 10),
+              "setup: the failing block is not 10 fetches behind");
+  expect_that(complete(victim) &&
+              (model.ent[victim].pred.end_offset == BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES)),
+              "setup: the failing block does not end at 32 or was not delivered");
+  restarts_before = cover_read_restart;
+  fetch_log.delete();
+
+  extend_pred.end_offset = BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES + 2);
+  extend_pred.taken = 1'b0;
+  extend_pred.br_type = BR_NONE;
+  extend_pred.next_va = victim_start + VA_W'(BLOCK_WINDOW_BYTES + 2);
+  step_begin();
+  predecode_recovery_fix_valid_f4 = 1'b1;
+  predecode_recovery_fix_f4.ptr = model.ptr_of(victim);
+  predecode_recovery_fix_f4.old_end_offset = BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES);
+  predecode_recovery_fix_f4.pred = extend_pred;
+  predecode_recovery_fix_f4.extend = 1'b1;
+  fix_seq = victim;
+  model.ent[victim].delivered_end = BLOCK_WINDOW_BYTES - 2;
+  step_end();
+  idle(8);
+
+  expect_copy_refetch(victim, victim_uid, victim_start, BLOCK_WINDOW_BYTES, restarts_before);
   case_end();
 endtask
