@@ -937,7 +937,11 @@ how the p2 and p3 answers reach the entry) replaces the prediction and its
 parity. A cut without one only moves the end, and we update the parity bit
 from the old and new end alone, so an error already in the other prediction
 bits stays visible. The checkpoint and the update metadata sit in their own
-register files with a parity bit per 45-bit slice, written at p2 and p3.
+register files with a parity bit per 45-bit slice, written at p2 and p3. The
+predecode facts of each entry sit in a register file without parity, read
+for the update together with the metadata. All of these are placed in 32x46
+register file macros in the layout flow, although each slice is below the
+flop threshold, because the unit is too large for layout with them in flops.
 
 .. list-table::
    :header-rows: 1

@@ -141,7 +141,6 @@ module lth_ftq
   logic [VA_W-1:0] start_q[DEPTH];
   lth_block_pred_t pred_q[DEPTH];
   lth_exc_e exc_q[DEPTH];
-  block_facts_t facts_q[DEPTH];
   logic [DEPTH-1:0] facts_valid_q;
   logic [DEPTH-1:0] mispredict_q;
   logic [DEPTH-1:0] guess_q;
@@ -210,7 +209,7 @@ module lth_ftq
   logic [VA_W-1:0] update_start_q;
   lth_block_pred_t update_pred_q;
   logic update_facts_valid_q;
-  block_facts_t update_facts_q;
+  block_facts_t update_facts;
   logic update_mispredict_q;
   logic [BLOCK_OFFSET_W-1:0] update_mispredict_offset_q;
 
@@ -219,6 +218,11 @@ module lth_ftq
   logic [IDX_W-1:0] facts_idx;
   logic facts_write;
   block_facts_t facts_in;
+  // The facts store keeps no parity and takes no injection
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic facts_parity_error;
+  logic facts_inject_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Checkpoint and metadata stores
   logic [META_W-1:0] meta_rd_data;
@@ -525,6 +529,27 @@ module lth_ftq
   assign facts_in.last_br_offset = predecode_ftq_info_f4.last_br_offset;
   assign facts_in.last_br_target = predecode_ftq_info_f4.last_br_target;
 
+  // Facts are read for the update with the metadata, so the word arrives in
+  // the cycle after the release like the metadata word
+  lth_regfile_1r1w #(
+      .DEPTH       (DEPTH),
+      .WIDTH       ($bits(block_facts_t)),
+      .STORE_PARITY(1'b0),
+      .PREFER_MACRO(1'b1)
+  ) u_facts_store (
+      .clk            (clk),
+      .rd_en          (update_issue),
+      .rd_addr        (release_idx),
+      .rd_data        (update_facts),
+      .rd_parity_error(facts_parity_error),
+      .wr_en          (facts_write),
+      .wr_addr        (facts_idx),
+      .wr_data        (facts_in),
+      .inject_arm     (1'b0),
+      .inject_bit     ('0),
+      .inject_done    (facts_inject_done)
+  );
+
   // Address word written at allocation, with an armed flip
   always_comb begin
     alloc_word.start_va = fag_ftq_alloc_p0.start_va;
@@ -554,9 +579,6 @@ module lth_ftq
       if (move_scrub && (move_idx == IDX_W'(e))) begin
         start_q[e] <= move_start;
         exc_q[e]   <= move_exc;
-      end
-      if (facts_write && (facts_idx == IDX_W'(e))) begin
-        facts_q[e] <= facts_in;
       end
       if (cut_live && recovery_ftq_mispredict_valid && (cut_idx == IDX_W'(e))) begin
         mispredict_offset_q[e] <= recovery_ftq_mispredict_offset;
@@ -681,9 +703,10 @@ module lth_ftq
   // copy of the checkpoint, so a restore in every cycle never holds an update
   // back and each one leaves a fixed three cycles after its commit.
   lth_ftq_meta_store #(
-      .DEPTH  (DEPTH),
-      .WIDTH  (META_W),
-      .SLICE_W(META_SLICE_W)
+      .DEPTH       (DEPTH),
+      .WIDTH       (META_W),
+      .SLICE_W     (META_SLICE_W),
+      .PREFER_MACRO(1'b1)
   ) u_meta_store (
       .clk            (clk),
       .rd_en          (update_issue),
@@ -700,9 +723,10 @@ module lth_ftq
 
   // Both copies take the same injected flip, so they stay equal
   lth_ftq_meta_store #(
-      .DEPTH  (DEPTH),
-      .WIDTH  (CKPT_W),
-      .SLICE_W(META_SLICE_W)
+      .DEPTH       (DEPTH),
+      .WIDTH       (CKPT_W),
+      .SLICE_W     (META_SLICE_W),
+      .PREFER_MACRO(1'b1)
   ) u_ckpt_store (
       .clk            (clk),
       .rd_en          (recovery_ftq_restore_valid),
@@ -752,7 +776,6 @@ module lth_ftq
       update_start_q <= start_q[release_idx];
       update_pred_q <= pred_q[release_idx];
       update_facts_valid_q <= facts_valid_q[release_idx];
-      update_facts_q <= facts_q[release_idx];
       update_mispredict_q <= mispredict_q[release_idx];
       update_mispredict_offset_q <= mispredict_offset_q[release_idx];
       update_addr_fail_q <= release_read_fail;
@@ -777,11 +800,11 @@ module lth_ftq
     ftq_pred_update.info = '0;
     ftq_pred_update.info.ptr = from_ptr(update_ptr_q);
     if (update_facts_valid_q) begin
-      ftq_pred_update.info.end_offset = update_facts_q.end_offset;
-      ftq_pred_update.info.cond_mask = update_facts_q.cond_mask;
-      ftq_pred_update.info.last_br_type = update_facts_q.last_br_type;
-      ftq_pred_update.info.last_br_offset = update_facts_q.last_br_offset;
-      ftq_pred_update.info.last_br_target = update_facts_q.last_br_target;
+      ftq_pred_update.info.end_offset = update_facts.end_offset;
+      ftq_pred_update.info.cond_mask = update_facts.cond_mask;
+      ftq_pred_update.info.last_br_type = update_facts.last_br_type;
+      ftq_pred_update.info.last_br_offset = update_facts.last_br_offset;
+      ftq_pred_update.info.last_br_target = update_facts.last_br_target;
     end
     ftq_pred_update.mispredict = update_mispredict_q;
     ftq_pred_update.mispredict_offset = update_mispredict_q ? update_mispredict_offset_q : '0;

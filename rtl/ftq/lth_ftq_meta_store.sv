@@ -6,6 +6,9 @@ module lth_ftq_meta_store
     parameter int unsigned DEPTH = FTQ_DEPTH,
     parameter int unsigned WIDTH = 303,
     parameter int unsigned SLICE_W = 45,
+    // Put every slice in a macro in the layout flow, although one slice is
+    // below the flop threshold
+    parameter bit PREFER_MACRO = 1'b0,
     localparam int unsigned ADDR_W = $clog2(DEPTH),
     localparam int unsigned SLICES = (WIDTH + SLICE_W - 1) / SLICE_W,
     localparam int unsigned INJECT_W = $bits(lth_inject_t) - $bits(lth_array_e) - 1
@@ -50,8 +53,9 @@ module lth_ftq_meta_store
     assign slice_bit = BIT_W'(slice_offset);
 
     lth_regfile_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(SLICE_W)
+        .DEPTH       (DEPTH),
+        .WIDTH       (SLICE_W),
+        .PREFER_MACRO(PREFER_MACRO)
     ) u_regfile (
         .clk            (clk),
         .rd_en          (rd_en),
