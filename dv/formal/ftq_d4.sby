@@ -19,7 +19,7 @@ cover: smtbmc yices
 bmc: abc bmc3
 
 [script]
-read_slang -G DEPTH=4 --top lth_ftq lth_pkg.sv lth_ftq_pkg.sv lth_regfile_1r1w.sv lth_ftq_meta_store.sv lth_ftq_errors.sv lth_ftq_continue.sv lth_ftq.sv lth_ftq_ref.sv lth_ftq_token.sv lth_ftq_proof.sv
+read_slang -G DEPTH=4 --top lth_ftq lth_pkg.sv lth_ftq_pkg.sv lth_regfile_1r1w.sv lth_ftq_meta_store.sv lth_ftq_errors.sv lth_ftq_continue.sv lth_ftq_queue_table.sv lth_ftq_update.sv lth_ftq.sv lth_ftq_ref.sv lth_ftq_token.sv lth_ftq_proof.sv
 prep -top lth_ftq
 # The parity checks are cut to free signals, which the harness assumes pass,
 # so the solver needs no invariant over the parity of every held entry
@@ -36,6 +36,8 @@ opt_clean
 ../../rtl/ftq/lth_ftq_meta_store.sv
 ../../rtl/ftq/lth_ftq_errors.sv
 ../../rtl/ftq/lth_ftq_continue.sv
+../../rtl/ftq/lth_ftq_queue_table.sv
+../../rtl/ftq/lth_ftq_update.sv
 ../../rtl/ftq/lth_ftq.sv
 lth_ftq_ref.sv
 lth_ftq_token.sv

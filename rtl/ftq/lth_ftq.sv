@@ -2,13 +2,11 @@
 //
 // Blocks are written at the tail by p0, handed to the I-cache from the fetch
 // pointer, offered for prefetch from the prefetch pointer, and committed at
-// the head. A committed entry is released a few cycles later, when its
-// predictor update has been read out, so the tail may only reuse released
-// entries. Recovery cuts the queue at a squash point (the cut entry keeps the
-// bytes before the squash offset) or rewinds only the fetch pointer.
-// Start address and prediction carry parity in the entry flops, checked on
-// every read. A failing entry is never fetched, and recovery restarts it from
-// the address the block before it gave, or from a second copy of its start.
+// the head. A committed entry is released once its predictor update has been
+// read out, and only released entries are reused. Recovery cuts the queue at
+// a squash point or rewinds only the fetch pointer. A failing address word is
+// never fetched, and recovery restarts it from the address the block before
+// it gave or from the entry's second copy of its start.
 module lth_ftq
   import lth_pkg::*;
   import lth_ftq_pkg::*;
@@ -88,24 +86,10 @@ module lth_ftq
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
-  localparam int unsigned CKPT_W = $bits(lth_ckpt_t);
-  localparam int unsigned META_W = CKPT_W + PRED_META_W;
   localparam int unsigned INJECT_W = $bits(lth_inject_t) - $bits(lth_array_e) - 1;
-  localparam int unsigned META_SLICE_W = FTQ_META_SLICE_W;
-  localparam int unsigned META_SLICES = (META_W + META_SLICE_W - 1) / META_SLICE_W;
-  localparam int unsigned CKPT_SLICES = (CKPT_W + META_SLICE_W - 1) / META_SLICE_W;
 
   // Queue pointer with a wrap bit above the index
   typedef logic [IDX_W:0] ptr_t;
-
-  // Block facts from predecode, without the pointer
-  typedef struct packed {
-    logic [BLOCK_OFFSET_W-1:0] end_offset;
-    logic [BLOCK_HALFWORDS-1:0] cond_mask;
-    lth_br_type_e last_br_type;
-    logic [BLOCK_OFFSET_W-1:0] last_br_offset;
-    logic [VA_W-1:0] last_br_target;
-  } block_facts_t;
 
   function automatic ptr_t to_ptr(lth_ftq_ptr_t ptr);
     return {ptr.wrap, ptr.idx[IDX_W-1:0]};
@@ -116,15 +100,6 @@ module lth_ftq
     result.wrap = ptr[IDX_W];
     result.idx  = FTQ_IDX_W'(ptr[IDX_W-1:0]);
     return result;
-  endfunction
-
-  // Even parity of the two groups of the address word
-  function automatic logic start_parity(logic [VA_W-1:0] start_va, lth_exc_e exc);
-    return ^{exc, start_va};
-  endfunction
-
-  function automatic logic pred_parity(lth_block_pred_t pred);
-    return ^pred;
   endfunction
 
   // Pointers
@@ -205,34 +180,18 @@ module lth_ftq
   logic update_issue;
   logic [IDX_W-1:0] release_idx;
   logic update_valid_q;
-  ptr_t update_ptr_q;
-  logic [VA_W-1:0] update_start_q;
-  lth_block_pred_t update_pred_q;
-  logic update_facts_valid_q;
-  block_facts_t update_facts;
-  logic update_mispredict_q;
-  logic [BLOCK_OFFSET_W-1:0] update_mispredict_offset_q;
+  logic [IDX_W-1:0] update_idx;
 
   // Predecode facts
   ptr_t facts_ptr;
   logic [IDX_W-1:0] facts_idx;
   logic facts_write;
-  block_facts_t facts_in;
-  // The facts store keeps no parity and takes no injection
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic facts_parity_error;
-  logic facts_inject_done;
-  /* verilator lint_on UNUSEDSIGNAL */
+  lth_ftq_facts_t facts_in;
 
-  // Checkpoint and metadata stores
-  logic [META_W-1:0] meta_rd_data;
-  logic [CKPT_W-1:0] ckpt_rd_data;
-  logic restore_valid_q;
-  logic [IDX_W-1:0] restore_idx_q;
-  logic meta_inject_done;
-  logic ckpt_inject_done;
-  logic [META_SLICES-1:0] meta_parity_error;
-  logic [CKPT_SLICES-1:0] ckpt_parity_error;
+  // Checkpoint restore
+  logic restore_error_valid;
+  logic [IDX_W-1:0] restore_error_idx;
+  logic store_inject_done;
 
   // Parity of the address word, and what the reads find
   logic [DEPTH-1:0] start_parity_q;
@@ -253,7 +212,6 @@ module lth_ftq
   lth_ftq_group_e release_read_group;
   logic update_addr_fail_q;
   lth_ftq_group_e update_addr_group_q;
-  logic update_written_q;
   logic update_meta_fail;
   logic update_skip;
 
@@ -369,10 +327,10 @@ module lth_ftq
 
   // A held entry that fails its check is not presented. Recovery restarts it
   // from the continue address once that is known.
-  assign fetch_start_fail = start_parity_q[fetch_idx] != start_parity(
+  assign fetch_start_fail = start_parity_q[fetch_idx] != ftq_start_parity(
       start_q[fetch_idx], exc_q[fetch_idx]
   );
-  assign fetch_pred_fail = pred_parity_q[fetch_idx] != pred_parity(pred_q[fetch_idx]);
+  assign fetch_pred_fail = pred_parity_q[fetch_idx] != ftq_pred_parity(pred_q[fetch_idx]);
   assign fetch_read_fail = fetch_start_fail || fetch_pred_fail;
   assign fetch_read_group = fetch_start_fail ? FTQ_GROUP_START : FTQ_GROUP_PRED;
 
@@ -451,7 +409,7 @@ module lth_ftq
   // Continue address and the second copy of the start
   assign move_idx = recovery_ftq_rewind_valid ? rewind_ptr[IDX_W-1:0] : cut_idx;
   assign move_offset = recovery_ftq_rewind_valid ? rewind_offset : cut_offset;
-  assign move_start_fail = start_parity_q[move_idx] != start_parity(
+  assign move_start_fail = start_parity_q[move_idx] != ftq_start_parity(
       start_q[move_idx], exc_q[move_idx]
   );
 
@@ -529,34 +487,14 @@ module lth_ftq
   assign facts_in.last_br_offset = predecode_ftq_info_f4.last_br_offset;
   assign facts_in.last_br_target = predecode_ftq_info_f4.last_br_target;
 
-  // Facts are read for the update with the metadata, so the word arrives in
-  // the cycle after the release like the metadata word
-  lth_regfile_1r1w #(
-      .DEPTH       (DEPTH),
-      .WIDTH       ($bits(block_facts_t)),
-      .STORE_PARITY(1'b0),
-      .PREFER_MACRO(1'b1)
-  ) u_facts_store (
-      .clk            (clk),
-      .rd_en          (update_issue),
-      .rd_addr        (release_idx),
-      .rd_data        (update_facts),
-      .rd_parity_error(facts_parity_error),
-      .wr_en          (facts_write),
-      .wr_addr        (facts_idx),
-      .wr_data        (facts_in),
-      .inject_arm     (1'b0),
-      .inject_bit     ('0),
-      .inject_done    (facts_inject_done)
-  );
-
   // Address word written at allocation, with an armed flip
   always_comb begin
     alloc_word.start_va = fag_ftq_alloc_p0.start_va;
     alloc_word.exc = fag_ftq_alloc_p0.addr_exc;
-    alloc_word.start_parity = start_parity(fag_ftq_alloc_p0.start_va, fag_ftq_alloc_p0.addr_exc);
+    alloc_word.start_parity =
+        ftq_start_parity(fag_ftq_alloc_p0.start_va, fag_ftq_alloc_p0.addr_exc);
     alloc_word.pred = fag_ftq_alloc_p0.pred;
-    alloc_word.pred_parity = pred_parity(fag_ftq_alloc_p0.pred);
+    alloc_word.pred_parity = ftq_pred_parity(fag_ftq_alloc_p0.pred);
     if (inject_addr_arm) begin
       alloc_word = alloc_word ^ (FTQ_ADDR_WORD_W'(1) << inject_word_bit);
     end
@@ -591,14 +529,14 @@ module lth_ftq
   always_ff @(posedge clk) begin
     for (int e = 0; e < DEPTH; e++) begin
       if (move_scrub && (move_idx == IDX_W'(e))) begin
-        start_parity_q[e] <= start_parity(move_start, move_exc);
+        start_parity_q[e] <= ftq_start_parity(move_start, move_exc);
       end
       if (alloc && (alloc_idx == IDX_W'(e))) begin
         start_parity_q[e] <= alloc_word.start_parity;
         pred_parity_q[e]  <= alloc_word.pred_parity;
       end else if (cut_live && (cut_idx == IDX_W'(e))) begin
         if (recovery_ftq_cut_pred_valid) begin
-          pred_parity_q[e] <= pred_parity(recovery_ftq_cut_pred);
+          pred_parity_q[e] <= ftq_pred_parity(recovery_ftq_cut_pred);
         end else begin
           pred_parity_q[e] <= pred_parity_q[e] ^ (^pred_q[e].end_offset) ^ (^cut_offset);
         end
@@ -667,152 +605,79 @@ module lth_ftq
     end
   end
 
-  // Address table for the micro-op queue. The queue forms PCs a cycle before
-  // rename sees them, so a cut passes its new prediction on in its own cycle.
-  // A prediction being replaced by the cut is not checked.
-  always_comb begin
-    for (int k = 0; k < RENAME_WIDTH; k++) begin
-      logic [IDX_W-1:0] idx;
-      logic start_fail;
-      logic pred_fail;
-      idx = uq_ftq_addr_idx_q[k][IDX_W-1:0];
-      start_fail = start_parity_q[idx] != start_parity(start_q[idx], exc_q[idx]);
-      pred_fail = pred_parity_q[idx] != pred_parity(pred_q[idx]);
-      ftq_uq_addr_q[k].start_va = start_q[idx];
-      ftq_uq_addr_q[k].end_offset = pred_q[idx].end_offset;
-      ftq_uq_addr_q[k].taken = pred_q[idx].taken;
-      ftq_uq_addr_q[k].next_va = pred_q[idx].next_va;
-      ftq_uq_addr_q[k].addr_fault = exc_q[idx] != EXC_NONE;
-      if (recovery_ftq_cut_valid && recovery_ftq_cut_pred_valid && (cut_idx == idx)) begin
-        ftq_uq_addr_q[k].end_offset = recovery_ftq_cut_pred.end_offset;
-        ftq_uq_addr_q[k].taken = recovery_ftq_cut_pred.taken;
-        ftq_uq_addr_q[k].next_va = recovery_ftq_cut_pred.next_va;
-        pred_fail = 1'b0;
-      end
-      ftq_uq_addr_q[k].error = start_fail || pred_fail;
-      queue_read_idx[k] = idx;
-      queue_read_fail[k] = start_fail || pred_fail;
-      queue_read_group[k] = start_fail ? FTQ_GROUP_START : FTQ_GROUP_PRED;
-      queue_read_held[k] = ptr_t'(IDX_W'(idx - release_q[IDX_W-1:0])) < tail_age;
-    end
-  end
+  lth_ftq_queue_table #(
+      .DEPTH(DEPTH)
+  ) u_queue_table (
+      .uq_ftq_addr_idx_q(uq_ftq_addr_idx_q),
+      .ftq_uq_addr_q    (ftq_uq_addr_q),
+      .start_q          (start_q),
+      .pred_q           (pred_q),
+      .exc_q            (exc_q),
+      .start_parity_q   (start_parity_q),
+      .pred_parity_q    (pred_parity_q),
+      .cut_pred_valid   (recovery_ftq_cut_valid && recovery_ftq_cut_pred_valid),
+      .cut_idx          (cut_idx),
+      .cut_pred         (recovery_ftq_cut_pred),
+      .release_idx      (release_idx),
+      .tail_age         (tail_age),
+      .queue_read_fail  (queue_read_fail),
+      .queue_read_group (queue_read_group),
+      .queue_read_idx   (queue_read_idx),
+      .queue_read_held  (queue_read_held)
+  );
 
   assign ftq_uq_fault_pc = fault_pc_q;
 
-  // Checkpoint and metadata, written at p2 and p3. The update reads its own
-  // copy of the checkpoint, so a restore in every cycle never holds an update
-  // back and each one leaves a fixed three cycles after its commit.
-  lth_ftq_meta_store #(
-      .DEPTH       (DEPTH),
-      .WIDTH       (META_W),
-      .SLICE_W     (META_SLICE_W),
-      .PREFER_MACRO(1'b1)
-  ) u_meta_store (
-      .clk            (clk),
-      .rd_en          (update_issue),
-      .rd_addr        (release_idx),
-      .rd_data        (meta_rd_data),
-      .rd_parity_error(meta_parity_error),
-      .wr_en          (fag_ftq_final_valid),
-      .wr_addr        (fag_ftq_final.ptr.idx[IDX_W-1:0]),
-      .wr_data        ({fag_ftq_final.meta, fag_ftq_final.ckpt}),
-      .inject_arm     (inject_final_arm),
-      .inject_bit     (inject_word_bit),
-      .inject_done    (meta_inject_done)
+  // Checkpoint restore, facts and the predictor update
+  lth_ftq_update #(
+      .DEPTH(DEPTH)
+  ) u_update (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .final_valid              (fag_ftq_final_valid),
+      .final_idx                (fag_ftq_final.ptr.idx[IDX_W-1:0]),
+      .final_ckpt               (fag_ftq_final.ckpt),
+      .final_meta               (fag_ftq_final.meta),
+      .final_written_q          (final_written_q),
+      .inject_final_arm         (inject_final_arm),
+      .inject_word_bit          (inject_word_bit),
+      .store_inject_done        (store_inject_done),
+      .facts_write              (facts_write),
+      .facts_idx                (facts_idx),
+      .facts_in                 (facts_in),
+      .restore_valid            (recovery_ftq_restore_valid),
+      .restore_idx              (recovery_ftq_restore_idx[IDX_W-1:0]),
+      .ftq_fag_restore_valid    (ftq_fag_restore_valid),
+      .ftq_fag_restore_ckpt     (ftq_fag_restore_ckpt),
+      .ftq_fag_restore_error    (ftq_fag_restore_error),
+      .restore_error_valid      (restore_error_valid),
+      .restore_error_idx        (restore_error_idx),
+      .update_issue             (update_issue),
+      .release_q                (release_q),
+      .release_idx              (release_idx),
+      .release_start            (start_q[release_idx]),
+      .release_pred             (pred_q[release_idx]),
+      .release_facts_valid      (facts_valid_q[release_idx]),
+      .release_mispredict       (mispredict_q[release_idx]),
+      .release_mispredict_offset(mispredict_offset_q[release_idx]),
+      .release_read_fail        (release_read_fail),
+      .release_read_group       (release_read_group),
+      .update_valid_q           (update_valid_q),
+      .update_idx               (update_idx),
+      .update_addr_fail_q       (update_addr_fail_q),
+      .update_addr_group_q      (update_addr_group_q),
+      .update_meta_fail         (update_meta_fail),
+      .ftq_pred_update          (ftq_pred_update)
   );
-
-  // Both copies take the same injected flip, so they stay equal
-  lth_ftq_meta_store #(
-      .DEPTH       (DEPTH),
-      .WIDTH       (CKPT_W),
-      .SLICE_W     (META_SLICE_W),
-      .PREFER_MACRO(1'b1)
-  ) u_ckpt_store (
-      .clk            (clk),
-      .rd_en          (recovery_ftq_restore_valid),
-      .rd_addr        (recovery_ftq_restore_idx[IDX_W-1:0]),
-      .rd_data        (ckpt_rd_data),
-      .rd_parity_error(ckpt_parity_error),
-      .wr_en          (fag_ftq_final_valid),
-      .wr_addr        (fag_ftq_final.ptr.idx[IDX_W-1:0]),
-      .wr_data        (fag_ftq_final.ckpt),
-      .inject_arm     (inject_final_arm),
-      .inject_bit     (inject_word_bit),
-      .inject_done    (ckpt_inject_done)
-  );
-
-  // A checkpoint never written (a fault block's) is not restored
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      restore_valid_q <= 1'b0;
-    end else begin
-      restore_valid_q <= recovery_ftq_restore_valid &&
-          final_written_q[recovery_ftq_restore_idx[IDX_W-1:0]];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (recovery_ftq_restore_valid) begin
-      restore_idx_q <= recovery_ftq_restore_idx[IDX_W-1:0];
-    end
-  end
-
-  assign ftq_fag_restore_valid = restore_valid_q;
-  assign ftq_fag_restore_ckpt  = ckpt_rd_data;
-  assign ftq_fag_restore_error = |ckpt_parity_error;
-
-  // Update read-out
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      update_valid_q <= 1'b0;
-    end else begin
-      update_valid_q <= update_issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (update_issue) begin
-      update_ptr_q <= release_q;
-      update_start_q <= start_q[release_idx];
-      update_pred_q <= pred_q[release_idx];
-      update_facts_valid_q <= facts_valid_q[release_idx];
-      update_mispredict_q <= mispredict_q[release_idx];
-      update_mispredict_offset_q <= mispredict_offset_q[release_idx];
-      update_addr_fail_q <= release_read_fail;
-      update_addr_group_q <= release_read_group;
-      update_written_q <= final_written_q[release_idx];
-    end
-  end
 
   // An entry that fails any check sends no update
-  assign release_start_fail = start_parity_q[release_idx] != start_parity(
+  assign release_start_fail = start_parity_q[release_idx] != ftq_start_parity(
       start_q[release_idx], exc_q[release_idx]
   );
-  assign release_pred_fail = pred_parity_q[release_idx] != pred_parity(pred_q[release_idx]);
+  assign release_pred_fail = pred_parity_q[release_idx] != ftq_pred_parity(pred_q[release_idx]);
   assign release_read_fail = release_start_fail || release_pred_fail;
   assign release_read_group = release_start_fail ? FTQ_GROUP_START : FTQ_GROUP_PRED;
-  assign update_meta_fail = update_written_q && (meta_parity_error != '0);
   assign update_skip = update_addr_fail_q || update_meta_fail;
-
-  always_comb begin
-    ftq_pred_update.start_va = update_start_q;
-    ftq_pred_update.pred = update_pred_q;
-    ftq_pred_update.info = '0;
-    ftq_pred_update.info.ptr = from_ptr(update_ptr_q);
-    if (update_facts_valid_q) begin
-      ftq_pred_update.info.end_offset = update_facts.end_offset;
-      ftq_pred_update.info.cond_mask = update_facts.cond_mask;
-      ftq_pred_update.info.last_br_type = update_facts.last_br_type;
-      ftq_pred_update.info.last_br_offset = update_facts.last_br_offset;
-      ftq_pred_update.info.last_br_target = update_facts.last_br_target;
-    end
-    ftq_pred_update.mispredict = update_mispredict_q;
-    ftq_pred_update.mispredict_offset = update_mispredict_q ? update_mispredict_offset_q : '0;
-    ftq_pred_update.actual_taken = update_pred_q.taken;
-    ftq_pred_update.actual_target = update_pred_q.next_va;
-    ftq_pred_update.ckpt = meta_rd_data[CKPT_W-1:0];
-    ftq_pred_update.meta = meta_rd_data[META_W-1:CKPT_W];
-  end
 
   assign ftq_pred_update_valid = update_valid_q && !update_skip;
 
@@ -848,10 +713,10 @@ module lth_ftq
       .alloc_idx          (alloc_idx),
       .final_write        (fag_ftq_final_valid),
       .update_error_valid (update_valid_q && update_skip),
-      .update_error_idx   (update_ptr_q[IDX_W-1:0]),
+      .update_error_idx   (update_idx),
       .update_error_group (update_addr_fail_q ? update_addr_group_q : FTQ_GROUP_META),
-      .restore_error_valid(restore_valid_q && (ckpt_parity_error != '0)),
-      .restore_error_idx  (restore_idx_q),
+      .restore_error_valid(restore_error_valid),
+      .restore_error_idx  (restore_error_idx),
       .fetch_error_valid  ((fetch_held && fetch_read_fail) || move_scrub),
       .fetch_error_idx    (move_scrub ? move_idx : fetch_idx),
       .fetch_error_group  (move_scrub ? FTQ_GROUP_START : fetch_read_group),
@@ -859,7 +724,7 @@ module lth_ftq
       .queue_error_idx    (queue_read_idx),
       .queue_error_group  (queue_read_group),
       .ras_ftq_inject     (ras_ftq_inject),
-      .store_inject_done  (meta_inject_done || ckpt_inject_done),
+      .store_inject_done  (store_inject_done),
       .inject_addr_arm    (inject_addr_arm),
       .inject_final_arm   (inject_final_arm),
       .inject_word_bit    (inject_word_bit),

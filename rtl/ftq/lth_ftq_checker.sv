@@ -252,6 +252,6 @@ bind lth_ftq lth_ftq_checker #(
     .ftq_recovery_read_error_valid(ftq_recovery_read_error_valid),
     .ftq_fag_restore_valid        (ftq_fag_restore_valid),
     .ftq_fag_restore_error        (ftq_fag_restore_error),
-    .ckpt_parity_error            (|ckpt_parity_error),
+    .ckpt_parity_error            (|u_update.ckpt_parity_error),
     .ftq_ras_inject_done          (ftq_ras_inject_done)
 );

@@ -27,4 +27,22 @@ package lth_ftq_pkg;
   localparam int unsigned FTQ_META_SLICES = (FTQ_META_W + FTQ_META_SLICE_W - 1) / FTQ_META_SLICE_W;
   localparam int unsigned FTQ_FINAL_WORD_W = FTQ_META_SLICES * (FTQ_META_SLICE_W + 1);
 
+  // Block facts from predecode, without the pointer
+  typedef struct packed {
+    logic [BLOCK_OFFSET_W-1:0] end_offset;
+    logic [BLOCK_HALFWORDS-1:0] cond_mask;
+    lth_br_type_e last_br_type;
+    logic [BLOCK_OFFSET_W-1:0] last_br_offset;
+    logic [VA_W-1:0] last_br_target;
+  } lth_ftq_facts_t;
+
+  // Even parity of the two groups of the address word
+  function automatic logic ftq_start_parity(logic [VA_W-1:0] start_va, lth_exc_e exc);
+    return ^{exc, start_va};
+  endfunction
+
+  function automatic logic ftq_pred_parity(lth_block_pred_t pred);
+    return ^pred;
+  endfunction
+
 endpackage

@@ -22,6 +22,8 @@ sources=(
   "$repo/rtl/ftq/lth_ftq_errors.sv"
   "$repo/rtl/ftq/lth_ftq_continue.sv"
   "$repo/rtl/ftq/lth_ftq_meta_store.sv"
+  "$repo/rtl/ftq/lth_ftq_queue_table.sv"
+  "$repo/rtl/ftq/lth_ftq_update.sv"
   "$repo/rtl/ftq/lth_ftq.sv"
   "$repo/rtl/ftq/lth_ftq_checker.sv"
   "$repo/rtl/fag/lth_fag.sv"
