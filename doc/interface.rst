@@ -889,10 +889,10 @@ goes back into a block it already took, by a queue restart, a micro-op cache
 refetch or a correction that extends the block, a failing start is
 rewritten from that copy. Only when the copy fails too and the micro-op
 queue sent fetch back is the start rebuilt from the queue's PC of its next
-undelivered micro-op less that micro-op's offset. A failing prediction is replaced by a
-not-taken guess to the end of the block's 32-byte window, so the block keeps
-the micro-ops already delivered and still ends with one marked
-end-of-block. A failing checkpoint restarts prediction with cleared history
+undelivered micro-op less that micro-op's offset. A failing prediction is
+replaced by a not-taken guess to the end of the block's 32-byte window, so
+the block keeps the micro-ops already delivered and still ends with one
+marked end-of-block. A failing checkpoint restarts prediction with cleared history
 and an empty return stack, and a committed entry with a failing field sends
 no predictor update. An error in an entry whose micro-ops have all been
 delivered refetches nothing, whichever read finds it (the update read after

@@ -161,7 +161,8 @@ module lth_tb_apb
     checks = arg_int("apb_checks", 0) != 0;
     // The register checks use backdoor flips only as a source of reports
     campaign = !checks &&
-        (inject_permille != 0 || backdoor_permille != 0 || arg_int("ftq_queued_flips", 0) != 0);
+        (inject_permille != 0 || backdoor_permille != 0 || arg_int("ftq_queued_flips", 0) != 0 ||
+         arg_int("ftq_move_flips", 0) != 0);
     measured_class = class_refetches(inject_class);
   end
 
@@ -972,6 +973,116 @@ module lth_tb_apb
     end
   end
 
+  // FTQ start address flipped in the cycle that a micro-op cache refetch or
+  // an extending correction sends fetch back into its entry, so the move
+  // reads a failing start. +ftq_move_flips picks the entries: 1 those no
+  // longer among the last 8 blocks handed to fetch, 2 the oldest held entry,
+  // whose predecessor was released, 3 the first block after a redirect,
+  // which the block before it did not name, and 4 any entry. Modes 2 and 3
+  // take recent blocks too, because the programs seldom move fetch back into
+  // an old one.
+  // The last 8 fetches and each entry's link are followed at the FTQ ports.
+  localparam int unsigned MOVE_RECENT_FETCHES = 8;
+  localparam int unsigned MOVE_FLIP_GAP = 200;
+  int unsigned move_mode;
+  bit move_pending;
+  bit [FTQ_IDX_W-1:0] move_entry;
+  longint unsigned move_at;
+  lth_ftq_ptr_t recent_fetch[$];
+  int unsigned moves_seen[string];
+  logic [VA_W-1:0] entry_next_va[FTQ_DEPTH];
+  bit entry_linked[FTQ_DEPTH];
+
+  initial move_mode = arg_int("ftq_move_flips", 0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      recent_fetch.delete();
+    end else if (move_mode != 0) begin
+      if (lth_tb_top.u_dut.u_ftq.ftq_icache_req_valid_f0 &&
+          lth_tb_top.u_dut.u_ftq.icache_ftq_req_ready_f0) begin
+        recent_fetch.push_front(lth_tb_top.u_dut.u_ftq.ftq_icache_req_f0.ptr);
+        if (recent_fetch.size() > MOVE_RECENT_FETCHES) void'(recent_fetch.pop_back());
+      end
+      // A cut's new prediction is seen by an allocation in its own cycle
+      if (lth_tb_top.u_dut.u_ftq.recovery_ftq_cut_valid &&
+          lth_tb_top.u_dut.u_ftq.recovery_ftq_cut_pred_valid) begin
+        entry_next_va[lth_tb_top.u_dut.u_ftq.recovery_ftq_cut_pos.ptr.idx] =
+            lth_tb_top.u_dut.u_ftq.recovery_ftq_cut_pred.next_va;
+      end
+      if (lth_tb_top.u_dut.u_ftq.fag_ftq_alloc_valid_p0) begin
+        lth_ftq_ptr_t ptr;
+        bit [FTQ_IDX_W-1:0] prev;
+        ptr = lth_tb_top.u_dut.u_ftq.ftq_fag_alloc_ptr;
+        prev = ptr.idx - 1'b1;
+        entry_linked[ptr.idx] =
+            entry_next_va[prev] == lth_tb_top.u_dut.u_ftq.fag_ftq_alloc_p0.start_va;
+        entry_next_va[ptr.idx] = lth_tb_top.u_dut.u_ftq.fag_ftq_alloc_p0.pred.next_va;
+      end
+    end
+  end
+
+  function automatic bit move_entry_recent(lth_ftq_ptr_t ptr);
+    foreach (recent_fetch[f]) if (recent_fetch[f] == ptr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit move_entry_picked(lth_ftq_ptr_t ptr);
+    bit recent;
+    recent = move_entry_recent(ptr);
+    case (move_mode)
+      1: return !recent;
+      2: return lth_tb_top.u_dut.u_ftq.release_q == {ptr.wrap, ptr.idx};
+      3: return !entry_linked[ptr.idx];
+      4: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && move_mode != 0 && (!move_pending || tb_cycle > move_at + S3_WAIT) &&
+        tb_cycle > move_at + MOVE_FLIP_GAP && !recovery_open && !irq_handling &&
+        lth_tb_top.u_dut.u_ftq.u_continue.move_back &&
+        !(lth_tb_top.u_dut.u_ftq.recovery_ftq_rewind_valid &&
+          lth_tb_top.u_dut.u_ftq.recovery_ftq_queue_start_valid)) begin
+      lth_ftq_ptr_t ptr;
+      int bit_index;
+      ptr = lth_tb_top.u_dut.u_ftq.recovery_ftq_rewind_valid ?
+          lth_tb_top.u_dut.u_ftq.recovery_ftq_rewind_pos.ptr :
+          lth_tb_top.u_dut.u_ftq.recovery_ftq_cut_pos.ptr;
+      bit_index = $urandom_range(FTQ_START_BITS - 1, 1);
+      moves_seen[lth_tb_top.u_dut.u_ftq.recovery_ftq_rewind_valid ? "refetch" : "extension"]++;
+      if (!move_entry_recent(ptr)) moves_seen["old"]++;
+      if (lth_tb_top.u_dut.u_ftq.release_q == {ptr.wrap, ptr.idx}) moves_seen["released"]++;
+      if (!entry_linked[ptr.idx]) moves_seen["first"]++;
+      if (move_entry_picked(ptr) && word_clean($sformatf("f%0d", ptr.idx), 1'b1) &&
+          !lth_tb_top.u_dut.u_ftq.u_continue.stored_start_fail) begin
+        move_entry = ptr.idx;
+        flipped_at[$sformatf("f%0d", move_entry)] = tb_cycle;
+        lth_tb_top.u_dut.u_ftq.backdoor_flip(int'(move_entry), bit_index);
+        move_pending = 1'b1;
+        move_at = tb_cycle;
+        backdoor_flips++;
+        tb_info($sformatf("FTQ entry %0d start bit %0d flipped as fetch moves back into it (%s)",
+                          move_entry, bit_index,
+                          lth_tb_top.u_dut.u_ftq.recovery_ftq_rewind_valid ? "refetch" : "extension"));
+        cover_hit("ftq_start_flipped_at_move");
+        if (!move_entry_recent(ptr)) cover_hit("ftq_move_flip_beyond_recent");
+        cover_hit(lth_tb_top.u_dut.u_ftq.recovery_ftq_rewind_valid ? "ftq_move_flip_refetch" :
+                  "ftq_move_flip_extension");
+      end
+    end
+  end
+
+  // How often the program gave each kind of move, to tell a mode that finds
+  // no entry from one that never flips
+  function automatic string move_summary();
+    string line;
+    line = "";
+    foreach (moves_seen[kind]) line = $sformatf("%s %s %0d", line, kind, moves_seen[kind]);
+    return line == "" ? " none" : line;
+  endfunction
+
   // Correct-path lanes as the back end will judge them at the coming edge
   bit correct_path_q;
   always @(negedge clk)
@@ -1488,6 +1599,11 @@ module lth_tb_apb
           s3_pending = 1'b0;
           cover_hit("ftq_queued_start_error_reported");
         end
+        if (inject_class == ARRAY_FTQ && move_pending && data[FTQ_IDX_W-1:0] == move_entry &&
+            data[9:8] == 2'd0) begin
+          move_pending = 1'b0;
+          cover_hit("ftq_move_start_error_reported");
+        end
       end
       DO_COUNT: begin
         // Only the campaign writes this counter, and only by counting
@@ -1605,6 +1721,7 @@ module lth_tb_apb
       expect_irq_low = 1'b0;
       reset_reads_queued = 1'b0;
       s3_pending = 1'b0;
+      move_pending = 1'b0;
       model_status = '0;
       foreach (model_record[k]) model_record[k] = '0;
       foreach (model_count[k]) model_count[k] = '0;

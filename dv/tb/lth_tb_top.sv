@@ -379,6 +379,9 @@ module lth_tb_top;
       if (u_apb.ic_class()) begin
         $display("STATS %s errors that need no refetch: %s", u_apb.label, u_apb.unneeded_summary());
       end
+      if (u_apb.move_mode != 0) begin
+        $display("STATS ftq moves without a queue PC:%s", u_apb.move_summary());
+      end
     end
     if (u_apb.checks) begin
       $display("STATS register checks: %0d APB accesses, %0d error reports", u_apb.accesses,
