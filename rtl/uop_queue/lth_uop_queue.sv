@@ -310,8 +310,9 @@ module lth_uop_queue
 
   // The micro-op cache block goes first when it is the next one in FTQ order
   // and this cycle's squash leaves it something to write
-  assign uc_first = uc_uq_valid_u2[0] && uc_in_order &&
-      !(recovery_uq_squash_valid && pos_squashed(uc_uq_entry_u2[0].pos, recovery_uq_squash.pos));
+  assign uc_first = uc_uq_valid_u2[0] && uc_in_order && !(recovery_uq_squash_valid && pos_squashed(
+      uc_uq_entry_u2[0].pos, recovery_uq_squash.pos
+  ));
   assign uq_uc_ready_u2 = ready_q && uc_first;
   assign uq_decode_ready_d1 = ready_q && !uc_first;
 
@@ -398,20 +399,20 @@ module lth_uop_queue
   end
 
   lth_uop_queue_order u_order (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .squash_valid  (recovery_uq_squash_valid),
-      .squash_ptr    (recovery_uq_squash.pos.ptr),
-      .squash_continue(recovery_uq_continue),
-      .squash_offset (recovery_uq_squash.pos.offset),
-      .write_valid   (write_count != '0),
-      .first_ptr     (write_entry[0].pos.ptr),
-      .last_ptr      (last_written_ptr),
-      .last_end      (last_written_end),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .squash_valid    (recovery_uq_squash_valid),
+      .squash_ptr      (recovery_uq_squash.pos.ptr),
+      .squash_continue (recovery_uq_continue),
+      .squash_offset   (recovery_uq_squash.pos.offset),
+      .write_valid     (write_count != '0),
+      .first_ptr       (write_entry[0].pos.ptr),
+      .last_ptr        (last_written_ptr),
+      .last_end        (last_written_end),
       .last_next_offset(last_written_next),
-      .in_order      (write_in_order),
-      .probe_ptr     (uc_uq_entry_u2[0].pos.ptr),
-      .probe_in_order(uc_in_order)
+      .in_order        (write_in_order),
+      .probe_ptr       (uc_uq_entry_u2[0].pos.ptr),
+      .probe_in_order  (uc_in_order)
   );
 
   assign stored_end = discard ? (head_next + PTR_W'(keep_count)) :
@@ -732,18 +733,23 @@ module lth_uop_queue
       end
     end
 
-    // A squash at or before the restart point. A back-end redirect (or the
-    // queue's own FTQ error request) that ends its entry there goes on at the
-    // next entry, predicted from the target. An extension continues the entry
-    // at the squash point with the instructions already counted.
+    // A squash at or before the restart point. A squash that ends its entry
+    // there goes on at the next entry, predicted from the target, and one at
+    // offset 0 empties the entry, whose index the next block takes. A squash
+    // that continues the entry (a rewind or an extension) keeps the PC.
+    //
+    // We judge a squash by the continue flag and not by delivery_only. A
+    // rewind that meets an override continues, and the target it comes with
+    // is the override's, for a younger block.
     if (recovery_uq_squash_valid && pos_squashed(restart_candidate, recovery_uq_squash.pos)) begin
       restart_candidate = recovery_uq_squash.pos;
-      if (!recovery_uq_squash.delivery_only) begin
+      if (recovery_uq_squash.pos.offset == '0) begin
+        prior_candidate = '0;
+      end
+      if (!recovery_uq_continue) begin
         if (recovery_uq_cut_end && (recovery_uq_squash.pos.offset != '0)) begin
           restart_candidate.ptr = recovery_uq_squash.pos.ptr + 1'b1;
           restart_candidate.offset = '0;
-          prior_candidate = '0;
-        end else if (recovery_uq_squash.pos.offset == '0) begin
           prior_candidate = '0;
         end
         if (recovery_uq_restart_valid && (recovery_uq_cut_end ||

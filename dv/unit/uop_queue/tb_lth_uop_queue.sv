@@ -59,6 +59,15 @@ module tb_lth_uop_queue;
     COV_COUNT
   } cov_e;
 
+  typedef enum int {
+    DIRECTED_NONE,
+    DIRECTED_TWO_CUTS
+  } directed_e;
+
+  // Targets of the two cuts at one point
+  localparam logic [VA_W-1:0] FIRST_CUT_TARGET = 48'ha9b0_6cf5_7878;
+  localparam logic [VA_W-1:0] SECOND_CUT_TARGET = 48'h3460_866a_c9c0;
+
   logic clk;
   logic rst_n;
 
@@ -117,31 +126,33 @@ module tb_lth_uop_queue;
   int errors;
   int cycle;
   int idle_cycles;
+  directed_e directed;
+  int directed_step;
 
   lth_uop_queue u_dut (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .recovery_uq_ctx          (ctx),
-      .recovery_uq_squash_valid (squash_valid),
-      .recovery_uq_squash       (squash),
-      .recovery_uq_hold_valid   (1'b0),
-      .recovery_uq_continue     (squash_refetch),
-      .recovery_uq_hold_ptr     ('0),
-      .recovery_uq_hold_offset  ('0),
-      .decode_uq_valid_d1       (decode_valid),
-      .decode_uq_entry_d1       (decode_entry),
-      .uq_decode_ready_d1       (decode_ready),
-      .uc_uq_valid_u2           (uc_valid),
-      .uc_uq_entry_u2           (uc_entry),
-      .uq_uc_ready_u2           (uc_ready),
-      .uq_ftq_addr_idx_q        (addr_idx),
-      .ftq_uq_addr_q            (addr),
-      .ftq_uq_fault_pc          (fault_pc),
-      .uq_recovery_restart_valid(uq_restart_request),
-      .uq_recovery_restart_pos  (restart_pos),
-      .uq_rename_valid          (rename_valid),
-      .uq_rename_uop            (rename_uop),
-      .rename_uq_ready          (rename_ready),
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .recovery_uq_ctx            (ctx),
+      .recovery_uq_squash_valid   (squash_valid),
+      .recovery_uq_squash         (squash),
+      .recovery_uq_hold_valid     (1'b0),
+      .recovery_uq_continue       (squash_refetch),
+      .recovery_uq_hold_ptr       ('0),
+      .recovery_uq_hold_offset    ('0),
+      .decode_uq_valid_d1         (decode_valid),
+      .decode_uq_entry_d1         (decode_entry),
+      .uq_decode_ready_d1         (decode_ready),
+      .uc_uq_valid_u2             (uc_valid),
+      .uc_uq_entry_u2             (uc_entry),
+      .uq_uc_ready_u2             (uc_ready),
+      .uq_ftq_addr_idx_q          (addr_idx),
+      .ftq_uq_addr_q              (addr),
+      .ftq_uq_fault_pc            (fault_pc),
+      .uq_recovery_restart_valid  (uq_restart_request),
+      .uq_recovery_restart_pos    (restart_pos),
+      .uq_rename_valid            (rename_valid),
+      .uq_rename_uop              (rename_uop),
+      .rename_uq_ready            (rename_ready),
       .recovery_uq_restart_valid  (predict_valid),
       .recovery_uq_restart_va     (predict_va),
       .recovery_uq_cut_end        (squash_valid && !squash.delivery_only && !squash_refetch),
@@ -149,10 +160,10 @@ module tb_lth_uop_queue;
       .uq_recovery_restart_va     (uq_restart_va),
       .uq_recovery_ftq_error_valid(ftq_error_request),
       .uq_recovery_ftq_error_pc   (ftq_error_pc),
-      .ras_uq_inject            (inject),
-      .uq_ras_err_valid         (ras_err_valid),
-      .uq_ras_err               (ras_err),
-      .uq_ras_inject_done       (inject_done)
+      .ras_uq_inject              (inject),
+      .uq_ras_err_valid           (ras_err_valid),
+      .uq_ras_err                 (ras_err),
+      .uq_ras_inject_done         (inject_done)
   );
 
   assign restart_valid = uq_restart_request;
@@ -263,7 +274,7 @@ module tb_lth_uop_queue;
       if (gen_left == 0 || e.exc != EXC_NONE || gen_offset > BLOCK_OFFSET_W'(30)) begin
         e.end_of_block = 1'b1;
         ftq_table[gen_ptr.idx].end_offset = gen_offset;
-        gen_in_block   = 0;
+        gen_in_block = 0;
         if (gen_count == BLOCK_MAX_INSTS) cov[COV_EIGHT_IN_BLOCK]++;
         gen_ptr = gen_ptr + 1'b1;
         if (ftq_table[e.pos.ptr.idx].addr_fault) begin
@@ -470,8 +481,9 @@ module tb_lth_uop_queue;
     // The output lanes were formed before the squash, so an entry with a
     // surviving lane there is only ever continued, never cut
     for (int k = 0; k < RENAME_WIDTH && k < ref_queue.size(); k++) begin
-      if (ref_queue[k].entry.pos.ptr == point.ptr && !pos_squashed(ref_queue[k].entry.pos, point) &&
-          !ftq_table[point.ptr.idx].addr_fault && point.offset <= BLOCK_OFFSET_W'(30)) begin
+      if (ref_queue[k].entry.pos.ptr == point.ptr && !pos_squashed(
+              ref_queue[k].entry.pos, point
+          ) && !ftq_table[point.ptr.idx].addr_fault && point.offset <= BLOCK_OFFSET_W'(30)) begin
         squash_refetch = 1;
       end
     end
@@ -520,7 +532,7 @@ module tb_lth_uop_queue;
   // Recovery answers a queue request with a squash at its point in the same cycle
   task automatic answer_request();
     squash_valid = 1;
-    squash.pos = ref_restart;
+    squash.pos   = ref_restart;
     if (ref_request == REQ_RESTART) begin
       squash.delivery_only = 1;
       squash_refetch = 1;
@@ -532,6 +544,14 @@ module tb_lth_uop_queue;
       predict_va = ref_restart_pc_known ? ref_restart_pc : va_extend(random_va(), ctx_mode(ctx));
     end
     ftq_table[ref_restart.ptr.idx].error = 0;
+  endtask
+
+  task automatic offer_decode_lanes(int count);
+    lanes_offered = (count > source.size()) ? source.size() : count;
+    for (int lane = 0; lane < lanes_offered; lane++) begin
+      decode_valid[lane] = 1'b1;
+      decode_entry[lane] = source[lane];
+    end
   endtask
 
   task automatic drive_cycle();
@@ -589,12 +609,7 @@ module tb_lth_uop_queue;
     generate_uops();
     lanes_offered = 0;
     if (!arm_now && ($urandom_range(9) < source_rate || reset_done_this_cycle)) begin
-      lanes_offered = $urandom_range(DECODE_WIDTH, 1);
-      if (lanes_offered > source.size()) lanes_offered = source.size();
-      for (int lane = 0; lane < lanes_offered; lane++) begin
-        decode_valid[lane] = 1'b1;
-        decode_entry[lane] = source[lane];
-      end
+      offer_decode_lanes($urandom_range(DECODE_WIDTH, 1));
       if (reset_done_this_cycle && lanes_offered != 0) cov[COV_FIRST_CYCLE_WRITE]++;
     end
 
@@ -608,6 +623,55 @@ module tb_lth_uop_queue;
       inject.array = ARRAY_ITLB;
       inject.bit_index = 10'(ENTRY_W);
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------
+
+  // Two cuts at the start of one entry in consecutive cycles, the second
+  // delivery-only, each with its own target. The entry's first micro-op then
+  // fails its FTQ-field check, and the request must carry the second target.
+  task automatic drive_two_cuts();
+    logic [XLEN-1:0] expected_pc;
+    expected_pc = va_extend(SECOND_CUT_TARGET, ctx_mode(ctx));
+    case (directed_step)
+      0, 1: begin
+        drive_idle();
+        squash_valid = 1;
+        squash.pos.ptr = gen_ptr;
+        squash.pos.offset = '0;
+        squash.delivery_only = (directed_step == 1);
+        predict_valid = 1;
+        predict_va =
+            va_extend((directed_step == 0) ? FIRST_CUT_TARGET : SECOND_CUT_TARGET, ctx_mode(ctx));
+      end
+      2: begin
+        drive_idle();
+        rename_ready = 1;
+        generate_uops();
+        ftq_table[source[0].pos.ptr.idx].error = 1;
+        offer_decode_lanes(DECODE_WIDTH);
+      end
+      default: begin
+        if (directed_step == 4 && !(seen_ftq_error && seen_ftq_error_pc === expected_pc)) begin
+          fail($sformatf(
+               "two cuts: FTQ error request %b with PC %h, expected PC %h",
+               seen_ftq_error,
+               seen_ftq_error_pc,
+               expected_pc
+               ));
+        end
+        drive_cycle();
+      end
+    endcase
+  endtask
+
+  task automatic drive_directed();
+    case (directed)
+      DIRECTED_TWO_CUTS: drive_two_cuts();
+      default: drive_cycle();
+    endcase
   endtask
 
   // ---------------------------------------------------------------------------
@@ -642,11 +706,21 @@ module tb_lth_uop_queue;
         lth_uop_t u;
         u = expected_uop(ref_queue[k].entry);
         if (rename_uop[k] !== u) begin
-          fail($sformatf("lane %0d micro-op %0d:%0d.%0d\n  got      end %b taken %b next %h pc %h\n  expected end %b taken %b next %h pc %h",
-                         k, ref_queue[k].entry.pos.ptr.wrap, ref_queue[k].entry.pos.ptr.idx,
-                         ref_queue[k].entry.pos.offset, rename_uop[k].end_of_block,
-                         rename_uop[k].pred_taken, rename_uop[k].pred_next_pc, rename_uop[k].pc,
-                         u.end_of_block, u.pred_taken, u.pred_next_pc, u.pc));
+          fail($sformatf(
+               "lane %0d micro-op %0d:%0d.%0d\n  got      end %b taken %b next %h pc %h\n  expected end %b taken %b next %h pc %h",
+               k,
+               ref_queue[k].entry.pos.ptr.wrap,
+               ref_queue[k].entry.pos.ptr.idx,
+               ref_queue[k].entry.pos.offset,
+               rename_uop[k].end_of_block,
+               rename_uop[k].pred_taken,
+               rename_uop[k].pred_next_pc,
+               rename_uop[k].pc,
+               u.end_of_block,
+               u.pred_taken,
+               u.pred_next_pc,
+               u.pc
+               ));
         end
         if (u_dut.uq_parity_error_q[k] !== ref_queue[k].parity_bad) begin
           fail($sformatf("lane %0d parity error flag %b", k, u_dut.uq_parity_error_q[k]));
@@ -705,17 +779,27 @@ module tb_lth_uop_queue;
   task automatic check_requests();
     bit want_restart;
     bit want_ftq_error;
-    want_restart = (ref_request == REQ_RESTART);
+    want_restart   = (ref_request == REQ_RESTART);
     want_ftq_error = (ref_request == REQ_FTQ_ERROR);
     if (seen_restart !== want_restart || seen_ftq_error !== want_ftq_error) begin
-      fail($sformatf("restart request %b and FTQ error request %b, expected %b and %b",
-                     seen_restart, seen_ftq_error, want_restart, want_ftq_error));
+      fail($sformatf(
+           "restart request %b and FTQ error request %b, expected %b and %b",
+           seen_restart,
+           seen_ftq_error,
+           want_restart,
+           want_ftq_error
+           ));
     end else if (want_restart || want_ftq_error) begin
       if (seen_restart_pos !== ref_restart) begin
-        fail($sformatf("request point %0d:%0d.%0d, expected %0d:%0d.%0d",
-                       seen_restart_pos.ptr.wrap, seen_restart_pos.ptr.idx,
-                       seen_restart_pos.offset, ref_restart.ptr.wrap, ref_restart.ptr.idx,
-                       ref_restart.offset));
+        fail($sformatf(
+             "request point %0d:%0d.%0d, expected %0d:%0d.%0d",
+             seen_restart_pos.ptr.wrap,
+             seen_restart_pos.ptr.idx,
+             seen_restart_pos.offset,
+             ref_restart.ptr.wrap,
+             ref_restart.ptr.idx,
+             ref_restart.offset
+             ));
       end
       // The conditional-branch mask is not modelled. A block refetched from
       // inside can run past eight instructions here, which the count field
@@ -723,15 +807,14 @@ module tb_lth_uop_queue;
       if (ref_prior_known && ref_prior_count < BLOCK_MAX_INSTS) begin
         cov[COV_PRIOR_COUNT_CHECKED]++;
         if (int'(seen_prior.count) != ref_prior_count) begin
-          fail($sformatf("restart prior count %0d, expected %0d", seen_prior.count,
-                         ref_prior_count));
+          fail($sformatf("restart prior count %0d, expected %0d", seen_prior.count, ref_prior_count
+               ));
         end
       end
       if (ref_restart_pc_known) begin
         cov[COV_RESTART_PC_CHECKED]++;
         if (want_restart && seen_restart_va !== ref_restart_pc[VA_W-1:0]) begin
-          fail($sformatf("restart PC %h, expected %h", seen_restart_va,
-                         ref_restart_pc[VA_W-1:0]));
+          fail($sformatf("restart PC %h, expected %h", seen_restart_va, ref_restart_pc[VA_W-1:0]));
         end
         if (want_ftq_error && seen_ftq_error_pc !== ref_restart_pc) begin
           fail($sformatf("FTQ error PC %h, expected %h", seen_ftq_error_pc, ref_restart_pc));
@@ -750,8 +833,8 @@ module tb_lth_uop_queue;
           fail($sformatf("error report class %0d corrected %b", ras_err.array, ras_err.corrected));
         end
         if (ref_report_location >= 0 && int'(ras_err.location) != ref_report_location) begin
-          fail($sformatf("error report location %0d, expected %0d", ras_err.location,
-                         ref_report_location));
+          fail($sformatf(
+               "error report location %0d, expected %0d", ras_err.location, ref_report_location));
         end
         ref_reports_due--;
       end
@@ -825,8 +908,9 @@ module tb_lth_uop_queue;
 
     if (trace) begin
       if (squash_valid) begin
-        $display("%0d squash %0d:%0d.%0d refetch %0b target %0b %h", cycle, squash.pos.ptr.wrap,
-                 squash.pos.ptr.idx, squash.pos.offset, squash_refetch, predict_valid, predict_va);
+        $display("%0d squash %0d:%0d.%0d delivery only %0b refetch %0b target %0b %h", cycle,
+                 squash.pos.ptr.wrap, squash.pos.ptr.idx, squash.pos.offset, squash.delivery_only,
+                 squash_refetch, predict_valid, predict_va);
       end
       if (discard) $display("%0d discard at lane %0d", cycle, first_bad);
       for (int lane = 0; lane < lanes_offered; lane++) begin
@@ -916,7 +1000,7 @@ module tb_lth_uop_queue;
     for (int k = 0; k < RENAME_WIDTH && k < ref_queue.size(); k++) begin
       if (!ref_queue[k].in_lanes) begin
         ref_queue[k].in_lanes = 1;
-        ref_queue[k].ftq_bad = ftq_table[ref_queue[k].entry.pos.ptr.idx].error;
+        ref_queue[k].ftq_bad  = ftq_table[ref_queue[k].entry.pos.ptr.idx].error;
       end
     end
 
@@ -1009,6 +1093,22 @@ module tb_lth_uop_queue;
     reset_done_this_cycle = 1;
   endtask
 
+  // One cycle from a falling edge: stimulus, checks and the reference step
+  task automatic run_cycle();
+    drive_idle();
+    #1;
+    sample_requests();
+    head_at_start = u_dut.head_q;
+    if (directed != DIRECTED_NONE) drive_directed();
+    else drive_cycle();
+    #1;
+    check_cycle();
+    @(posedge clk);
+    ref_step();
+    reset_done_this_cycle = 0;
+    cycle++;
+  endtask
+
   int unsigned seed;
   int unsigned cycles;
 
@@ -1020,7 +1120,8 @@ module tb_lth_uop_queue;
     $display("tb_lth_uop_queue: seed %0d, %0d cycles", seed, cycles);
 
     errors = 0;
-    cycle  = 0;
+    cycle = 0;
+    directed = DIRECTED_NONE;
     foreach (cov[i]) cov[i] = 0;
     foreach (ftq_table[i]) ftq_table[i] = '0;
     ctx.priv = PRIV_S;
@@ -1036,24 +1137,25 @@ module tb_lth_uop_queue;
     #1 rst_n = 0;
     apply_reset(3);
 
+    // Directed cases, each from reset and followed by random traffic
+    for (int which = 1; which < directed.num(); which++) begin
+      directed = directed_e'(which);
+      for (directed_step = 0; directed_step < 40; directed_step++) begin
+        if (directed_step != 0) @(negedge clk);
+        run_cycle();
+      end
+      directed = DIRECTED_NONE;
+      apply_reset(2);
+    end
+
     while (cycle < int'(cycles)) begin
       if (cycle % 25000 == 20000) begin
         cov[COV_RESET_MID_TRAFFIC]++;
         apply_reset($urandom_range(4, 1));
-      end else if (cycle != 0) begin
+      end else if (!reset_done_this_cycle) begin
         @(negedge clk);
       end
-      drive_idle();
-      #1;
-      sample_requests();
-      head_at_start = u_dut.head_q;
-      drive_cycle();
-      #1;
-      check_cycle();
-      @(posedge clk);
-      ref_step();
-      reset_done_this_cycle = 0;
-      cycle++;
+      run_cycle();
     end
 
     for (int i = 0; i < COV_COUNT; i++) begin
