@@ -379,10 +379,18 @@ A squash is checked against the output lanes and the lanes being loaded,
 which withdraws squashed micro-ops in the squash cycle. Only the queue's
 tail waits for the full compare of every held slot. A squash inside a block
 also rewrites that block's prediction, and the FTQ's address table passes
-the new prediction on in the squash cycle. A block's end-of-block micro-op
-reaches the queue no earlier than the cycle of a squash that cuts the
-block, so it never sits in an output lane with the old prediction (the
-queue's checker asserts this).
+the new prediction on in the squash cycle, so lanes loaded in that cycle
+are formed from it. An end-of-block micro-op that already sits in an output
+lane was formed from the old prediction. When a squash lands behind it in
+its own entry (a correction that moves the end further on, for example),
+the queue withdraws that lane in the squash cycle but keeps its slot. Fill
+steps back to the slot, the bank reads it again, and the micro-op reaches
+rename two cycles after the squash with its end mark and next PC formed
+from the new prediction. Everything behind it is younger than the squash
+point and is dropped. A lane already counted into the restart point in a
+discard is not withdrawn, since loading it again would count it twice. The
+queue's checker asserts that no offered lane keeps an old end mark in a
+squash cycle.
 
 Testbench access
 ----------------

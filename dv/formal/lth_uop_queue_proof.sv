@@ -47,7 +47,8 @@ module lth_uop_queue_proof
     input logic [RENAME_WIDTH-1:0] out_addr_error_q,
     input logic [UQ_WRITE_WIDTH-1:0] bank_out_parity_error,
     input logic restart_raise_q,
-    input logic ftq_error_raise_q
+    input logic ftq_error_raise_q,
+    input logic [RENAME_WIDTH-1:0] out_reform
 );
 
   localparam int unsigned LANES = UQ_WRITE_WIDTH;
@@ -447,6 +448,11 @@ module lth_uop_queue_proof
   m_hold_in_window :
   assume property (@(posedge clk) !recovery_uq_hold_valid || hold_in_window);
 
+  // A lane that the queue forms again after a squash is left to the unit
+  // testbench
+  m_no_reform :
+  assume property (@(posedge clk) out_reform == '0);
+
   // A block's micro-ops reach the queue no earlier than its last override,
   // so every micro-op held when a hold comes is older than the held block
   m_hold_new_block :
@@ -676,5 +682,6 @@ bind lth_uop_queue lth_uop_queue_proof #(
     .out_addr_error_q        (out_addr_error_q),
     .bank_out_parity_error   (bank_out_parity_error),
     .restart_raise_q         (restart_raise_q),
-    .ftq_error_raise_q       (ftq_error_raise_q)
+    .ftq_error_raise_q       (ftq_error_raise_q),
+    .out_reform              (out_reform)
 );

@@ -108,6 +108,7 @@ module lth_uop_queue
   logic [RENAME_WIDTH-1:0] out_addr_error_q;
   lth_uq_entry_t out_entry_q[RENAME_WIDTH];
   logic [RENAME_WIDTH-1:0] out_visible;
+  logic [RENAME_WIDTH-1:0] out_reform;
   logic [OUT_COUNT_W-1:0] visible_count;
 
   // Dequeue checks
@@ -249,12 +250,30 @@ module lth_uop_queue
   assign discard = |out_bad;
   assign write_drop = discard || restart_raise_q || ftq_error_raise_q;
 
+  // A squash behind the end-of-block micro-op of its own entry can move
+  // that entry's end, and the lane was formed from the old prediction. We
+  // withdraw the lane but keep its slot, so fill steps back, the bank reads
+  // the slot again and the lane reaches rename two cycles later with a PC
+  // formed from the new prediction. Everything behind it is younger than the
+  // squash point. A lane already counted into the restart point is left
+  // alone, because loading it again would count it twice.
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      out_reform[k] = recovery_uq_squash_valid && out_occupied[k] && !out_counted_q[k] &&
+          out_entry_q[k].end_of_block && (out_entry_q[k].pos.ptr == recovery_uq_squash.pos.ptr) &&
+          !pos_squashed(out_entry_q[k].pos, recovery_uq_squash.pos);
+    end
+  end
+
   // A squash withdraws its lanes in the squash cycle, so rename never sees
   // a micro-op after the squash point once the redirect has been taken
   always_comb begin
+    logic stop;
+    stop = 1'b0;
     visible_count = '0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      out_visible[k] = out_occupied[k] && out_clean[k] &&
+      stop = stop || out_reform[k];
+      out_visible[k] = out_occupied[k] && out_clean[k] && !stop &&
           !(recovery_uq_squash_valid && pos_squashed(out_entry_q[k].pos, recovery_uq_squash.pos));
       if (out_visible[k]) begin
         visible_count = OUT_COUNT_W'(k + 1);

@@ -16,6 +16,7 @@ module tb_lth_uop_queue;
     bit parity_bad;
     bit ftq_bad;
     bit in_lanes;
+    bit formed_end;
     bit counted;
     int slot;
   } ref_item_t;
@@ -56,12 +57,14 @@ module tb_lth_uop_queue;
     COV_FTQ_ERROR_IDLE_LANE,
     COV_RESTART_PC_CHECKED,
     COV_PRIOR_COUNT_CHECKED,
+    COV_STALE_END_FORMED_AGAIN,
     COV_COUNT
   } cov_e;
 
   typedef enum int {
     DIRECTED_NONE,
-    DIRECTED_TWO_CUTS
+    DIRECTED_TWO_CUTS,
+    DIRECTED_STALE_END
   } directed_e;
 
   // Targets of the two cuts at one point
@@ -128,6 +131,7 @@ module tb_lth_uop_queue;
   int idle_cycles;
   directed_e directed;
   int directed_step;
+  int ref_lane_limit;
 
   lth_uop_queue u_dut (
       .clk                        (clk),
@@ -348,6 +352,7 @@ module tb_lth_uop_queue;
   lth_block_prior_t seen_prior;
 
   task automatic drive_idle();
+    lanes_offered = 0;
     squash_valid = 0;
     squash_refetch = 0;
     squash = '0;
@@ -362,9 +367,33 @@ module tb_lth_uop_queue;
     predict_va = '0;
   endtask
 
+  // Output lanes the queue shows. In the cycle after a lane is withdrawn
+  // for forming again, only the lanes in front of it are there.
+  function automatic int lanes_shown();
+    int shown;
+    shown = (ref_queue.size() < RENAME_WIDTH) ? ref_queue.size() : RENAME_WIDTH;
+    return (shown < ref_lane_limit) ? shown : ref_lane_limit;
+  endfunction
+
+  // First lane holding the end of the squashed entry with a surviving
+  // position, which the queue withdraws and forms again
+  function automatic int first_reform_lane();
+    if (!squash_valid) return -1;
+    for (int k = 0; k < lanes_shown(); k++) begin
+      if (ref_queue[k].in_lanes && ref_queue[k].formed_end && !ref_queue[k].counted &&
+          ref_queue[k].entry.pos.ptr == squash.pos.ptr &&
+          !pos_squashed(
+              ref_queue[k].entry.pos, squash.pos
+          )) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
   // Error helpers
   function automatic int first_bad_lane();
-    for (int k = 0; k < RENAME_WIDTH && k < ref_queue.size(); k++) begin
+    for (int k = 0; k < lanes_shown(); k++) begin
       if (ref_queue[k].parity_bad || ref_queue[k].ftq_bad) return k;
     end
     return -1;
@@ -667,11 +696,80 @@ module tb_lth_uop_queue;
     endcase
   endtask
 
+  // A squash just behind the end-of-block micro-op of a block that sits in
+  // the output lanes, which extends the block. Rename is ready, so the lane
+  // in front is taken, the end lane is withdrawn and comes back two cycles
+  // later without its end mark. The queue is ready from the second cycle
+  // out of reset.
+  task automatic drive_stale_end();
+    case (directed_step)
+      0: drive_idle();
+      1: begin
+        drive_idle();
+        ftq_table[gen_ptr.idx].start_va = random_va();
+        ftq_table[gen_ptr.idx].taken = 1'b1;
+        ftq_table[gen_ptr.idx].next_va = random_va();
+        ftq_table[gen_ptr.idx].addr_fault = 1'b0;
+        ftq_table[gen_ptr.idx].error = 1'b0;
+        ftq_table[gen_ptr.idx].end_offset = BLOCK_OFFSET_W'(8);
+        for (int k = 0; k < 2; k++) begin
+          lth_uq_entry_t e;
+          e = random_uop();
+          e.rvc = 1'b0;
+          e.pos.ptr = gen_ptr;
+          e.pos.offset = BLOCK_OFFSET_W'(4 * k);
+          e.end_of_block = (k == 1);
+          source.push_back(e);
+        end
+        gen_ptr = gen_ptr + 1'b1;
+        gen_in_block = 0;
+        offer_decode_lanes(2);
+      end
+      2: begin
+        drive_idle();
+        rename_ready = 1;
+        squash_valid = 1;
+        squash_refetch = 1;
+        squash.pos = ref_queue[1].entry.pos;
+        squash.pos.offset = BLOCK_OFFSET_W'(8);
+        ftq_table[squash.pos.ptr.idx].end_offset = '1;
+      end
+      3, 4: begin
+        drive_idle();
+        rename_ready = 1;
+      end
+      default: drive_cycle();
+    endcase
+  endtask
+
   task automatic drive_directed();
     case (directed)
       DIRECTED_TWO_CUTS: drive_two_cuts();
+      DIRECTED_STALE_END: drive_stale_end();
       default: drive_cycle();
     endcase
+  endtask
+
+  // Outcomes of the directed cases, seen before the rising edge
+  task automatic check_directed();
+    if (directed == DIRECTED_STALE_END) begin
+      bit want_valid;
+      want_valid = (directed_step == 2 || directed_step == 4);
+      if (directed_step >= 2 && directed_step <= 4 &&
+          rename_valid !== RENAME_WIDTH'(want_valid)) begin
+        fail($sformatf("stale end: step %0d rename lanes %b", directed_step, rename_valid));
+      end
+      if (directed_step == 4 && (rename_uop[0].offset != BLOCK_OFFSET_W'(4) ||
+                                 rename_uop[0].end_of_block || rename_uop[0].pred_taken)) begin
+        fail($sformatf(
+             "stale end: lane 0 offset %0d end %b taken %b after forming again",
+             rename_uop[0].offset,
+             rename_uop[0].end_of_block,
+             rename_uop[0].pred_taken
+             ));
+      end
+      if (directed_step == 4) cov[COV_STALE_END_FORMED_AGAIN]++;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -681,10 +779,12 @@ module tb_lth_uop_queue;
   task automatic check_cycle();
     int expected_count;
     int first_bad;
+    int reform;
     bit expected_ready;
 
-    expected_count = (ref_queue.size() < RENAME_WIDTH) ? ref_queue.size() : RENAME_WIDTH;
+    expected_count = lanes_shown();
     first_bad = first_bad_lane();
+    reform = first_reform_lane();
     if (first_bad >= 0) begin
       if (first_bad != 0) cov[COV_DISCARD_KEEPS_LANES]++;
       else cov[COV_DISCARD_AT_LANE0]++;
@@ -693,6 +793,7 @@ module tb_lth_uop_queue;
       bit want;
       // Lanes at or after a squash point are withdrawn in the squash cycle
       want = (k < expected_count) && !(first_bad >= 0 && k >= first_bad) &&
+          !(reform >= 0 && k >= reform) &&
           !(squash_valid && pos_squashed(ref_queue[k].entry.pos, squash.pos));
       if (rename_valid[k] !== want) begin
         fail($sformatf(
@@ -885,19 +986,26 @@ module tb_lth_uop_queue;
   task automatic ref_step();
     int taken;
     int first_bad;
+    int reform;
+    int shown;
     bit discard;
     bit inject_request;
 
     ref_request = REQ_NONE;
     first_bad = first_bad_lane();
     discard = (first_bad >= 0);
+    reform = first_reform_lane();
+    shown = lanes_shown();
+    ref_lane_limit = RENAME_WIDTH;
 
-    // Rename takes the lanes that survive the squash, up to a failing one
+    // Rename takes the lanes that survive the squash, up to a failing one or
+    // one withdrawn for forming again
     taken = 0;
     if (rename_ready) begin
       int presented;
-      presented = (ref_queue.size() < RENAME_WIDTH) ? ref_queue.size() : RENAME_WIDTH;
+      presented = shown;
       if (discard) presented = first_bad;
+      if (reform >= 0 && reform < presented) presented = reform;
       for (int k = 0; k < presented; k++) begin
         if (squash_valid && pos_squashed(ref_queue[0].entry.pos, squash.pos)) break;
         if (!ref_queue[0].counted) count_delivered(ref_queue[0]);
@@ -974,7 +1082,7 @@ module tb_lth_uop_queue;
     if (discard) begin
       ref_item_t failing;
       int kept;
-      kept = first_bad - taken;
+      kept = ((reform >= 0 && reform < first_bad) ? reform : first_bad) - taken;
       failing = ref_queue[kept];
       for (int k = 0; k < kept; k++) begin
         if (!ref_queue[k].counted) count_delivered(ref_queue[k]);
@@ -996,11 +1104,20 @@ module tb_lth_uop_queue;
     end
     ref_ready = (64 - ref_queue.size()) >= BLOCK_MAX_INSTS;
 
-    // Output lanes take the FTQ error flag when they are loaded
-    for (int k = 0; k < RENAME_WIDTH && k < ref_queue.size(); k++) begin
+    // A withdrawn lane and everything behind it leave the output lanes for
+    // a cycle
+    if (reform >= 0 && !discard && reform - taken < ref_queue.size()) begin
+      ref_lane_limit = reform - taken;
+      for (int k = ref_lane_limit; k < ref_queue.size(); k++) ref_queue[k].in_lanes = 0;
+    end
+
+    // Output lanes take the FTQ error flag and their end mark when they are
+    // loaded
+    for (int k = 0; k < lanes_shown(); k++) begin
       if (!ref_queue[k].in_lanes) begin
         ref_queue[k].in_lanes = 1;
-        ref_queue[k].ftq_bad  = ftq_table[ref_queue[k].entry.pos.ptr.idx].error;
+        ref_queue[k].formed_end = expected_uop(ref_queue[k].entry).end_of_block;
+        ref_queue[k].ftq_bad = ftq_table[ref_queue[k].entry.pos.ptr.idx].error;
       end
     end
 
@@ -1060,6 +1177,7 @@ module tb_lth_uop_queue;
     ref_prior_count = 0;
     ref_prior_known = 1;
     ref_request = REQ_NONE;
+    ref_lane_limit = RENAME_WIDTH;
     ref_reports_due = 0;
     ref_report_location = -1;
     inject_armed = 0;
@@ -1103,6 +1221,7 @@ module tb_lth_uop_queue;
     else drive_cycle();
     #1;
     check_cycle();
+    check_directed();
     @(posedge clk);
     ref_step();
     reset_done_this_cycle = 0;
