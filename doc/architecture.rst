@@ -291,6 +291,26 @@ them and forms each PC and predicted next PC on the way into the output
 lanes. A micro-op written into an empty queue is therefore at rename in the
 next cycle.
 
+The queue takes one group a cycle, from the micro-op cache or from the
+decoder. Its room flop (``ready_q``) is set when eight slots, a whole block,
+are free once the cycle's writes, squash and rename takes are counted, so a
+path that sees ready can always write its group in that cycle. Both path
+readies are this flop gated by the path choice. The micro-op cache gets
+the ready when it offers a block that is next in FTQ order, judged against
+the order state held in flops (the expected block and the cut bits), and the
+decoder gets it otherwise. The squash of the current cycle reaches neither
+ready. A block that the squash removes is still taken and the queue drops
+its lanes, which can cost the decoder one cycle. A redirect costs nothing,
+because the first block after a squash arrives three or more cycles later,
+when the room flop and the order state already hold the squash.
+
+Note that the readies still depend on the block the micro-op cache offers
+(its valid bit and FTQ pointer) through that order compare. A ready driven
+by a flop alone needs a skid register on the micro-op cache path that takes
+blocks before they are next in FTQ order, and the micro-op cache's build
+and the order stage at the top level read ``uq_uc_ready_u2`` as a write in
+FTQ order.
+
 Before rename can take a micro-op, the queue checks it in its output lane.
 The lane holds two flags loaded with it: the parity check of its stored
 word, and the FTQ's error flag for the start address and prediction that

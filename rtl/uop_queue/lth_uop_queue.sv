@@ -327,11 +327,11 @@ module lth_uop_queue
   // written, and then nothing stored is squashed, so writes always start at
   // the tail.
 
-  // The micro-op cache block goes first when it is the next one in FTQ order
-  // and this cycle's squash leaves it something to write
-  assign uc_first = uc_uq_valid_u2[0] && uc_in_order && !(recovery_uq_squash_valid && pos_squashed(
-      uc_uq_entry_u2[0].pos, recovery_uq_squash.pos
-  ));
+  // The micro-op cache block goes first when it is the next one in FTQ order.
+  // We leave this cycle's squash out, so it never reaches either ready. A
+  // block the squash removes is taken and its lanes are dropped, and the
+  // decode path waits one cycle more.
+  assign uc_first = uc_uq_valid_u2[0] && uc_in_order;
   assign uq_uc_ready_u2 = ready_q && uc_first;
   assign uq_decode_ready_d1 = ready_q && !uc_first;
 

@@ -126,15 +126,18 @@ module lth_uop_queue_order
     end
   end
 
-  // The same check for a group that could be written instead
-  assign probe_distance = probe_ptr - expect_base;
+  // The same check for a group that could be written instead. It reads the
+  // state before this cycle's squash, so the squash never reaches the
+  // queue's readies. A squash that would change the answer also squashes the
+  // probed group, whose lanes the queue then drops.
+  assign probe_distance = probe_ptr - expect_ptr_q;
 
   always_comb begin
     probe_in_order = (probe_distance.wrap == 1'b0);
     for (int step = 0; step < FTQ_DEPTH; step++) begin
       logic [FTQ_IDX_W-1:0] idx;
-      idx = expect_base.idx + FTQ_IDX_W'(step);
-      if ((FTQ_IDX_W'(step) < probe_distance.idx) && !cut_base[idx]) begin
+      idx = expect_ptr_q.idx + FTQ_IDX_W'(step);
+      if ((FTQ_IDX_W'(step) < probe_distance.idx) && !cut_q[idx]) begin
         probe_in_order = 1'b0;
       end
     end

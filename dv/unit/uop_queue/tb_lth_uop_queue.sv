@@ -58,13 +58,17 @@ module tb_lth_uop_queue;
     COV_RESTART_PC_CHECKED,
     COV_PRIOR_COUNT_CHECKED,
     COV_STALE_END_FORMED_AGAIN,
+    COV_CACHE_BLOCK_WAITED,
+    COV_CACHE_BLOCK_SQUASHED,
     COV_COUNT
   } cov_e;
 
   typedef enum int {
     DIRECTED_NONE,
     DIRECTED_TWO_CUTS,
-    DIRECTED_STALE_END
+    DIRECTED_STALE_END,
+    DIRECTED_CACHE_WAITS,
+    DIRECTED_CACHE_SQUASHED
   } directed_e;
 
   // Targets of the two cuts at one point
@@ -742,16 +746,131 @@ module tb_lth_uop_queue;
     endcase
   endtask
 
+  // Micro-op cache cases: blocks 0 and 1 of the model FTQ, with three and
+  // two 32-bit micro-ops
+  function automatic lth_uq_entry_t cache_case_uop(int block, int index);
+    lth_uq_entry_t e;
+    e = random_uop();
+    e.rvc = 1'b0;
+    e.pos.ptr.wrap = 1'b0;
+    e.pos.ptr.idx = FTQ_IDX_W'(block);
+    e.pos.offset = BLOCK_OFFSET_W'(4 * index);
+    e.end_of_block = (index == ((block == 0) ? 2 : 1));
+    return e;
+  endfunction
+
+  task automatic offer_block(bit on_cache_path, int block);
+    for (int k = 0; k < ((block == 0) ? 3 : 2); k++) begin
+      if (on_cache_path) begin
+        uc_valid[k] = 1'b1;
+        uc_entry[k] = cache_case_uop(block, k);
+      end else begin
+        decode_valid[k] = 1'b1;
+        decode_entry[k] = cache_case_uop(block, k);
+      end
+    end
+  endtask
+
+  // The cache's block 1 waits, not taken, until the decoder has written
+  // block 0. A squash of the cache's block 0 in the cycle it is offered
+  // leaves both readies alone, and the queue drops the block itself.
+  task automatic drive_cache_case();
+    drive_idle();
+    if (directed_step == 1) begin
+      foreach (ftq_table[i]) ftq_table[i].error = 1'b0;
+      for (int block = 0; block < 2; block++) begin
+        ftq_table[block].start_va = random_va();
+        ftq_table[block].taken = 1'b0;
+        ftq_table[block].addr_fault = 1'b0;
+        ftq_table[block].end_offset = BLOCK_OFFSET_W'((block == 0) ? 12 : 8);
+      end
+    end
+    if (directed == DIRECTED_CACHE_WAITS) begin
+      if (directed_step >= 1 && directed_step <= 3) offer_block(1, 1);
+      if (directed_step == 2) offer_block(0, 0);
+    end else if (directed_step == 1) begin
+      offer_block(1, 0);
+      squash_valid = 1;
+      squash.pos = cache_case_uop(0, 0).pos;
+      predict_valid = 1;
+      predict_va = va_extend(random_va(), ctx_mode(ctx));
+    end
+    rename_ready = (directed_step >= 8);
+  endtask
+
   task automatic drive_directed();
     case (directed)
       DIRECTED_TWO_CUTS: drive_two_cuts();
       DIRECTED_STALE_END: drive_stale_end();
+      DIRECTED_CACHE_WAITS, DIRECTED_CACHE_SQUASHED: drive_cache_case();
       default: drive_cycle();
     endcase
   endtask
 
+  // Readies and rename lanes of a micro-op cache case at one step
+  task automatic check_cache_step(int step, bit want_uc_ready, bit want_decode_ready,
+                                  int want_lanes);
+    if (directed_step != step) return;
+    if (uc_ready !== want_uc_ready || decode_ready !== want_decode_ready) begin
+      fail($sformatf(
+           "%s step %0d: readies %b and %b, expected %b and %b",
+           directed.name(),
+           step,
+           uc_ready,
+           decode_ready,
+           want_uc_ready,
+           want_decode_ready
+           ));
+    end
+    if (rename_valid !== RENAME_WIDTH'((1 << want_lanes) - 1)) begin
+      fail($sformatf(
+           "%s step %0d: rename lanes %b, expected %0d",
+           directed.name(),
+           step,
+           rename_valid,
+           want_lanes
+           ));
+    end
+    for (int k = 0; k < want_lanes; k++) begin
+      int block;
+      int index;
+      block = (k < 3) ? 0 : 1;
+      index = (k < 3) ? k : k - 3;
+      if (rename_uop[k].ftq_idx != FTQ_IDX_W'(block) ||
+          rename_uop[k].offset != BLOCK_OFFSET_W'(4 * index)) begin
+        fail($sformatf(
+             "%s step %0d: lane %0d holds %0d.%0d, expected %0d.%0d",
+             directed.name(),
+             step,
+             k,
+             rename_uop[k].ftq_idx,
+             rename_uop[k].offset,
+             block,
+             4 * index
+             ));
+      end
+    end
+  endtask
+
   // Outcomes of the directed cases, seen before the rising edge
   task automatic check_directed();
+    case (directed)
+      DIRECTED_CACHE_WAITS: begin
+        check_cache_step(1, 0, 1, 0);
+        check_cache_step(2, 0, 1, 0);
+        check_cache_step(3, 1, 0, 3);
+        check_cache_step(4, 0, 1, 5);
+        if (directed_step == 4) cov[COV_CACHE_BLOCK_WAITED]++;
+      end
+      DIRECTED_CACHE_SQUASHED: begin
+        check_cache_step(1, 1, 0, 0);
+        check_cache_step(2, 0, 1, 0);
+        check_cache_step(5, 0, 1, 0);
+        if (directed_step == 5) cov[COV_CACHE_BLOCK_SQUASHED]++;
+      end
+      default: begin
+      end
+    endcase
     if (directed == DIRECTED_STALE_END) begin
       bit want_valid;
       want_valid = (directed_step == 2 || directed_step == 4);
@@ -1212,18 +1331,26 @@ module tb_lth_uop_queue;
   endtask
 
   // One cycle from a falling edge: stimulus, checks and the reference step
+  // The micro-op cache cases drive a path that the reference queue does not
+  // model, so they check their own outcome instead
+  function automatic bit model_on();
+    return directed < DIRECTED_CACHE_WAITS;
+  endfunction
+
   task automatic run_cycle();
     drive_idle();
     #1;
-    sample_requests();
-    head_at_start = u_dut.head_q;
+    if (model_on()) begin
+      sample_requests();
+      head_at_start = u_dut.head_q;
+    end
     if (directed != DIRECTED_NONE) drive_directed();
     else drive_cycle();
     #1;
-    check_cycle();
+    if (model_on()) check_cycle();
     check_directed();
     @(posedge clk);
-    ref_step();
+    if (model_on()) ref_step();
     reset_done_this_cycle = 0;
     cycle++;
   endtask
