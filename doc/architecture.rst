@@ -204,6 +204,154 @@ instruction whose prediction changed, then restarts p0.
 The redirect arrives in cycle t and is registered. Both paths meet their
 latency targets with no spare stage, so none may be added.
 
+Flow control between units
+==========================
+
+Every ready, accept, take or hold that one unit gives another must come
+from flops of the giving unit, either a registered room count that reserves
+the entries already on their way or a skid buffer. Recovery registers its
+squash once, and each unit then applies it only to its own state, never
+through another unit's handshake in the same cycle. A unit may still read a
+block that another unit took and drop it a cycle later.
+
+The table lists every such signal between the units of ``lth_ifu``, with
+the micro-op cache's filter, join and order stages counted as units. The
+ports of ``lth_ifu`` itself are left out. The start points were read from
+the RTL of this revision, and no timing report was run for them. None of
+the signals adds a cycle to a path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 17 40 8
+
+   * - Signal
+     - From
+     - To
+     - Driven from
+     - Added cycle
+   * - ``pred_fag_hold_p0``
+     - ``lth_bpu``
+     - ``lth_fag``
+     - Update buffer pointers (flops)
+     - None
+   * - ``ftq_fag_alloc_ready``
+     - FTQ
+     - ``lth_fag``
+     - FTQ pointers, and recovery's registered cut through the tail it
+       leaves
+     - None
+   * - ``icache_ftq_req_ready_f0``
+     - I-cache fetch queue
+     - FTQ, micro-op cache request valid
+     - Fetch queue pointers and entries, and the recovery squash, because
+       only blocks that survive it are counted
+     - None
+   * - ``uc_ftq_req_ready_u0``
+     - Micro-op cache u0
+     - FTQ, I-cache request valid
+     - u1 and u2 valid flops, the recovery squash (u1 kill and the write
+       wait release), and ``uq_uc_ready_u2`` through u2 and the output
+       register
+     - None
+   * - ``icache_ftq_prefetch_ready``
+     - I-cache prefetch
+     - FTQ
+     - Prefetch candidate flop
+     - None
+   * - ``uc_icache_take_valid_u1``
+     - Micro-op cache u1
+     - I-cache fetch queue, filter
+     - u1 tag compare, the recovery squash and ``uq_uc_ready_u2``
+     - None
+   * - ``uc_icache_decide_valid_u1``
+     - Micro-op cache u1
+     - Filter
+     - u1 valid flop, the recovery squash and ``uq_uc_ready_u2``. The
+       filter registers it, except for the cut skip it gives predecode in a
+       squash cycle.
+     - None
+   * - ``filter_icache_ready_f2``
+     - Filter
+     - I-cache f2
+     - Filter decision flops, the I-cache's f2 line register and
+       ``predecode_icache_ready_f2``
+     - None
+   * - ``predecode_icache_ready_f2``
+     - Predecode
+     - Filter, micro-op cache build
+     - Fetch buffer room flop (``ready_q``)
+     - None
+   * - ``decode_predecode_ready_f4``
+     - Decoder
+     - Predecode
+     - Decoder output valid flop and ``uq_decode_ready_d1``
+     - None
+   * - ``uq_decode_ready_d1``
+     - Queue and order stage
+     - Decoder, micro-op cache build, order stage
+     - The queue's room flop, its path choice (order flops against the
+       valid bit and FTQ pointer of the micro-op cache output register) and
+       ``order_decode_hold_d1``
+     - None
+   * - ``uq_uc_ready_u2``
+     - Queue
+     - Micro-op cache output register, build, order stage
+     - The queue's room flop and the same path choice
+     - None
+   * - ``order_uq_valid_u2``, ``order_decode_hold_d1``
+     - Order stage
+     - Queue, decoder
+     - Order stage hold flops, the micro-op cache output register and the
+       decoder's d1 pointer
+     - None
+   * - ``recovery_uq_hold_valid``
+     - Recovery
+     - Queue output lanes
+     - This cycle's arbitration: the back-end redirect port, the p2 and p3
+       overrides of ``lth_fag`` and the joined fetch-side correction. The
+       micro-op cache's part of that correction follows the recovery
+       squash and ``uq_uc_ready_u2``.
+     - None
+
+Six rows break the rule. The recovery squash reaches
+``icache_ftq_req_ready_f0``, ``uc_ftq_req_ready_u0``, the take and the
+decision in the cycle it is broadcast, recovery's registered cut reaches
+``ftq_fag_alloc_ready``, and the hold is formed from this cycle's sources
+instead of a flop. The queue's readies and the decoder's ready see no
+squash, but they follow the micro-op cache output register through the path
+choice, so they do not come from the queue's flops alone.
+
+The build write no longer waits for the lookup request, but the longest
+chain still crosses four units in one cycle. It starts at the recovery
+squash and at the queue's room flop and order state, goes through the path
+choice and u2's free state to the take and the u0 ready, and ends at the
+fetch queue's issue select and accept and at the FTQ's fetch pointer. The
+queue's ready also reaches the micro-op cache's data address and build
+write choice through the u1 data read. The hold closes a second loop of
+units in one cycle. A micro-op cache correction that depends on the queue's
+ready and the squash goes through the join to recovery's arbitration and
+comes back to the queue's output lanes.
+
+The redirect budgets were worked through with every handshake registered.
+The micro-op cache hit path keeps 5 cycles only when the u0 ready, formed
+from the cache's own flops without the squash, is high in t+1. It is low
+whenever u1 and u2 both hold lookups in t+1, which happens when a hit waits
+in the output register behind older decoded blocks or a full queue. The
+first block then enters u0 in t+2 and reaches rename in t+6. A fetch queue
+holding 4 blocks or an FTQ holding 32 entries in cycle t costs both paths
+the same cycle at f0 or p0, so the I-cache path takes 9 or 10 cycles. Beyond
+f0 nothing is lost, because f2, predecode and the decoder are empty after
+the squash when the first block reaches them, and the queue's room flop
+already holds the squash.
+
+The 8-micro-op delivery path keeps one block a cycle, since the room flop
+reserves a whole block. The path choice could be registered from the order
+state after the cycle's write and the pointer of the block that the output
+register will hold. The cycle is lost at the take instead. A take from a
+flop reaches the fetch queue after it has issued the second access of a
+line-crossing block, which the micro-op cache section puts at 5.76 against
+4.91 micro-ops a cycle on kernel_norvc.
+
 Squash points
 =============
 
