@@ -441,3 +441,80 @@ stay open until it is connected again.
        have pushed them. An exception pushes nothing for a branch it
        stopped before.
      - ``dv/unit/bpu_repair``, which applies the architecture's examples.
+
+Review of flow control between units
+====================================
+
+The handshakes between units were reviewed against the rule in the
+architecture's section on flow control, by reading the RTL of this revision
+and working cases through it cycle by cycle. The table keeps the faults
+that could be shown from the RTL. The first is functional, the others break
+the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - In cycle t, p2 gives entry E a later end (offset 32) than the
+       micro-BTB did (16). E's micro-op cache hit, masked to 16 with the end
+       mark on its lane at 12, reaches the output register in t+1 and waits
+       there behind an older decoded block. In t+1 recovery squashes at (E, 16) with the entry
+       continuing, and the queue keeps that point to clear the old mark
+       when E is written. In t+4 the p2 override of the next entry squashes
+       at a younger point and replaces it. The queue then writes E with the
+       mark on lane 12, its write order moves past E, and the next entry's
+       hit in the output register is written before E's refetched
+       micro-ops from 16 on, which reach rename out of program order.
+     - High
+     - None yet. The micro-op cache could clear the end mark of every lane
+       below a continuing squash point of its entry, in u2 and in the
+       output register, as it already sets the mark for a squash that ends
+       the entry.
+     - None yet. No run reached the case. Seed 1 of the programs
+       ``uc_branch_flip``, ``uc_override_loop``, ``kernel_mixed``,
+       ``kernel_alu``, ``loops_calls`` and ``indirect_jumps`` at 40% rename
+       readiness gave no squash that continues its entry.
+   * - F2
+     - In the cycle of a squash, u1's kill compare and the queue's path
+       choice form ``uc_icache_take_valid_u1`` and ``uc_ftq_req_ready_u0``.
+       They reach the fetch queue's issue select and accept and the FTQ's
+       fetch pointer in the same cycle, so the chain that missed timing
+       still crosses four units, without its build write end.
+     - High
+     - None. A take from a flop either costs the 5-cycle redirect latency
+       or reaches the fetch queue after the second access of a
+       line-crossing block has issued, which the micro-op cache section of
+       the architecture puts at 5.76 against 4.91 micro-ops a cycle on
+       kernel_norvc.
+     - None yet. Only a synthesis run of the whole design shows the path.
+   * - F3
+     - In one cycle the queue's ready lets the u2 block into the micro-op
+       cache's output register, its correction goes through the join to
+       recovery's arbitration against a p2 override, and
+       ``recovery_uq_hold_valid`` then decides which output lanes the queue
+       loads. The path leaves the queue and comes back to it through three
+       other units.
+     - Medium
+     - None yet. The hold cannot simply be registered, because lanes loaded
+       in the override cycle reach rename with the old end mark. Forming
+       it from the override and the back-end port alone would break the
+       loop and hold the lanes for one cycle when the correction wins.
+     - None yet. Found by reading.
+   * - F4
+     - In the cycle recovery's cut reaches the FTQ,
+       ``ftq_fag_alloc_ready`` is formed from the tail the cut leaves, and
+       p0's fire, the FTQ write and the bypass to f0 follow it. In the same
+       cycle the fetch queue counts only the blocks that survive the squash
+       for ``icache_ftq_req_ready_f0``, which also gates the micro-op
+       cache's request.
+     - Medium
+     - None yet. Registered readies cost the first block after a redirect
+       one cycle whenever the FTQ holds 32 entries or the fetch queue holds
+       4 blocks at the redirect.
+     - None yet. Found by reading.
