@@ -476,10 +476,14 @@ the rule.
        below a continuing squash point of its entry, in u2 and in the
        output register, as it already sets the mark for a squash that ends
        the entry.
-     - None yet. No run reached the case. Seed 1 of the programs
-       ``uc_branch_flip``, ``uc_override_loop``, ``kernel_mixed``,
+     - None yet. No top-level run reached the case. Seed 1 of the
+       programs ``uc_branch_flip``, ``uc_override_loop``, ``kernel_mixed``,
        ``kernel_alu``, ``loops_calls`` and ``indirect_jumps`` at 40% rename
-       readiness gave no squash that continues its entry.
+       readiness gave no squash that continues its entry. The queue's part
+       was run in a copy of the queue unit testbench with the case added
+       (the two squashes, block 0 decoded, block 1 from the micro-op cache
+       with the old mark, then its rest from offset 8), which stops on
+       ``a_write_in_ftq_order``. That case is not in the repository.
    * - F2
      - In the cycle of a squash, u1's kill compare and the queue's path
        choice form ``uc_icache_take_valid_u1`` and ``uc_ftq_req_ready_u0``.
