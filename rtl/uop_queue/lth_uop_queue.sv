@@ -108,6 +108,7 @@ module lth_uop_queue
   logic [RENAME_WIDTH-1:0] out_addr_error_q;
   lth_uq_entry_t out_entry_q[RENAME_WIDTH];
   logic [RENAME_WIDTH-1:0] out_visible;
+  logic [RENAME_WIDTH-1:0] out_reform;
   logic [OUT_COUNT_W-1:0] visible_count;
 
   // Dequeue checks
@@ -249,12 +250,30 @@ module lth_uop_queue
   assign discard = |out_bad;
   assign write_drop = discard || restart_raise_q || ftq_error_raise_q;
 
+  // A squash behind the end-of-block micro-op of its own entry can move
+  // that entry's end, and the lane was formed from the old prediction. We
+  // withdraw the lane but keep its slot, so fill steps back, the bank reads
+  // the slot again and the lane reaches rename two cycles later with a PC
+  // formed from the new prediction. Everything behind it is younger than the
+  // squash point. A lane already counted into the restart point is left
+  // alone, because loading it again would count it twice.
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      out_reform[k] = recovery_uq_squash_valid && out_occupied[k] && !out_counted_q[k] &&
+          out_entry_q[k].end_of_block && (out_entry_q[k].pos.ptr == recovery_uq_squash.pos.ptr) &&
+          !pos_squashed(out_entry_q[k].pos, recovery_uq_squash.pos);
+    end
+  end
+
   // A squash withdraws its lanes in the squash cycle, so rename never sees
   // a micro-op after the squash point once the redirect has been taken
   always_comb begin
+    logic stop;
+    stop = 1'b0;
     visible_count = '0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      out_visible[k] = out_occupied[k] && out_clean[k] &&
+      stop = stop || out_reform[k];
+      out_visible[k] = out_occupied[k] && out_clean[k] && !stop &&
           !(recovery_uq_squash_valid && pos_squashed(out_entry_q[k].pos, recovery_uq_squash.pos));
       if (out_visible[k]) begin
         visible_count = OUT_COUNT_W'(k + 1);
@@ -308,10 +327,11 @@ module lth_uop_queue
   // written, and then nothing stored is squashed, so writes always start at
   // the tail.
 
-  // The micro-op cache block goes first when it is the next one in FTQ order
-  // and this cycle's squash leaves it something to write
-  assign uc_first = uc_uq_valid_u2[0] && uc_in_order &&
-      !(recovery_uq_squash_valid && pos_squashed(uc_uq_entry_u2[0].pos, recovery_uq_squash.pos));
+  // The micro-op cache block goes first when it is the next one in FTQ order.
+  // We leave this cycle's squash out, so it never reaches either ready. A
+  // block the squash removes is taken and its lanes are dropped, and the
+  // decode path waits one cycle more.
+  assign uc_first = uc_uq_valid_u2[0] && uc_in_order;
   assign uq_uc_ready_u2 = ready_q && uc_first;
   assign uq_decode_ready_d1 = ready_q && !uc_first;
 
@@ -398,20 +418,20 @@ module lth_uop_queue
   end
 
   lth_uop_queue_order u_order (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .squash_valid  (recovery_uq_squash_valid),
-      .squash_ptr    (recovery_uq_squash.pos.ptr),
-      .squash_continue(recovery_uq_continue),
-      .squash_offset (recovery_uq_squash.pos.offset),
-      .write_valid   (write_count != '0),
-      .first_ptr     (write_entry[0].pos.ptr),
-      .last_ptr      (last_written_ptr),
-      .last_end      (last_written_end),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .squash_valid    (recovery_uq_squash_valid),
+      .squash_ptr      (recovery_uq_squash.pos.ptr),
+      .squash_continue (recovery_uq_continue),
+      .squash_offset   (recovery_uq_squash.pos.offset),
+      .write_valid     (write_count != '0),
+      .first_ptr       (write_entry[0].pos.ptr),
+      .last_ptr        (last_written_ptr),
+      .last_end        (last_written_end),
       .last_next_offset(last_written_next),
-      .in_order      (write_in_order),
-      .probe_ptr     (uc_uq_entry_u2[0].pos.ptr),
-      .probe_in_order(uc_in_order)
+      .in_order        (write_in_order),
+      .probe_ptr       (uc_uq_entry_u2[0].pos.ptr),
+      .probe_in_order  (uc_in_order)
   );
 
   assign stored_end = discard ? (head_next + PTR_W'(keep_count)) :
@@ -732,18 +752,23 @@ module lth_uop_queue
       end
     end
 
-    // A squash at or before the restart point. A back-end redirect (or the
-    // queue's own FTQ error request) that ends its entry there goes on at the
-    // next entry, predicted from the target. An extension continues the entry
-    // at the squash point with the instructions already counted.
+    // A squash at or before the restart point. A squash that ends its entry
+    // there goes on at the next entry, predicted from the target, and one at
+    // offset 0 empties the entry, whose index the next block takes. A squash
+    // that continues the entry (a rewind or an extension) keeps the PC.
+    //
+    // We judge a squash by the continue flag and not by delivery_only. A
+    // rewind that meets an override continues, and the target it comes with
+    // is the override's, for a younger block.
     if (recovery_uq_squash_valid && pos_squashed(restart_candidate, recovery_uq_squash.pos)) begin
       restart_candidate = recovery_uq_squash.pos;
-      if (!recovery_uq_squash.delivery_only) begin
+      if (recovery_uq_squash.pos.offset == '0) begin
+        prior_candidate = '0;
+      end
+      if (!recovery_uq_continue) begin
         if (recovery_uq_cut_end && (recovery_uq_squash.pos.offset != '0)) begin
           restart_candidate.ptr = recovery_uq_squash.pos.ptr + 1'b1;
           restart_candidate.offset = '0;
-          prior_candidate = '0;
-        end else if (recovery_uq_squash.pos.offset == '0) begin
           prior_candidate = '0;
         end
         if (recovery_uq_restart_valid && (recovery_uq_cut_end ||

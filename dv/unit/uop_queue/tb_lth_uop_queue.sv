@@ -16,6 +16,7 @@ module tb_lth_uop_queue;
     bit parity_bad;
     bit ftq_bad;
     bit in_lanes;
+    bit formed_end;
     bit counted;
     int slot;
   } ref_item_t;
@@ -56,8 +57,23 @@ module tb_lth_uop_queue;
     COV_FTQ_ERROR_IDLE_LANE,
     COV_RESTART_PC_CHECKED,
     COV_PRIOR_COUNT_CHECKED,
+    COV_STALE_END_FORMED_AGAIN,
+    COV_CACHE_BLOCK_WAITED,
+    COV_CACHE_BLOCK_SQUASHED,
     COV_COUNT
   } cov_e;
+
+  typedef enum int {
+    DIRECTED_NONE,
+    DIRECTED_TWO_CUTS,
+    DIRECTED_STALE_END,
+    DIRECTED_CACHE_WAITS,
+    DIRECTED_CACHE_SQUASHED
+  } directed_e;
+
+  // Targets of the two cuts at one point
+  localparam logic [VA_W-1:0] FIRST_CUT_TARGET = 48'ha9b0_6cf5_7878;
+  localparam logic [VA_W-1:0] SECOND_CUT_TARGET = 48'h3460_866a_c9c0;
 
   logic clk;
   logic rst_n;
@@ -117,31 +133,34 @@ module tb_lth_uop_queue;
   int errors;
   int cycle;
   int idle_cycles;
+  directed_e directed;
+  int directed_step;
+  int ref_lane_limit;
 
   lth_uop_queue u_dut (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .recovery_uq_ctx          (ctx),
-      .recovery_uq_squash_valid (squash_valid),
-      .recovery_uq_squash       (squash),
-      .recovery_uq_hold_valid   (1'b0),
-      .recovery_uq_continue     (squash_refetch),
-      .recovery_uq_hold_ptr     ('0),
-      .recovery_uq_hold_offset  ('0),
-      .decode_uq_valid_d1       (decode_valid),
-      .decode_uq_entry_d1       (decode_entry),
-      .uq_decode_ready_d1       (decode_ready),
-      .uc_uq_valid_u2           (uc_valid),
-      .uc_uq_entry_u2           (uc_entry),
-      .uq_uc_ready_u2           (uc_ready),
-      .uq_ftq_addr_idx_q        (addr_idx),
-      .ftq_uq_addr_q            (addr),
-      .ftq_uq_fault_pc          (fault_pc),
-      .uq_recovery_restart_valid(uq_restart_request),
-      .uq_recovery_restart_pos  (restart_pos),
-      .uq_rename_valid          (rename_valid),
-      .uq_rename_uop            (rename_uop),
-      .rename_uq_ready          (rename_ready),
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .recovery_uq_ctx            (ctx),
+      .recovery_uq_squash_valid   (squash_valid),
+      .recovery_uq_squash         (squash),
+      .recovery_uq_hold_valid     (1'b0),
+      .recovery_uq_continue       (squash_refetch),
+      .recovery_uq_hold_ptr       ('0),
+      .recovery_uq_hold_offset    ('0),
+      .decode_uq_valid_d1         (decode_valid),
+      .decode_uq_entry_d1         (decode_entry),
+      .uq_decode_ready_d1         (decode_ready),
+      .uc_uq_valid_u2             (uc_valid),
+      .uc_uq_entry_u2             (uc_entry),
+      .uq_uc_ready_u2             (uc_ready),
+      .uq_ftq_addr_idx_q          (addr_idx),
+      .ftq_uq_addr_q              (addr),
+      .ftq_uq_fault_pc            (fault_pc),
+      .uq_recovery_restart_valid  (uq_restart_request),
+      .uq_recovery_restart_pos    (restart_pos),
+      .uq_rename_valid            (rename_valid),
+      .uq_rename_uop              (rename_uop),
+      .rename_uq_ready            (rename_ready),
       .recovery_uq_restart_valid  (predict_valid),
       .recovery_uq_restart_va     (predict_va),
       .recovery_uq_cut_end        (squash_valid && !squash.delivery_only && !squash_refetch),
@@ -149,10 +168,10 @@ module tb_lth_uop_queue;
       .uq_recovery_restart_va     (uq_restart_va),
       .uq_recovery_ftq_error_valid(ftq_error_request),
       .uq_recovery_ftq_error_pc   (ftq_error_pc),
-      .ras_uq_inject            (inject),
-      .uq_ras_err_valid         (ras_err_valid),
-      .uq_ras_err               (ras_err),
-      .uq_ras_inject_done       (inject_done)
+      .ras_uq_inject              (inject),
+      .uq_ras_err_valid           (ras_err_valid),
+      .uq_ras_err                 (ras_err),
+      .uq_ras_inject_done         (inject_done)
   );
 
   assign restart_valid = uq_restart_request;
@@ -263,7 +282,7 @@ module tb_lth_uop_queue;
       if (gen_left == 0 || e.exc != EXC_NONE || gen_offset > BLOCK_OFFSET_W'(30)) begin
         e.end_of_block = 1'b1;
         ftq_table[gen_ptr.idx].end_offset = gen_offset;
-        gen_in_block   = 0;
+        gen_in_block = 0;
         if (gen_count == BLOCK_MAX_INSTS) cov[COV_EIGHT_IN_BLOCK]++;
         gen_ptr = gen_ptr + 1'b1;
         if (ftq_table[e.pos.ptr.idx].addr_fault) begin
@@ -337,6 +356,7 @@ module tb_lth_uop_queue;
   lth_block_prior_t seen_prior;
 
   task automatic drive_idle();
+    lanes_offered = 0;
     squash_valid = 0;
     squash_refetch = 0;
     squash = '0;
@@ -351,9 +371,33 @@ module tb_lth_uop_queue;
     predict_va = '0;
   endtask
 
+  // Output lanes the queue shows. In the cycle after a lane is withdrawn
+  // for forming again, only the lanes in front of it are there.
+  function automatic int lanes_shown();
+    int shown;
+    shown = (ref_queue.size() < RENAME_WIDTH) ? ref_queue.size() : RENAME_WIDTH;
+    return (shown < ref_lane_limit) ? shown : ref_lane_limit;
+  endfunction
+
+  // First lane holding the end of the squashed entry with a surviving
+  // position, which the queue withdraws and forms again
+  function automatic int first_reform_lane();
+    if (!squash_valid) return -1;
+    for (int k = 0; k < lanes_shown(); k++) begin
+      if (ref_queue[k].in_lanes && ref_queue[k].formed_end && !ref_queue[k].counted &&
+          ref_queue[k].entry.pos.ptr == squash.pos.ptr &&
+          !pos_squashed(
+              ref_queue[k].entry.pos, squash.pos
+          )) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
   // Error helpers
   function automatic int first_bad_lane();
-    for (int k = 0; k < RENAME_WIDTH && k < ref_queue.size(); k++) begin
+    for (int k = 0; k < lanes_shown(); k++) begin
       if (ref_queue[k].parity_bad || ref_queue[k].ftq_bad) return k;
     end
     return -1;
@@ -470,8 +514,9 @@ module tb_lth_uop_queue;
     // The output lanes were formed before the squash, so an entry with a
     // surviving lane there is only ever continued, never cut
     for (int k = 0; k < RENAME_WIDTH && k < ref_queue.size(); k++) begin
-      if (ref_queue[k].entry.pos.ptr == point.ptr && !pos_squashed(ref_queue[k].entry.pos, point) &&
-          !ftq_table[point.ptr.idx].addr_fault && point.offset <= BLOCK_OFFSET_W'(30)) begin
+      if (ref_queue[k].entry.pos.ptr == point.ptr && !pos_squashed(
+              ref_queue[k].entry.pos, point
+          ) && !ftq_table[point.ptr.idx].addr_fault && point.offset <= BLOCK_OFFSET_W'(30)) begin
         squash_refetch = 1;
       end
     end
@@ -520,7 +565,7 @@ module tb_lth_uop_queue;
   // Recovery answers a queue request with a squash at its point in the same cycle
   task automatic answer_request();
     squash_valid = 1;
-    squash.pos = ref_restart;
+    squash.pos   = ref_restart;
     if (ref_request == REQ_RESTART) begin
       squash.delivery_only = 1;
       squash_refetch = 1;
@@ -532,6 +577,14 @@ module tb_lth_uop_queue;
       predict_va = ref_restart_pc_known ? ref_restart_pc : va_extend(random_va(), ctx_mode(ctx));
     end
     ftq_table[ref_restart.ptr.idx].error = 0;
+  endtask
+
+  task automatic offer_decode_lanes(int count);
+    lanes_offered = (count > source.size()) ? source.size() : count;
+    for (int lane = 0; lane < lanes_offered; lane++) begin
+      decode_valid[lane] = 1'b1;
+      decode_entry[lane] = source[lane];
+    end
   endtask
 
   task automatic drive_cycle();
@@ -589,12 +642,7 @@ module tb_lth_uop_queue;
     generate_uops();
     lanes_offered = 0;
     if (!arm_now && ($urandom_range(9) < source_rate || reset_done_this_cycle)) begin
-      lanes_offered = $urandom_range(DECODE_WIDTH, 1);
-      if (lanes_offered > source.size()) lanes_offered = source.size();
-      for (int lane = 0; lane < lanes_offered; lane++) begin
-        decode_valid[lane] = 1'b1;
-        decode_entry[lane] = source[lane];
-      end
+      offer_decode_lanes($urandom_range(DECODE_WIDTH, 1));
       if (reset_done_this_cycle && lanes_offered != 0) cov[COV_FIRST_CYCLE_WRITE]++;
     end
 
@@ -611,16 +659,251 @@ module tb_lth_uop_queue;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------
+
+  // Two cuts at the start of one entry in consecutive cycles, the second
+  // delivery-only, each with its own target. The entry's first micro-op then
+  // fails its FTQ-field check, and the request must carry the second target.
+  task automatic drive_two_cuts();
+    logic [XLEN-1:0] expected_pc;
+    expected_pc = va_extend(SECOND_CUT_TARGET, ctx_mode(ctx));
+    case (directed_step)
+      0, 1: begin
+        drive_idle();
+        squash_valid = 1;
+        squash.pos.ptr = gen_ptr;
+        squash.pos.offset = '0;
+        squash.delivery_only = (directed_step == 1);
+        predict_valid = 1;
+        predict_va =
+            va_extend((directed_step == 0) ? FIRST_CUT_TARGET : SECOND_CUT_TARGET, ctx_mode(ctx));
+      end
+      2: begin
+        drive_idle();
+        rename_ready = 1;
+        generate_uops();
+        ftq_table[source[0].pos.ptr.idx].error = 1;
+        offer_decode_lanes(DECODE_WIDTH);
+      end
+      default: begin
+        if (directed_step == 4 && !(seen_ftq_error && seen_ftq_error_pc === expected_pc)) begin
+          fail($sformatf(
+               "two cuts: FTQ error request %b with PC %h, expected PC %h",
+               seen_ftq_error,
+               seen_ftq_error_pc,
+               expected_pc
+               ));
+        end
+        drive_cycle();
+      end
+    endcase
+  endtask
+
+  // A squash just behind the end-of-block micro-op of a block that sits in
+  // the output lanes, which extends the block. Rename is ready, so the lane
+  // in front is taken, the end lane is withdrawn and comes back two cycles
+  // later without its end mark. The queue is ready from the second cycle
+  // out of reset.
+  task automatic drive_stale_end();
+    case (directed_step)
+      0: drive_idle();
+      1: begin
+        drive_idle();
+        ftq_table[gen_ptr.idx].start_va = random_va();
+        ftq_table[gen_ptr.idx].taken = 1'b1;
+        ftq_table[gen_ptr.idx].next_va = random_va();
+        ftq_table[gen_ptr.idx].addr_fault = 1'b0;
+        ftq_table[gen_ptr.idx].error = 1'b0;
+        ftq_table[gen_ptr.idx].end_offset = BLOCK_OFFSET_W'(8);
+        for (int k = 0; k < 2; k++) begin
+          lth_uq_entry_t e;
+          e = random_uop();
+          e.rvc = 1'b0;
+          e.pos.ptr = gen_ptr;
+          e.pos.offset = BLOCK_OFFSET_W'(4 * k);
+          e.end_of_block = (k == 1);
+          source.push_back(e);
+        end
+        gen_ptr = gen_ptr + 1'b1;
+        gen_in_block = 0;
+        offer_decode_lanes(2);
+      end
+      2: begin
+        drive_idle();
+        rename_ready = 1;
+        squash_valid = 1;
+        squash_refetch = 1;
+        squash.pos = ref_queue[1].entry.pos;
+        squash.pos.offset = BLOCK_OFFSET_W'(8);
+        ftq_table[squash.pos.ptr.idx].end_offset = '1;
+      end
+      3, 4: begin
+        drive_idle();
+        rename_ready = 1;
+      end
+      default: drive_cycle();
+    endcase
+  endtask
+
+  // Micro-op cache cases: blocks 0 and 1 of the model FTQ, with three and
+  // two 32-bit micro-ops
+  function automatic lth_uq_entry_t cache_case_uop(int block, int index);
+    lth_uq_entry_t e;
+    e = random_uop();
+    e.rvc = 1'b0;
+    e.pos.ptr.wrap = 1'b0;
+    e.pos.ptr.idx = FTQ_IDX_W'(block);
+    e.pos.offset = BLOCK_OFFSET_W'(4 * index);
+    e.end_of_block = (index == ((block == 0) ? 2 : 1));
+    return e;
+  endfunction
+
+  task automatic offer_block(bit on_cache_path, int block);
+    for (int k = 0; k < ((block == 0) ? 3 : 2); k++) begin
+      if (on_cache_path) begin
+        uc_valid[k] = 1'b1;
+        uc_entry[k] = cache_case_uop(block, k);
+      end else begin
+        decode_valid[k] = 1'b1;
+        decode_entry[k] = cache_case_uop(block, k);
+      end
+    end
+  endtask
+
+  // The cache's block 1 waits, not taken, until the decoder has written
+  // block 0. A squash of the cache's block 0 in the cycle it is offered
+  // leaves both readies alone, and the queue drops the block itself.
+  task automatic drive_cache_case();
+    drive_idle();
+    if (directed_step == 1) begin
+      foreach (ftq_table[i]) ftq_table[i].error = 1'b0;
+      for (int block = 0; block < 2; block++) begin
+        ftq_table[block].start_va = random_va();
+        ftq_table[block].taken = 1'b0;
+        ftq_table[block].addr_fault = 1'b0;
+        ftq_table[block].end_offset = BLOCK_OFFSET_W'((block == 0) ? 12 : 8);
+      end
+    end
+    if (directed == DIRECTED_CACHE_WAITS) begin
+      if (directed_step >= 1 && directed_step <= 3) offer_block(1, 1);
+      if (directed_step == 2) offer_block(0, 0);
+    end else if (directed_step == 1) begin
+      offer_block(1, 0);
+      squash_valid = 1;
+      squash.pos = cache_case_uop(0, 0).pos;
+      predict_valid = 1;
+      predict_va = va_extend(random_va(), ctx_mode(ctx));
+    end
+    rename_ready = (directed_step >= 8);
+  endtask
+
+  task automatic drive_directed();
+    case (directed)
+      DIRECTED_TWO_CUTS: drive_two_cuts();
+      DIRECTED_STALE_END: drive_stale_end();
+      DIRECTED_CACHE_WAITS, DIRECTED_CACHE_SQUASHED: drive_cache_case();
+      default: drive_cycle();
+    endcase
+  endtask
+
+  // Readies and rename lanes of a micro-op cache case at one step
+  task automatic check_cache_step(int step, bit want_uc_ready, bit want_decode_ready,
+                                  int want_lanes);
+    if (directed_step != step) return;
+    if (uc_ready !== want_uc_ready || decode_ready !== want_decode_ready) begin
+      fail($sformatf(
+           "%s step %0d: readies %b and %b, expected %b and %b",
+           directed.name(),
+           step,
+           uc_ready,
+           decode_ready,
+           want_uc_ready,
+           want_decode_ready
+           ));
+    end
+    if (rename_valid !== RENAME_WIDTH'((1 << want_lanes) - 1)) begin
+      fail($sformatf(
+           "%s step %0d: rename lanes %b, expected %0d",
+           directed.name(),
+           step,
+           rename_valid,
+           want_lanes
+           ));
+    end
+    for (int k = 0; k < want_lanes; k++) begin
+      int block;
+      int index;
+      block = (k < 3) ? 0 : 1;
+      index = (k < 3) ? k : k - 3;
+      if (rename_uop[k].ftq_idx != FTQ_IDX_W'(block) ||
+          rename_uop[k].offset != BLOCK_OFFSET_W'(4 * index)) begin
+        fail($sformatf(
+             "%s step %0d: lane %0d holds %0d.%0d, expected %0d.%0d",
+             directed.name(),
+             step,
+             k,
+             rename_uop[k].ftq_idx,
+             rename_uop[k].offset,
+             block,
+             4 * index
+             ));
+      end
+    end
+  endtask
+
+  // Outcomes of the directed cases, seen before the rising edge
+  task automatic check_directed();
+    case (directed)
+      DIRECTED_CACHE_WAITS: begin
+        check_cache_step(1, 0, 1, 0);
+        check_cache_step(2, 0, 1, 0);
+        check_cache_step(3, 1, 0, 3);
+        check_cache_step(4, 0, 1, 5);
+        if (directed_step == 4) cov[COV_CACHE_BLOCK_WAITED]++;
+      end
+      DIRECTED_CACHE_SQUASHED: begin
+        check_cache_step(1, 1, 0, 0);
+        check_cache_step(2, 0, 1, 0);
+        check_cache_step(5, 0, 1, 0);
+        if (directed_step == 5) cov[COV_CACHE_BLOCK_SQUASHED]++;
+      end
+      default: begin
+      end
+    endcase
+    if (directed == DIRECTED_STALE_END) begin
+      bit want_valid;
+      want_valid = (directed_step == 2 || directed_step == 4);
+      if (directed_step >= 2 && directed_step <= 4 &&
+          rename_valid !== RENAME_WIDTH'(want_valid)) begin
+        fail($sformatf("stale end: step %0d rename lanes %b", directed_step, rename_valid));
+      end
+      if (directed_step == 4 && (rename_uop[0].offset != BLOCK_OFFSET_W'(4) ||
+                                 rename_uop[0].end_of_block || rename_uop[0].pred_taken)) begin
+        fail($sformatf(
+             "stale end: lane 0 offset %0d end %b taken %b after forming again",
+             rename_uop[0].offset,
+             rename_uop[0].end_of_block,
+             rename_uop[0].pred_taken
+             ));
+      end
+      if (directed_step == 4) cov[COV_STALE_END_FORMED_AGAIN]++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Checks before the rising edge
   // ---------------------------------------------------------------------------
 
   task automatic check_cycle();
     int expected_count;
     int first_bad;
+    int reform;
     bit expected_ready;
 
-    expected_count = (ref_queue.size() < RENAME_WIDTH) ? ref_queue.size() : RENAME_WIDTH;
+    expected_count = lanes_shown();
     first_bad = first_bad_lane();
+    reform = first_reform_lane();
     if (first_bad >= 0) begin
       if (first_bad != 0) cov[COV_DISCARD_KEEPS_LANES]++;
       else cov[COV_DISCARD_AT_LANE0]++;
@@ -629,6 +912,7 @@ module tb_lth_uop_queue;
       bit want;
       // Lanes at or after a squash point are withdrawn in the squash cycle
       want = (k < expected_count) && !(first_bad >= 0 && k >= first_bad) &&
+          !(reform >= 0 && k >= reform) &&
           !(squash_valid && pos_squashed(ref_queue[k].entry.pos, squash.pos));
       if (rename_valid[k] !== want) begin
         fail($sformatf(
@@ -642,11 +926,21 @@ module tb_lth_uop_queue;
         lth_uop_t u;
         u = expected_uop(ref_queue[k].entry);
         if (rename_uop[k] !== u) begin
-          fail($sformatf("lane %0d micro-op %0d:%0d.%0d\n  got      end %b taken %b next %h pc %h\n  expected end %b taken %b next %h pc %h",
-                         k, ref_queue[k].entry.pos.ptr.wrap, ref_queue[k].entry.pos.ptr.idx,
-                         ref_queue[k].entry.pos.offset, rename_uop[k].end_of_block,
-                         rename_uop[k].pred_taken, rename_uop[k].pred_next_pc, rename_uop[k].pc,
-                         u.end_of_block, u.pred_taken, u.pred_next_pc, u.pc));
+          fail($sformatf(
+               "lane %0d micro-op %0d:%0d.%0d\n  got      end %b taken %b next %h pc %h\n  expected end %b taken %b next %h pc %h",
+               k,
+               ref_queue[k].entry.pos.ptr.wrap,
+               ref_queue[k].entry.pos.ptr.idx,
+               ref_queue[k].entry.pos.offset,
+               rename_uop[k].end_of_block,
+               rename_uop[k].pred_taken,
+               rename_uop[k].pred_next_pc,
+               rename_uop[k].pc,
+               u.end_of_block,
+               u.pred_taken,
+               u.pred_next_pc,
+               u.pc
+               ));
         end
         if (u_dut.uq_parity_error_q[k] !== ref_queue[k].parity_bad) begin
           fail($sformatf("lane %0d parity error flag %b", k, u_dut.uq_parity_error_q[k]));
@@ -705,17 +999,27 @@ module tb_lth_uop_queue;
   task automatic check_requests();
     bit want_restart;
     bit want_ftq_error;
-    want_restart = (ref_request == REQ_RESTART);
+    want_restart   = (ref_request == REQ_RESTART);
     want_ftq_error = (ref_request == REQ_FTQ_ERROR);
     if (seen_restart !== want_restart || seen_ftq_error !== want_ftq_error) begin
-      fail($sformatf("restart request %b and FTQ error request %b, expected %b and %b",
-                     seen_restart, seen_ftq_error, want_restart, want_ftq_error));
+      fail($sformatf(
+           "restart request %b and FTQ error request %b, expected %b and %b",
+           seen_restart,
+           seen_ftq_error,
+           want_restart,
+           want_ftq_error
+           ));
     end else if (want_restart || want_ftq_error) begin
       if (seen_restart_pos !== ref_restart) begin
-        fail($sformatf("request point %0d:%0d.%0d, expected %0d:%0d.%0d",
-                       seen_restart_pos.ptr.wrap, seen_restart_pos.ptr.idx,
-                       seen_restart_pos.offset, ref_restart.ptr.wrap, ref_restart.ptr.idx,
-                       ref_restart.offset));
+        fail($sformatf(
+             "request point %0d:%0d.%0d, expected %0d:%0d.%0d",
+             seen_restart_pos.ptr.wrap,
+             seen_restart_pos.ptr.idx,
+             seen_restart_pos.offset,
+             ref_restart.ptr.wrap,
+             ref_restart.ptr.idx,
+             ref_restart.offset
+             ));
       end
       // The conditional-branch mask is not modelled. A block refetched from
       // inside can run past eight instructions here, which the count field
@@ -723,15 +1027,14 @@ module tb_lth_uop_queue;
       if (ref_prior_known && ref_prior_count < BLOCK_MAX_INSTS) begin
         cov[COV_PRIOR_COUNT_CHECKED]++;
         if (int'(seen_prior.count) != ref_prior_count) begin
-          fail($sformatf("restart prior count %0d, expected %0d", seen_prior.count,
-                         ref_prior_count));
+          fail($sformatf("restart prior count %0d, expected %0d", seen_prior.count, ref_prior_count
+               ));
         end
       end
       if (ref_restart_pc_known) begin
         cov[COV_RESTART_PC_CHECKED]++;
         if (want_restart && seen_restart_va !== ref_restart_pc[VA_W-1:0]) begin
-          fail($sformatf("restart PC %h, expected %h", seen_restart_va,
-                         ref_restart_pc[VA_W-1:0]));
+          fail($sformatf("restart PC %h, expected %h", seen_restart_va, ref_restart_pc[VA_W-1:0]));
         end
         if (want_ftq_error && seen_ftq_error_pc !== ref_restart_pc) begin
           fail($sformatf("FTQ error PC %h, expected %h", seen_ftq_error_pc, ref_restart_pc));
@@ -750,8 +1053,8 @@ module tb_lth_uop_queue;
           fail($sformatf("error report class %0d corrected %b", ras_err.array, ras_err.corrected));
         end
         if (ref_report_location >= 0 && int'(ras_err.location) != ref_report_location) begin
-          fail($sformatf("error report location %0d, expected %0d", ras_err.location,
-                         ref_report_location));
+          fail($sformatf(
+               "error report location %0d, expected %0d", ras_err.location, ref_report_location));
         end
         ref_reports_due--;
       end
@@ -802,19 +1105,26 @@ module tb_lth_uop_queue;
   task automatic ref_step();
     int taken;
     int first_bad;
+    int reform;
+    int shown;
     bit discard;
     bit inject_request;
 
     ref_request = REQ_NONE;
     first_bad = first_bad_lane();
     discard = (first_bad >= 0);
+    reform = first_reform_lane();
+    shown = lanes_shown();
+    ref_lane_limit = RENAME_WIDTH;
 
-    // Rename takes the lanes that survive the squash, up to a failing one
+    // Rename takes the lanes that survive the squash, up to a failing one or
+    // one withdrawn for forming again
     taken = 0;
     if (rename_ready) begin
       int presented;
-      presented = (ref_queue.size() < RENAME_WIDTH) ? ref_queue.size() : RENAME_WIDTH;
+      presented = shown;
       if (discard) presented = first_bad;
+      if (reform >= 0 && reform < presented) presented = reform;
       for (int k = 0; k < presented; k++) begin
         if (squash_valid && pos_squashed(ref_queue[0].entry.pos, squash.pos)) break;
         if (!ref_queue[0].counted) count_delivered(ref_queue[0]);
@@ -825,8 +1135,9 @@ module tb_lth_uop_queue;
 
     if (trace) begin
       if (squash_valid) begin
-        $display("%0d squash %0d:%0d.%0d refetch %0b target %0b %h", cycle, squash.pos.ptr.wrap,
-                 squash.pos.ptr.idx, squash.pos.offset, squash_refetch, predict_valid, predict_va);
+        $display("%0d squash %0d:%0d.%0d delivery only %0b refetch %0b target %0b %h", cycle,
+                 squash.pos.ptr.wrap, squash.pos.ptr.idx, squash.pos.offset, squash.delivery_only,
+                 squash_refetch, predict_valid, predict_va);
       end
       if (discard) $display("%0d discard at lane %0d", cycle, first_bad);
       for (int lane = 0; lane < lanes_offered; lane++) begin
@@ -890,7 +1201,7 @@ module tb_lth_uop_queue;
     if (discard) begin
       ref_item_t failing;
       int kept;
-      kept = first_bad - taken;
+      kept = ((reform >= 0 && reform < first_bad) ? reform : first_bad) - taken;
       failing = ref_queue[kept];
       for (int k = 0; k < kept; k++) begin
         if (!ref_queue[k].counted) count_delivered(ref_queue[k]);
@@ -912,10 +1223,19 @@ module tb_lth_uop_queue;
     end
     ref_ready = (64 - ref_queue.size()) >= BLOCK_MAX_INSTS;
 
-    // Output lanes take the FTQ error flag when they are loaded
-    for (int k = 0; k < RENAME_WIDTH && k < ref_queue.size(); k++) begin
+    // A withdrawn lane and everything behind it leave the output lanes for
+    // a cycle
+    if (reform >= 0 && !discard && reform - taken < ref_queue.size()) begin
+      ref_lane_limit = reform - taken;
+      for (int k = ref_lane_limit; k < ref_queue.size(); k++) ref_queue[k].in_lanes = 0;
+    end
+
+    // Output lanes take the FTQ error flag and their end mark when they are
+    // loaded
+    for (int k = 0; k < lanes_shown(); k++) begin
       if (!ref_queue[k].in_lanes) begin
         ref_queue[k].in_lanes = 1;
+        ref_queue[k].formed_end = expected_uop(ref_queue[k].entry).end_of_block;
         ref_queue[k].ftq_bad = ftq_table[ref_queue[k].entry.pos.ptr.idx].error;
       end
     end
@@ -976,6 +1296,7 @@ module tb_lth_uop_queue;
     ref_prior_count = 0;
     ref_prior_known = 1;
     ref_request = REQ_NONE;
+    ref_lane_limit = RENAME_WIDTH;
     ref_reports_due = 0;
     ref_report_location = -1;
     inject_armed = 0;
@@ -1009,6 +1330,31 @@ module tb_lth_uop_queue;
     reset_done_this_cycle = 1;
   endtask
 
+  // One cycle from a falling edge: stimulus, checks and the reference step
+  // The micro-op cache cases drive a path that the reference queue does not
+  // model, so they check their own outcome instead
+  function automatic bit model_on();
+    return directed < DIRECTED_CACHE_WAITS;
+  endfunction
+
+  task automatic run_cycle();
+    drive_idle();
+    #1;
+    if (model_on()) begin
+      sample_requests();
+      head_at_start = u_dut.head_q;
+    end
+    if (directed != DIRECTED_NONE) drive_directed();
+    else drive_cycle();
+    #1;
+    if (model_on()) check_cycle();
+    check_directed();
+    @(posedge clk);
+    if (model_on()) ref_step();
+    reset_done_this_cycle = 0;
+    cycle++;
+  endtask
+
   int unsigned seed;
   int unsigned cycles;
 
@@ -1020,7 +1366,8 @@ module tb_lth_uop_queue;
     $display("tb_lth_uop_queue: seed %0d, %0d cycles", seed, cycles);
 
     errors = 0;
-    cycle  = 0;
+    cycle = 0;
+    directed = DIRECTED_NONE;
     foreach (cov[i]) cov[i] = 0;
     foreach (ftq_table[i]) ftq_table[i] = '0;
     ctx.priv = PRIV_S;
@@ -1036,24 +1383,25 @@ module tb_lth_uop_queue;
     #1 rst_n = 0;
     apply_reset(3);
 
+    // Directed cases, each from reset and followed by random traffic
+    for (int which = 1; which < directed.num(); which++) begin
+      directed = directed_e'(which);
+      for (directed_step = 0; directed_step < 40; directed_step++) begin
+        if (directed_step != 0) @(negedge clk);
+        run_cycle();
+      end
+      directed = DIRECTED_NONE;
+      apply_reset(2);
+    end
+
     while (cycle < int'(cycles)) begin
       if (cycle % 25000 == 20000) begin
         cov[COV_RESET_MID_TRAFFIC]++;
         apply_reset($urandom_range(4, 1));
-      end else if (cycle != 0) begin
+      end else if (!reset_done_this_cycle) begin
         @(negedge clk);
       end
-      drive_idle();
-      #1;
-      sample_requests();
-      head_at_start = u_dut.head_q;
-      drive_cycle();
-      #1;
-      check_cycle();
-      @(posedge clk);
-      ref_step();
-      reset_done_this_cycle = 0;
-      cycle++;
+      run_cycle();
     end
 
     for (int i = 0; i < COV_COUNT; i++) begin
