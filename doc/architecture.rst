@@ -852,10 +852,13 @@ that the I-cache path would make anyway.
 
 A guess lookup takes a line only when the line's end cannot depend on a
 prediction, that is when the line holds eight micro-ops or ends at a direct
-jump. The block then ends where the line ends, and the block check corrects
-the entry to that end. Its direction is the instruction's for a direct jump
-and the not-taken default otherwise, and in the second case the correction
-yields to an override at the same point. A line that ended at a conditional
+jump. It also leaves a line alone when a conditional branch in it ends at
+or before byte 4, because a p3 override of that branch would hold the first
+micro-op back a cycle in the queue. The block then ends where the line
+ends, and the block check corrects the entry to that end. Its direction is
+the instruction's for a direct jump and the not-taken default otherwise,
+and in the second case the correction yields to an override at the same
+point. A line that ended at a conditional
 branch or an indirect jump misses as a guess and is built again. Otherwise a
 loop whose first block was built with a taken branch would keep being split
 at that branch after the predictors learned it was not taken.

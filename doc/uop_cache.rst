@@ -104,7 +104,8 @@ of them per line or per set.
    * - fixed end
      - 1 a line
      - The line holds eight micro-ops or ends at a direct jump (``BR_JAL``
-       or ``BR_CALL``), so no prediction can move its end
+       or ``BR_CALL``), so no prediction can move its end, and no
+       conditional branch in it ends at or before byte 4
    * - start key
      - 4 a line
      - Bits 13:12 of the start address (the two I-cache set bits above the
@@ -343,9 +344,21 @@ a direct jump. A line that reaches the window end always holds eight
 micro-ops, because no instruction is longer than 4 bytes. A shorter line
 that ended at a conditional branch, at an indirect jump or return, or before
 a branch it had no slot for misses as a guess and is built again through the
-decode path into the same way. The fixed-end bit is worked out from the row when
-the line is written and costs one flop a line (512 flops) next to the
-covered end.
+decode path into the same way.
+
+A guess also misses on a line in which a conditional branch (``BR_COND``)
+ends at or before byte 4 of the line, that is a 32-bit branch at offset 0
+or a compressed branch at offset 0 or 2. If the level-2 BTB is the only
+predictor that knows such a branch, its p3 override arrives in the cycle
+the guess hit is written to the queue, and the queue's hold (see Guess
+lookups) then keeps the block's first micro-op from rename for a cycle, which
+would make the hit take 6 cycles from the redirect. The miss goes down the
+I-cache path instead, whose limit is 9 cycles. A branch that ends at byte 6
+or later is held from offset 2 on, so the first micro-op still leaves on
+time and the line stays open to guesses.
+
+The fixed-end bit is worked out from the row when the line is written and
+costs one flop a line (512 flops) next to the covered end.
 
 When any valid way of the set has a tag parity error the lookup misses,
 whatever the other ways hold. A lookup hits at most one way. A hit touches
@@ -379,7 +392,9 @@ unless the guess flag is set, in which case it delivers all five because the
 line ends at a direct jump. A prediction ending at 14 hits and is then
 refused, because the ``sub`` spans offsets 12 to 16. Had line A been built
 while the ``beq`` was taken (covered end 12), a guess would miss on it,
-since the ``beq`` alone decides whether the block ends there.
+since the ``beq`` alone decides whether the block ends there. A line built
+from a block that starts at the ``beq`` misses as a guess whatever its end,
+because the ``beq`` then ends at byte 4.
 
 Block check
 -----------
@@ -707,8 +722,12 @@ it drops one that repeats the correction as well. Any other p3 override is
 taken as usual. The queue then keeps the entry's micro-ops from 4 bytes
 before the override's point on out of its output lanes for a cycle, since
 only they can gain or lose the end mark. The block's first micro-op
-therefore reaches rename a cycle late only when it is itself the
-instruction whose prediction p3 changes.
+is held only when the override's point is at or before byte 4, which for
+a guess hit would be a conditional branch in the line's first 4 bytes.
+The hit rule keeps guesses off such lines. The BTB can still hold an end
+at or before byte 4 that is not a branch, when a back-end refetch cut an
+earlier entry of the same start there, and a p3 override to that end
+holds the first micro-op of a guess hit as well.
 A squash that reaches the entry while the block is in u1 or u2, at a point
 below ``E``, cuts the block and suppresses the correction, so a correction
 never names a position that an older point has already removed.

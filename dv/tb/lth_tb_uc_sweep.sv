@@ -79,12 +79,18 @@ module lth_tb_uc_sweep
     return {mem_read_byte(paddr + 1), mem_read_byte(paddr)};
   endfunction
 
-  // A guess takes only a line whose end no prediction could move: eight
-  // micro-ops, the window end, or a direct jump
+  // A guess takes only a line whose end no prediction could move (eight
+  // micro-ops, the window end, or a direct jump) and in which no conditional
+  // branch ends within the first 4 bytes
   function automatic bit takes_guess(lth_uc_line_view_t view);
     int count;
     count = 0;
-    for (int k = 0; k < UC_SLOTS; k++) if (view.slot[k].valid) count = k + 1;
+    for (int k = 0; k < UC_SLOTS; k++) begin
+      if (!view.slot[k].valid) continue;
+      count = k + 1;
+      if (view.slot[k].br_type == BR_COND && int'(view.slot[k].offset) + (view.slot[k].rvc ? 2 : 4) <= 4)
+        return 1'b0;
+    end
     if (count == UC_SLOTS || view.covered_end >= BLOCK_WINDOW_BYTES) return 1'b1;
     return count != 0 && (view.slot[count-1].br_type == BR_JAL || view.slot[count-1].br_type == BR_CALL);
   endfunction
@@ -216,7 +222,7 @@ module lth_tb_uc_sweep
     int last;
     last = -1;
     for (int k = 0; k < UC_SLOTS; k++) if (view.slot[k].valid) last = k;
-    if (last < 0) return UC_END_OTHER;
+    if (last < 0 || !takes_guess(view)) return UC_END_OTHER;
     if (int'(view.covered_end) >= BLOCK_WINDOW_BYTES) return UC_END_WINDOW;
     if (last == UC_SLOTS - 1) return UC_END_EIGHTH;
     if (view.slot[last].br_type inside {BR_JAL, BR_CALL}) return UC_END_JAL;

@@ -132,6 +132,18 @@ module lth_uop_cache_lines
         write_fixed_end = 1'b1;
       end
     end
+
+    // A p3 override at a conditional branch that ends within the first
+    // UC_GUESS_BRANCH_END bytes lands while a guess hit is written to the
+    // queue, and the queue then holds the first micro-op for a cycle. We
+    // leave such a line to the I-cache path for guesses.
+    for (int k = 0; k < UC_SLOTS; k++) begin
+      if (write_row[k].valid && (write_row[k].br_type == BR_COND) &&
+          ((write_row[k].offset + (write_row[k].rvc ? BLOCK_OFFSET_W'(2) : BLOCK_OFFSET_W'(4))) <=
+           BLOCK_OFFSET_W'(UC_GUESS_BRANCH_END))) begin
+        write_fixed_end = 1'b0;
+      end
+    end
   end
 
   // Line facts are only read under a valid bit

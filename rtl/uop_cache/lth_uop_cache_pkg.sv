@@ -25,6 +25,10 @@ package lth_uop_cache_pkg;
   localparam int unsigned UC_WRITE_WAIT = 4;
   localparam int unsigned UC_WRITE_WAIT_W = $clog2(UC_WRITE_WAIT + 1);
 
+  // A line with a conditional branch ending at or before this byte offset
+  // is not taken by a guess lookup
+  localparam int unsigned UC_GUESS_BRANCH_END = 4;
+
   // Start-address bits kept in the tag
   localparam int unsigned UC_VA_HIGH_W = VA_W - PAGE_OFFSET_W;
   localparam int unsigned UC_VA_LOW_W = LINE_OFFSET_W - 1;

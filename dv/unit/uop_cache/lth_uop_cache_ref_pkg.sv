@@ -177,7 +177,8 @@ package lth_uop_cache_ref_pkg;
     // Guess lookup whose tag matched: the line's end kind, and whether it hit
     bit guess_matched;
     bit guess_hit;
-    // The line has a conditional branch that ends in its first 4 bytes
+    // The line has a conditional branch that ends in its first 4 bytes, so
+    // a guess misses whatever its end
     bit guess_early;
     uc_end_kind_e guess_kind;
   } uc_event_t;
@@ -673,8 +674,8 @@ package lth_uop_cache_ref_pkg;
         if (eligible && !tag_fail && (match >= 0) && u1.guess) begin
           ev.guess_matched = 1'b1;
           ev.guess_kind = end_kind(line[u1.set][match]);
-          ev.guess_hit = ev.guess_kind inside {END_EIGHT, END_JUMP};
           ev.guess_early = early_branch(line[u1.set][match]);
+          ev.guess_hit = (ev.guess_kind inside {END_EIGHT, END_JUMP}) && !ev.guess_early;
         end
         if (eligible && !tag_fail && (match >= 0) &&
             (u1.guess ? ev.guess_hit : (int'(u1.req.pred.end_offset) <= line[u1.set][match].covered_end))) begin

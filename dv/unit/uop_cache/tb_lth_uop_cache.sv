@@ -128,7 +128,8 @@ module tb_lth_uop_cache;
     COV_RESET,
     COV_MODE_ALIAS_HIT,
     COV_WRITE_FORWARD,
-    COV_GUESS_EARLY_BRANCH,
+    COV_GUESS_EARLY_MISS,
+    COV_GUESS_BOUNDARY_HIT,
     COV_COUNT
   } cov_e;
 
@@ -333,11 +334,11 @@ module tb_lth_uop_cache;
     place_early_branch_lines();
   endtask
 
-  // Lines that a guess takes by their end, each with a conditional branch
-  // near the start: a bne at offset 0 before a jal, a c.beqz at offset 2 in
-  // eight micro-ops, and a beq at offset 4 before a call. In the top level a
-  // p3 override of the first two branches lands while a guess hit of the
-  // line is written to the queue.
+  // Lines whose end would let a guess take them, each with a conditional
+  // branch near the start: a bne at offset 0 before a jal, a c.beqz at
+  // offset 2 in eight micro-ops, and a beq at offset 4 before a call. The
+  // first two branches end within 4 bytes, so a guess must miss their lines.
+  // The beq ends at byte 8 and its line still hits.
   localparam int unsigned EARLY_LINES = 3;
   logic [VA_W-1:0] early_start[EARLY_LINES];
 
@@ -1231,6 +1232,7 @@ module tb_lth_uop_cache;
       if ((i >= 0) && (entries[i].state == ST_LOOKUP)) begin
         entries[i].state = ev.hit ? ST_HIT : ST_MISS;
         if (ev.hit && entries[i].guess && (int'(entries[i].pred.end_offset) > entries[i].deliver_end)) cov[COV_GUESS_HIT]++;
+        if (ev.hit && entries[i].guess && (entries[i].start == early_start[EARLY_LINES-1])) cov[COV_GUESS_BOUNDARY_HIT]++;
         if (ev.hit && (entries[i].ctx.priv == PRIV_M) && (entries[i].ctx.mode != SATP_BARE)) cov[COV_MODE_ALIAS_HIT]++;
       end
     end
@@ -1260,7 +1262,8 @@ module tb_lth_uop_cache;
     if (ev.purged_spill) cov[COV_PURGE_SPILL]++;
     if (ev.held_for_order) cov[COV_HELD_FOR_ORDER]++;
     if (ev.write_forwarded) cov[COV_WRITE_FORWARD]++;
-    if (ev.guess_matched && ev.guess_early) cov[COV_GUESS_EARLY_BRANCH]++;
+    if (ev.guess_matched && ev.guess_early && (ev.guess_kind inside {END_EIGHT, END_JUMP}))
+      cov[COV_GUESS_EARLY_MISS]++;
     if (ev.wrote) cov[COV_BUILD_WRITE]++;
     if (ev.write_overwrote) cov[COV_OVERWRITE]++;
     if (ev.write_victim) cov[COV_VICTIM]++;
