@@ -73,7 +73,6 @@ module lth_uop_queue
   localparam int unsigned INJECT_BIT_W = $clog2(WORD_W + 1);
   localparam int unsigned LANE_COUNT_W = $clog2(UQ_WRITE_WIDTH + 1);
   localparam int unsigned OUT_COUNT_W = $clog2(RENAME_WIDTH + 1);
-  localparam int unsigned HALF_IDX_W = $clog2(BLOCK_HALFWORDS);
 
   // A block can hold up to eight micro-ops, so eight free slots are kept
   localparam int unsigned ROOM = BLOCK_MAX_INSTS;
@@ -89,17 +88,8 @@ module lth_uop_queue
   logic [BANKS-1:0] bypass_sel_q;
   logic [WORD_W-1:0] bypass_word_q[BANKS];
 
-  lth_fetch_pos_t restart_pos_q;
-  lth_block_prior_t restart_prior_q;
-  logic [XLEN-1:0] next_pc_q;
   logic restart_raise_q;
   logic ftq_error_raise_q;
-  logic mark_valid_q;
-  logic mark_continue_q;
-  lth_fetch_pos_t mark_pos_q;
-  logic mark_valid;
-  logic mark_continue;
-  lth_fetch_pos_t mark_pos;
 
   // Output lanes
   lth_uop_t out_uop_q[RENAME_WIDTH];
@@ -118,13 +108,7 @@ module lth_uop_queue
   logic discard;
   logic discard_ftq;
   logic write_drop;
-  logic ftq_error_cut;
-  logic [RENAME_WIDTH-1:0] out_cond;
-  logic [RENAME_WIDTH-1:0] out_advance;
   logic [RENAME_WIDTH-1:0] out_counted_q;
-  logic err_valid_q;
-  logic [ERR_LOCATION_W-1:0] err_location_q;
-  logic inject_done_q;
 
   // Squash
   logic [PTR_W-1:0] count;
@@ -141,22 +125,13 @@ module lth_uop_queue
   logic [PTR_W-1:0] stored_end;
 
   // Enqueue
-  logic decode_accept;
-  logic uc_accept;
-  logic [UQ_WRITE_WIDTH-1:0] write_valid;
-  lth_uq_entry_t [UQ_WRITE_WIDTH-1:0] write_entry;
   logic [LANE_COUNT_W-1:0] write_count;
   logic [PTR_W-1:0] tail_next;
   logic [PTR_W-1:0] count_next;
-  lth_ftq_ptr_t last_written_ptr;
-  logic last_written_end;
-  logic [BLOCK_OFFSET_W:0] last_written_next;
   // Only the bound checker reads this
   /* verilator lint_off UNUSEDSIGNAL */
   logic write_in_order;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic uc_in_order;
-  logic uc_first;
 
   // Banks
   logic [BANKS-1:0] bank_write;
@@ -194,22 +169,17 @@ module lth_uop_queue
   logic [RENAME_WIDTH-1:0] out_valid_next;
   logic [OUT_COUNT_W-1:0] out_count_next;
   logic [PTR_W-1:0] fill_next;
-  lth_fetch_pos_t restart_candidate;
-  lth_block_prior_t prior_candidate;
-  logic [XLEN-1:0] next_pc_candidate;
 
-  // Error injection
-  logic inject_request;
-  logic inject_seen_q;
+  // Error injection. Only the proof harness reads the pending flag.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic inject_pending_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [INJECT_BIT_W-1:0] inject_bit_q;
-  logic inject_in_range_q;
   logic [BANKS-1:0] bank_inject;
   // The pending flag clears on any write, so the banks' own report is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [BANKS-1:0] bank_inject_done;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [WORD_W-1:0] inject_mask;
 
   function automatic logic [ROW_W-1:0] row_of(logic [IDX_W-1:0] slot);
     return ROW_W'(slot >> BANK_W);
@@ -323,115 +293,35 @@ module lth_uop_queue
   assign survivor_count = (|slot_squashed) ?
       PTR_W'(IDX_W'(boundary_idx - head_q[IDX_W-1:0])) : count;
 
-  // Enqueue. In a squash cycle only the lanes before the squash point are
-  // written, and then nothing stored is squashed, so writes always start at
-  // the tail.
-
-  // The micro-op cache block goes first when it is the next one in FTQ order.
-  // We leave this cycle's squash out, so it never reaches either ready. A
-  // block the squash removes is taken and its lanes are dropped, and the
-  // decode path waits one cycle more.
-  assign uc_first = uc_uq_valid_u2[0] && uc_in_order;
-  assign uq_uc_ready_u2 = ready_q && uc_first;
-  assign uq_decode_ready_d1 = ready_q && !uc_first;
-
-  assign decode_accept = uq_decode_ready_d1 && decode_uq_valid_d1[0];
-  assign uc_accept = uq_uc_ready_u2 && uc_uq_valid_u2[0];
-
-  always_comb begin
-    write_valid = '0;
-    write_entry = '0;
-    if (uc_accept) begin
-      write_valid = uc_uq_valid_u2;
-      write_entry = uc_uq_entry_u2;
-    end else if (decode_accept) begin
-      write_valid[DECODE_WIDTH-1:0] = decode_uq_valid_d1;
-      write_entry[DECODE_WIDTH-1:0] = decode_uq_entry_d1;
-    end
-    for (int lane = 0; lane < UQ_WRITE_WIDTH; lane++) begin
-      if (recovery_uq_squash_valid && pos_squashed(
-              write_entry[lane].pos, recovery_uq_squash.pos
-          )) begin
-        write_valid[lane] = 1'b0;
-      end
-      // A path that delivered before the squash still marks the entry's
-      // old end. A lane below a continuation point drops the mark, and the
-      // lane that ends at a cut point takes it.
-      if (mark_valid && (write_entry[lane].pos.ptr == mark_pos.ptr)) begin
-        if (mark_continue) begin
-          if (write_entry[lane].pos.offset < mark_pos.offset) begin
-            write_entry[lane].end_of_block = 1'b0;
-          end
-        end else if ((write_entry[lane].pos.offset +
-                       (write_entry[lane].rvc ? BLOCK_OFFSET_W'(2) : BLOCK_OFFSET_W'(4))) ==
-                      mark_pos.offset) begin
-          write_entry[lane].end_of_block = 1'b1;
-        end
-      end
-    end
-
-    // What arrives from a discard until its restart squash is younger than
-    // the restart point, so it is dropped. The write order check only learns
-    // the new order from that squash.
-    if (write_drop) begin
-      write_valid = '0;
-    end
-  end
-
-  // Point of the last squash, kept until a younger block is written
-  assign mark_valid = recovery_uq_squash_valid || mark_valid_q;
-  assign mark_continue = recovery_uq_squash_valid ? recovery_uq_continue : mark_continue_q;
-  assign mark_pos = recovery_uq_squash_valid ? recovery_uq_squash.pos : mark_pos_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_valid_q <= 1'b0;
-    end else if (recovery_uq_squash_valid) begin
-      mark_valid_q <= 1'b1;
-    end else if ((write_count != '0) && ftq_younger(last_written_ptr, mark_pos_q.ptr)) begin
-      mark_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (recovery_uq_squash_valid) begin
-      mark_pos_q <= recovery_uq_squash.pos;
-      mark_continue_q <= recovery_uq_continue;
-    end
-  end
-
-  // Lanes are packed from lane 0
-  always_comb begin
-    write_count = '0;
-    last_written_ptr = write_entry[0].pos.ptr;
-    last_written_end = write_entry[0].end_of_block;
-    last_written_next = '0;
-    for (int lane = 0; lane < UQ_WRITE_WIDTH; lane++) begin
-      if (write_valid[lane]) begin
-        write_count = LANE_COUNT_W'(lane + 1);
-        last_written_ptr = write_entry[lane].pos.ptr;
-        last_written_end = write_entry[lane].end_of_block;
-        last_written_next = {1'b0, write_entry[lane].pos.offset} +
-            (write_entry[lane].rvc ? (BLOCK_OFFSET_W + 1)'(2) : (BLOCK_OFFSET_W + 1)'(4));
-      end
-    end
-  end
-
-  lth_uop_queue_order u_order (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .squash_valid    (recovery_uq_squash_valid),
-      .squash_ptr      (recovery_uq_squash.pos.ptr),
-      .squash_continue (recovery_uq_continue),
-      .squash_offset   (recovery_uq_squash.pos.offset),
-      .write_valid     (write_count != '0),
-      .first_ptr       (write_entry[0].pos.ptr),
-      .last_ptr        (last_written_ptr),
-      .last_end        (last_written_end),
-      .last_next_offset(last_written_next),
-      .in_order        (write_in_order),
-      .probe_ptr       (uc_uq_entry_u2[0].pos.ptr),
-      .probe_in_order  (uc_in_order)
+  // Enqueue
+  lth_uop_queue_write #(
+      .DEPTH(DEPTH)
+  ) u_write (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .recovery_uq_squash_valid(recovery_uq_squash_valid),
+      .recovery_uq_squash      (recovery_uq_squash),
+      .recovery_uq_continue    (recovery_uq_continue),
+      .decode_uq_valid_d1      (decode_uq_valid_d1),
+      .decode_uq_entry_d1      (decode_uq_entry_d1),
+      .uq_decode_ready_d1      (uq_decode_ready_d1),
+      .uc_uq_valid_u2          (uc_uq_valid_u2),
+      .uc_uq_entry_u2          (uc_uq_entry_u2),
+      .uq_uc_ready_u2          (uq_uc_ready_u2),
+      .ready_q                 (ready_q),
+      .write_drop              (write_drop),
+      .tail_slot               (tail_q[IDX_W-1:0]),
+      .write_count             (write_count),
+      .write_in_order          (write_in_order),
+      .bank_write              (bank_write),
+      .bank_write_row          (bank_write_row),
+      .bank_write_entry        (bank_write_entry),
+      .bank_write_word         (bank_write_word),
+      .ras_uq_inject           (ras_uq_inject),
+      .bank_inject             (bank_inject),
+      .inject_bit_q            (inject_bit_q),
+      .inject_pending_q        (inject_pending_q),
+      .uq_ras_inject_done      (uq_ras_inject_done)
   );
 
   assign stored_end = discard ? (head_next + PTR_W'(keep_count)) :
@@ -439,66 +329,6 @@ module lth_uop_queue
   assign tail_next = stored_end + PTR_W'(write_count);
   assign count_next = tail_next - head_next;
 
-  // Write lane j goes to bank (tail + j) mod 8
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      logic [BANK_W-1:0] write_lane;
-      logic [ IDX_W-1:0] write_slot;
-      write_lane = BANK_W'(b) - tail_q[BANK_W-1:0];
-      write_slot = tail_q[IDX_W-1:0] + IDX_W'(write_lane);
-      bank_write[b] = (LANE_COUNT_W'(write_lane) < write_count);
-      bank_write_row[b] = row_of(write_slot);
-      bank_write_entry[b] = write_entry[write_lane];
-    end
-  end
-
-  // Error injection goes to the first micro-op written after arming
-  assign inject_request = ras_uq_inject.arm && (ras_uq_inject.array == ARRAY_UQ);
-
-  always_comb begin
-    inject_mask = '0;
-    if (inject_in_range_q) begin
-      inject_mask[inject_bit_q] = 1'b1;
-    end
-    for (int b = 0; b < BANKS; b++) begin
-      bank_inject[b] = inject_pending_q && inject_request && inject_in_range_q &&
-          (BANK_W'(b) == tail_q[BANK_W-1:0]);
-      bank_write_word[b] = {^bank_write_entry[b], bank_write_entry[b]} ^
-          (bank_inject[b] ? inject_mask : '0);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inject_seen_q <= 1'b0;
-      inject_pending_q <= 1'b0;
-    end else begin
-      inject_seen_q <= inject_request;
-      if (inject_request && !inject_seen_q) begin
-        inject_pending_q <= 1'b1;
-      end else if ((write_count != '0) || !inject_request) begin
-        inject_pending_q <= 1'b0;
-      end
-    end
-  end
-
-  // Done once, with the write that took the flip, or a cancel drops it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inject_done_q <= 1'b0;
-    end else begin
-      inject_done_q <= inject_pending_q && inject_request && (write_count != '0);
-    end
-  end
-
-  assign uq_ras_inject_done = inject_done_q;
-
-  always_ff @(posedge clk) begin
-    if (inject_request && !inject_seen_q) begin
-      inject_bit_q <= INJECT_BIT_W'(ras_uq_inject.bit_index);
-      inject_in_range_q <= (32'(ras_uq_inject.bit_index) < WORD_W);
-    end
-  end
 
   // Bank b reads its slot among the eight from the next fill pointer. A slot
   // written in this cycle is captured from the write data instead, because
@@ -684,154 +514,38 @@ module lth_uop_queue
     end
   end
 
-  // Conditional branches, judged on the raw bits as predecode does
-  always_comb begin
-    for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (out_entry_q[k].rvc) begin
-        out_cond[k] = (out_entry_q[k].raw[1:0] == 2'b01) && (out_entry_q[k].raw[15:14] == 2'b11);
-      end else begin
-        out_cond[k] = (out_entry_q[k].raw[6:0] == 7'b1100011) &&
-            (out_entry_q[k].raw[14:13] != 2'b01);
-      end
-    end
-  end
-
-  // Lanes that move the restart point: those rename takes, and in a discard
-  // cycle also those kept in front of the failing lane, which stay offered
-  // until rename takes them. A kept lane is counted once.
-  always_comb begin
-    for (int k = 0; k < RENAME_WIDTH; k++) begin
-      out_advance[k] = !out_counted_q[k] &&
-          ((OUT_COUNT_W'(k) < take_count) || (discard && (OUT_COUNT_W'(k) < visible_count)));
-    end
-  end
-
-  // Restart point: the first micro-op not yet taken or kept, the
-  // instructions of its block before it, and its PC
-  always_comb begin
-    lth_fetch_pos_t last_pos;
-    logic last_end;
-    logic last_rvc;
-    logic [XLEN-1:0] last_next_pc;
-    last_pos = out_entry_q[0].pos;
-    last_end = out_entry_q[0].end_of_block;
-    last_rvc = out_entry_q[0].rvc;
-    last_next_pc = out_uop_q[0].pred_next_pc;
-    for (int k = 1; k < RENAME_WIDTH; k++) begin
-      if (out_advance[k]) begin
-        last_pos = out_entry_q[k].pos;
-        last_end = out_entry_q[k].end_of_block;
-        last_rvc = out_entry_q[k].rvc;
-        last_next_pc = out_uop_q[k].pred_next_pc;
-      end
-    end
-    restart_candidate = restart_pos_q;
-    prior_candidate   = restart_prior_q;
-    next_pc_candidate = next_pc_q;
-    if (|out_advance) begin
-      next_pc_candidate = last_next_pc;
-      if (last_end) begin
-        restart_candidate.ptr = last_pos.ptr + 1'b1;
-        restart_candidate.offset = '0;
-        prior_candidate = '0;
-      end else begin
-        restart_candidate.ptr = last_pos.ptr;
-        restart_candidate.offset = last_pos.offset +
-            (last_rvc ? BLOCK_OFFSET_W'(2) : BLOCK_OFFSET_W'(4));
-        if (last_pos.ptr != restart_pos_q.ptr) begin
-          prior_candidate = '0;
-        end
-        for (int k = 0; k < RENAME_WIDTH; k++) begin
-          if (out_advance[k] && (out_entry_q[k].pos.ptr == last_pos.ptr)) begin
-            prior_candidate.count = prior_candidate.count + 1'b1;
-            if (out_cond[k]) begin
-              prior_candidate.cond_mask[out_entry_q[k].pos.offset[HALF_IDX_W:1]] = 1'b1;
-            end
-          end
-        end
-      end
-    end
-
-    // A squash at or before the restart point. A squash that ends its entry
-    // there goes on at the next entry, predicted from the target, and one at
-    // offset 0 empties the entry, whose index the next block takes. A squash
-    // that continues the entry (a rewind or an extension) keeps the PC.
-    //
-    // We judge a squash by the continue flag and not by delivery_only. A
-    // rewind that meets an override continues, and the target it comes with
-    // is the override's, for a younger block.
-    if (recovery_uq_squash_valid && pos_squashed(restart_candidate, recovery_uq_squash.pos)) begin
-      restart_candidate = recovery_uq_squash.pos;
-      if (recovery_uq_squash.pos.offset == '0) begin
-        prior_candidate = '0;
-      end
-      if (!recovery_uq_continue) begin
-        if (recovery_uq_cut_end && (recovery_uq_squash.pos.offset != '0)) begin
-          restart_candidate.ptr = recovery_uq_squash.pos.ptr + 1'b1;
-          restart_candidate.offset = '0;
-          prior_candidate = '0;
-        end
-        if (recovery_uq_restart_valid && (recovery_uq_cut_end ||
-                                          (recovery_uq_squash.pos.offset == '0))) begin
-          next_pc_candidate = recovery_uq_restart_va;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      restart_pos_q <= '0;
-      restart_prior_q <= '0;
-      next_pc_q <= '0;
-      restart_raise_q <= 1'b0;
-      ftq_error_raise_q <= 1'b0;
-    end else begin
-      restart_pos_q <= restart_candidate;
-      restart_prior_q <= prior_candidate;
-      next_pc_q <= next_pc_candidate;
-      restart_raise_q <= discard && !ftq_error_cut;
-      ftq_error_raise_q <= discard && ftq_error_cut;
-    end
-  end
-
-  // An FTQ-field error cuts the entry only when none of its micro-ops was
-  // offered yet. Otherwise the offered part needs the entry's own end of
-  // block, so we only deliver again, and the FTQ repairs the entry when fetch
-  // reads it.
-  assign ftq_error_cut = discard_ftq && (restart_candidate.offset == '0);
-
-  // The request leaves a cycle after the discard, when the restart point
-  // already counts what rename took in the discard cycle
-  assign uq_recovery_restart_valid = restart_raise_q;
-  assign uq_recovery_restart_pos = restart_pos_q;
-  assign uq_recovery_restart_prior = restart_prior_q;
-  assign uq_recovery_restart_va = next_pc_q[VA_W-1:0];
-  assign uq_recovery_ftq_error_valid = ftq_error_raise_q;
-  assign uq_recovery_ftq_error_pc = next_pc_q;
-
-  // Error report: the slot of the oldest lane that failed its parity check
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_valid_q <= 1'b0;
-    end else begin
-      err_valid_q <= |(out_occupied & uq_parity_error_q);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (|(out_occupied & uq_parity_error_q)) begin
-      for (int k = RENAME_WIDTH - 1; k >= 0; k--) begin
-        if (out_occupied[k] && uq_parity_error_q[k]) begin
-          err_location_q <= ERR_LOCATION_W'(IDX_W'(head_q[IDX_W-1:0] + IDX_W'(k)));
-        end
-      end
-    end
-  end
-
-  assign uq_ras_err_valid = err_valid_q;
-  assign uq_ras_err.array = ARRAY_UQ;
-  assign uq_ras_err.location = err_location_q;
-  assign uq_ras_err.corrected = 1'b1;
+  // Restart point and error report
+  lth_uop_queue_restart #(
+      .DEPTH(DEPTH)
+  ) u_restart (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .recovery_uq_squash_valid   (recovery_uq_squash_valid),
+      .recovery_uq_squash         (recovery_uq_squash),
+      .recovery_uq_continue       (recovery_uq_continue),
+      .recovery_uq_restart_valid  (recovery_uq_restart_valid),
+      .recovery_uq_restart_va     (recovery_uq_restart_va),
+      .recovery_uq_cut_end        (recovery_uq_cut_end),
+      .out_entry_q                (out_entry_q),
+      .out_uop_q                  (out_uop_q),
+      .out_occupied               (out_occupied),
+      .out_counted_q              (out_counted_q),
+      .uq_parity_error_q          (uq_parity_error_q),
+      .take_count                 (take_count),
+      .visible_count              (visible_count),
+      .discard                    (discard),
+      .discard_ftq                (discard_ftq),
+      .head_slot                  (head_q[IDX_W-1:0]),
+      .restart_raise_q            (restart_raise_q),
+      .ftq_error_raise_q          (ftq_error_raise_q),
+      .uq_recovery_restart_valid  (uq_recovery_restart_valid),
+      .uq_recovery_restart_pos    (uq_recovery_restart_pos),
+      .uq_recovery_restart_prior  (uq_recovery_restart_prior),
+      .uq_recovery_restart_va     (uq_recovery_restart_va),
+      .uq_recovery_ftq_error_valid(uq_recovery_ftq_error_valid),
+      .uq_recovery_ftq_error_pc   (uq_recovery_ftq_error_pc),
+      .uq_ras_err_valid           (uq_ras_err_valid),
+      .uq_ras_err                 (uq_ras_err)
+  );
 
 endmodule

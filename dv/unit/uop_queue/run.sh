@@ -16,6 +16,8 @@ verilator --binary --timing --assert -Wall -Wno-fatal \
   "${root}/rtl/lib/lth_regfile_1r1w.sv" \
   "${root}/rtl/uop_queue/lth_uop_queue_lane.sv" \
   "${root}/rtl/uop_queue/lth_uop_queue_order.sv" \
+  "${root}/rtl/uop_queue/lth_uop_queue_write.sv" \
+  "${root}/rtl/uop_queue/lth_uop_queue_restart.sv" \
   "${root}/rtl/uop_queue/lth_uop_queue.sv" \
   "${root}/rtl/uop_queue/lth_uop_queue_checker.sv" \
   "${here}/tb_lth_uop_queue.sv" >"${build}/build.log" 2>&1 || {

@@ -1,5 +1,5 @@
-// Random testbench for lth_uop_queue with a block source, a model FTQ address
-// table and a reference queue
+// Testbench for lth_uop_queue with a block source, a model FTQ address table
+// and a reference queue
 
 // Loop indices and random words are wider than the parts the helpers use
 /* verilator lint_off UNUSEDSIGNAL */
