@@ -242,7 +242,9 @@ suffixes follow the lookup pipeline below.
    * - ``uq_uc_ready_u2``
      - in
      - 1
-     - The queue writes every valid lane in this cycle
+     - The queue writes every valid lane in this cycle. The ready does not
+       wait for the squash, so lanes that this cycle's squash removes are
+       taken and dropped.
    * - ``uc_ftq_fix_valid``, ``uc_ftq_fix``
      - out
      - 1, ``lth_fetch_fix_t``
