@@ -162,10 +162,7 @@ module lth_ftq
   logic [BLOCK_OFFSET_W-1:0] begin_next;
 
   // Prefetch
-  logic recovery_move;
-  logic [IDX_W-1:0] start_read_idx;
-  logic [VA_W-1:0] start_read;
-  lth_exc_e exc_read;
+  logic [IDX_W-1:0] prefetch_idx;
   logic [VA_W-1:0] prefetch_start;
   logic prefetch_live;
   logic prefetch_fault;
@@ -364,19 +361,13 @@ module lth_ftq
   assign begin_next = fetch_fire ? '0 : begin_base;
 
   // Prefetch: each entry's start line, and the next line when the block
-  // crosses it. Fault blocks are skipped. Prefetch shares its read port with
-  // the start read of a cut or rewind, so it also pauses in a cycle with a
-  // cut that names no held entry, which costs at most one prefetch cycle.
-  assign recovery_move = recovery_ftq_rewind_valid || recovery_ftq_cut_valid;
-  assign start_read_idx = recovery_move ? move_idx : prefetch_q[IDX_W-1:0];
-  assign start_read = start_q[start_read_idx];
-  assign exc_read = exc_q[start_read_idx];
-
-  assign prefetch_start = start_read;
-  assign prefetch_live = !recovery_move && (prefetch_age < tail_age);
-  assign prefetch_fault = exc_read != EXC_NONE;
+  // crosses it. Fault blocks are skipped.
+  assign prefetch_idx = prefetch_q[IDX_W-1:0];
+  assign prefetch_start = start_q[prefetch_idx];
+  assign prefetch_live = !squash_now && (prefetch_age < tail_age);
+  assign prefetch_fault = exc_q[prefetch_idx] != EXC_NONE;
   assign prefetch_crosses = ({1'b0, prefetch_start[LINE_OFFSET_W-1:0]} +
-                             (LINE_OFFSET_W + 1)'(pred_q[start_read_idx].end_offset)) >
+                             (LINE_OFFSET_W + 1)'(pred_q[prefetch_idx].end_offset)) >
       (LINE_OFFSET_W + 1)'(LINE_BYTES);
 
   assign ftq_icache_prefetch_valid = prefetch_live && !prefetch_fault;
@@ -418,7 +409,9 @@ module lth_ftq
   // Continue address and the second copy of the start
   assign move_idx = recovery_ftq_rewind_valid ? rewind_ptr[IDX_W-1:0] : cut_idx;
   assign move_offset = recovery_ftq_rewind_valid ? rewind_offset : cut_offset;
-  assign move_start_fail = start_parity_q[move_idx] != ftq_start_parity(start_read, exc_read);
+  assign move_start_fail = start_parity_q[move_idx] != ftq_start_parity(
+      start_q[move_idx], exc_q[move_idx]
+  );
 
   lth_ftq_continue #(
       .DEPTH(DEPTH)
@@ -439,8 +432,8 @@ module lth_ftq
       .restart_va        (recovery_ftq_restart_va),
       .move_idx          (move_idx),
       .move_offset       (move_offset),
-      .stored_start      (start_read),
-      .stored_exc        (exc_read),
+      .stored_start      (start_q[move_idx]),
+      .stored_exc        (exc_q[move_idx]),
       .stored_start_fail (move_start_fail),
       .queue_start_valid (recovery_ftq_queue_start_valid),
       .queue_start       (recovery_ftq_queue_start),
