@@ -10,45 +10,61 @@ CI reports it without failing.
 Targets missed
 ==============
 
-- Delivery on kernel_alu and kernel_mixed is 2.00 micro-ops a cycle against 5.5 (``make top-delivery_upc``), because their blocks need 320 and 256 micro-BTB entries a pass and the micro-BTB has 64, so nearly every block pays a p2 override.
-- The overrides cost 4.08 (kernel_alu) and 4.06 (kernel_mixed) cycles per taken branch against 0.18 (``make top-override_budget``), for the same reason.
-- The whole design misses the 2,500 ps clock by 2,700.7 ps at the slow corner before placement (``make synth``), because recovery's squash crosses the queue's ready, the micro-op cache's take and the I-cache's accept in one cycle.
-- Only the decoder has been placed and routed (``make pnr-decode``), because the top and the FTQ need more memory than this machine has and the other units have not been run.
-- No gate-level simulation has been run, because no netlist has been placed and routed beyond the decoder.
-- ``inject_ftq_backdoor`` misses its figure with five samples of 86 to 105 cycles against 80, because those errors lie in entries already fully delivered, which refetch nothing, and the sample waits for the FTQ index to come round.
-- ``.ci/run`` takes 23.7 minutes on 8 cores and has not been measured on 2, where it will take well over half an hour.
+- Delivery on kernel_alu and kernel_mixed is 2.27 and 2.37 micro-ops a cycle against 5.5 (``make top-delivery_upc``), because a pass needs 320 and 256 micro-BTB entries and the 64 entries hold at most 64 of those blocks, so the rest pay a p2 override. The kernels that fit the micro-BTB reach 5.76 and 5.82.
+- The overrides cost 3.37 (kernel_alu) and 3.12 (kernel_mixed) cycles per taken branch against 0.18 (``make top-override_budget``), for the same reason.
+- The whole design has no timing figure for this revision: ``make synth`` ran out of its 7,200 s limit in technology mapping on a host busy with simulations, and the last figure, -2,700.7 ps at the slow corner, is from an older revision.
+- The micro-op cache's take into the I-cache and its request ready still depend on recovery's squash and the queue's path choice in one cycle (review row F2), because a registered take cost 0.85 micro-ops a cycle on kernel_norvc and a registered ready cost the 5-cycle redirect.
+- The micro-op queue's readies depend on the micro-op cache's offered block through the order compare, because a flop-only ready needs a skid register and a new meaning of ``uq_uc_ready_u2``.
+- ``recovery_uq_hold_valid`` and ``ftq_fag_alloc_ready`` are not driven from flops (review rows F3 and F4).
+- The FTQ has about 100,000 cells (``make synth-ftq``), above the 60,000 that one layout run on this machine takes, because its six queue address ports cost about 44,000 cells and removing them needs a port change.
+- Only the decoder has been placed and routed (``make pnr-decode``), because no other unit was run and the top and the FTQ need more memory than this machine has.
+- No gate-level simulation has been run, because no whole-design netlist was produced.
+- A guess hit still takes 6 cycles when the BTB has learned a block end at or before byte 4 from an entry that a back-end refetch cut there (``make top-uc_guess_redirect`` seed 4), because the p3 override then holds the first micro-op.
+- A redirect whose first I-cache access meets an invalidation probe that has already waited 14 cycles is late by up to 4 cycles, because the probe then goes first to bound the acknowledge.
+- ``.ci/run`` has not been measured on a 2-core host.
 
 Failing tests
 =============
 
-- ``uc_branch_flip`` runs a loop as three blocks an iteration at 4.0 micro-ops a cycle after its ``beq`` turns not taken, because the BTB keeps the block's short end.
-- The micro-op queue unit testbench fails on seed 2, because two cuts at one point in consecutive cycles leave the queue's kept PC at the first cut's target.
+- ``uc_branch_flip`` runs a loop as three blocks an iteration at 4.0 micro-ops a cycle after its ``beq`` turns not taken, because the BTB keeps the block's short end, and growing it back broke predecode's conditional-branch count for fetches that start inside a block.
+- ``uc_level2_guess`` never produces a guess hit that a level-2 override changes on this revision, so its cover point is missed and it cannot test its case.
+- ``uc_eob_squash_latency`` has 6-cycle guess hits after redirects next to end-of-block micro-ops, from the 6-cycle case above.
+- ``uc_parity_backend_apb_data_busy`` often ends without a recovery sample or its cover point, because at 70% rename readiness few errors meet a back-end redirect.
+- ``ftq_move_start_old``, ``ftq_move_start_released`` and ``ftq_move_start_first`` rarely or never reach their case at the top level, so only the FTQ unit testbench covers it.
 
 Correctness and robustness
 ==========================
 
-- ``uc_parity_backend_apb_data`` at 70% rename readiness and 20 per mille invalidations (seed 2, coverage build) delivered a block at a wrong PC, not yet analysed.
-- A failing FTQ start leaves fetch waiting at its block when a micro-op cache refetch or an extending correction moves fetch back into a block outside the last 8 taken whose predecessor did not lead to it, because no trusted restart address is kept for it.
-- The micro-op cache checker's ``a_quiet_in_reset`` fires on seed 7 from random initial state, because some control state is not reset.
-- The reset-quiet assertions start at the second clock edge of reset, because a unit whose synchronized reset is low from time zero sees no reset edge before the first clock.
-- An invalidation's acknowledge is pushed back two cycles by every squash while it is in progress, so back-to-back redirects can hold it off.
-- A squash behind an end-of-block micro-op already in the queue's output lanes would leave it with the old prediction, which predecode's timing rules out and an assertion checks, but which the micro-op cache's shorter path once reached.
+- A micro-op cache block whose entry grows keeps its old end mark if a younger squash replaces the queue's continuing point before the block is written, which puts micro-ops at rename out of order (review row F1). No top-level test reaches it.
+- A squash that reaches an entry while its lookup waits in u1, and which the micro-op cache takes later, leaves a predecode cut point that nothing retires (found by reading, not reproduced).
+- An end-of-block lane already counted into the restart point during a discard is not formed again, so a squash in that block while rename is stalled would fire ``a_no_stale_end``.
+- If both an FTQ start and its copy fail and fetch goes back into the entry without a queue PC, fetch waits there, because two flips in one entry are outside the single-bit model.
+- An APB injection never reaches the FTQ start copy, so only the FTQ unit testbench's backdoor flips it.
+- The reset-quiet assertions start at the second clock edge in runs where random initial state leaves the synchronized reset low from time zero, because there is no reset edge before the first clock.
+- Fill writes have no bound under squashes every other cycle, because first accesses go ahead of a fill for 2 cycles after each squash.
 - The FTQ presents one error report a cycle, so when two entries fail in one cycle the second is reported only if a later read finds it again.
-- An ITLB flip that changes an entry's tag is never found or reported until the entry is replaced or removed, because only a lookup that matches the stored tag checks parity.
+- An ITLB flip that changes an entry's tag is never found until the entry is replaced or removed, because only a lookup that matches the stored tag checks parity.
 - An I-cache read that finds two or more failing ways of one class holds the array reads for up to 7 cycles, because failing ways are reported one a cycle.
 - Nothing protects a line in an MSHR line buffer or the f2 registers, and parity finds only an odd number of flipped bits in a word.
+- The micro-op cache line's fixed-end bit has no parity, so a flip can make a guess miss or let a guess take a line whose end depends on a prediction.
 - PMP regions that govern instruction fetch must cover whole 4 KiB pages, because the ITLB keeps one PMP answer per page.
-- Predecode keeps up to 8 squash points, a bound that comes from the I-cache's queues and is checked by an assertion (``a_cut_room``) but not proved.
+- Predecode keeps up to 8 squash points, a bound that an assertion checks (``a_cut_room``) but no proof shows.
 - A fetch that finds its line still waiting in an MSHR for the install marks it not installed, so that block is not built into the micro-op cache.
+- A micro-op cache touch reaches the I-cache pseudo-LRU two cycles after the hit, so a way refilled in between is made young instead.
+- An error reported while the previous record of its class is still valid keeps only ``OVERFLOW``, so its location is lost, as the register map specifies.
 
 Prediction accuracy
 ===================
 
+- After a change of working set, old micro-BTB entries stay protected for up to two epochs (1,024 refused installs), and a p2 hit in the cycle the victim is chosen can still lose its entry.
+- The micro-BTB tag leaves out the fetch context, so after a context change it may predict another address space's block until p2 overrides it.
 - A BTB update writes the place its metadata names without reading it again, so a row that changed since the lookup can lose a block or briefly hold it in two ways.
 - A level-2 hit that arrives while the BTB's own write waits is not promoted, so it is answered at p3 again.
 - Only the first failing way of a BTB lookup is reported, and errors found by the victim-row read are neither reported nor cleared.
 - BTB tag bits above 21 enter through an 8-bit hash, so blocks can alias at the cost of a misprediction.
 - A conditional branch enters the BTB only once it has been taken or mispredicted, because the update knows only the last instruction's target and a slot-0 branch already held.
+- A block end learned from a refetch or exception cut is trained into the BTB, so the block stays split on later passes.
+- Returns after a redirect to a call that only level 2 predicts were seen predicted to a wrong target in one program layout (not analysed).
 - A tight loop sees one back-end mispredict in its third iteration (``make top-bank_loop``), because its first commit-time update lands after several predicted iterations.
 - TAGE rows are written back from the copy read at prediction, so an update of the same row by another block in between is lost.
 - A failed TAGE allocation clears only the next table's usefulness bit, one update cleans only the lowest failing tagged row, and ITTAGE has no confidence counter, because the metadata holds one row image.
@@ -58,45 +74,35 @@ Prediction accuracy
 - An update record that must not be dropped is still dropped, and counted, when the 8-record queue is full, which only a unit holding its ready low for more than 3 cycles can cause.
 - A redirect that arrives while more than 4 update records wait loses a cycle.
 - The per-entry update note has parity but no error report, so a failing note silently skips that block's update.
-- The micro-BTB tag leaves out the fetch context, so after a context change it may predict another address space's block until p2 overrides it.
 - After a fetch-side correction and a taken p3 override of the same entry, the correction's checkpoint repair wins over p3's history bit.
 - A micro-op cache block cut by a squash reports no block facts to the FTQ, and the join's 4-entry facts queue drops its oldest entry when full.
 - A guess lookup rejects a line that ended just before a third conditional branch, because the line does not record why it ended.
-- The line's fixed-end bit has no parity, so a flip can make a guess miss or let a guess hit a line whose end depends on a prediction.
-
-Delivery
-========
-
-- A guess hit of a line whose first instruction is a branch that only the level-2 BTB predicts can take 6 cycles from the redirect (limit 5), because the p3 override arrives in the cycle the block is written to the queue.
-- The micro-op cache's pseudo-LRU touch outputs are not connected, so a streaming loop's I-cache lines can age out and take its micro-op cache lines with them (review row R6 is covered in part).
 - A completed build waits at most 4 cycles for a write slot, but the bound restarts at every squash, so frequent squashes can put a build write off.
 
 Timing and layout
 =================
 
-- The p2 answer from ``lth_bpu`` through ``lth_fag``'s override compare into recovery has been timed only unit by unit (``make synth-bpu``, ``make synth-fag``), because the whole design was last timed before the predictors were connected.
-- The FTQ is 133,126 cells (``make synth-ftq``), above the 60,000 cells that one layout run on this machine takes.
-- The FTQ's and the ITLB's parity checks have not been through synthesis.
+- The replacement logic of the micro-BTB, the I-cache's probe priority and touch inputs, the filter's same-cycle take in predecode's cut enable, and the FTQ's and ITLB's parity checks have not been through synthesis.
+- The p2 answer from ``lth_bpu`` through ``lth_fag``'s override compare into recovery has been timed only unit by unit (``make synth-bpu``, ``make synth-fag``).
 - The BTB uses 32 ``fakeram_256x128`` macros, one per way, bank and level, where about 12 of 256x256 were planned, so about 19% of each word is unused.
 - The I-cache tag word is 65 bits and takes two 256x34 macros a way, where one 256x64 macro a way was planned.
-- ``lth_ftq``, ``lth_uop_cache`` and ``lth_uop_queue`` are each over 800 lines, past the 600 lines of logic a file should hold.
+- The FTQ places 17 ``fakeregfile_32x46`` macros for slices below the macro threshold, whose area and placement have not been looked at.
 
 Verification gaps
 =================
 
-- ``ftq_queued_start`` gives no FTQ recovery sample on loops_calls with seeds 2 and 3, because those flips are found while rename holds its ready low and no sample opens in such an idle window.
-- ``ras_regs_top`` measured ITLB samples of 94 and 88 cycles on seeds 1 and 2 on an earlier revision, not yet analysed, and seeds 2 and 3 have not been run on this one.
-- ``uc_parity_backend_apb`` and ``_apb_data`` arm only 8 to 19 errors a run, so seed 6 gave one 81-cycle tag sample and seed 8 no sample (seeds 1 to 3 pass).
-- ``inject_ic_tag_backdoor`` gets no sample on loops_calls with seeds 4 and 5, and ``inject_ic_tag_apb`` misses cover point ``ic_tag_inject_idle`` there with seed 4, because those errors need no refetch.
+- Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_backdoor``, ``inject_uq_backdoor``, ``uc_parity_backend_apb`` and ``_apb_data``, ``uc_parity_override_apb_data`` (seed 2), ``poison_random``, ``pred_parity_indirect`` (seed 5) and ``ras_regs_top`` (seeds 3 and 4). CI runs seed 1 of the coverage build, where they pass.
+- ``ras_regs_top`` times no recovery samples, because its register checks turn the campaign off.
 - An I-cache error found by a fetch of another line of the same set opens a sample that ends on that line's own refill, because the sample rule keys on the set.
-- The campaign's interrupt handler clears the record before the status bit, so an error reported between the two writes raises no interrupt of its own.
-- The queue unit testbench keeps its squashes away from discards, requests and armed injections, so those meetings are checked at the top level only.
+- A committed FTQ entry counts as delivered for 6 cycles after its commit, so an error in a new block at that index within those cycles counts as refetching nothing.
+- The queue unit testbench keeps its squashes away from discards, requests and armed injections, so those meetings are checked at the top level only, and the queue proof assumes no lane is formed again.
 - The micro-op cache unit testbench ties ``recovery_uc_continue`` high, so a cut block's last-lane end mark is checked at the top level only.
 - The predecode unit testbench ties ``recovery_predecode_cut_valid`` low and has no FTQ lap, and its checker forgets ended blocks once predecode is empty.
+- The I-cache touch case times its touches from the design's own install and hit signals and names one set for both touches, where a real spill touch is always the next set.
 - The clear of history and return stack on a failing FTQ checkpoint is checked in the FTQ unit test only up to the flagged restore.
 - The queue's order check tells a squash one FTQ length away apart by the expected block's cut bit, because it has no pointer to the FTQ head.
 - ``lth_bpu`` has no mutant rows, and only ``lth_bpu_repair`` of its parts has a unit testbench.
 - Murphi traces 3 and 4 (a fence.i or an invalidation in a fill's install cycle) are reached only by random traffic, and trace 1 cannot happen here (an assertion checks it).
-- Mutant M15 (reset value of the probe's compare-valid flop) survives and is waived, because the flop is masked by valid bits that the same reset clears, and eqy has not been tried.
+- Mutant M15 (reset value of the probe's compare-valid flop) survives and is waived: eqy reports it equivalent, but it also reports a control mutant equivalent that changes behaviour after reset, so it does not check reset values and proves nothing here.
 - The 8-entry queue proof relies on an input rule for the override hold that the queue's checker asserts in simulation (``a_hold_before_block``) but no proof shows at the recovery end.
-- The 16-entry queue proof takes 20 to 40 minutes and runs only in ``dv/formal/run.sh long``, so CI proves the queue at 8 entries.
+- The 16-entry queue proof takes 20 to 40 minutes and runs only in ``dv/formal/run.sh long``, so CI proves the queue at 8 entries, and it was not run on this revision.
