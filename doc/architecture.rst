@@ -756,6 +756,16 @@ the line accesses of a block the micro-op cache took. A miss goes down the
 I-cache path, and the decoder's micro-ops of that block are built into a new
 line.
 
+The I-cache keeps every block in its fetch queue until the block's first
+access has left f2, also a block that the micro-op cache took. When that
+access misses it waits an L2 round trip, and meanwhile the micro-op cache
+may deliver the block and the back end commit it, which releases its FTQ
+entry. The FTQ therefore allocates no new block at an index while the
+I-cache still holds the block of the previous lap there
+(``icache_ftq_oldest_ptr``). The two pointers would differ only in the wrap
+bit, and a squash of the new block would then also remove the old one and
+every block behind it in the I-cache.
+
 The queue writes the two paths in FTQ order. A hit waits in the micro-op
 cache's output register while the decoder writes older blocks. The block
 check of a hit runs in u2 like predecode's, and its correction reaches

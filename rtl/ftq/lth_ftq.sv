@@ -65,6 +65,8 @@ module lth_ftq
     output logic ftq_icache_req_valid_f0,
     output lth_fetch_req_t ftq_icache_req_f0,
     input logic icache_ftq_req_ready_f0,
+    input logic icache_ftq_oldest_valid,
+    input lth_ftq_ptr_t icache_ftq_oldest_ptr,
     output logic ftq_uc_req_guess_u0,
     output logic ftq_icache_prefetch_valid,
     output logic [VA_W-1:0] ftq_icache_prefetch_va,
@@ -178,6 +180,8 @@ module lth_ftq
 
   // Allocation and fetch
   logic alloc_open_q;
+  ptr_t icache_oldest;
+  logic icache_lapped;
   logic alloc;
   logic [IDX_W-1:0] alloc_idx;
   ptr_t tail_next;
@@ -345,7 +349,16 @@ module lth_ftq
 
   // Allocation at the tail left by the cut
   assign ftq_fag_alloc_ptr = from_ptr(tail_cut);
-  assign ftq_fag_alloc_ready = alloc_open_q && (tail_cut_age < ptr_t'(DEPTH));
+  assign ftq_fag_alloc_ready = alloc_open_q && (tail_cut_age < ptr_t'(DEPTH)) && !icache_lapped;
+
+  // Hold allocation while the I-cache still holds a block of this index
+  // from the last lap. A micro-op cache hit can be committed and released
+  // while a miss keeps its first I-cache access waiting, and a new block at
+  // that index would turn every age compare against the old pointer around.
+  assign icache_oldest = to_ptr(icache_ftq_oldest_ptr);
+  assign icache_lapped = icache_ftq_oldest_valid &&
+      (ptr_t'(tail_cut - icache_oldest) == ptr_t'(DEPTH));
+
   assign alloc = fag_ftq_alloc_valid_p0;
   assign alloc_idx = tail_cut[IDX_W-1:0];
   assign tail_next = alloc ? tail_cut + 1'b1 : tail_cut;

@@ -31,6 +31,8 @@ module lth_ftq_checker
     input logic ftq_icache_req_valid_f0,
     input lth_fetch_req_t ftq_icache_req_f0,
     input logic icache_ftq_req_ready_f0,
+    input logic icache_ftq_oldest_valid,
+    input lth_ftq_ptr_t icache_ftq_oldest_ptr,
     input logic ftq_icache_prefetch_valid,
     input logic ftq_pred_update_valid,
     input lth_ftq_ptr_t ftq_pred_update_ptr,
@@ -108,6 +110,12 @@ module lth_ftq_checker
   a_alloc_needs_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     !alloc || (tail_cut_age < (IDX_W + 1)'(DEPTH)));
+
+  a_alloc_not_held_by_icache :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(alloc && icache_ftq_oldest_valid && ((tail_cut - {
+      icache_ftq_oldest_ptr.wrap, icache_ftq_oldest_ptr.idx[IDX_W-1:0]
+    }) == (IDX_W + 1)'(DEPTH))));
 
   a_full_not_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -241,6 +249,8 @@ bind lth_ftq lth_ftq_checker #(
     .squash_now                   (squash_now),
     .ftq_icache_req_f0            (ftq_icache_req_f0),
     .icache_ftq_req_ready_f0      (icache_ftq_req_ready_f0),
+    .icache_ftq_oldest_valid      (icache_ftq_oldest_valid),
+    .icache_ftq_oldest_ptr        (icache_ftq_oldest_ptr),
     .ftq_icache_prefetch_valid    (ftq_icache_prefetch_valid),
     .ftq_pred_update_valid        (ftq_pred_update_valid),
     .ftq_pred_update_ptr          (ftq_pred_update.info.ptr),

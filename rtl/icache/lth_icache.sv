@@ -28,6 +28,8 @@ module lth_icache
     input logic ftq_icache_req_valid_f0,
     input lth_fetch_req_t ftq_icache_req_f0,
     output logic icache_ftq_req_ready_f0,
+    output logic icache_ftq_oldest_valid,
+    output lth_ftq_ptr_t icache_ftq_oldest_ptr,
     input logic ftq_icache_prefetch_valid,
     // Only the line of the prefetch address matters
     /* verilator lint_off UNUSEDSIGNAL */
@@ -189,6 +191,8 @@ module lth_icache
       .ftq_icache_req_valid_f0     (ftq_icache_req_valid_f0),
       .ftq_icache_req_f0           (ftq_icache_req_f0),
       .icache_ftq_req_ready_f0     (icache_ftq_req_ready_f0),
+      .icache_ftq_oldest_valid     (icache_ftq_oldest_valid),
+      .icache_ftq_oldest_ptr       (icache_ftq_oldest_ptr),
       .queue_lookup_valid_f0       (queue_lookup_valid_f0),
       .queue_lookup_access_f0      (queue_lookup_access_f0),
       .lookup_queue_issue_f0       (lookup_queue_issue_f0),

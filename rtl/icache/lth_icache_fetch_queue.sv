@@ -23,6 +23,8 @@ module lth_icache_fetch_queue
     input logic ftq_icache_req_valid_f0,
     input lth_fetch_req_t ftq_icache_req_f0,
     output logic icache_ftq_req_ready_f0,
+    output logic icache_ftq_oldest_valid,
+    output lth_ftq_ptr_t icache_ftq_oldest_ptr,
 
     output logic queue_lookup_valid_f0,
     output lth_icache_access_t queue_lookup_access_f0,
@@ -155,6 +157,10 @@ module lth_icache_fetch_queue
   assign incoming_accept = ftq_icache_req_valid_f0 && incoming_ready;
   assign incoming_index = tail_survivors[IC_BQ_IDX_W-1:0];
   assign icache_ftq_req_ready_f0 = incoming_ready;
+
+  // Oldest block held, for the FTQ's allocation limit
+  assign icache_ftq_oldest_valid = count != '0;
+  assign icache_ftq_oldest_ptr = block_req_q[head_index].ptr;
 
   // Access at the issue pointer, or the FTQ request when none is waiting. An
   // access that the squash removes in this cycle is not issued, so the FTQ

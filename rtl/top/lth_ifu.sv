@@ -72,6 +72,8 @@ module lth_ifu
   logic ftq_icache_req_valid_f0;
   lth_fetch_req_t ftq_icache_req_f0;
   logic icache_ftq_req_ready_f0;
+  logic icache_ftq_oldest_valid;
+  lth_ftq_ptr_t icache_ftq_oldest_ptr;
   logic ftq_icache_prefetch_valid;
   logic [VA_W-1:0] ftq_icache_prefetch_va;
   logic icache_ftq_prefetch_ready;
@@ -459,6 +461,8 @@ module lth_ifu
       .ftq_icache_req_valid_f0       (ftq_icache_req_valid_f0),
       .ftq_icache_req_f0             (ftq_icache_req_f0),
       .icache_ftq_req_ready_f0       (fetch_req_ready_f0),
+      .icache_ftq_oldest_valid       (icache_ftq_oldest_valid),
+      .icache_ftq_oldest_ptr         (icache_ftq_oldest_ptr),
       .ftq_uc_req_guess_u0           (ftq_uc_req_guess_u0),
       .ftq_icache_prefetch_valid     (ftq_icache_prefetch_valid),
       .ftq_icache_prefetch_va        (ftq_icache_prefetch_va),
@@ -511,6 +515,8 @@ module lth_ifu
       .ftq_icache_req_valid_f0     (ftq_icache_req_valid_f0 && uc_ftq_req_ready_u0),
       .ftq_icache_req_f0           (ftq_icache_req_f0),
       .icache_ftq_req_ready_f0     (icache_ftq_req_ready_f0),
+      .icache_ftq_oldest_valid     (icache_ftq_oldest_valid),
+      .icache_ftq_oldest_ptr       (icache_ftq_oldest_ptr),
       .ftq_icache_prefetch_valid   (ftq_icache_prefetch_valid),
       .ftq_icache_prefetch_va      (ftq_icache_prefetch_va),
       .icache_ftq_prefetch_ready   (icache_ftq_prefetch_ready),

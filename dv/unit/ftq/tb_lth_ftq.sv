@@ -81,6 +81,8 @@ module tb_lth_ftq;
   logic ftq_icache_req_valid_f0;
   lth_fetch_req_t ftq_icache_req_f0;
   logic icache_ftq_req_ready_f0;
+  logic icache_ftq_oldest_valid;
+  lth_ftq_ptr_t icache_ftq_oldest_ptr;
   logic ftq_icache_prefetch_valid;
   logic [VA_W-1:0] ftq_icache_prefetch_va;
   logic icache_ftq_prefetch_ready;
@@ -230,6 +232,8 @@ module tb_lth_ftq;
       .ftq_icache_req_valid_f0       (ftq_icache_req_valid_f0),
       .ftq_icache_req_f0             (ftq_icache_req_f0),
       .icache_ftq_req_ready_f0       (icache_ftq_req_ready_f0),
+      .icache_ftq_oldest_valid       (icache_ftq_oldest_valid),
+      .icache_ftq_oldest_ptr         (icache_ftq_oldest_ptr),
       .ftq_uc_req_guess_u0           (ftq_uc_req_guess_u0),
       .ftq_icache_prefetch_valid     (ftq_icache_prefetch_valid),
       .ftq_icache_prefetch_va        (ftq_icache_prefetch_va),
@@ -529,6 +533,8 @@ module tb_lth_ftq;
     predecode_ftq_info_valid_f4 = 1'b0;
     predecode_ftq_info_f4 = '0;
     icache_ftq_req_ready_f0 = 1'b0;
+    icache_ftq_oldest_valid = 1'b0;
+    icache_ftq_oldest_ptr = '0;
     icache_ftq_prefetch_ready = 1'b0;
     pred_fag_resp_valid_p2 = 1'b0;
     pred_fag_resp_p2 = '0;

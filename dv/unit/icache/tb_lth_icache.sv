@@ -74,6 +74,8 @@ module tb_lth_icache;
   logic ftq_valid;
   lth_fetch_req_t ftq_req;
   logic ftq_ready;
+  logic ftq_oldest_valid;
+  lth_ftq_ptr_t ftq_oldest_ptr;
   logic prefetch_valid;
   logic [VA_W-1:0] prefetch_va;
   logic prefetch_ready;
@@ -117,6 +119,8 @@ module tb_lth_icache;
       .ftq_icache_req_valid_f0     (ftq_valid),
       .ftq_icache_req_f0           (ftq_req),
       .icache_ftq_req_ready_f0     (ftq_ready),
+      .icache_ftq_oldest_valid     (ftq_oldest_valid),
+      .icache_ftq_oldest_ptr       (ftq_oldest_ptr),
       .ftq_icache_prefetch_valid   (prefetch_valid),
       .ftq_icache_prefetch_va      (prefetch_va),
       .icache_ftq_prefetch_ready   (prefetch_ready),
