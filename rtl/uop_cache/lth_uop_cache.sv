@@ -177,6 +177,7 @@ module lth_uop_cache
   lth_uq_entry_t [UC_WIDTH-1:0] out_entry_q;
   logic out_free;
   logic [UC_WIDTH-1:0] out_squashed;
+  logic [UC_WIDTH-1:0] out_ends_at_point;
 
   // Build write
   logic write_valid;
@@ -314,14 +315,16 @@ module lth_uop_cache
   assign u1_advance = u1_valid_q && !u1_kill && u2_free;
   assign take = u1_advance && u1_hit;
 
-  // A squash further into the entry keeps the lanes before it
+  // A squash further into the entry keeps the lanes before it. A second
+  // squash at the kept point replaces its continue flag, because recovery
+  // can end an entry at the point where it earlier let it grow.
   assign u1_cut_now = recovery_uc_squash_valid && !u1_kill &&
       (recovery_uc_squash.pos.ptr == u1_req_q.ptr);
   always_comb begin
     u1_cut_valid = u1_cut_valid_q;
     u1_cut_offset = u1_cut_offset_q;
     u1_cut_continue = u1_cut_continue_q;
-    if (u1_cut_now && (!u1_cut_valid_q || (recovery_uc_squash.pos.offset < u1_cut_offset_q))) begin
+    if (u1_cut_now && (!u1_cut_valid_q || (recovery_uc_squash.pos.offset <= u1_cut_offset_q))) begin
       u1_cut_valid = 1'b1;
       u1_cut_continue = recovery_uc_continue;
       u1_cut_offset = recovery_uc_squash.pos.offset;
@@ -386,7 +389,7 @@ module lth_uop_cache
     u2_cut_valid = u2_cut_valid_q;
     u2_cut_offset = u2_cut_offset_q;
     u2_cut_continue = u2_cut_continue_q;
-    if (u2_cut_now && (!u2_cut_valid_q || (recovery_uc_squash.pos.offset < u2_cut_offset_q))) begin
+    if (u2_cut_now && (!u2_cut_valid_q || (recovery_uc_squash.pos.offset <= u2_cut_offset_q))) begin
       u2_cut_valid = 1'b1;
       u2_cut_continue = recovery_uc_continue;
       u2_cut_offset = recovery_uc_squash.pos.offset;
@@ -430,12 +433,18 @@ module lth_uop_cache
     for (int k = 0; k < UC_WIDTH; k++) begin
       out_squashed[k] = recovery_uc_squash_valid &&
           pos_squashed(out_entry_q[k].pos, recovery_uc_squash.pos);
+      out_ends_at_point[k] = (out_entry_q[k].pos.ptr == recovery_uc_squash.pos.ptr) &&
+          ((out_entry_q[k].pos.offset + (out_entry_q[k].rvc ? BLOCK_OFFSET_W'(2) : BLOCK_OFFSET_W'(4))) ==
+           recovery_uc_squash.pos.offset);
     end
   end
 
   // A squash that ends the entry inside the block leaves the end mark on the
   // last lane it keeps, as predecode does for a cut access. The queue needs
   // the mark to let the next entry in.
+  // A squash that continues the entry clears the mark on every lane, also
+  // when its point is at or past the block end. The queue keeps only the
+  // latest point, so a stale mark would let the next entry in early.
   always_comb begin
     load_entry = lane_entry;
     for (int k = 0; k < UC_WIDTH; k++) begin
@@ -443,15 +452,31 @@ module lth_uop_cache
           ((k == UC_WIDTH - 1) || !lane_valid[(k+1)%UC_WIDTH])) begin
         load_entry[k].end_of_block = 1'b1;
       end
+      if (u2_cut_valid && u2_cut_continue) begin
+        load_entry[k].end_of_block = 1'b0;
+      end
     end
   end
 
+  // A lane that ends exactly at an ending point gets the mark as well, since
+  // an earlier continuing squash at that point has cleared it
   always_comb begin
     out_entry_d = out_entry_q;
     for (int k = 0; k < UC_WIDTH - 1; k++) begin
       if (recovery_uc_squash_valid && !recovery_uc_continue && out_valid_q[k] &&
           !out_squashed[k] && out_valid_q[k+1] && out_squashed[k+1]) begin
         out_entry_d[k].end_of_block = 1'b1;
+      end
+    end
+    for (int k = 0; k < UC_WIDTH; k++) begin
+      if (recovery_uc_squash_valid && !recovery_uc_continue && out_ends_at_point[k]) begin
+        out_entry_d[k].end_of_block = 1'b1;
+      end
+    end
+    for (int k = 0; k < UC_WIDTH; k++) begin
+      if (recovery_uc_squash_valid && recovery_uc_continue &&
+          (out_entry_q[k].pos.ptr == recovery_uc_squash.pos.ptr)) begin
+        out_entry_d[k].end_of_block = 1'b0;
       end
     end
   end

@@ -59,6 +59,8 @@ package lth_uop_cache_ref_pkg;
     bit guess;
     lth_ctx_t ctx;
     int cut;
+    // The entry goes on from the cut point instead of ending there
+    bit cut_continue;
     int set;
     int way;
     uc_line_t snap;
@@ -93,6 +95,7 @@ package lth_uop_cache_ref_pkg;
     lth_ctx_t ctx;
     bit squash_valid;
     lth_squash_t squash;
+    bit squash_continue;
     bit clear;
     bit req_valid;
     lth_fetch_req_t req;
@@ -358,6 +361,7 @@ package lth_uop_cache_ref_pkg;
       logic [VA_W-1:0] start;
       lth_block_pred_t corrected;
       bit fix;
+      bit continues;
 
       if (u2.snap.data_bad != '0) begin
         drop_later(u2.set, u2.way);
@@ -378,6 +382,8 @@ package lth_uop_cache_ref_pkg;
       end
 
       e = block_end(u2);
+      // A continuing point keeps no end mark in the block, wherever it lies
+      continues = (u2.cut != NO_CUT) && u2.cut_continue;
       // A point at or past the block end cuts nothing
       if (u2.cut >= e) u2.cut = NO_CUT;
       count = 0;
@@ -415,6 +421,14 @@ package lth_uop_cache_ref_pkg;
             exc_second_half: 1'b0
         };
         out_count++;
+      end
+
+      // The last kept lane of a block cut by a squash that ends the entry
+      if ((u2.cut != NO_CUT) && !continues && (out_count != 0)) begin
+        out_lane[out_count-1].end_of_block = 1'b1;
+      end
+      if (continues) begin
+        for (int k = 0; k < out_count; k++) out_lane[k].end_of_block = 1'b0;
       end
 
       // Block check and facts, only for a block that no squash has cut
@@ -621,6 +635,16 @@ package lth_uop_cache_ref_pkg;
         for (int k = 0; k < out_count; k++) begin
           if (!pos_squashed(out_lane[k].pos, sp.pos)) kept = k + 1;
         end
+        // A squash that ends the entry marks the last lane it keeps, and one
+        // that continues the entry leaves no mark on its lanes
+        if ((sp.pos.ptr == out_ptr) && (kept != 0) && !in.squash_continue &&
+            ((kept < out_count) ||
+             ((int'(out_lane[kept-1].pos.offset) + inst_size(out_lane[kept-1].rvc)) == int'(sp.pos.offset)))) begin
+          out_lane[kept-1].end_of_block = 1'b1;
+        end
+        if ((sp.pos.ptr == out_ptr) && in.squash_continue) begin
+          for (int k = 0; k < kept; k++) out_lane[k].end_of_block = 1'b0;
+        end
         out_count = kept;
         if (kept == 0) out_free = 1'b1;
       end
@@ -630,16 +654,18 @@ package lth_uop_cache_ref_pkg;
       if (u2.valid && sq) begin
         if (whole_squash(sp, u2.req)) begin
           leave_u2(1'b1);
-        end else if ((sp.pos.ptr == u2.req.ptr) && (int'(sp.pos.offset) < u2.cut)) begin
+        end else if ((sp.pos.ptr == u2.req.ptr) && (int'(sp.pos.offset) <= u2.cut)) begin
           u2.cut = int'(sp.pos.offset);
+          u2.cut_continue = in.squash_continue;
         end
       end
       if (u1.valid && sq) begin
         if (whole_squash(sp, u1.req)) begin
           void'(tag_check(u1.set));
           u1.valid = 1'b0;
-        end else if ((sp.pos.ptr == u1.req.ptr) && (int'(sp.pos.offset) < u1.cut)) begin
+        end else if ((sp.pos.ptr == u1.req.ptr) && (int'(sp.pos.offset) <= u1.cut)) begin
           u1.cut = int'(sp.pos.offset);
+          u1.cut_continue = in.squash_continue;
         end
       end
 

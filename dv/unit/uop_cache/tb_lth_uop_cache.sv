@@ -129,6 +129,9 @@ module tb_lth_uop_cache;
     COV_MODE_ALIAS_HIT,
     COV_WRITE_FORWARD,
     COV_GUESS_EARLY_BRANCH,
+    COV_GROWN_HELD,
+    COV_GROWN_ENDS,
+    COV_GROWN_TWICE,
     COV_COUNT
   } cov_e;
 
@@ -155,6 +158,7 @@ module tb_lth_uop_cache;
   lth_ctx_t recovery_ctx;
   logic squash_valid;
   lth_squash_t squash;
+  logic squash_continue;
   logic clear_valid;
   logic req_valid;
   lth_fetch_req_t req;
@@ -200,7 +204,7 @@ module tb_lth_uop_cache;
       .recovery_uc_ctx          (recovery_ctx),
       .recovery_uc_squash_valid (squash_valid),
       .recovery_uc_squash       (squash),
-      .recovery_uc_continue     (1'b1),
+      .recovery_uc_continue     (squash_continue),
       .recovery_uc_clear_valid  (clear_valid),
       .ftq_uc_req_valid_u0      (req_valid),
       .ftq_uc_req_u0            (req),
@@ -733,6 +737,84 @@ module tb_lth_uop_cache;
     return 1'b0;
   endfunction
 
+  // An entry that grows while its hit waits in the output register behind an
+  // older block: a squash that continues the entry at the block end, then a
+  // few cycles later, before the queue takes the block, one of
+  //   a squash in a younger entry,
+  //   a squash that ends the entry at the same point after all,
+  //   a second continuing squash further into the entry.
+  typedef enum int {
+    GROW_YOUNGER,
+    GROW_ENDS,
+    GROW_FURTHER
+  } grow_kind_e;
+
+  bit grow_active;
+  lth_ftq_ptr_t grow_ptr;
+  int grow_end;
+  int grow_wait;
+  grow_kind_e grow_kind;
+
+  function automatic bit grow_squash(output lth_squash_t sq, output bit goes_on);
+    int open;
+    int i;
+    sq = '0;
+    goes_on = 1'b1;
+    open = oldest_open();
+    if (!grow_active) begin
+      if (!model.out_valid || (open < 0) || (entries[open].ptr == model.out_ptr) || ($urandom_range(0, 15) != 0)) begin
+        return 1'b0;
+      end
+      i = find_entry(model.out_ptr);
+      if ((i < 0) || (entries[i].state != ST_HIT)) return 1'b0;
+      grow_active = 1'b1;
+      grow_ptr = model.out_ptr;
+      grow_end = entries[i].deliver_end;
+      grow_wait = $urandom_range(2, 4);
+      grow_kind = grow_kind_e'($urandom_range(0, 2));
+      sq.pos.ptr = grow_ptr;
+      sq.pos.offset = BLOCK_OFFSET_W'(grow_end);
+      return 1'b1;
+    end
+
+    if (grow_wait > 0) begin
+      grow_wait--;
+      return 1'b0;
+    end
+
+    grow_active = 1'b0;
+    if (!model.out_valid || (model.out_ptr != grow_ptr)) return 1'b0;
+    if (grow_kind == GROW_ENDS) begin
+      sq.pos.ptr = grow_ptr;
+      sq.pos.offset = BLOCK_OFFSET_W'(grow_end);
+      goes_on = 1'b0;
+      cov[COV_GROWN_ENDS]++;
+      return 1'b1;
+    end
+    if (grow_kind == GROW_FURTHER) begin
+      sq.pos.ptr = grow_ptr;
+      sq.pos.offset = BLOCK_OFFSET_W'(grow_end + 2 * $urandom_range(1, 4));
+      cov[COV_GROWN_TWICE]++;
+      return 1'b1;
+    end
+    for (i = 0; i < entries.size(); i++) begin
+      entry_t e;
+      e = entries[i];
+      if (!ftq_younger(e.ptr, grow_ptr) || (e.state == ST_DONE)) continue;
+      sq.pos.ptr = e.ptr;
+      sq.pos.offset = e.begin_offset;
+      // Points inside an entry only where the other squashes place them, not
+      // during its lookup
+      if (((e.state == ST_HIT) || ((e.state == ST_MISS) && (e.next_uop == 0))) && (e.n > 1) &&
+          ($urandom_range(0, 1) == 0)) begin
+        sq.pos.offset = e.uop[$urandom_range(1, e.n - 1)].pos.offset;
+      end
+      cov[COV_GROWN_HELD]++;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // The first position nothing has been written at yet
   function automatic lth_squash_t first_undelivered();
     lth_squash_t sq;
@@ -759,10 +841,12 @@ module tb_lth_uop_cache;
     bit squash_now;
     lth_squash_t sq;
     bit cut_kind;
+    bit goes_on;
     n = '{default: '0};
     n.ctx = contexts[ctx_now];
     n.inject = in_next.inject;
     squash_now = 1'b0;
+    goes_on = 1'b1;
 
     // Redirects: a refetch rewind first, then a clear, then a plain squash
     if (rewind_pending) begin
@@ -794,6 +878,12 @@ module tb_lth_uop_cache;
       whole = (sq.pos.offset <= find_begin(sq.pos.ptr));
       apply_squash(sq, 1'b0);
       next_ptr = whole ? sq.pos.ptr : sq.pos.ptr + 1'b1;
+    end else if (grow_squash(sq, goes_on)) begin
+      bit whole;
+      squash_now = 1'b1;
+      whole = (sq.pos.offset <= find_begin(sq.pos.ptr));
+      apply_squash(sq, 1'b0);
+      next_ptr = whole ? sq.pos.ptr : sq.pos.ptr + 1'b1;
     end else if ((($urandom_range(0, 999) < knob.squash) || ((phase == PHASE_ENDS) && model.ev.build_completed)) &&
                  end_squash(sq)) begin
       squash_now = 1'b1;
@@ -819,6 +909,8 @@ module tb_lth_uop_cache;
     end
     n.squash_valid = squash_now;
     n.squash = sq;
+    // Only the grown entry's own case ends an entry at its squash
+    n.squash_continue = goes_on;
     n.ctx = contexts[ctx_now];
 
     // Purges: two ports, each one set with a mask of ways
@@ -1190,6 +1282,7 @@ module tb_lth_uop_cache;
     recovery_ctx <= n.ctx;
     squash_valid <= n.squash_valid;
     squash <= n.squash;
+    squash_continue <= n.squash_continue;
     clear_valid <= n.clear;
     req_valid <= n.req_valid;
     req <= n.req;
@@ -1215,6 +1308,7 @@ module tb_lth_uop_cache;
     for (int s = 0; s < IC_SETS; s++) for (int w = 0; w < IC_WAYS; w++) dir_valid[s][w] = 1'b0;
     next_ptr = '{wrap: 1'($urandom), idx: FTQ_IDX_W'($urandom)};
     rewind_pending = 1'b0;
+    grow_active = 1'b0;
     data_writes.delete();
     tag_writes.delete();
     in_next = '{default: '0};
