@@ -91,7 +91,8 @@ Verification gaps
 - An I-cache error found by a fetch of another line of the same set opens a sample that ends on that line's own refill, because the sample rule keys on the set.
 - The campaign's interrupt handler clears the record before the status bit, so an error reported between the two writes raises no interrupt of its own.
 - The queue unit testbench keeps its squashes away from discards, requests and armed injections, so those meetings are checked at the top level only.
-- The micro-op cache unit testbench ties ``recovery_uc_continue`` high, so a cut block's last-lane end mark is checked at the top level only.
+- The micro-op cache unit testbench drives ``recovery_uc_continue`` low only for a squash at the end of a block held in the output register, so a cut block's last-lane end mark is checked at the top level only.
+- The micro-op cache unit testbench places no squash inside an entry while its lookup is in u1, because there the unit starts a build and the testbench's model does not.
 - The predecode unit testbench ties ``recovery_predecode_cut_valid`` low and has no FTQ lap, and its checker forgets ended blocks once predecode is empty.
 - The clear of history and return stack on a failing FTQ checkpoint is checked in the FTQ unit test only up to the flagged restore.
 - The queue's order check tells a squash one FTQ length away apart by the expected block's cut bit, because it has no pointer to the FTQ head.

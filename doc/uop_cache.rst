@@ -431,6 +431,28 @@ leaves the block whole. When the cutting squash ends the entry
 ``end_of_block``, also when the cut lands while the lanes wait in the output
 register. The queue needs that mark before it lets the next entry in.
 
+A squash that continues the entry (``recovery_uc_continue`` high) clears
+``end_of_block`` on every lane of the block, wherever its point lies. This
+holds for a point at or past ``E`` that leaves the block whole, and for a
+squash that reaches the block in u1, in u2 or in the output register. The
+entry now ends further on, and the micro-ops refetched from the point bring
+their own mark. We cannot leave the clearing to the queue, because the queue
+keeps only the latest squash point, and a younger squash that arrives before
+the block is written replaces it. For example, p2 moves the end of entry E
+from 16 to 32 while E's hit waits in the output register with the mark on
+its lane at 12. The continuing squash at (E, 16) clears that mark. Without
+it, a p2 override of the next entry a few cycles later would leave the queue
+treating E as complete, and the next entry's micro-ops would be written
+before E's micro-ops from 16 on.
+
+While the block is in u1 or u2 the unit keeps one point per block, the
+oldest one of its entry. A later squash at the same point replaces the
+continue flag, so an entry that grew at its old end and is then ended there
+again gets its mark back. In the output register each squash acts in its own
+cycle: a continuing squash clears the marks of the lanes it keeps, and one
+that ends the entry marks the kept lane that ends exactly at the point as
+well as the last lane before a removed one.
+
 Streaming and build modes
 =========================
 
