@@ -472,18 +472,16 @@ the rule.
        hit in the output register is written before E's refetched
        micro-ops from 16 on, which reach rename out of program order.
      - High
-     - None yet. The micro-op cache could clear the end mark of every lane
-       below a continuing squash point of its entry, in u2 and in the
-       output register, as it already sets the mark for a squash that ends
-       the entry.
-     - None yet. No top-level run reached the case. Seed 1 of the
-       programs ``uc_branch_flip``, ``uc_override_loop``, ``kernel_mixed``,
-       ``kernel_alu``, ``loops_calls`` and ``indirect_jumps`` at 40% rename
-       readiness gave no squash that continues its entry. The queue's part
-       was run in a copy of the queue unit testbench with the case added
-       (the two squashes, block 0 decoded, block 1 from the micro-op cache
-       with the old mark, then its rest from offset 8), which stops on
-       ``a_write_in_ftq_order``. That case is not in the repository.
+     - Fixed. The micro-op cache clears the end mark of every kept lane
+       of a held block below a squash point that lets its entry continue,
+       in u1, u2 and the output register, and a later squash that ends the
+       entry at that point marks the kept lane that ends there.
+     - The micro-op cache unit testbench holds a grown entry's hit in the
+       output register behind an older block and then squashes a younger
+       entry, ends the entry at the same point, or continues it further
+       (cover points ``COV_GROWN_HELD``, ``COV_GROWN_ENDS`` and
+       ``COV_GROWN_TWICE``). Without the fix seeds 1 to 5 fail on the old
+       mark leaving the cache. No top-level run has reached the case.
    * - F2
      - In the cycle of a squash, u1's kill compare and the queue's path
        choice form ``uc_icache_take_valid_u1`` and ``uc_ftq_req_ready_u0``.
