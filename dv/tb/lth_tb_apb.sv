@@ -483,6 +483,7 @@ module lth_tb_apb
     return rewritten_soon && tb_cycle > flipped_at[key] + REWRITE_CYCLES;
   endfunction
 
+`ifndef LTH_TB_PORTS_ONLY
   // I-cache tag word or half line of a valid way, the row being the set
   function automatic bit icache_flip(bit tag);
     int set;
@@ -927,6 +928,7 @@ module lth_tb_apb
       end
     end
   end
+`endif
 
   // FTQ start address flipped after the fetch read: while rename holds the
   // queue full, the entry two blocks behind the one at the rename port has
@@ -941,6 +943,7 @@ module lth_tb_apb
 
   initial s3_mode = arg_int("ftq_queued_flips", 0) != 0;
 
+`ifndef LTH_TB_PORTS_ONLY
   always @(negedge clk) begin
     if (rst_n && s3_mode && (!s3_pending || tb_cycle > s3_at + S3_WAIT) && !recovery_open &&
         !irq_handling &&
@@ -972,6 +975,7 @@ module lth_tb_apb
       end
     end
   end
+`endif
 
   // Correct-path lanes as the back end will judge them at the coming edge
   bit correct_path_q;
@@ -1260,6 +1264,7 @@ module lth_tb_apb
     return summary;
   endfunction
 
+`ifndef LTH_TB_PORTS_ONLY
   function automatic found_read_t found_update(found_read_t found, bit take_valid,
                                                lth_ftq_ptr_t take_ptr, bit squash_valid,
                                                lth_fetch_pos_t squash_pos);
@@ -1536,6 +1541,7 @@ module lth_tb_apb
       end
     end
   end
+`endif
 
   // Detection: ras_irq rises when the class's record is written. The
   // handler clears the status bit first, then reads the record and the
@@ -1737,7 +1743,11 @@ module lth_tb_apb
     end else begin
       bit write_done;
       logic [ARRAY_CLASSES-1:0] reports;
+`ifndef LTH_TB_PORTS_ONLY
       reports = lth_tb_top.u_dut.all_ras_err_valid;
+`else
+      reports = '0;
+`endif
       write_done = 1'b0;
 
       if (ras_irq && enable_value == 0) tb_error("APB: ras_irq high with every source disabled");
@@ -1764,6 +1774,7 @@ module lth_tb_apb
           beat_poison[m] = '0;
         end
       end
+`ifndef LTH_TB_PORTS_ONLY
       if (lth_tb_top.u_dut.u_bpu.bpu_ras_update_drop) drop_cycles.push_back(tb_cycle);
 
       // A queue error is reported the cycle after its dequeue check, which
@@ -1771,6 +1782,7 @@ module lth_tb_apb
       if (reports[ARRAY_UQ] && p2_override_q) cover_hit("uq_error_meets_p2_override");
       p2_override_q = lth_tb_top.u_dut.fag_recovery_override_valid &&
           !lth_tb_top.u_dut.fag_pred_override_p3;
+`endif
 
       // The cycle after the handler's record clear, ras_irq is up only for a
       // report since its status clear, which the handler then takes as a new
@@ -1884,12 +1896,14 @@ module lth_tb_apb
       end
 
       // Model update: the reports of this cycle land on top of the write
+`ifndef LTH_TB_PORTS_ONLY
       for (int k = 0; k < CLASSES; k++) begin
         if (reports[k]) begin
           model_report(k, lth_tb_top.u_dut.all_ras_err[k]);
           reports_seen++;
         end
       end
+`endif
       model_irq = (model_status & enable_value & ~(32'h1 << POISON_BIT)) != 0;
       if (enable_value[POISON_BIT]) model_valid = 1'b0;
       reset_seen_high = 1'b1;

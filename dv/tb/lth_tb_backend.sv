@@ -1447,9 +1447,11 @@ module lth_tb_backend
         start_at = tb_cycle + (first_cycle_redirect ? 0 : random_range(0, start_delay_max));
       end
 
+`ifndef LTH_TB_PORTS_ONLY
       if (lth_tb_top.u_dut.fag_recovery_override_valid && lth_tb_top.u_dut.fag_pred_override_p3) begin
         p3_override_cycle = tb_cycle;
       end
+`endif
       redirect_handshake = be_ifu_redirect_valid && ifu_be_redirect_ready;
       commit_handshake   = be_ifu_commit_valid && ifu_be_commit_ready;
 
@@ -1774,6 +1776,7 @@ module lth_tb_backend
       // An FTQ start or prediction error soon after a pair, in its entry or
       // the next one, whose restart uses the PC the queue kept from the
       // second redirect
+`ifndef LTH_TB_PORTS_ONLY
       if (lth_tb_top.u_dut.all_ras_err_valid[ARRAY_FTQ] && pair_taken_cycle != 0 &&
           tb_cycle - pair_taken_cycle <= PAIR_ERROR_WINDOW) begin
         lth_err_report_t report;
@@ -1782,6 +1785,7 @@ module lth_tb_backend
                                     report.location[FTQ_IDX_W-1:0] == FTQ_IDX_W'(pair_idx + 1'b1)))
           cover_hit("ftq_error_after_redirect_pair");
       end
+`endif
 
       backend_cursor = cursor;
       l2tlb_hold = sfence_waiting || tb_cycle < hold_until;

@@ -463,7 +463,9 @@ module lth_tb_l2
         if (inv_sent_line.size() != 0) void'(inv_sent_line.pop_front());
       end
       if (inv_sent_at.size() != 0) begin
+`ifndef LTH_TB_PORTS_ONLY
         if (lth_tb_top.u_dut.recovery_all_squash_valid) inv_squashes++;
+`endif
         if (lth_tb_top.be_ifu_redirect_valid && lth_tb_top.ifu_be_redirect_ready) inv_redirects++;
       end
       if (!l2_ifu_inv_valid || ifu_l2_inv_ready) begin

@@ -84,12 +84,14 @@ module lth_tb_top;
   int unsigned steady_update_holds = 0;
   int unsigned steady_update_drops = 0;
 
+`ifndef LTH_TB_PORTS_ONLY
   always @(posedge clk) begin
     if (u_backend.steady_first_seen && !u_backend.steady_last_seen) begin
       if (u_dut.u_bpu.pred_fag_hold_p0) steady_update_holds++;
       if (u_dut.u_bpu.bpu_ras_update_drop) steady_update_drops++;
     end
   end
+`endif
 
   // Overrides in the same window, p3 ones apart. One that meets a back-end
   // redirect or a fetch-side correction loses and costs nothing of its own.
@@ -101,6 +103,7 @@ module lth_tb_top;
   int unsigned steady_p3_overrides = 0;
   int unsigned steady_lost_overrides = 0;
 
+`ifndef LTH_TB_PORTS_ONLY
   always @(posedge clk) begin
     if (u_backend.steady_first_seen && !u_backend.steady_last_seen &&
         u_dut.fag_recovery_override_valid) begin
@@ -111,6 +114,7 @@ module lth_tb_top;
       else steady_p2_overrides++;
     end
   end
+`endif
 
   // Taken transfers of the committed path between two trace steps
   function automatic int unsigned taken_between(int first, int last);
@@ -134,6 +138,7 @@ module lth_tb_top;
   lth_inject_t pred_inject = '0;
   logic pred_inject_done;
 
+`ifndef LTH_TB_PORTS_ONLY
   always_comb begin
     case (pred_inject.array)
       ARRAY_UBTB: pred_inject_done = u_dut.fag_ras_inject_done;
@@ -185,6 +190,7 @@ module lth_tb_top;
       if (u_dut.rstack_ras_err_valid) cover_hit("parity_error_rstack");
     end
   end
+`endif
 
   lth_ifu u_dut (
       .clk(clk),
@@ -560,7 +566,9 @@ module lth_tb_top;
     delivery_check = arg_int("delivery_check", 1) != 0;
     override_check = arg_int("override_check", 0) != 0;
     pred_inject_permille = arg_int("pred_inject_permille", 0);
+`ifndef LTH_TB_PORTS_ONLY
     if (pred_inject_permille > 0) force u_dut.ras_all_inject = pred_inject;
+`endif
     void'($urandom(seed));
     error_limit = arg_int("max_errors", 5);
     watchdog_cycles = arg_int("watchdog", 20000);
