@@ -46,6 +46,7 @@ test-unit:
 -include dv/tests/top.mk
 -include dv/formal/formal.mk
 -include syn/syn.mk
+-include dv/gate/gate.mk
 
 mutants:
 	BUILD=$(BUILD) JOBS=$(JOBS) python3 dv/mutants/run.py
