@@ -16,9 +16,12 @@ gate-reset:
 gate-test:
 	$(GATE_ENV) dv/gate/run_test.sh
 
+# The stand-in keeps the RTL hierarchy, because Icarus spent over half an
+# hour building it as one flat module and had not finished
 gate-standin:
 	mkdir -p $(GATE_BUILD)
 	TMPDIR=/tmp yosys -q -l $(GATE_BUILD)/standin.log -p "read_liberty -lib \
 	$(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib; read_slang -f $(RTL_F) --top $(TOP) \
-	-D SYNTHESIS -D LTH_RAM_MACROS --compat=vcs --ignore-assertions; hierarchy -check -top $(TOP); \
-	proc; opt_clean; bwmuxmap; write_verilog -noattr $(GATE_BUILD)/lth_ifu_standin.v"
+	-D SYNTHESIS -D LTH_RAM_MACROS --compat=vcs --ignore-assertions --best-effort-hierarchy; \
+	hierarchy -check -top $(TOP); proc; opt_clean; bwmuxmap; \
+	write_verilog -noattr $(GATE_BUILD)/lth_ifu_standin.v"
