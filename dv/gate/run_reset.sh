@@ -25,16 +25,18 @@ mkdir -p "$build"
 # shared and a whole-design netlist may not fit
 ulimit -v $((GATE_MEMORY_GB * 1024 * 1024)) || fail "cannot limit memory"
 
-dv/gate/port_widths.sh "$GATE_NETLIST" >"$build/lth_gate_ports.vh" || fail "no lth_ifu ports in $GATE_NETLIST"
+dv/gate/port_widths.sh "$GATE_NETLIST" >"$build/lth_gate_ports.vh" ||
+  fail "no lth_ifu ports in $GATE_NETLIST"
 python3 syn/ram_map/macro_models.py "$build/macro_models.sv" \
   "$FLOW_HOME"/platforms/asap7/lib/NLDM/fake*.lib || fail "macro models"
 
 # Timing checks and path delays are left out, so every cell switches at once
-/usr/bin/time -v -o "$build/build.time" timeout "$GATE_TIMEOUT" iverilog -g2012 -gno-specify -s lth_gate_reset_tb \
-  -I "$build" -o "$build/reset.vvp" dv/gate/lth_gate_reset_tb.sv "$GATE_NETLIST" \
-  "$build/macro_models.sv" "$cells"/*RVT*.v "$cells/empty.v" >"$build/build.log" 2>&1 ||
+/usr/bin/time -v -o "$build/build.time" timeout "$GATE_TIMEOUT" iverilog -g2012 -gno-specify \
+  -s lth_gate_reset_tb -I "$build" -o "$build/reset.vvp" dv/gate/lth_gate_reset_tb.sv \
+  "$GATE_NETLIST" "$build/macro_models.sv" "$cells"/*RVT*.v "$cells/empty.v" >"$build/build.log" 2>&1 ||
   fail "build (log $build/build.log)"
-/usr/bin/time -v -o "$build/run.time" timeout "$GATE_TIMEOUT" vvp -n "$build/reset.vvp" >"$build/reset.log" 2>&1 ||
+/usr/bin/time -v -o "$build/run.time" timeout "$GATE_TIMEOUT" vvp -n "$build/reset.vvp" \
+  >"$build/reset.log" 2>&1 ||
   fail "simulation (log $build/reset.log)"
 
 grep -E '^(INFO|KNOWN|UNKNOWN|STATS|PASS|FAIL)' "$build/reset.log"

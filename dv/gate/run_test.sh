@@ -6,8 +6,8 @@ GATE_BUILD="${GATE_BUILD:-build/gate}"
 GATE_TEST="${GATE_TEST:-seq_rvc_dense}"
 GATE_SEEDS="${GATE_SEEDS:-1}"
 GATE_TIMEOUT="${GATE_TIMEOUT:-7200}"
-JOBS="${JOBS:-2}"
 GATE_MEMORY_GB="${GATE_MEMORY_GB:-6}"
+JOBS="${JOBS:-2}"
 build="$GATE_BUILD/test"
 platform="${FLOW_HOME:-}/platforms/asap7"
 
@@ -55,9 +55,10 @@ case "$GATE_NETLIST" in
 esac
 
 # shellcheck disable=SC2086
-/usr/bin/time -v -o "$build/build.time" timeout "$GATE_TIMEOUT" verilator --binary --timing --assert -Wno-fatal -Wno-lint \
-  -Wno-style --x-initial unique --x-assign unique --top-module lth_tb_top -DLTH_TB_PORTS_ONLY \
-  --build-jobs "$JOBS" -Mdir "$build/obj" -o lth_tb_top $design -f "$build/tb.f" \
+/usr/bin/time -v -o "$build/build.time" timeout "$GATE_TIMEOUT" verilator --binary --timing \
+  --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
+  --top-module lth_tb_top -DLTH_TB_PORTS_ONLY --build-jobs "$JOBS" -Mdir "$build/obj" \
+  -o lth_tb_top $design -f "$build/tb.f" \
   >"$build/build.log" 2>&1 || {
   grep -m 20 '%Error' "$build/build.log"
   fail "build (log $build/build.log)"
