@@ -54,10 +54,13 @@ case "$GATE_NETLIST" in
     ;;
 esac
 
+# The model is compiled without optimization, because g++ at -Os spent over
+# 17 minutes on one 53 MB file of the stand-in netlist and had not finished
 # shellcheck disable=SC2086
 /usr/bin/time -v -o "$build/build.time" timeout "$GATE_TIMEOUT" verilator --binary --timing \
   --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
   --top-module lth_tb_top -DLTH_TB_PORTS_ONLY --build-jobs "$JOBS" -Mdir "$build/obj" \
+  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
   -o lth_tb_top $design -f "$build/tb.f" \
   >"$build/build.log" 2>&1 || {
   grep -m 20 '%Error' "$build/build.log"
