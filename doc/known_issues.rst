@@ -16,9 +16,10 @@ Targets missed
 - The micro-op cache's take into the I-cache and its request ready still depend on recovery's squash and the queue's path choice in one cycle (review row F2), because a registered take cost 0.85 micro-ops a cycle on kernel_norvc and a registered ready cost the 5-cycle redirect.
 - The micro-op queue's readies depend on the micro-op cache's offered block through the order compare, because a flop-only ready needs a skid register and a new meaning of ``uq_uc_ready_u2``.
 - ``recovery_uq_hold_valid`` and ``ftq_fag_alloc_ready`` are not driven from flops (review rows F3 and F4).
-- The FTQ has about 100,000 cells (``make synth-ftq``), above the 60,000 that one layout run on this machine takes, because its six queue address ports cost about 44,000 cells and removing them needs a port change.
+- The FTQ has 101,092 cells (``make synth-ftq``), above the 60,000 that one layout run on this machine takes, because its six queue address ports cost about 44,000 cells and removing them needs a port change.
+- The FTQ alone misses the clock by 51.0 ps at the slow corner (``make synth-ftq``) on a path from the cut position input through the start rewrite to the fetch request output, counted with the flow's 750 ps budget at each port.
 - Only the decoder has been placed and routed (``make pnr-decode``), because no other unit was run and the top and the FTQ need more memory than this machine has.
-- No gate-level simulation has been run, because no whole-design netlist was produced.
+- ``make gate-reset`` and ``make gate-test`` have not run on a synthesized netlist, because ``make synth`` produced none, and the whole netlist is probably too large for Verilator in 6 GiB (the RTL stand-in's C++ build alone took 5.0 GB).
 - A guess hit still takes 6 cycles when the BTB has learned a block end at or before byte 4 from an entry that a back-end refetch cut there (``make top-uc_guess_redirect`` seed 4), because the p3 override then holds the first micro-op.
 - A redirect whose first I-cache access meets an invalidation probe that has already waited 14 cycles is late by up to 4 cycles, because the probe then goes first to bound the acknowledge.
 - ``.ci/run`` has not been measured on a 2-core host.
@@ -51,6 +52,8 @@ Correctness and robustness
 - A fetch that finds its line still waiting in an MSHR for the install marks it not installed, so that block is not built into the micro-op cache.
 - A micro-op cache touch reaches the I-cache pseudo-LRU two cycles after the hit, so a way refilled in between is made young instead.
 - An error reported while the previous record of its class is still valid keeps only ``OVERFLOW``, so its location is lost, as the register map specifies.
+- ``inject_uc_data_backdoor`` on seed 2 (kernel_mixed) found ``CE_COUNT[3]`` unchanged after a recorded micro-op cache data error, and ``inject_uc_tag_backdoor`` once saw ``ras_irq`` rise with ``ERR_RECORD[2]`` reading 0 (not analysed, so a fault in the bank or in the testbench's handler is open).
+- The FTQ gives up allocation while a micro-op cache hit's first I-cache access still waits for an L2 miss after its entry was released, because a new block at that index would alias the held one (the cost has not been measured).
 
 Prediction accuracy
 ===================
@@ -103,6 +106,7 @@ Verification gaps
 - The queue's order check tells a squash one FTQ length away apart by the expected block's cut bit, because it has no pointer to the FTQ head.
 - ``lth_bpu`` has no mutant rows, and only ``lth_bpu_repair`` of its parts has a unit testbench.
 - Murphi traces 3 and 4 (a fence.i or an invalidation in a fill's install cycle) are reached only by random traffic, and trace 1 cannot happen here (an assertion checks it).
+- The gate-level test runs only ``seq_*`` tests, because the port-only testbench leaves out every check that reads the design's internals, and the macro models return random data rather than X after a cycle without a read.
 - Mutant M15 (reset value of the probe's compare-valid flop) survives and is waived: eqy reports it equivalent, but it also reports a control mutant equivalent that changes behaviour after reset, so it does not check reset values and proves nothing here.
 - The 8-entry queue proof relies on an input rule for the override hold that the queue's checker asserts in simulation (``a_hold_before_block``) but no proof shows at the recovery end.
 - The 16-entry queue proof takes 20 to 40 minutes and runs only in ``dv/formal/run.sh long``, so CI proves the queue at 8 entries, and it was not run on this revision.

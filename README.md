@@ -71,7 +71,7 @@ a testbench backdoor, and the reset release goes through a synchronizer.
 | `doc/protocol_model.rst` | Murphi models of the I-cache fill and invalidation protocol |
 | `doc/verification.rst` | What is run and how |
 | `doc/known_issues.rst` | Everything missed, failing or weak |
-| `dv/tb/README.rst`, `dv/formal/README.rst`, `syn/README.rst` | Testbench, proofs, synthesis and layout |
+| `dv/tb/README.rst`, `dv/formal/README.rst`, `syn/README.rst`, `dv/gate/README.rst` | Testbench, proofs, synthesis and layout, gate-level checks |
 
 ## Running
 
@@ -86,39 +86,44 @@ top-level tests), `make coverage`, `make formal` and `make mutants`.
 Verilator 5.052, slang, Yosys and SymbiYosys come with the machine image.
 `make model` runs the Murphi models, `make traces` rebuilds the test
 programs and their Spike commit traces, and `make synth`, `make synth-UNIT`
-and `make pnr-UNIT` run the ASAP7 flow (`syn/README.rst`).
+and `make pnr-UNIT` run the ASAP7 flow (`syn/README.rst`), and `make
+gate-reset` and `make gate-test` check its netlist (`dv/gate/README.rst`).
+None of these is part of CI.
 
 ## Measured results
 
-Top-level figures are from `make ci` on seed 1; each recovery figure is the
-worst sample of the test's programs.
+Top-level figures are from `make ci` on seed 1 (the coverage build), and
+each recovery figure is the worst sample of the test's programs.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Redirect to first micro-op, I-cache hit | at most 9 cycles | 8 cycles (every sample) | `make top-redirect_latency` |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles (every sample: 37 in `redirect_latency`, 57 in `redirect_latency_uc`, 326 in `uc_guess_redirect`, 138 of them guess hits of blocks the micro-BTB missed) | `make top-redirect_latency`, `make top-redirect_latency_uc`, `make top-uc_guess_redirect` |
+| Redirect to first micro-op, I-cache hit | at most 9 cycles | 9 cycles (mean 8.05) | `make top-redirect_latency` |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles in every sample of `redirect_latency`, `redirect_latency_uc` and `uc_guess_redirect` (423 samples, 200 guess hits); 6 in `uc_eob_squash_latency` (listed) | `make top-redirect_latency_uc`, `make top-uc_guess_redirect` |
 | The same while fills, prefetches and invalidations run | at most 9 / 5 cycles | 9 / 5 cycles | `make top-redirect_latency_traffic` |
-| Micro-op delivery on loop kernels | at least 5.5 a cycle | 5.76 (kernel_norvc), 2.00 (kernel_alu), 2.00 (kernel_mixed) | `make top-delivery_upc` |
-| Back-end mispredicts per 1,000 instructions, whole run (after the second pass) | none after the second pass | 0.19 (0.00) kernel_alu, 6.64 (0.00) kernel_mixed, 2.50 (0.00) kernel_norvc | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
-| Override cost per taken branch on loop kernels, steady state | at most 0.18 cycles | 4.08 (kernel_alu), 4.06 (kernel_mixed), 0.08 (kernel_norvc) | `make top-override_budget` |
-| Prediction cycles given up to predictor updates, 12-instruction loop with both blocks in one bank | none | 0 (16 updates dropped, 3.60 micro-ops a cycle) | `make top-bank_loop` |
-| Error recovery, ITLB | one L2 round trip + 60 cycles (80) | 61 (APB), 54 (backdoor) | `make top-itlb_inject_apb`, `_backdoor` |
-| Error recovery, I-cache tag | 80 cycles | 36 (APB), 50 (backdoor) | `make top-inject_ic_tag_apb`, `_backdoor` |
-| Error recovery, I-cache data | 80 cycles | 47 (APB), 56 (backdoor) | `make top-inject_ic_data_apb`, `_backdoor` |
-| Error recovery, micro-op cache tag | 80 cycles | 8 (APB), 18 (backdoor) | `make top-inject_uc_tag_apb`, `_backdoor` |
-| Error recovery, micro-op cache data | 80 cycles | 11 (APB), 16 (backdoor) | `make top-inject_uc_data_apb`, `_backdoor` |
-| Error recovery, micro-op cache error in the cycle of a back-end redirect or an override | 80 cycles | 33 (back end), 32 and 21 (back end, APB tag and data), 33 (override, APB) | `make top-uc_parity_backend_backdoor`, `make top-uc_parity_backend_apb`, `_apb_data`, `make top-uc_parity_override_apb` |
-| Error recovery, FTQ | 80 cycles | 63 (APB), 9 (start flipped while its micro-ops wait in the queue); the backdoor test fails on its figure (listed below) | `make top-inject_ftq_apb`, `make top-ftq_queued_start` |
+| Invalidation acknowledge under back-to-back redirects | 20 cycles (specification) | 20 cycles | `make top-inv_ack_redirect_storm` |
+| Micro-op delivery, kernels that fit the micro-BTB | at least 5.5 a cycle | 5.76 (kernel_norvc), 5.76 (kernel_mixed_small), 5.82 (kernel_norvc_small) | `make top-delivery_upc` |
+| Micro-op delivery, kernels past the micro-BTB's 64 entries | at least 5.5 a cycle | 2.27 (kernel_alu), 2.37 (kernel_mixed) | `make top-delivery_upc` |
+| Override cost per taken branch, steady state | at most 0.18 cycles | 0.082, 0.091, 0.059 on the three kernels above; 3.37 and 3.12 on kernel_alu and kernel_mixed | `make top-override_budget` |
+| Back-end mispredicts per 1,000 instructions after the second pass | none | 0.00 on every kernel | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
+| Prediction cycles given up to predictor updates, one-bank loop | none | 0 (3.60 micro-ops a cycle) | `make top-bank_loop` |
+| Error recovery, ITLB | one L2 round trip + 60 cycles (80) | 61 (APB), 67 (backdoor) | `make top-itlb_inject_apb`, `_backdoor` |
+| Error recovery, I-cache tag | 80 cycles | 36 (APB), 41 (backdoor) | `make top-inject_ic_tag_apb`, `_backdoor` |
+| Error recovery, I-cache data | 80 cycles | 46 (APB), 48 (backdoor) | `make top-inject_ic_data_apb`, `_backdoor` |
+| Error recovery, micro-op cache tag | 80 cycles | 13 (APB), 12 (backdoor) | `make top-inject_uc_tag_apb`, `_backdoor` |
+| Error recovery, micro-op cache data | 80 cycles | 13 (APB), 14 (backdoor) | `make top-inject_uc_data_apb`, `_backdoor` |
+| Error recovery, micro-op cache error in the cycle of a back-end redirect or an override | 80 cycles | 28 (back end, backdoor), 28 (back end, APB), 12 (override, APB) | `make top-uc_parity_backend_backdoor`, `_apb`, `_apb_data`, `make top-uc_parity_override_apb` |
+| Error recovery, FTQ | 80 cycles | 60 (APB), 36 (backdoor), 9 (start flipped while its micro-ops wait in the queue) | `make top-inject_ftq_apb`, `_backdoor`, `make top-ftq_queued_start` |
 | Error recovery, micro-op queue | 80 cycles | 12 (APB), 12 (backdoor) | `make top-inject_uq_apb`, `_backdoor` |
 | Predictor-array errors (micro-BTB, BTB, TAGE, ITTAGE, return stack) | committed stream unchanged | unchanged | `make top-pred_parity`, `make top-inject_btb_apb` (and the other predictor classes) |
-| Top-level tests | all pass | 79 of 83 pass on seed 1; delivery_upc, override_budget, inject_ftq_backdoor and uc_branch_flip fail (listed below) | `make test-top` |
-| RTL line and branch coverage of the top-level tests | 90% | 93.9% of lines, 92.3% of branches (108 runs, bound checkers left out) | `make coverage` |
-| Mutants | all killed or proved equivalent | 28 of 30 killed, 2 waived (M15, M20, each with its reason in `dv/mutants/waivers.tsv`) | `make mutants` |
-| FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | FTQ at 4 entries and the queue at 8 entries proved (the queue in 640 s in CI, smtbmc with bitwuzla, 1-induction); every cover reached | `make formal` |
-| Setup slack, whole design, slow corner, before placement | no negative slack at 2,500 ps | -2,700.7 ps (796,625 cells), with the micro-op cache connected but before this revision's micro-op cache and predecode timing changes; per unit in `syn/README.rst` | `make synth` |
-| Setup slack, units synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | btb +543.4, bpu +122.0, tage +368.3, ittage +856.3, fag +80.9, ftq +81.3, icache +60.8, itlb +66.4, decode +791.5, recovery +551.1, uop_queue +41.1, ras +895.5, predecode +337.9, uop_cache +96.2 ps (several from earlier revisions, see `syn/README.rst`) | `make synth-UNIT` |
+| Top-level tests | all pass | TOPLEVEL_RESULT | `make test-top` |
+| RTL line and branch coverage of the top-level tests | 90% | COVERAGE_RESULT | `make coverage` |
+| Mutants | all killed or proved equivalent | MUTANT_RESULT | `make mutants` |
+| FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | FORMAL_RESULT | `make formal` |
+| Setup slack, whole design, slow corner, before placement | no negative slack at 2,500 ps | no figure for this revision (the run hit its 7,200 s limit); -2,700.7 ps on an older one | `make synth` |
+| Setup slack, units synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | ftq -51.0 ps (101,092 cells); btb +543.4, bpu +122.0, tage +368.3, ittage +856.3, fag +80.9, icache +60.8, itlb +66.4, decode +791.5, recovery +551.1, uop_queue +41.1, ras +895.5, predecode +337.9, uop_cache +96.2 ps from earlier revisions | `make synth-UNIT` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
-| CI duration | 30 minutes | 23.7 minutes on an 8-core host, with the proofs beside the simulations | `.ci/run` |
+| Gate-level reset from X and one top-level test | pass | not run on a netlist (none produced); both pass on the RTL stand-in | `make gate-reset`, `make gate-test` |
+| CI duration | 30 minutes | CI_RESULT | `.ci/run` |
 
 ## Known issues
 
