@@ -46,12 +46,12 @@ the micro-op queue while the decode path builds the blocks that miss.
 
 | Unit | What it does |
 |---|---|
-| Fetch address generation | p0 to p3 stages, 64-entry micro-BTB in flops with parity, holding taken blocks and blocks that do not end at start+32 |
+| Fetch address generation | p0 to p3 stages, 64-entry micro-BTB in flops with parity, holding taken blocks and blocks that do not end at start+32, with use bits that keep a resident set when a loop has more blocks than entries |
 | Predictors | Two-level BTB (2,048 + 6,144 blocks), TAGE with a bimodal base and six tagged tables, ITTAGE, 32-entry return stack, p2 and p3 overrides that correct their block in place, exact repair on every redirect, banked commit-time update queue |
 | FTQ | 32 entries, fetch, prefetch and commit pointers, checkpoints and update metadata, rewind at (entry, offset), parity checked at every read with restart from a trusted address |
 | Recovery control | Every back-end cause (mispredict, exception or interrupt, refetch, fence.i, SFENCE.VMA), fetch-side corrections, queue and FTQ parity restarts, overrides, the fetch context, in-order commit |
 | ITLB | 48 entries, Bare, Sv39 and Sv48, 4 KiB to 512 GiB pages, SFENCE.VMA by the RISC-V rules, one L2 TLB walk, parity with invalidate and walk again |
-| I-cache | 64 KiB, 4 ways, VIPT, 4 MSHRs, fills not installed after an invalidation, fence.i or poison, alias probes, next-line and FTQ-directed prefetch, tag and data parity with invalidate and refill |
+| I-cache | 64 KiB, 4 ways, VIPT, 4 MSHRs, fills not installed after an invalidation, fence.i or poison, alias probes with a bounded acknowledge, pseudo-LRU also touched by micro-op cache hits, next-line and FTQ-directed prefetch, tag and data parity with invalidate and refill |
 | Predecode and decode | RVC expansion, instructions split across lines and pages, the fetch-block rules and their corrections, 4-wide decode of RV64IMAFDC, Zicsr, Zifencei and the privileged instructions |
 | Micro-op cache | 64 sets by 8 ways of 8-micro-op lines tagged with block start and fetch context, hit rule against the covered end, duplicate-free builds, exact purges, parity checked before any micro-op leaves (`doc/uop_cache.rst`) |
 | Micro-op queue | 64 entries in 8 banks, written in FTQ order, 6 a cycle to rename from registered lanes, parity and FTQ-field checks at dequeue with restart after the last micro-op taken |
@@ -84,11 +84,11 @@ That is `make lint` (Verilator -Wall and slang), `make elab` (Yosys finds no
 latch, loop, undriven or multiply driven net), `make test` (unit and
 top-level tests), `make coverage`, `make formal` and `make mutants`.
 Verilator 5.052, slang, Yosys and SymbiYosys come with the machine image.
-`make model` runs the Murphi models, `make traces` rebuilds the test
-programs and their Spike commit traces, and `make synth`, `make synth-UNIT`
-and `make pnr-UNIT` run the ASAP7 flow (`syn/README.rst`), and `make
-gate-reset` and `make gate-test` check its netlist (`dv/gate/README.rst`).
-None of these is part of CI.
+Outside CI, `make model` runs the Murphi models and `make traces` rebuilds
+the test programs and their Spike commit traces. `make synth`, `make
+synth-UNIT` and `make pnr-UNIT` run the ASAP7 flow (`syn/README.rst`), and
+`make gate-reset` and `make gate-test` check its netlist
+(`dv/gate/README.rst`).
 
 ## Measured results
 
