@@ -18,8 +18,7 @@ Clock and reset
 
 The block runs on one clock, ``clk``, with a target of 400 MHz. ``rst_n`` is
 active low and asynchronous. It is synchronized inside the top level, so its
-release takes effect two clock edges after ``rst_n`` rises. There is one
-clock domain, so a reset always resets the whole block.
+release takes effect two clock edges after ``rst_n`` rises.
 
 While reset is asserted, and until its synchronized release, no port accepts
 a transfer and every valid and ready output is low. Every control state is
@@ -27,16 +26,15 @@ reset. The cache, micro-op cache and ITLB valid bits are flops and come out
 of reset cleared. Predictor and BTB arrays keep their valid state in RAMs, so
 after reset they are walked and written clean, one row a cycle, in at most
 1,100 cycles. The longest walk, TAGE's bimodal base, ends 1,024 cycles
-after the synchronized release. A redirect taken before then sets the fetch
-address, and fetch starts when the walk is done. The micro-BTB and the
-return stack are flops and come out of reset empty.
+after the synchronized release. The micro-BTB and the return stack are
+flops and come out of reset empty.
 
 A redirect, a commit, an invalidation request and an APB access may be
 presented in the first cycle after ``rst_n`` rises. Each is held by its
 sender until the ready rises, which happens within three cycles, and is then
-accepted like any other. Fetch starts at the first back-end redirect once
-initialization is done. Before that first redirect nothing is fetched and no
-micro-op is delivered.
+accepted like any other. Nothing is fetched before the first back-end
+redirect. A redirect taken before the walk ends sets the fetch address, and
+fetch starts when the walk is done.
 
 Ports
 =====
@@ -44,27 +42,16 @@ Ports
 Rename
 ------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 10 12 50
-
-   * - Port
-     - Dir
-     - Width
-     - Meaning
-   * - ``ifu_rename_valid``
-     - out
-     - 6
-     - Lane k holds a micro-op. Valid lanes are packed from lane 0.
-   * - ``ifu_rename_uop``
-     - out
-     - 6 x ``lth_uop_t``
-     - Micro-ops, lane 0 oldest.
-   * - ``rename_ifu_ready``
-     - in
-     - 1
-     - Rename takes every valid lane in a cycle where ready is high. It
-       never takes part of them.
+====================  ===  =================  ================================
+Port                  Dir  Width              Meaning
+====================  ===  =================  ================================
+``ifu_rename_valid``  out  6                  Lane k holds a micro-op. Valid
+                                              lanes are packed from lane 0.
+``ifu_rename_uop``    out  6 x ``lth_uop_t``  Micro-ops, lane 0 oldest.
+``rename_ifu_ready``  in   1                  Rename takes every valid lane in
+                                              a cycle where ready is high. It
+                                              never takes part of them.
+====================  ===  =================  ================================
 
 Micro-ops reach rename in program order. While ready is low a valid lane
 keeps its micro-op, and more lanes may become valid behind the valid ones. A
@@ -76,134 +63,76 @@ the redirect's side of it.
 Back end
 --------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 10 12 50
-
-   * - Port
-     - Dir
-     - Width
-     - Meaning
-   * - ``be_ifu_redirect_valid``
-     - in
-     - 1
-     - A redirect is presented.
-   * - ``be_ifu_redirect``
-     - in
-     - ``lth_redirect_t``
-     - The redirect, fields below.
-   * - ``ifu_be_redirect_ready``
-     - out
-     - 1
-     - High in every cycle out of reset. The redirect is taken in a cycle
-       with valid and ready.
-   * - ``be_ifu_commit_valid``
-     - in
-     - 1
-     - One FTQ entry commits.
-   * - ``be_ifu_commit_ftq_idx``
-     - in
-     - 5
-     - Its index, always the oldest uncommitted entry.
-   * - ``ifu_be_commit_ready``
-     - out
-     - 1
-     - High in every cycle out of reset.
+=========================  ===  ==================  ==============================
+Port                       Dir  Width               Meaning
+=========================  ===  ==================  ==============================
+``be_ifu_redirect_valid``  in   1                   A redirect is presented.
+``be_ifu_redirect``        in   ``lth_redirect_t``  The redirect, fields below.
+``ifu_be_redirect_ready``  out  1                   High in every cycle out of
+                                                    reset. The redirect is taken
+                                                    in a cycle with valid and
+                                                    ready.
+``be_ifu_commit_valid``    in   1                   One FTQ entry commits.
+``be_ifu_commit_ftq_idx``  in   5                   Its index, always the oldest
+                                                    uncommitted entry.
+``ifu_be_commit_ready``    out  1                   High in every cycle out of
+                                                    reset.
+=========================  ===  ==================  ==============================
 
 L2
 --
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 10 12 50
-
-   * - Port
-     - Dir
-     - Width
-     - Meaning
-   * - ``ifu_l2_req_valid``
-     - out
-     - 1
-     - A line read request. Held with its payload until ready.
-   * - ``ifu_l2_req``
-     - out
-     - ``lth_l2_req_t``
-     - ``line_addr`` (42 bits, physical address bits 47:6) and ``mshr``
-       (2 bits).
-   * - ``l2_ifu_req_ready``
-     - in
-     - 1
-     - The L2 takes the request.
-   * - ``l2_ifu_resp_valid``
-     - in
-     - 1
-     - A response beat.
-   * - ``l2_ifu_resp``
-     - in
-     - ``lth_l2_resp_t``
-     - ``data`` (256 bits, byte 0 in bits 7:0), ``beat`` (0 for line bytes
-       0 to 31, 1 for 32 to 63), ``mshr`` and ``poison``.
-   * - ``ifu_l2_resp_ready``
-     - out
-     - 1
-     - High in every cycle out of reset.
-   * - ``l2_ifu_inv_valid``
-     - in
-     - 1
-     - An invalidation request. Held until ready.
-   * - ``l2_ifu_inv_line``
-     - in
-     - 42
-     - Physical line address (bits 47:6).
-   * - ``ifu_l2_inv_ready``
-     - out
-     - 1
-     - The request is taken.
-   * - ``ifu_l2_inv_ack``
-     - out
-     - 1
-     - One-cycle pulse, one per taken invalidation, in the order they were
-       taken.
+=====================  ===  =================  ===============================
+Port                   Dir  Width              Meaning
+=====================  ===  =================  ===============================
+``ifu_l2_req_valid``   out  1                  A line read request. Held with
+                                               its payload until ready.
+``ifu_l2_req``         out  ``lth_l2_req_t``   ``line_addr`` (42 bits,
+                                               physical address bits 47:6) and
+                                               ``mshr`` (2 bits).
+``l2_ifu_req_ready``   in   1                  The L2 takes the request.
+``l2_ifu_resp_valid``  in   1                  A response beat.
+``l2_ifu_resp``        in   ``lth_l2_resp_t``  ``data`` (256 bits, byte 0 in
+                                               bits 7:0), ``beat`` (0 for line
+                                               bytes 0 to 31, 1 for 32 to 63),
+                                               ``mshr`` and ``poison``.
+``ifu_l2_resp_ready``  out  1                  High in every cycle out of
+                                               reset.
+``l2_ifu_inv_valid``   in   1                  An invalidation request. Held
+                                               until ready.
+``l2_ifu_inv_line``    in   42                 Physical line address (bits
+                                               47:6).
+``ifu_l2_inv_ready``   out  1                  The request is taken.
+``ifu_l2_inv_ack``     out  1                  One-cycle pulse, one per taken
+                                               invalidation, in the order they
+                                               were taken.
+=====================  ===  =================  ===============================
 
 L2 TLB
 ------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 10 12 50
-
-   * - Port
-     - Dir
-     - Width
-     - Meaning
-   * - ``ifu_l2tlb_req_valid``
-     - out
-     - 1
-     - A translation request. Held until ready.
-   * - ``ifu_l2tlb_req``
-     - out
-     - ``lth_l2tlb_req_t``
-     - ``vpn`` (36 bits), ``mode`` (``SATP_BARE``, ``SATP_SV39``,
-       ``SATP_SV48``), ``asid`` (16 bits), ``priv`` (``PRIV_U``,
-       ``PRIV_S``, ``PRIV_M``).
-   * - ``l2tlb_ifu_req_ready``
-     - in
-     - 1
-     - The L2 TLB takes the request.
-   * - ``l2tlb_ifu_resp_valid``
-     - in
-     - 1
-     - The answer to the one outstanding request.
-   * - ``l2tlb_ifu_resp``
-     - in
-     - ``lth_l2tlb_resp_t``
-     - ``ppn`` (36 bits), ``page_size`` (``PAGE_4K`` to ``PAGE_512G``),
-       ``perm_x``, ``perm_u``, ``global_map``, ``page_fault``,
-       ``access_fault``.
-   * - ``ifu_l2tlb_resp_ready``
-     - out
-     - 1
-     - High in every cycle out of reset.
+========================  ===  ====================  ==============================
+Port                      Dir  Width                 Meaning
+========================  ===  ====================  ==============================
+``ifu_l2tlb_req_valid``   out  1                     A translation request. Held
+                                                     until ready.
+``ifu_l2tlb_req``         out  ``lth_l2tlb_req_t``   ``vpn`` (36 bits), ``mode``
+                                                     (``SATP_BARE``, ``SATP_SV39``,
+                                                     ``SATP_SV48``), ``asid`` (16
+                                                     bits), ``priv`` (``PRIV_U``,
+                                                     ``PRIV_S``, ``PRIV_M``).
+``l2tlb_ifu_req_ready``   in   1                     The L2 TLB takes the request.
+``l2tlb_ifu_resp_valid``  in   1                     The answer to the one
+                                                     outstanding request.
+``l2tlb_ifu_resp``        in   ``lth_l2tlb_resp_t``  ``ppn`` (36 bits),
+                                                     ``page_size`` (``PAGE_4K`` to
+                                                     ``PAGE_512G``), ``perm_x``,
+                                                     ``perm_u``, ``global_map``,
+                                                     ``page_fault``,
+                                                     ``access_fault``.
+``ifu_l2tlb_resp_ready``  out  1                     High in every cycle out of
+                                                     reset.
+========================  ===  ====================  ==============================
 
 APB and interrupt
 -----------------
@@ -220,56 +149,47 @@ Micro-op format
 Every instruction becomes exactly one micro-op. The fields of ``lth_uop_t``
 are these.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 10 68
-
-   * - Field
-     - Bits
-     - Meaning
-   * - ``pc``
-     - 64
-     - Virtual address of the instruction. It is formed from a 48-bit
-       address, zero-extended when the fetch context is Bare (and in M-mode)
-       and sign-extended from bit 47 under Sv39 and Sv48. For a fetch at an
-       illegal address (below) it is the full address the redirect gave.
-   * - ``ftq_idx``
-     - 5
-     - FTQ entry of the instruction's fetch block.
-   * - ``offset``
-     - 6
-     - Byte offset of the instruction from the block's start address (0 to
-       30, even).
-   * - ``rvc``
-     - 1
-     - The instruction is 16 bits long. Its size is 2 when set and 4 when
-       clear.
-   * - ``raw``
-     - 32
-     - The instruction as fetched. A compressed instruction sits in bits
-       15:0 with bits 31:16 zero. Zero for a fetch fault.
-   * - ``end_of_block``
-     - 1
-     - Last instruction of its fetch block.
-   * - ``pred_taken``
-     - 1
-     - Predicted taken. Only the last instruction of a block can be set.
-   * - ``pred_next_pc``
-     - 64
-     - Predicted address of the next instruction: the block's predicted
-       target when ``pred_taken`` is set, otherwise ``pc`` plus the size.
-   * - ``dec``
-     - ``lth_decoded_t``
-     - Decoded fields, below.
-   * - ``exc``
-     - 2
-     - ``EXC_NONE``, ``EXC_PAGE_FAULT`` (instruction page fault),
-       ``EXC_ACCESS_FAULT`` (instruction access fault) or ``EXC_ILLEGAL``.
-   * - ``exc_second_half``
-     - 1
-     - The fetch fault belongs to the second half of a 32-bit instruction
-       that crosses a page. The trap value is then ``pc + 2``, otherwise it
-       is ``pc`` for a fetch fault and ``raw`` for an illegal instruction.
+===================  =================  ======================================
+Field                Bits               Meaning
+===================  =================  ======================================
+``pc``               64                 Virtual address of the instruction. It
+                                        is formed from a 48-bit address,
+                                        zero-extended when the fetch context
+                                        is Bare (and in M-mode) and
+                                        sign-extended from bit 47 under Sv39
+                                        and Sv48. For a fetch at an illegal
+                                        address (below) it is the full address
+                                        the redirect gave.
+``ftq_idx``          5                  FTQ entry of the instruction's fetch
+                                        block.
+``offset``           6                  Byte offset of the instruction from
+                                        the block's start address (0 to 30,
+                                        even).
+``rvc``              1                  The instruction is 16 bits long. Its
+                                        size is 2 when set and 4 when clear.
+``raw``              32                 The instruction as fetched. A
+                                        compressed instruction sits in bits
+                                        15:0 with bits 31:16 zero. Zero for a
+                                        fetch fault.
+``end_of_block``     1                  Last instruction of its fetch block.
+``pred_taken``       1                  Predicted taken. Only the last
+                                        instruction of a block can be set.
+``pred_next_pc``     64                 Predicted address of the next
+                                        instruction: the block's predicted
+                                        target when ``pred_taken`` is set,
+                                        otherwise ``pc`` plus the size.
+``dec``              ``lth_decoded_t``  Decoded fields, below.
+``exc``              2                  ``EXC_NONE``, ``EXC_PAGE_FAULT``
+                                        (instruction page fault),
+                                        ``EXC_ACCESS_FAULT`` (instruction
+                                        access fault) or ``EXC_ILLEGAL``.
+``exc_second_half``  1                  The fetch fault belongs to the second
+                                        half of a 32-bit instruction that
+                                        crosses a page. The trap value is then
+                                        ``pc + 2``, otherwise it is ``pc`` for
+                                        a fetch fault and ``raw`` for an
+                                        illegal instruction.
+===================  =================  ======================================
 
 The back end raises the exception only if the instruction commits. A fetch
 fault or a poisoned byte can therefore reach rename on a wrong path and
@@ -289,45 +209,49 @@ among them ``c.addi4spn`` with a zero immediate, ``c.addi16sp`` and
 RV32-only forms do not exist in RV64C; their encodings are ``c.addiw``,
 ``c.ld``, ``c.sd``, ``c.ldsp`` and ``c.sdsp``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Field
-     - Rule
-   * - ``op`` (8 bits)
-     - The instruction's operation, numbered as in the table below.
-   * - ``rd_valid``, ``rd_fp``, ``rd``
-     - ``rd_valid`` is set when the instruction writes a destination and that
-       destination is not the integer register x0. ``rd_fp`` says the
-       destination is an FP register. ``rd`` is inst[11:7] when
-       ``rd_valid`` is set and zero otherwise.
-   * - ``rs1_valid``, ``rs1_fp``, ``rs1``
-     - Set when the instruction reads rs1 (x0 included). ``rs1`` is
-       inst[19:15] when valid, zero otherwise. CSRRWI, CSRRSI and CSRRCI
-       have ``rs1_valid`` clear and carry their 5-bit immediate in ``rs1``.
-   * - ``rs2_valid``, ``rs2_fp``, ``rs2``
-     - The same for inst[24:20]. Stores and SFENCE.VMA read rs2. FSQRT,
-       FCVT, FMV and FCLASS have no rs2.
-   * - ``rs3_valid``, ``rs3``
-     - The four fused multiply-add forms read rs3 = inst[31:27], an FP
-       register. Zero otherwise.
-   * - ``imm`` (32 bits)
-     - I-type (loads, register-immediate arithmetic, JALR, FLW, FLD): the
-       sign-extended inst[31:20]. S-type: the sign-extended
-       {inst[31:25], inst[11:7]}. B-type: the sign-extended
-       {inst[31], inst[7], inst[30:25], inst[11:8], 0}. U-type:
-       {inst[31:12], 12'b0}. J-type: the sign-extended
-       {inst[31], inst[19:12], inst[20], inst[30:21], 0}. SLLI, SRLI,
-       SRAI: inst[25:20] zero-extended. SLLIW, SRLIW, SRAIW: inst[24:20]
-       zero-extended. CSR instructions: the CSR number, inst[31:20]
-       zero-extended. FENCE and FENCE.I: inst[31:20] zero-extended. LR, SC
-       and AMOs: {aq, rl} = inst[26:25] zero-extended. Zero for everything
-       else.
-   * - ``rm`` (3 bits)
-     - inst[14:12] for FP instructions with a rounding-mode field (FADD,
-       FSUB, FMUL, FDIV, FSQRT, the fused multiply-adds, every FCVT). Zero
-       otherwise.
+==================================  ==========================================
+Field                               Rule
+==================================  ==========================================
+``op`` (8 bits)                     The instruction's operation, numbered as
+                                    in the table below.
+``rd_valid``, ``rd_fp``, ``rd``     ``rd_valid`` is set when the instruction
+                                    writes a destination and that destination
+                                    is not the integer register x0. ``rd_fp``
+                                    says the destination is an FP register.
+                                    ``rd`` is inst[11:7] when ``rd_valid`` is
+                                    set and zero otherwise.
+``rs1_valid``, ``rs1_fp``, ``rs1``  Set when the instruction reads rs1 (x0
+                                    included). ``rs1`` is inst[19:15] when
+                                    valid, zero otherwise. CSRRWI, CSRRSI and
+                                    CSRRCI have ``rs1_valid`` clear and carry
+                                    their 5-bit immediate in ``rs1``.
+``rs2_valid``, ``rs2_fp``, ``rs2``  The same for inst[24:20]. Stores and
+                                    SFENCE.VMA read rs2. FSQRT, FCVT, FMV and
+                                    FCLASS have no rs2.
+``rs3_valid``, ``rs3``              The four fused multiply-add forms read rs3
+                                    = inst[31:27], an FP register. Zero
+                                    otherwise.
+``imm`` (32 bits)                   I-type (loads, register-immediate
+                                    arithmetic, JALR, FLW, FLD): the
+                                    sign-extended inst[31:20]. S-type: the
+                                    sign-extended {inst[31:25], inst[11:7]}.
+                                    B-type: the sign-extended {inst[31],
+                                    inst[7], inst[30:25], inst[11:8], 0}.
+                                    U-type: {inst[31:12], 12'b0}. J-type: the
+                                    sign-extended {inst[31], inst[19:12],
+                                    inst[20], inst[30:21], 0}. SLLI, SRLI,
+                                    SRAI: inst[25:20] zero-extended. SLLIW,
+                                    SRLIW, SRAIW: inst[24:20] zero-extended.
+                                    CSR instructions: the CSR number,
+                                    inst[31:20] zero-extended. FENCE and
+                                    FENCE.I: inst[31:20] zero-extended. LR, SC
+                                    and AMOs: {aq, rl} = inst[26:25]
+                                    zero-extended. Zero for everything else.
+``rm`` (3 bits)                     inst[14:12] for FP instructions with a
+                                    rounding-mode field (FADD, FSUB, FMUL,
+                                    FDIV, FSQRT, the fused multiply-adds,
+                                    every FCVT). Zero otherwise.
+==================================  ==========================================
 
 Register roles follow the ISA. FP loads write an FP rd. FCVT to an integer
 format, FMV.X.W, FMV.X.D, FEQ, FLT, FLE and FCLASS read an FP rs1 and write an
@@ -351,54 +275,35 @@ and longer) are illegal. An illegal micro-op, and one with a fetch fault, has
 Privilege, ``mstatus.FS`` and similar state are checked by the back end, not
 here.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
-
-   * - Value
-     - Operation
-   * - 0-7
-     - none, lui, auipc, jal, jalr, beq, bne, blt
-   * - 8-15
-     - bge, bltu, bgeu, lb, lh, lw, ld, lbu
-   * - 16-23
-     - lhu, lwu, sb, sh, sw, sd, addi, slti
-   * - 24-31
-     - sltiu, xori, ori, andi, slli, srli, srai, add
-   * - 32-39
-     - sub, sll, slt, sltu, xor, srl, sra, or
-   * - 40-47
-     - and, addiw, slliw, srliw, sraiw, addw, subw, sllw
-   * - 48-55
-     - srlw, sraw, fence, ecall, ebreak, fence.i, csrrw, csrrs
-   * - 56-63
-     - csrrc, csrrwi, csrrsi, csrrci, mret, sret, wfi, sfence.vma
-   * - 64-71
-     - mul, mulh, mulhsu, mulhu, div, divu, rem, remu
-   * - 72-79
-     - mulw, divw, divuw, remw, remuw, lr.w, sc.w, amoswap.w
-   * - 80-87
-     - amoadd.w, amoxor.w, amoand.w, amoor.w, amomin.w, amomax.w, amominu.w, amomaxu.w
-   * - 88-95
-     - lr.d, sc.d, amoswap.d, amoadd.d, amoxor.d, amoand.d, amoor.d, amomin.d
-   * - 96-103
-     - amomax.d, amominu.d, amomaxu.d, flw, fsw, fmadd.s, fmsub.s, fnmsub.s
-   * - 104-111
-     - fnmadd.s, fadd.s, fsub.s, fmul.s, fdiv.s, fsqrt.s, fsgnj.s, fsgnjn.s
-   * - 112-119
-     - fsgnjx.s, fmin.s, fmax.s, fcvt.w.s, fcvt.wu.s, fmv.x.w, feq.s, flt.s
-   * - 120-127
-     - fle.s, fclass.s, fcvt.s.w, fcvt.s.wu, fmv.w.x, fcvt.l.s, fcvt.lu.s, fcvt.s.l
-   * - 128-135
-     - fcvt.s.lu, fld, fsd, fmadd.d, fmsub.d, fnmsub.d, fnmadd.d, fadd.d
-   * - 136-143
-     - fsub.d, fmul.d, fdiv.d, fsqrt.d, fsgnj.d, fsgnjn.d, fsgnjx.d, fmin.d
-   * - 144-151
-     - fmax.d, fcvt.s.d, fcvt.d.s, feq.d, flt.d, fle.d, fclass.d, fcvt.w.d
-   * - 152-159
-     - fcvt.wu.d, fcvt.d.w, fcvt.d.wu, fcvt.l.d, fcvt.lu.d, fmv.x.d, fcvt.d.l, fcvt.d.lu
-   * - 160-160
-     - fmv.d.x
+=======  =====================================================================
+Value    Operation
+=======  =====================================================================
+0-7      none, lui, auipc, jal, jalr, beq, bne, blt
+8-15     bge, bltu, bgeu, lb, lh, lw, ld, lbu
+16-23    lhu, lwu, sb, sh, sw, sd, addi, slti
+24-31    sltiu, xori, ori, andi, slli, srli, srai, add
+32-39    sub, sll, slt, sltu, xor, srl, sra, or
+40-47    and, addiw, slliw, srliw, sraiw, addw, subw, sllw
+48-55    srlw, sraw, fence, ecall, ebreak, fence.i, csrrw, csrrs
+56-63    csrrc, csrrwi, csrrsi, csrrci, mret, sret, wfi, sfence.vma
+64-71    mul, mulh, mulhsu, mulhu, div, divu, rem, remu
+72-79    mulw, divw, divuw, remw, remuw, lr.w, sc.w, amoswap.w
+80-87    amoadd.w, amoxor.w, amoand.w, amoor.w, amomin.w, amomax.w, amominu.w,
+         amomaxu.w
+88-95    lr.d, sc.d, amoswap.d, amoadd.d, amoxor.d, amoand.d, amoor.d,
+         amomin.d
+96-103   amomax.d, amominu.d, amomaxu.d, flw, fsw, fmadd.s, fmsub.s, fnmsub.s
+104-111  fnmadd.s, fadd.s, fsub.s, fmul.s, fdiv.s, fsqrt.s, fsgnj.s, fsgnjn.s
+112-119  fsgnjx.s, fmin.s, fmax.s, fcvt.w.s, fcvt.wu.s, fmv.x.w, feq.s, flt.s
+120-127  fle.s, fclass.s, fcvt.s.w, fcvt.s.wu, fmv.w.x, fcvt.l.s, fcvt.lu.s,
+         fcvt.s.l
+128-135  fcvt.s.lu, fld, fsd, fmadd.d, fmsub.d, fnmsub.d, fnmadd.d, fadd.d
+136-143  fsub.d, fmul.d, fdiv.d, fsqrt.d, fsgnj.d, fsgnjn.d, fsgnjx.d, fmin.d
+144-151  fmax.d, fcvt.s.d, fcvt.d.s, feq.d, flt.d, fle.d, fclass.d, fcvt.w.d
+152-159  fcvt.wu.d, fcvt.d.w, fcvt.d.wu, fcvt.l.d, fcvt.lu.d, fmv.x.d,
+         fcvt.d.l, fcvt.d.lu
+160-160  fmv.d.x
+=======  =====================================================================
 
 Operation values follow the declaration order of ``lth_op_e``. A name with
 a dot is written with an underscore there (``fence.i`` is ``OP_FENCE_I``).
@@ -454,8 +359,8 @@ Translation faults and PMP results come from the L2 TLB. A micro-op whose
 bytes lie in a page that the L2 TLB faults, or that the ITLB's own check
 refuses, carries the fault. The ITLB checks X on every fetch, and under Sv39
 and Sv48 it checks U against the privilege (a U-mode fetch needs U set, an
-S-mode fetch needs U clear). A fault is handed to the waiting fetch and never
-cached. After a fetch fault no later instruction of that block is delivered.
+S-mode fetch needs U clear). After a fetch fault no later instruction of that
+block is delivered.
 
 Back-end redirect
 =================
@@ -503,36 +408,29 @@ The redirect squashes the front end from a squash point onward, in every
 stage, and fetch continues at ``target`` in the new context. The context
 changes only with a redirect.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 38 40
-
-   * - Cause
-     - Squash point
-     - Use
-   * - Mispredict
-     - Just after the instruction
-     - A branch or jump whose direction or target was predicted wrongly, or
-       any instruction whose ``pred_next_pc`` was wrong.
-   * - Fence.i
-     - Just after the instruction
-     - FENCE.I commits. Every I-cache and micro-op cache line is dropped and
-       every outstanding fill is marked not to install.
-   * - SFENCE.VMA
-     - Just after the instruction
-     - SFENCE.VMA commits. ITLB entries are removed under the RISC-V rules,
-       every micro-op cache line is dropped, and a pending L2 TLB answer is
-       dropped and the walk retried.
-   * - Exception
-     - At the instruction
-     - The instruction traps or is interrupted and does not commit.
-   * - Refetch
-     - At the instruction
-     - The instruction is fetched again from ``target``. The offset may
-       also be the block's end offset, naming the position just after the
-       block's last instruction; the back end does this to restart after an
-       instruction that changed the context, such as MRET or a write of
-       ``satp``.
+==========  ========================  ========================================
+Cause       Squash point              Use
+==========  ========================  ========================================
+Mispredict  Just after the            A branch or jump whose direction or
+            instruction               target was predicted wrongly, or any
+                                      instruction whose ``pred_next_pc`` was
+                                      wrong.
+Fence.i     Just after the            FENCE.I commits. Every I-cache and
+            instruction               micro-op cache line is dropped.
+SFENCE.VMA  Just after the            SFENCE.VMA commits. ITLB entries are
+            instruction               removed under the RISC-V rules (below)
+                                      and every micro-op cache line is
+                                      dropped.
+Exception   At the instruction        The instruction traps or is interrupted
+                                      and does not commit.
+Refetch     At the instruction        The instruction is fetched again from
+                                      ``target``. The offset may also be the
+                                      block's end offset, naming the position
+                                      just after the block's last instruction;
+                                      the back end does this to restart after
+                                      an instruction that changed the context,
+                                      such as MRET or a write of ``satp``.
+==========  ========================  ========================================
 
 Every instruction at or after the squash point is removed, and so is every
 younger block. The entry of the redirect is cut at the squash point. An
@@ -582,14 +480,11 @@ it are offered as usual and stay valid until rename takes them, so the
 rename handshake is the same as without the error. Delivery then goes on
 with the failing micro-op, which is fetched again, and rename sees the same
 stream as without the error, with a gap of some cycles. A stored-word
-error keeps the FTQ entries and the predictions. So does an FTQ-field error
-on a micro-op that follows offered micro-ops of the same entry. The queue
-then sends the PC of the failing micro-op with its restart, the FTQ rebuilds
-a failing start as that PC less the micro-op's offset, and a failing
-prediction becomes a not-taken guess when fetch reads the entry again. An
-FTQ-field error on the first micro-op of an entry cuts the entry there (it
-is dropped) and predicts again from that micro-op's PC, which the queue
-keeps from the micro-op before it.
+error keeps the FTQ entries and the predictions, and so does an FTQ-field
+error on a micro-op that follows offered micro-ops of the same entry. An
+FTQ-field error on the first micro-op of an entry drops the entry and
+predicts again from that micro-op's PC, which the queue keeps from the
+micro-op before it.
 
 The back end can rely on one rule for every FTQ entry. Once a micro-op of
 the entry has reached rename, the entry delivers the rest of its micro-ops
@@ -606,13 +501,12 @@ L2 protocol
 
 Each request owns one of four MSHRs, named by ``mshr``, and at most one
 request per MSHR is outstanding. One MSHR is kept for demand misses. The L2
-answers each request with two beats, beat 0 (line bytes 0 to 31) and then
-beat 1 (bytes 32 to 63), each with the same ``mshr``. Beats of different
-MSHRs may interleave, and MSHRs may be answered in any order. The response
-channel is always ready out of reset. A beat's ``poison`` bit marks its 32
-bytes as unusable. An instruction that uses a poisoned byte becomes a
-micro-op with ``EXC_ACCESS_FAULT``, which the back end raises only if the
-instruction commits. A line with a poisoned beat is never installed.
+answers each request with two beats, beat 0 (line bytes 0 to 31) and then beat
+1 (bytes 32 to 63), each with the same ``mshr``. Beats of different MSHRs may
+interleave, and MSHRs may be answered in any order. A beat's ``poison`` bit
+marks its 32 bytes as unusable. An instruction that uses a poisoned byte
+becomes a micro-op with ``EXC_ACCESS_FAULT``. A line with a poisoned beat is
+never installed.
 
 The fill is installed after its second beat unless the MSHR is marked. An
 MSHR is marked when an invalidation of its line is taken while it is
@@ -622,27 +516,26 @@ was marked takes the marked data, once. A fetch that misses later never
 attaches to a marked MSHR: it takes another MSHR, or waits for that one to
 free, and sends a fresh request.
 
-The L2 must make a store at its memory before it sends the invalidation of
-the store's line, and no earlier than the cycle after the store, and the
-back end sends a fence.i redirect only after every older store has been made
-at the L2. ``ifu_l2_inv_ready`` stays low from the cycle an invalidation is
-taken until its acknowledge, so one invalidation is in progress at a time.
-The acknowledge comes at most 20 cycles after the cycle the invalidation is
-taken, however often the front end is squashed meanwhile (by back-end
-redirects or by its own corrections). It waits one more cycle for every
-cycle in which the I-cache holds its array reads for parity reports, which
-happens only when one read finds two or more failing ways of a class, for
-at most 7 cycles each time. For example, an invalidation taken at cycle 100
-is acknowledged by cycle 120, or by cycle 123 if a hold of 3 cycles falls
-in between.
+The L2 must send the invalidation of a store's line no earlier than the cycle
+after it has made the store at its memory, so a request sent after the
+invalidation returns the new data. The back end sends a fence.i redirect only
+after every older store has been made at the L2. ``ifu_l2_inv_ready`` stays
+low from the cycle an invalidation is taken until its acknowledge, so one
+invalidation is in progress at a time. The acknowledge comes at most 20 cycles
+after the cycle the invalidation is taken, however often the front end is
+squashed meanwhile (by back-end redirects or by its own corrections). It waits
+one more cycle for every cycle in which the I-cache holds its array reads for
+parity reports, which happens only when one read finds two or more failing
+ways of a class, for at most 7 cycles each time. For example, an invalidation
+taken at cycle 100 is acknowledged by cycle 120, or by cycle 123 if a hold of
+3 cycles falls in between.
 
 An invalidation names a physical line. The front end removes every copy of
 it from the I-cache (a physical line can sit in four sets, because the cache
 is indexed by virtual address bits 13:6) and from the micro-op cache, and
 marks every outstanding fill of it. ``ifu_l2_inv_ack`` then pulses. After
 the acknowledge no fetch that starts later returns data of the line from
-before the invalidation. The L2 must change the line in memory before it
-sends the invalidation, so a request sent after that returns the new data.
+before the invalidation.
 
 L2 TLB protocol
 ===============
@@ -660,19 +553,13 @@ the same page asks again. The ITLB keeps the answer for a whole 4 KiB page
 byte of that page. A PMP region boundary inside a page that is fetched is not
 supported.
 
-An SFENCE.VMA taken while a request is outstanding does not cancel it. Its
-answer is dropped when it arrives and the walk is requested again if fetch
-still needs it.
-
 RAS register bank
 =================
 
 The register bank sits behind the APB port. It keeps an error record and a
 corrected-error counter for each array class, counts poisoned fills and
 dropped predictor updates, arms error injection and drives ``ras_irq``.
-Every register is 32 bits wide and resets to zero, so after reset no error is
-recorded, every counter reads zero, injection is disarmed and ``ras_irq`` is
-low.
+Every register is 32 bits wide and resets to zero.
 
 Register map
 ------------
@@ -733,38 +620,22 @@ sit at ``0x100 + 4k`` and ``0x200 + 4k``.
 ``IRQ_ENABLE`` have a set bit in common. It is a flop output and changes in
 the same cycle as the registers.
 
-.. list-table:: ``ERR_RECORD[k]``
-   :header-rows: 1
-   :widths: 12 16 12 60
+.. table:: ``ERR_RECORD[k]``
 
-   * - Bits
-     - Field
-     - Access
-     - Meaning
-   * - 31
-     - ``VALID``
-     - W1C
-     - An error of the class is recorded. Writing 1 clears the whole record
-       except ``OVERFLOW``.
-   * - 30
-     - ``OVERFLOW``
-     - W1C
-     - Another error of the class was reported while ``VALID`` was set. Its
-       details were not kept.
-   * - 29:17
-     - reserved
-     - RO
-     - Zero.
-   * - 16
-     - ``CORRECTED``
-     - RO
-     - The recorded error was recovered (by invalidation and refetch, or at
-       the cost of a misprediction).
-   * - 15:0
-     - ``LOCATION``
-     - RO
-     - Where the recorded error was found, in the class's own format
-       (table below).
+   =====  =============  ======  =============================================
+   Bits   Field          Access  Meaning
+   =====  =============  ======  =============================================
+   31     ``VALID``      W1C     An error of the class is recorded. Writing 1
+                                 clears the whole record except ``OVERFLOW``.
+   30     ``OVERFLOW``   W1C     Another error of the class was reported while
+                                 ``VALID`` was set. Its details were not kept.
+   29:17  reserved       RO      Zero.
+   16     ``CORRECTED``  RO      The recorded error was recovered (by
+                                 invalidation and refetch, or at the cost of a
+                                 misprediction).
+   15:0   ``LOCATION``   RO      Where the recorded error was found, in the
+                                 class's own format (table below).
+   =====  =============  ======  =============================================
 
 A report of class ``k`` while ``VALID`` is clear sets ``VALID`` and loads
 ``CORRECTED`` and ``LOCATION`` from the report. A report while ``VALID`` is
@@ -772,27 +643,17 @@ set only sets ``OVERFLOW``, so the record keeps the first error until
 software clears it. For example, two ITLB errors at entries 5 and 9 leave
 ``ERR_RECORD[4]`` at 0xC001_0005 and ``CE_COUNT[4]`` at 2.
 
-.. list-table:: ``INJECT``
-   :header-rows: 1
-   :widths: 12 16 22 50
+.. table:: ``INJECT``
 
-   * - Bits
-     - Field
-     - Access
-     - Meaning
-   * - 25:16
-     - ``BIT``
-     - RW
-     - Bit of the stored word to flip, bit 0 being its least significant
-       bit.
-   * - 7:4
-     - ``ARRAY``
-     - RW
-     - Array class (``lth_array_e``).
-   * - 0
-     - ``ARM``
-     - RW, cleared by hardware
-     - The injection is armed.
+   =====  =========  =======================  ================================
+   Bits   Field      Access                   Meaning
+   =====  =========  =======================  ================================
+   25:16  ``BIT``    RW                       Bit of the stored word to flip,
+                                              bit 0 being its least
+                                              significant bit.
+   7:4    ``ARRAY``  RW                       Array class (``lth_array_e``).
+   0      ``ARM``    RW, cleared by hardware  The injection is armed.
+   =====  =========  =======================  ================================
 
 Other bits read zero and ignore writes. Writing ``ARM`` as 1 arms a one-shot
 flip: the next word written into an array of class ``ARRAY`` is stored with
@@ -876,31 +737,26 @@ parity bit in its bit 45. An injection with ``BIT`` below 110 flips bit
 slices (slice ``(BIT - 110) / 46``, bit ``(BIT - 110) mod 46``). A larger
 ``BIT`` flips nothing and completes with the next write of either word.
 
-Each FTQ entry reports at most one error between its allocation and its
-reuse, with the field group that failed first. The start address and the
-prediction are checked when fetch reads the entry, when the micro-op queue
-reads them to form PCs, and when the committed entry is read for its
-predictor update. The checkpoint is checked when a redirect restores it,
-and the update metadata when it is read for the update. Every FTQ error is
-recovered. A failing entry is never handed to fetch. Prediction restarts
-at the address the block before it gave. Every entry also keeps a second
-copy of its start address and fault code with its own parity bit, written at
-allocation with the address word, which no injection reaches. When fetch
-goes back into a block it already took, by a queue restart, a micro-op cache
-refetch or a correction that extends the block, a failing start is
-rewritten from that copy. Only when the copy fails too and the micro-op
-queue sent fetch back is the start rebuilt from the queue's PC of its next
-undelivered micro-op less that micro-op's offset. A failing prediction is
-replaced by a not-taken guess to the end of the block's 32-byte window, so
-the block keeps the micro-ops already delivered and still ends with one
-marked end-of-block. A failing checkpoint restarts prediction with cleared history
-and an empty return stack, and a committed entry with a failing field sends
-no predictor update. An error in an entry whose micro-ops have all been
-delivered refetches nothing, whichever read finds it (the update read after
-commit, or an address-table read for a queue lane that holds no micro-op).
-For example, a flip of ``BIT`` 60 lands in the ``next_va`` of the
-next block allocated, and if that block sits in entry 9 its first read
-reports ``LOCATION`` 0x0109.
+Each FTQ entry reports at most one error between its allocation and its reuse,
+with the field group that failed first. The start address and the prediction
+are checked when fetch reads the entry, when the micro-op queue reads them to
+form PCs, and when the committed entry is read for its predictor update. The
+checkpoint is checked when a redirect restores it, and the update metadata
+when it is read for the update. Every FTQ error is recovered. A failing entry
+is never handed to fetch, and prediction restarts at the address the block
+before it gave. When fetch goes back into a block it already took (a queue
+restart, a micro-op cache refetch or a correction that extends the block), a
+failing start is rewritten from a second copy that no injection reaches, as
+the architecture's "FTQ recovery" section describes. A failing prediction is
+replaced by a not-taken guess to the end of the block's 32-byte window, so the
+block keeps the micro-ops already delivered and still ends with one marked
+end-of-block. A failing checkpoint restarts prediction with cleared history
+and an empty return stack, and a committed entry with a failing field sends no
+predictor update. An error in an entry whose micro-ops have all been delivered
+refetches nothing, whichever read finds it (the update read after commit, or
+an address-table read for a queue lane that holds no micro-op). For example, a
+flip of ``BIT`` 60 lands in the ``next_va`` of the next block allocated, and
+if that block sits in entry 9 its first read reports ``LOCATION`` 0x0109.
 
 An error is in the registers by the second cycle after the lookup that
 found it. An ITLB error is found by a fetch lookup of the entry. The
@@ -950,40 +806,37 @@ any value.
 Access rules
 ------------
 
-Every access phase completes in its first cycle, apart from the cycles
-after reset described under Clock and reset. A read returns the register as it was at the start of the access
-cycle. A write takes effect at the end of it and honours ``apb_pstrb``: a
-byte lane whose strobe is low is not written, and a 1 in such a lane clears
-no W1C bit. Writes to read-only fields are ignored and no register has a
-side effect on a read. Only unmapped offsets raise ``apb_pslverr``: the
-access completes, a read returns zero and a write changes nothing.
+Every access phase completes in its first cycle, apart from the cycles after
+reset described under Clock and reset. A read returns the register as it was
+at the start of the access cycle. A write takes effect at the end of it and
+honours ``apb_pstrb``: a byte lane whose strobe is low is not written, and a 1
+in such a lane clears no W1C bit. Writes to read-only fields are ignored and
+no register has a side effect on a read. Only unmapped offsets raise
+``apb_pslverr``: the access completes, a read returns zero and a write changes
+nothing.
 
 In a cycle where an APB write and a hardware update reach the same register,
 the write applies first and the hardware update applies to its result.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 36 40
-
-   * - Register
-     - In one cycle
-     - Outcome
-   * - ``IRQ_STATUS``
-     - 1 written to bit ``k`` and a report of class ``k``
-     - The bit stays set.
-   * - ``ERR_RECORD[k]``
-     - 1 written to ``VALID`` and a report
-     - The record holds the new error with ``VALID`` set. ``OVERFLOW`` is
-       as the write left it.
-   * - ``ERR_RECORD[k]``
-     - 1 written to ``OVERFLOW`` alone and a report while ``VALID`` is set
-     - ``OVERFLOW`` stays set.
-   * - Any counter
-     - A value written and an event
-     - The written value plus one, held at the maximum.
-   * - ``INJECT``
-     - Any write and the completion of the armed injection
-     - ``ARM`` is clear, and the write's other fields are ignored.
+=================  ========================  =================================
+Register           In one cycle              Outcome
+=================  ========================  =================================
+``IRQ_STATUS``     1 written to bit ``k``    The bit stays set.
+                   and a report of class
+                   ``k``
+``ERR_RECORD[k]``  1 written to ``VALID``    The record holds the new error
+                   and a report              with ``VALID`` set. ``OVERFLOW``
+                                             is as the write left it.
+``ERR_RECORD[k]``  1 written to              ``OVERFLOW`` stays set.
+                   ``OVERFLOW`` alone and a
+                   report while ``VALID``
+                   is set
+Any counter        A value written and an    The written value plus one, held
+                   event                     at the maximum.
+``INJECT``         Any write and the         ``ARM`` is clear, and the write's
+                   completion of the armed   other fields are ignored.
+                   injection
+=================  ========================  =================================
 
 Where requests meet
 ===================
