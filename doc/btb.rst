@@ -9,10 +9,9 @@ two cycles after the lookup, at p2. Level 2 has 6,144 entries (1,024 sets by
 level-2 hit is promoted into level 1, and the level-1 entry it replaces
 moves into level 2, normally into the slot that the promoted block left.
 
-Both levels are read in the same cycle (p1). Level 1 is compared and
-answered straight from the RAM outputs at p2. Level 2 is compared at p2 as
-well, but its answer is registered and leaves at p3, which keeps the
-six-way select off the p2 output path.
+Both levels are read at p1 and compared at p2. Level 1 answers straight
+from the RAM outputs, while the level-2 answer is registered and leaves at
+p3, which keeps the six-way select off the p2 output path.
 
 Every array is split into two banks by bit 5 of the block start
 (``PRED_BANK_BIT``). Each way of each bank and level is its own
@@ -23,46 +22,10 @@ storing a 103-bit word plus one parity bit.
 Ports
 =====
 
-.. list-table::
-   :header-rows: 1
-   :widths: 32 8 22 38
-
-   * - Port
-     - Dir
-     - Type
-     - Meaning
-   * - ``clk``, ``rst_n``
-     - in
-     - 1, 1
-     - Clock and active-low asynchronous reset.
-   * - ``pred_btb_req_valid_p0``, ``pred_btb_req_pc_p0``
-     - in
-     - 1, ``VA_W``
-     - Lookup of the block that starts at the address.
-   * - ``btb_pred_resp_valid_p2``, ``btb_pred_resp_p2``
-     - out
-     - 1, ``lth_btb_resp_t``
-     - Level-1 answer, two cycles after the lookup.
-   * - ``btb_pred_resp_valid_p3``, ``btb_pred_resp_p3``
-     - out
-     - 1, ``lth_btb_resp_t``
-     - Level-2 answer, three cycles after the lookup.
-   * - ``pred_btb_update_valid``, ``pred_btb_update``, ``btb_pred_update_ready``
-     - in, in, out
-     - 1, ``lth_btb_update_t``, 1
-     - Commit-time write, taken in a cycle with valid and ready.
-   * - ``btb_pred_init_done``
-     - out
-     - 1
-     - The reset walk has finished.
-   * - ``btb_ras_err_valid``, ``btb_ras_err``
-     - out
-     - 1, ``lth_err_report_t``
-     - Parity error found by a lookup.
-   * - ``ras_btb_inject``, ``btb_ras_inject_done``
-     - in, out
-     - ``lth_inject_t``, 1
-     - Error injection into the next word written.
+The BTB has the ports that the architecture's "Prediction units" section
+gives for every predictor unit, with ``X`` = ``btb``. It adds the level-2
+answer, ``btb_pred_resp_valid_p3`` and ``btb_pred_resp_p3``
+(``lth_btb_resp_t``), three cycles after the lookup.
 
 Index and tag
 =============
@@ -70,22 +33,16 @@ Index and tag
 A block start ``pc`` (``VA_W`` = 48 bits, bit 0 always zero) gives these
 values. The hash ``h`` folds the upper address bits.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Value
-     - Function
-   * - bank ``b``
-     - ``pc[5]``
-   * - ``h[7:0]``
-     - ``pc[29:22] ^ pc[37:30] ^ pc[45:38] ^ {6'b0, pc[47:46]}``
-   * - row ``r1[7:0]``
-     - ``pc[13:6] ^ pc[21:14]``
-   * - tag ``tag[19:0]``
-     - ``{pc[4:1], pc[21:14], h[7:0]}``
-   * - level-2 row ``r2[8:0]``
-     - ``{tag[0], r1}``
+=======================  =====================================================
+Value                    Function
+=======================  =====================================================
+bank ``b``               ``pc[5]``
+``h[7:0]``               ``pc[29:22] ^ pc[37:30] ^ pc[45:38] ^ {6'b0,
+                         pc[47:46]}``
+row ``r1[7:0]``          ``pc[13:6] ^ pc[21:14]``
+tag ``tag[19:0]``        ``{pc[4:1], pc[21:14], h[7:0]}``
+level-2 row ``r2[8:0]``  ``{tag[0], r1}``
+=======================  =====================================================
 
 The level-1 set is ``{b, r1}`` (0 to 511) and the level-2 set is
 ``{b, r2}`` (0 to 1,023). Index and tag together pin down ``pc[21:1]``
@@ -104,53 +61,24 @@ Stored entry
 An entry is stored as a 103-bit word, with the even parity bit of the whole
 word above it at bit 103. Fields from bit 0 up:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 14 28 58
-
-   * - Bits
-     - Field
-     - Contents
-   * - 0
-     - valid
-     - Entry holds a block.
-   * - 20:1
-     - tag
-     - ``tag[19:0]`` of the block start.
-   * - 26:21
-     - end offset
-     - ``entry.end_offset`` as given.
-   * - 27
-     - slot 0 valid
-     -
-   * - 31:28
-     - slot 0 offset
-     - ``offset[4:1]``.
-   * - 32
-     - slot 0 rvc
-     -
-   * - 44:33
-     - slot 0 target low
-     - ``target[12:1]``.
-   * - 46:45
-     - slot 0 region
-     - ``target[47:13]`` against the block start's ``pc[47:13]``: 0 equal,
-       1 one above, 2 one below.
-   * - 47
-     - slot 1 valid
-     -
-   * - 51:48
-     - slot 1 offset
-     - ``offset[4:1]``.
-   * - 54:52
-     - slot 1 type
-     - ``br_type``.
-   * - 55
-     - slot 1 rvc
-     -
-   * - 102:56
-     - slot 1 target
-     - ``target[47:1]``.
+======  =================  ===================================================
+Bits    Field              Contents
+======  =================  ===================================================
+0       valid              Entry holds a block.
+20:1    tag                ``tag[19:0]`` of the block start.
+26:21   end offset         ``entry.end_offset`` as given.
+27      slot 0 valid
+31:28   slot 0 offset      ``offset[4:1]``.
+32      slot 0 rvc
+44:33   slot 0 target low  ``target[12:1]``.
+46:45   slot 0 region      ``target[47:13]`` against the block start's
+                           ``pc[47:13]``: 0 equal, 1 one above, 2 one below.
+47      slot 1 valid
+51:48   slot 1 offset      ``offset[4:1]``.
+54:52   slot 1 type        ``br_type``.
+55      slot 1 rvc
+102:56  slot 1 target      ``target[47:1]``.
+======  =================  ===================================================
 
 Slot 1 keeps its full target because it holds jumps, calls and indirect
 branches. Slot 0 holds only conditional branches, whose targets always lie
@@ -189,46 +117,33 @@ not it is valid. A way matches when its valid bit is set, its tag equals
 the lookup's tag and its parity is good. A way with bad parity is never
 used.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
-
-   * - Cycle
-     - What happens for a lookup presented in cycle t
-   * - t (p0)
-     - ``pred_btb_req_valid_p0`` and ``pred_btb_req_pc_p0`` are sampled.
-       Bank, rows and tag are computed and registered.
-   * - t+1 (p1)
-     - Both levels of bank ``b`` are read.
-   * - t+2 (p2)
-     - Tags and parity of all ten ways are checked. ``btb_pred_resp_p2``
-       carries the level-1 answer. A promotion or an invalidation may be
-       started.
-   * - t+3 (p3)
-     - ``btb_pred_resp_p3`` carries the level-2 answer, and a parity error
-       found by the lookup is reported.
+========  ====================================================================
+Cycle     What happens for a lookup presented in cycle t
+========  ====================================================================
+t (p0)    ``pred_btb_req_valid_p0`` and ``pred_btb_req_pc_p0`` are sampled.
+          Bank, rows and tag are computed and registered.
+t+1 (p1)  Both levels of bank ``b`` are read.
+t+2 (p2)  Tags and parity of all ten ways are checked. ``btb_pred_resp_p2``
+          carries the level-1 answer. A promotion or an invalidation may be
+          started.
+t+3 (p3)  ``btb_pred_resp_p3`` carries the level-2 answer, and a parity error
+          found by the lookup is reported.
+========  ====================================================================
 
 ``btb_pred_resp_valid_p2`` is the lookup's valid two cycles later and
 ``btb_pred_resp_valid_p3`` the same valid three cycles later. The answers
 are:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Field
-     - Value
-   * - p2 ``hit``
-     - Some level-1 way matches.
-   * - p2 ``entry``
-     - The lowest matching level-1 way's entry as read back, or zeros.
-   * - p3 ``hit``
-     - No level-1 way matches and some level-2 way matches.
-   * - p3 ``entry``
-     - The lowest matching level-2 way's entry as read back, or zeros
-       when p3 ``hit`` is clear.
-   * - ``meta``
-     - The same value at p2 and p3, see below.
+============  ================================================================
+Field         Value
+============  ================================================================
+p2 ``hit``    Some level-1 way matches.
+p2 ``entry``  The lowest matching level-1 way's entry as read back, or zeros.
+p3 ``hit``    No level-1 way matches and some level-2 way matches.
+p3 ``entry``  The lowest matching level-2 way's entry as read back, or zeros
+              when p3 ``hit`` is clear.
+``meta``      The same value at p2 and p3, see below.
+============  ================================================================
 
 Meta
 ----
@@ -236,19 +151,14 @@ Meta
 The meta is the lookup's note to its own commit-time update. The FTQ keeps
 it and the update hands it back. Bits 15:6 are zero.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 14 86
-
-   * - Bits
-     - Meaning
-   * - 1:0
-     - Level the update writes: 0 a miss, 1 level 1, 2 level 2. An update
-       treats 3 like 0.
-   * - 4:2
-     - Way the update writes in that level.
-   * - 5
-     - The lookup started a promotion (level 1 then names the new way).
+====  ========================================================================
+Bits  Meaning
+====  ========================================================================
+1:0   Level the update writes: 0 a miss, 1 level 1, 2 level 2. An update
+      treats 3 like 0.
+4:2   Way the update writes in that level.
+5     The lookup started a promotion (level 1 then names the new way).
+====  ========================================================================
 
 The value is chosen as follows, in this order:
 
@@ -277,23 +187,19 @@ later. The block's bank, rows and tag come from ``start_va``, and the
 stored word is formed from ``entry`` and that tag with its valid bit set.
 The meta picks the place:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
+==========  ==================================================================
+Meta level  Write
+==========  ==================================================================
+1           Level-1 way ``meta[3:2]`` of row ``r1``.
+2           Level-2 way ``meta[4:2]`` of row ``r2``. Ways 6 and 7 write
+            nothing.
+0 or 3      Level-2 way ``meta[4:2]`` of row ``r2`` (ways 6 and 7 write
+            nothing), and the allocation counter steps.
+==========  ==================================================================
 
-   * - Meta level
-     - Write
-   * - 1
-     - Level-1 way ``meta[3:2]`` of row ``r1``.
-   * - 2
-     - Level-2 way ``meta[4:2]`` of row ``r2``. Ways 6 and 7 write nothing.
-   * - 0 or 3
-     - Level-2 way ``meta[4:2]`` of row ``r2`` (ways 6 and 7 write
-       nothing), and the allocation counter steps.
-
-So a new block goes into level 2, replacing whatever was in that way, and
-moves up to level 1 at its first hit after that. Whatever the slot held
-before is overwritten, and nothing is moved to the other level. The
+So a new block goes into level 2, overwriting whatever the way held
+without moving it to the other level, and moves up to level 1 at its first
+hit after that. The
 ``keep`` bit is for the predictor top's queue and has no effect here.
 
 An update writes without reading, so the location named by the meta can
@@ -305,7 +211,7 @@ removes it, as described in the next section.
 The predictor top presents an update only in a cycle in which the lookup
 at p0, if any, reads the other bank. Since both are one cycle later in the
 RAMs (the lookup's read at p1 and the update's write), they never meet on a
-RAM. The checker asserts this.
+RAM.
 
 ``btb_pred_update_ready`` is high when ``btb_pred_init_done`` is high and
 no own write (a promotion or an invalidation, see below) is waiting. An own
@@ -351,25 +257,21 @@ beat, and the beat overwrites whatever words the two have in common.
 A started own write is never dropped. It takes one RAM access, or three
 when the victim belongs to the other level-2 set of the row:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 84
-
-   * - Access
-     - What it does
-   * - Beat 1 (write)
-     - Level 1, row ``r1``: way ``v`` gets X (promotion only) and every
-       other way of ``kill1`` gets an all-zero word. Level 2, row ``r2``:
-       way ``w`` gets V when V belongs to this row and an all-zero word
-       otherwise (promotion only), and every other way of ``kill2`` gets an
-       all-zero word.
-   * - Read
-     - Only for a promotion whose victim V exists and belongs to the other
-       level-2 set, ``{b, tag_V[0], r1}``. All six level-2 ways of that row
-       are read.
-   * - Beat 2 (write)
-     - V is written into the lowest way of that row that is not valid or
-       has bad parity, or into way ``w`` when all six are valid and good.
+==============  ==============================================================
+Access          What it does
+==============  ==============================================================
+Beat 1 (write)  Level 1, row ``r1``: way ``v`` gets X (promotion only) and
+                every other way of ``kill1`` gets an all-zero word. Level 2,
+                row ``r2``: way ``w`` gets V when V belongs to this row and an
+                all-zero word otherwise (promotion only), and every other way
+                of ``kill2`` gets an all-zero word.
+Read            Only for a promotion whose victim V exists and belongs to the
+                other level-2 set, ``{b, tag_V[0], r1}``. All six level-2 ways
+                of that row are read.
+Beat 2 (write)  V is written into the lowest way of that row that is not valid
+                or has bad parity, or into way ``w`` when all six are valid
+                and good.
+==============  ==============================================================
 
 V belongs to row ``r2`` when bit 0 of its stored tag equals bit 0 of the
 lookup's tag. The words are moved exactly as read, tag included. Between
@@ -402,20 +304,14 @@ lookup are invalidated with it but not reported. A report has
 ``array = ARRAY_BTB``, ``corrected = 1`` (the error costs at most a
 misprediction) and this location:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 84
-
-   * - Bits
-     - Meaning
-   * - 15
-     - 0 for level 1, 1 for level 2.
-   * - 14:13
-     - Zero.
-   * - 12:3
-     - Set, ``{1'b0, b, r1}`` for level 1 and ``{b, r2}`` for level 2.
-   * - 2:0
-     - Way.
+=====  =======================================================================
+Bits   Meaning
+=====  =======================================================================
+15     0 for level 1, 1 for level 2.
+14:13  Zero.
+12:3   Set, ``{1'b0, b, r1}`` for level 1 and ``{b, r2}`` for level 2.
+2:0    Way.
+=====  =======================================================================
 
 For example, a bad level-2 way 4 of row ``r2 = 0x105`` in bank 1 reports
 location ``0x8000 | (0x305 << 3) | 4``, which is ``0x982c``.
@@ -452,4 +348,4 @@ Timing
 
 The longest paths are the level-1 tag compare and way select from the RAM
 outputs to ``btb_pred_resp_p2`` and the level-2 compare into the p3
-register. Results of ``make synth-btb`` are in the README's table.
+register. ``make synth-btb`` results are in ``syn/README.rst``.
