@@ -7,10 +7,8 @@ TAGE and the indirect predictor
 tagged tables, and it keeps the speculative global history that the tagged
 tables and ``lth_ittage`` are indexed with. ``lth_ittage`` predicts the full
 target of an indirect jump or call from the block address and the folded
-global history. Both units run a fixed pipeline with no stall: a lookup at p0
-is answered at p2, and a commit-time update is written in the cycle it is
-taken. Ports and types are those of the "Prediction units" section of the
-architecture document and of ``lth_pkg``.
+global history. Ports and types are those of the "Prediction units" section of
+the architecture document and of ``lth_pkg``.
 
 In this document ``pc`` is the lookup's block start (``pred_tage_req_pc_p0``)
 or an update's ``start_va``, ``pc[a:b]`` is a bit field of it, ``^`` is
@@ -51,28 +49,15 @@ ctr0[1:0]}``. A counter predicts taken when its upper bit is set.
 A tagged row is one block's entry and holds both slots. It has this layout,
 low bit first:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 60
-
-   * - Bits
-     - Field
-     - Meaning
-   * - 0
-     - ``u``
-     - Usefulness bit.
-   * - 3:1
-     - ``ctr0``
-     - 3-bit counter of slot 0, taken when 4 or more.
-   * - 6:4
-     - ``ctr1``
-     - 3-bit counter of slot 1.
-   * - 15:7
-     - ``tag``
-     - 9-bit partial tag.
-   * - 16
-     - ``valid``
-     - Set when the row was allocated.
+====  =========  =============================================================
+Bits  Field      Meaning
+====  =========  =============================================================
+0     ``u``      Usefulness bit.
+3:1   ``ctr0``   3-bit counter of slot 0, taken when 4 or more.
+6:4   ``ctr1``   3-bit counter of slot 1.
+15:7  ``tag``    9-bit partial tag.
+16    ``valid``  Set when the row was allocated.
+====  =========  =============================================================
 
 The history lengths of tables 1 to 6 are 8, 14, 25, 44, 78 and 138 bits.
 Indices and tags of every table come from the same lookup, so one block
@@ -137,7 +122,6 @@ A lookup indexes with the register, except in a cycle with
 ``pred_tage_repair_valid``. There it indexes with the history the repair
 leaves, that is, ``P`` and the folds after the restore (or the clear) and
 the repair's push, which the register will only hold from the next cycle.
-A push at p2 never reaches the lookup of its own cycle.
 ``tage_pred_lookup_hist_p0`` shows the history the lookup of the current
 cycle uses, and the predictor top hands it to ``lth_ittage`` at p0 and
 keeps it in the metadata.
@@ -216,54 +200,28 @@ marked for clearing its usefulness. With ``p == 6`` there is no victim.
 The answer carries this metadata in ``tage_pred_resp_p2.meta``, low bit
 first. A field whose table number is 0 is all zero.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 28 56
-
-   * - Bits
-     - Field
-     - Content
-   * - 2:0
-     - ``provider``
-     - ``p``.
-   * - 11:3
-     - ``provider_index``
-     - ``row_p``.
-   * - 28:12
-     - ``provider_row``
-     - Row p as read.
-   * - 30:29
-     - ``alternate_taken``
-     - ``alt_s``, bit 29 for slot 0.
-   * - 47:31
-     - ``victim_image``
-     - For an allocation, ``tag_j`` in the tag field and every other field
-       zero. For a usefulness victim, row ``p+1`` as read.
-   * - 56:48
-     - ``victim_index``
-     - ``row_j`` of the victim table j.
-   * - 57
-     - ``victim_allocate``
-     - 1 when the victim is free.
-   * - 60:58
-     - ``victim``
-     - Victim table j, or 0.
-   * - 69:61
-     - ``perr_index``
-     - Row of the failing table.
-   * - 72:70
-     - ``perr_table``
-     - The lowest-numbered table whose row failed parity, or 0.
-   * - 74:73, 76:75
-     - ``bim``
-     - Bimodal ``ctr0`` and ``ctr1`` as used for the answer (after the
-       substitution on a parity error).
-   * - 77
-     - ``bim_perr``
-     - The bimodal row failed parity.
-   * - 127:78
-     - Zero
-     -
+============  ===================  ===========================================
+Bits          Field                Content
+============  ===================  ===========================================
+2:0           ``provider``         ``p``.
+11:3          ``provider_index``   ``row_p``.
+28:12         ``provider_row``     Row p as read.
+30:29         ``alternate_taken``  ``alt_s``, bit 29 for slot 0.
+47:31         ``victim_image``     For an allocation, ``tag_j`` in the tag
+                                   field and every other field zero. For a
+                                   usefulness victim, row ``p+1`` as read.
+56:48         ``victim_index``     ``row_j`` of the victim table j.
+57            ``victim_allocate``  1 when the victim is free.
+60:58         ``victim``           Victim table j, or 0.
+69:61         ``perr_index``       Row of the failing table.
+72:70         ``perr_table``       The lowest-numbered table whose row failed
+                                   parity, or 0.
+74:73, 76:75  ``bim``              Bimodal ``ctr0`` and ``ctr1`` as used for
+                                   the answer (after the substitution on a
+                                   parity error).
+77            ``bim_perr``         The bimodal row failed parity.
+127:78        Zero
+============  ===================  ===========================================
 
 A lookup presented before ``tage_pred_init_done`` reads no RAM. Its answer
 is not taken in both slots with the whole metadata zero.
@@ -344,19 +302,14 @@ A parity error costs at most a misprediction. It is reported on
 When several arrays fail in one lookup we report the bimodal base first,
 then the lowest-numbered table. The location is:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Bits
-     - Field
-   * - 15:13
-     - 0 for the bimodal base, k for table k.
-   * - 12
-     - Zero.
-   * - 11:0
-     - ``{index, bank}`` for the bimodal base, ``{2'b0, row_k, bank}`` for
-       a table.
+=====  =======================================================================
+Bits   Field
+=====  =======================================================================
+15:13  0 for the bimodal base, k for table k.
+12     Zero.
+11:0   ``{index, bank}`` for the bimodal base, ``{2'b0, row_k, bank}`` for a
+       table.
+=====  =======================================================================
 
 An injection armed with class ``ARRAY_TAGE`` lands on the next word an
 update writes, taking the bimodal base first, then tables 1 to 6 in order,
@@ -370,27 +323,17 @@ Testbench backdoor
 
 Every row sits in an ``lth_sram_1p`` whose simulation build has
 ``backdoor_flip(row, bit_index)`` to flip one stored bit and
-``backdoor_read(row)`` to read the stored word, parity bit included. The
-bit index counts as for injection, so the parity bit is the last one (bit
-4, 17 or 58). Below the ``lth_ifu`` instance, with ``b`` the bank
-(``pc[5]``):
+``backdoor_read(row)`` to read the stored word, parity bit included. The bit
+index counts as for injection. Below the ``lth_ifu`` instance, with ``b`` the
+bank (``pc[5]``):
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 50 28
-
-   * - Array
-     - RAM instance
-     - RAM row
-   * - Bimodal base
-     - ``u_bpu.u_tage.u_bimodal.g_bank[b].g_part[index[0]].u_ram``
-     - ``index[10:1]``
-   * - Tagged table k
-     - ``u_bpu.u_tage.g_table[k-1].u_table.g_bank[b].g_part[0].u_ram``
-     - ``row_k``
-   * - ITTAGE
-     - ``u_bpu.u_ittage.u_table.g_bank[b].g_part[0].u_ram``
-     - ``row``
+==============  ===============================================================  ====================================
+Array           RAM instance                                                     RAM row
+==============  ===============================================================  ====================================
+Bimodal base    ``u_bpu.u_tage.u_bimodal.g_bank[b].g_part[index[0]].u_ram``      ``index[10:1]``
+Tagged table k  ``u_bpu.u_tage.g_table[k-1].u_table.g_bank[b].g_part[0].u_ram``  ``row_k``
+ITTAGE          ``u_bpu.u_ittage.u_table.g_bank[b].g_part[0].u_ram``             ``row``
+==============  ===============================================================  ====================================
 
 A tagged or ITTAGE row is in use when its ``valid`` bit is set. A bimodal
 row is always in use.
@@ -409,28 +352,22 @@ cycle.
 Timing
 ======
 
-.. list-table::
-   :header-rows: 1
-   :widths: 12 88
-
-   * - Cycle
-     - Work
-   * - p0
-     - Bank, rows and tags from the PC and the lookup history. All RAMs of
-       the block's bank are read. The tags go to a p1 register.
-   * - p1
-     - Parity check and tag compare of the six rows, provider and alternate
+=====  =======================================================================
+Cycle  Work
+=====  =======================================================================
+p0     Bank, rows and tags from the PC and the lookup history. All RAMs of the
+       block's bank are read. The tags go to a p1 register.
+p1     Parity check and tag compare of the six rows, provider and alternate
        select, both slots' directions, the update plan, metadata and error
-       report.
-       Registered at the end of the cycle.
-   * - p2
-     - Answer and error report driven from flops.
+       report. Registered at the end of the cycle.
+p2     Answer and error report driven from flops.
+=====  =======================================================================
 
-An update is written in the cycle it is taken, with its rows and data
-computed from the update fields in that cycle. The history push and repair
-are registered, and ``tage_pred_hist`` comes from flops. The repair also
-reaches the p0 hashes in its own cycle, so that path runs from the repair
-port through one fold step into the RAM addresses.
+An update's rows and data are computed from its fields in the cycle it is
+taken. The history push and repair are registered, and ``tage_pred_hist``
+comes from flops. Because the repair reaches the p0 hashes in its own
+cycle, a path runs from the repair port through one fold step into the RAM
+addresses.
 
 Indirect predictor
 ==================
@@ -452,22 +389,15 @@ row is valid, the tag matches and the parity is good. The answer at p2 has
 ``hit``, the row's ``target`` when it hits and zero otherwise, and this
 ``meta``, which again carries the lookup's own row and tag for the update:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Bits
-     - Field
-   * - 0
-     - ``hit``
-   * - 1
-     - ``perr``, the row failed parity.
-   * - 9:2
-     - ``row``
-   * - 18:10
-     - ``tag``
-   * - 47:19
-     - Zero
+=====  =======================================================================
+Bits   Field
+=====  =======================================================================
+0      ``hit``
+1      ``perr``, the row failed parity.
+9:2    ``row``
+18:10  ``tag``
+47:19  Zero
+=====  =======================================================================
 
 A lookup before ``ittage_pred_init_done`` misses with zero metadata.
 
