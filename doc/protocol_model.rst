@@ -100,7 +100,7 @@ the read, and gives the acknowledge pulse with its last compare.
 Results
 =======
 
-Both models run on two threads of a shared 8-core machine.
+The times are from a shared 8-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -138,7 +138,6 @@ Both models run on two threads of a shared 8-core machine.
      - stale data delivered
 
 The pipeline model first took 378 s, so we removed poisoned beats from it.
-The message model still has them.
 
 What the models leave out
 =========================
@@ -168,8 +167,8 @@ were a prefetch. These are modelling choices, not rules.
 Rules we had to decide
 ======================
 
-The architecture leaves these open. The models hold exactly these rules, and
-the interface specification should state them.
+The architecture leaves these open, and the models hold exactly these
+rules.
 
 #. A miss may attach to an MSHR that holds its physical line, is not marked
    and has not yet received beat 1. The alias set does not matter, and the
@@ -203,10 +202,11 @@ the interface specification should state them.
 #. A poisoned fill is not installed, and its waiting fetch still takes the
    line, whose instructions become faults.
 
-The models also assume two things of their neighbours. The back end sends
-fence.i only after every older store has been made at the L2. The L2 raises
-the invalidation no earlier than the cycle after the store, and a beat it
-sends after the store carries the new data.
+The models also assume the interface specification's rules for the
+neighbours (its "L2 protocol" section): fence.i comes only after every older
+store has been made at the L2, the invalidation comes no earlier than the
+cycle after the store, and a beat sent after the store carries the new
+data.
 
 Counterexamples
 ===============
