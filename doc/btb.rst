@@ -33,16 +33,16 @@ Index and tag
 A block start ``pc`` (``VA_W`` = 48 bits, bit 0 always zero) gives these
 values. The hash ``h`` folds the upper address bits.
 
-=======================  =====================================================
+=======================  ============================================
 Value                    Function
-=======================  =====================================================
+=======================  ============================================
 bank ``b``               ``pc[5]``
 ``h[7:0]``               ``pc[29:22] ^ pc[37:30] ^ pc[45:38] ^ {6'b0,
                          pc[47:46]}``
 row ``r1[7:0]``          ``pc[13:6] ^ pc[21:14]``
 tag ``tag[19:0]``        ``{pc[4:1], pc[21:14], h[7:0]}``
 level-2 row ``r2[8:0]``  ``{tag[0], r1}``
-=======================  =====================================================
+=======================  ============================================
 
 The level-1 set is ``{b, r1}`` (0 to 511) and the level-2 set is
 ``{b, r2}`` (0 to 1,023). Index and tag together pin down ``pc[21:1]``
@@ -61,9 +61,9 @@ Stored entry
 An entry is stored as a 103-bit word, with the even parity bit of the whole
 word above it at bit 103. Fields from bit 0 up:
 
-======  =================  ===================================================
+======  =================  =================================================
 Bits    Field              Contents
-======  =================  ===================================================
+======  =================  =================================================
 0       valid              Entry holds a block.
 20:1    tag                ``tag[19:0]`` of the block start.
 26:21   end offset         ``entry.end_offset`` as given.
@@ -78,7 +78,7 @@ Bits    Field              Contents
 54:52   slot 1 type        ``br_type``.
 55      slot 1 rvc
 102:56  slot 1 target      ``target[47:1]``.
-======  =================  ===================================================
+======  =================  =================================================
 
 Slot 1 keeps its full target because it holds jumps, calls and indirect
 branches. Slot 0 holds only conditional branches, whose targets always lie
@@ -117,9 +117,9 @@ not it is valid. A way matches when its valid bit is set, its tag equals
 the lookup's tag and its parity is good. A way with bad parity is never
 used.
 
-========  ====================================================================
+========  ===================================================================
 Cycle     What happens for a lookup presented in cycle t
-========  ====================================================================
+========  ===================================================================
 t (p0)    ``pred_btb_req_valid_p0`` and ``pred_btb_req_pc_p0`` are sampled.
           Bank, rows and tag are computed and registered.
 t+1 (p1)  Both levels of bank ``b`` are read.
@@ -128,22 +128,22 @@ t+2 (p2)  Tags and parity of all ten ways are checked. ``btb_pred_resp_p2``
           started.
 t+3 (p3)  ``btb_pred_resp_p3`` carries the level-2 answer, and a parity error
           found by the lookup is reported.
-========  ====================================================================
+========  ===================================================================
 
 ``btb_pred_resp_valid_p2`` is the lookup's valid two cycles later and
 ``btb_pred_resp_valid_p3`` the same valid three cycles later. The answers
 are:
 
-============  ================================================================
+============  ===============================================================
 Field         Value
-============  ================================================================
+============  ===============================================================
 p2 ``hit``    Some level-1 way matches.
 p2 ``entry``  The lowest matching level-1 way's entry as read back, or zeros.
 p3 ``hit``    No level-1 way matches and some level-2 way matches.
 p3 ``entry``  The lowest matching level-2 way's entry as read back, or zeros
               when p3 ``hit`` is clear.
 ``meta``      The same value at p2 and p3, see below.
-============  ================================================================
+============  ===============================================================
 
 Meta
 ----
@@ -151,14 +151,14 @@ Meta
 The meta is the lookup's note to its own commit-time update. The FTQ keeps
 it and the update hands it back. Bits 15:6 are zero.
 
-====  ========================================================================
+====  ==================================================================
 Bits  Meaning
-====  ========================================================================
+====  ==================================================================
 1:0   Level the update writes: 0 a miss, 1 level 1, 2 level 2. An update
       treats 3 like 0.
 4:2   Way the update writes in that level.
 5     The lookup started a promotion (level 1 then names the new way).
-====  ========================================================================
+====  ==================================================================
 
 The value is chosen as follows, in this order:
 
@@ -187,15 +187,15 @@ later. The block's bank, rows and tag come from ``start_va``, and the
 stored word is formed from ``entry`` and that tag with its valid bit set.
 The meta picks the place:
 
-==========  ==================================================================
+==========  ===========================================================
 Meta level  Write
-==========  ==================================================================
+==========  ===========================================================
 1           Level-1 way ``meta[3:2]`` of row ``r1``.
 2           Level-2 way ``meta[4:2]`` of row ``r2``. Ways 6 and 7 write
             nothing.
 0 or 3      Level-2 way ``meta[4:2]`` of row ``r2`` (ways 6 and 7 write
             nothing), and the allocation counter steps.
-==========  ==================================================================
+==========  ===========================================================
 
 So a new block goes into level 2, overwriting whatever the way held
 without moving it to the other level, and moves up to level 1 at its first
@@ -304,14 +304,14 @@ lookup are invalidated with it but not reported. A report has
 ``array = ARRAY_BTB``, ``corrected = 1`` (the error costs at most a
 misprediction) and this location:
 
-=====  =======================================================================
+=====  ===============================================================
 Bits   Meaning
-=====  =======================================================================
+=====  ===============================================================
 15     0 for level 1, 1 for level 2.
 14:13  Zero.
 12:3   Set, ``{1'b0, b, r1}`` for level 1 and ``{b, r2}`` for level 2.
 2:0    Way.
-=====  =======================================================================
+=====  ===============================================================
 
 For example, a bad level-2 way 4 of row ``r2 = 0x105`` in bank 1 reports
 location ``0x8000 | (0x305 << 3) | 4``, which is ``0x982c``.

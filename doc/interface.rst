@@ -63,9 +63,9 @@ the redirect's side of it.
 Back end
 --------
 
-=========================  ===  ==================  ==============================
+=========================  ===  ==================  ============================
 Port                       Dir  Width               Meaning
-=========================  ===  ==================  ==============================
+=========================  ===  ==================  ============================
 ``be_ifu_redirect_valid``  in   1                   A redirect is presented.
 ``be_ifu_redirect``        in   ``lth_redirect_t``  The redirect, fields below.
 ``ifu_be_redirect_ready``  out  1                   High in every cycle out of
@@ -77,7 +77,7 @@ Port                       Dir  Width               Meaning
                                                     uncommitted entry.
 ``ifu_be_commit_ready``    out  1                   High in every cycle out of
                                                     reset.
-=========================  ===  ==================  ==============================
+=========================  ===  ==================  ============================
 
 L2
 --
@@ -369,40 +369,36 @@ A redirect names an instruction by its ``ftq_idx`` and ``offset``, gives its
 size in ``rvc``, and tells the front end where to continue and in which
 context. The fields of ``lth_redirect_t``:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 10 66
-
-   * - Field
-     - Bits
-     - Meaning
-   * - ``cause``
-     - 3
-     - ``CAUSE_MISPREDICT``, ``CAUSE_EXCEPTION`` (an exception or an
-       interrupt), ``CAUSE_REFETCH``, ``CAUSE_FENCE_I`` or
-       ``CAUSE_SFENCE_VMA``.
-   * - ``ftq_idx``, ``offset``, ``rvc``
-     - 5, 6, 1
-     - The instruction, as its micro-op carried them.
-   * - ``target``
-     - 64
-     - Address of the next instruction to fetch.
-   * - ``br_taken``, ``br_type``
-     - 1, 3
-     - For a mispredict, the resolved direction and the control-transfer
-       type (``BR_COND``, ``BR_JAL``, ``BR_JALR``, ``BR_CALL``,
-       ``BR_CALL_IND``, ``BR_RET``, or ``BR_NONE`` for an instruction that
-       is no control transfer).
-   * - ``sfence_rs1_valid``, ``sfence_rs2_valid``
-     - 1, 1
-     - For SFENCE.VMA, whether rs1 and rs2 are registers other than x0.
-   * - ``sfence_vaddr``, ``sfence_asid``
-     - 64, 16
-     - Their values.
-   * - ``ctx``
-     - ``lth_ctx_t``
-     - Privilege, ``satp`` mode and ASID for every fetch from ``target``
-       on.
+==========================================  =============  ==============================
+Field                                       Bits           Meaning
+==========================================  =============  ==============================
+``cause``                                   3              ``CAUSE_MISPREDICT``,
+                                                           ``CAUSE_EXCEPTION`` (an
+                                                           exception or an interrupt),
+                                                           ``CAUSE_REFETCH``,
+                                                           ``CAUSE_FENCE_I`` or
+                                                           ``CAUSE_SFENCE_VMA``.
+``ftq_idx``, ``offset``, ``rvc``            5, 6, 1        The instruction, as its
+                                                           micro-op carried them.
+``target``                                  64             Address of the next
+                                                           instruction to fetch.
+``br_taken``, ``br_type``                   1, 3           For a mispredict, the resolved
+                                                           direction and the
+                                                           control-transfer type
+                                                           (``BR_COND``, ``BR_JAL``,
+                                                           ``BR_JALR``, ``BR_CALL``,
+                                                           ``BR_CALL_IND``, ``BR_RET``,
+                                                           or ``BR_NONE`` for an
+                                                           instruction that is no control
+                                                           transfer).
+``sfence_rs1_valid``, ``sfence_rs2_valid``  1, 1           For SFENCE.VMA, whether rs1
+                                                           and rs2 are registers other
+                                                           than x0.
+``sfence_vaddr``, ``sfence_asid``           64, 16         Their values.
+``ctx``                                     ``lth_ctx_t``  Privilege, ``satp`` mode and
+                                                           ASID for every fetch from
+                                                           ``target`` on.
+==========================================  =============  ==============================
 
 The redirect squashes the front end from a squash point onward, in every
 stage, and fetch continues at ``target`` in the new context. The context
@@ -568,53 +564,30 @@ Offsets are from the base of the bank. Address bits 1:0 are ignored. The
 records and counters of class ``k`` (the value of ``lth_array_e``, 0 to 11)
 sit at ``0x100 + 4k`` and ``0x200 + 4k``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 14 20 16 10 40
-
-   * - Offset
-     - Register
-     - Access
-     - Reset
-     - Contents
-   * - 0x000
-     - ``IRQ_STATUS``
-     - W1C
-     - 0x0
-     - Bit ``k`` (11:0) is set by every error report of class ``k``,
-       corrected or not. Bit 12 (``POISON``) is set by every poisoned fill.
-       Bits 31:13 read zero.
-   * - 0x004
-     - ``IRQ_ENABLE``
-     - RW
-     - 0x0
-     - The same bit positions. Bits 31:13 read zero and ignore writes.
-   * - 0x008
-     - ``INJECT``
-     - RW, ``ARM`` cleared by hardware
-     - 0x0
-     - Error injection control, fields below.
-   * - 0x00C
-     - ``POISON_COUNT``
-     - RW, saturating
-     - 0x0
-     - Fills with a poisoned beat, 32 bits.
-   * - 0x010
-     - ``DROP_COUNT``
-     - RW, saturating
-     - 0x0
-     - Commit-time predictor updates that were dropped, 32 bits.
-   * - 0x100 to 0x12C
-     - ``ERR_RECORD[k]``
-     - fields below
-     - 0x0
-     - Error record of class ``k``.
-   * - 0x200 to 0x22C
-     - ``CE_COUNT[k]``
-     - RW, saturating
-     - 0x0
-     - Corrected errors of class ``k`` in bits 15:0. Bits 31:16 read zero
-       and ignore writes.
+==============  =================  ============  =====  ==============================
+Offset          Register           Access        Reset  Contents
+==============  =================  ============  =====  ==============================
+0x000           ``IRQ_STATUS``     W1C           0x0    Bit ``k`` (11:0) is set by
+                                                        every error report of class
+                                                        ``k``, corrected or not. Bit
+                                                        12 (``POISON``) is set by
+                                                        every poisoned fill. Bits
+                                                        31:13 read zero.
+0x004           ``IRQ_ENABLE``     RW            0x0    The same bit positions. Bits
+                                                        31:13 read zero and ignore
+                                                        writes.
+0x008           ``INJECT``         RW, ``ARM``   0x0    Error injection control,
+                                   cleared by           fields below.
+                                   hardware
+0x00C           ``POISON_COUNT``   RW,           0x0    Fills with a poisoned beat, 32
+                                   saturating           bits.
+0x010           ``DROP_COUNT``     RW,           0x0    Commit-time predictor updates
+                                   saturating           that were dropped, 32 bits.
+0x100 to 0x12C  ``ERR_RECORD[k]``  fields below  0x0    Error record of class ``k``.
+0x200 to 0x22C  ``CE_COUNT[k]``    RW,           0x0    Corrected errors of class
+                                   saturating           ``k`` in bits 15:0. Bits 31:16
+                                                        read zero and ignore writes.
+==============  =================  ============  =====  ==============================
 
 ``ras_irq`` is high in exactly the cycles in which ``IRQ_STATUS`` and
 ``IRQ_ENABLE`` have a set bit in common. It is a flop output and changes in
@@ -645,15 +618,15 @@ software clears it. For example, two ITLB errors at entries 5 and 9 leave
 
 .. table:: ``INJECT``
 
-   =====  =========  =======================  ================================
+   =====  =========  =======================  ===============================
    Bits   Field      Access                   Meaning
-   =====  =========  =======================  ================================
+   =====  =========  =======================  ===============================
    25:16  ``BIT``    RW                       Bit of the stored word to flip,
                                               bit 0 being its least
                                               significant bit.
    7:4    ``ARRAY``  RW                       Array class (``lth_array_e``).
    0      ``ARM``    RW, cleared by hardware  The injection is armed.
-   =====  =========  =======================  ================================
+   =====  =========  =======================  ===============================
 
 Other bits read zero and ignore writes. Writing ``ARM`` as 1 arms a one-shot
 flip: the next word written into an array of class ``ARRAY`` is stored with
@@ -664,65 +637,66 @@ write can only clear it, which cancels the injection, and its other fields
 are ignored. A write that sets ``ARM`` with an ``ARRAY`` value of 12 or more
 stores ``ARRAY`` and ``BIT`` and leaves ``ARM`` clear.
 
-.. list-table:: Array classes
-   :header-rows: 1
-   :widths: 8 20 32 40
+.. table:: Array classes
 
-   * - Value
-     - Class
-     - Stored word
-     - ``LOCATION``
-   * - 0
-     - ``ARRAY_IC_TAG``
-     - 65 bits of one way's tag word: spare bits (11:0, written as zero),
-       the line's 16 data parity bits (27:12), the tag PA[47:12] (63:28)
-       and even parity over bits 63:0 (64)
-     - Set in bits 9:2 and way in bits 1:0 (set times 4 plus way). Always
-       corrected.
-   * - 1
-     - ``ARRAY_IC_DATA``
-     - 512 bits of one way's line, bit ``i`` being bit ``i mod 8`` of line
-       byte ``i / 8``. Data parity bit ``g`` of the tag word is the even
-       parity of line bytes ``4g`` to ``4g + 3``
-     - Set in bits 9:2 and way in bits 1:0. Always corrected.
-   * - 2
-     - ``ARRAY_UC_TAG``
-     - 62 bits: the 61-bit tag (``lth_uc_tag_t``) and its even parity in
-       bit 61
-     - ``set * 8 + way``, 0 to 511. Always corrected.
-   * - 3
-     - ``ARRAY_UC_DATA``
-     - 928 bits: eight 115-bit slots in bits 0 to 919 and one parity bit
-       per slot in bits 920 to 927
-     - ``set * 8 + way``, 0 to 511. Always corrected.
-   * - 4
-     - ``ARRAY_ITLB``
-     - 99 bits: even parity in bit 0, then ``perm_u`` (1), ``perm_x`` (2),
-       ``ppn`` (38:3), ``machine`` (39), ``global_map`` (40), ``asid``
-       (56:41), ``mode`` (60:57), ``page_size`` (62:61) and ``vpn`` (98:63)
-     - Entry number, 0 to 47. Always corrected.
-   * - 5
-     - ``ARRAY_FTQ``
-     - Two words, chosen by ``BIT`` (below)
-     - Entry index in bits 4:0 and the field group in bits 9:8 (0 start
-       address, 1 prediction, 2 checkpoint, 3 update metadata), other bits
-       zero. Always corrected.
-   * - 6
-     - ``ARRAY_UQ``
-     - 120 bits: the micro-op as ``lth_uq_entry_t`` packs it in 118:0
-       (``pos`` 118:107, ``rvc`` 106, ``raw`` 105:74, ``end_of_block`` 73,
-       ``dec`` 72:3, ``exc`` 2:1, ``exc_second_half`` 0) and even parity
-       over them in bit 119
-     - Queue slot of the oldest failing micro-op in the output lanes, 0 to
-       63. Always corrected. An error in the FTQ fields that the queue
-       reads is reported by the FTQ under ``ARRAY_FTQ``.
-   * - 7 to 11
-     - ``ARRAY_BTB``, ``ARRAY_UBTB``, ``ARRAY_TAGE``, ``ARRAY_ITTAGE``,
-       ``ARRAY_RSTACK``
-     - The stored words and locations that the BTB document, the TAGE
-       document and the architecture (micro-BTB and return stack) give.
-     - Always corrected, because a predictor error costs at most a
-       misprediction.
+   =======  ==================  ==========================  ========================
+   Value    Class               Stored word                 ``LOCATION``
+   =======  ==================  ==========================  ========================
+   0        ``ARRAY_IC_TAG``    65 bits of one way's tag    Set in bits 9:2 and way
+                                word: spare bits (11:0,     in bits 1:0 (set times 4
+                                written as zero), the       plus way). Always
+                                line's 16 data parity bits  corrected.
+                                (27:12), the tag PA[47:12]
+                                (63:28) and even parity
+                                over bits 63:0 (64)
+   1        ``ARRAY_IC_DATA``   512 bits of one way's       Set in bits 9:2 and way
+                                line, bit ``i`` being bit   in bits 1:0. Always
+                                ``i mod 8`` of line byte    corrected.
+                                ``i / 8``. Data parity bit
+                                ``g`` of the tag word is
+                                the even parity of line
+                                bytes ``4g`` to ``4g + 3``
+   2        ``ARRAY_UC_TAG``    62 bits: the 61-bit tag     ``set * 8 + way``, 0 to
+                                (``lth_uc_tag_t``) and its  511. Always corrected.
+                                even parity in bit 61
+   3        ``ARRAY_UC_DATA``   928 bits: eight 115-bit     ``set * 8 + way``, 0 to
+                                slots in bits 0 to 919 and  511. Always corrected.
+                                one parity bit per slot in
+                                bits 920 to 927
+   4        ``ARRAY_ITLB``      99 bits: even parity in     Entry number, 0 to 47.
+                                bit 0, then ``perm_u``      Always corrected.
+                                (1), ``perm_x`` (2),
+                                ``ppn`` (38:3),
+                                ``machine`` (39),
+                                ``global_map`` (40),
+                                ``asid`` (56:41), ``mode``
+                                (60:57), ``page_size``
+                                (62:61) and ``vpn``
+                                (98:63)
+   5        ``ARRAY_FTQ``       Two words, chosen by        Entry index in bits 4:0
+                                ``BIT`` (below)             and the field group in
+                                                            bits 9:8 (0 start
+                                                            address, 1 prediction, 2
+                                                            checkpoint, 3 update
+                                                            metadata), other bits
+                                                            zero. Always corrected.
+   6        ``ARRAY_UQ``        120 bits: the micro-op as   Queue slot of the oldest
+                                ``lth_uq_entry_t`` packs    failing micro-op in the
+                                it in 118:0 (``pos``        output lanes, 0 to 63.
+                                118:107, ``rvc`` 106,       Always corrected. An
+                                ``raw`` 105:74,             error in the FTQ fields
+                                ``end_of_block`` 73,        that the queue reads is
+                                ``dec`` 72:3, ``exc`` 2:1,  reported by the FTQ
+                                ``exc_second_half`` 0) and  under ``ARRAY_FTQ``.
+                                even parity over them in
+                                bit 119
+   7 to 11  ``ARRAY_BTB``,      The stored words and        Always corrected,
+            ``ARRAY_UBTB``,     locations that the BTB      because a predictor
+            ``ARRAY_TAGE``,     document, the TAGE          error costs at most a
+            ``ARRAY_ITTAGE``,   document and the            misprediction.
+            ``ARRAY_RSTACK``    architecture (micro-BTB
+                                and return stack) give.
+   =======  ==================  ==========================  ========================
 
 The FTQ keeps two words per entry. The address word is 110 bits and is
 written when a block is allocated: ``start_va`` (47:0), ``addr_exc``
@@ -908,35 +882,45 @@ Targets and how they are measured
 
 The targets are measured by the top-level tests.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Target
-     - Limit
-     - Measurement
-   * - Micro-op cache delivery
-     - at least 5.5 micro-ops a cycle
-     - On loop kernels that fit in the micro-op cache, with a taken branch
-       every 12 instructions: micro-ops taken by rename divided by cycles,
-       counted over the kernel's steady state after the first two
-       iterations.
-   * - Redirect latency, micro-op cache hit
-     - at most 5 cycles
-     - From the cycle a redirect is presented to the cycle the target's
-       micro-op is valid at rename, with rename ready.
-   * - Redirect latency, I-cache hit
-     - at most 9 cycles
-     - The same, with the target's line in the I-cache and not in the
-       micro-op cache (8 cycles, or 9 when the first instruction crosses
-       two lines), whatever fills, prefetches and invalidations are in
-       progress. The one exception is an invalidation whose tag reads have
-       already waited 14 cycles for fills and for the first accesses of
-       earlier squashes. Its remaining reads (at most four) go first, and
-       the redirect is late by as many cycles.
-   * - Error recovery
-     - within one L2 round trip plus 60 cycles
-     - With the L2 model at 20 cycles: from the cycle a parity error is
-       detected to the first correct micro-op of the refetched instruction
-       at rename, for every single-bit error injected into a protected
-       array, with no difference in the committed stream.
+====================================  ================  ==============================
+Target                                Limit             Measurement
+====================================  ================  ==============================
+Micro-op cache delivery               at least 5.5      On loop kernels that fit in
+                                      micro-ops a       the micro-op cache, with a
+                                      cycle             taken branch every 12
+                                                        instructions: micro-ops taken
+                                                        by rename divided by cycles,
+                                                        counted over the kernel's
+                                                        steady state after the first
+                                                        two iterations.
+Redirect latency, micro-op cache hit  at most 5 cycles  From the cycle a redirect is
+                                                        presented to the cycle the
+                                                        target's micro-op is valid at
+                                                        rename, with rename ready.
+Redirect latency, I-cache hit         at most 9 cycles  The same, with the target's
+                                                        line in the I-cache and not in
+                                                        the micro-op cache (8 cycles,
+                                                        or 9 when the first
+                                                        instruction crosses two
+                                                        lines), whatever fills,
+                                                        prefetches and invalidations
+                                                        are in progress. The one
+                                                        exception is an invalidation
+                                                        whose tag reads have already
+                                                        waited 14 cycles for fills and
+                                                        for the first accesses of
+                                                        earlier squashes. Its
+                                                        remaining reads (at most four)
+                                                        go first, and the redirect is
+                                                        late by as many cycles.
+Error recovery                        within one L2     With the L2 model at 20
+                                      round trip plus   cycles: from the cycle a
+                                      60 cycles         parity error is detected to
+                                                        the first correct micro-op of
+                                                        the refetched instruction at
+                                                        rename, for every single-bit
+                                                        error injected into a
+                                                        protected array, with no
+                                                        difference in the committed
+                                                        stream.
+====================================  ================  ==============================

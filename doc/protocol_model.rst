@@ -102,40 +102,19 @@ Results
 
 The times are from a shared 8-core machine.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 20 16 16 12 14
-
-   * - Model
-     - Size
-     - States
-     - Rules fired
-     - Time
-     - Result
-   * - Message
-     - 1 line, 2 sets, 2 MSHRs, 1 store
-     - 1,360,836
-     - 11,411,741
-     - about 45 s
-     - no error
-   * - Pipeline
-     - 1 line, 2 sets, 2 MSHRs, 1 store
-     - 495,023
-     - 7,603,096
-     - about 95 s
-     - no error
-   * - Message, R10 removed
-     - as above
-     - stops early
-     -
-     - under 1 s
-     - stale data delivered
-   * - Pipeline, R10 removed
-     - as above
-     - stops early
-     -
-     - about 2 s
-     - stale data delivered
+=====================  ================  =========  ==========  ==========  ====================
+Model                  Size              States     Rules       Time        Result
+                                                    fired
+=====================  ================  =========  ==========  ==========  ====================
+Message                1 line, 2 sets,   1,360,836  11,411,741  about 45 s  no error
+                       2 MSHRs, 1 store
+Pipeline               1 line, 2 sets,   495,023    7,603,096   about 95 s  no error
+                       2 MSHRs, 1 store
+Message, R10 removed   as above          stops                  under 1 s   stale data delivered
+                                         early
+Pipeline, R10 removed  as above          stops                  about 2 s   stale data delivered
+                                         early
+=====================  ================  =========  ==========  ==========  ====================
 
 The pipeline model first took 378 s, so we removed poisoned beats from it.
 

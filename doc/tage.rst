@@ -22,26 +22,14 @@ Every array is split into two banks by ``pc[5]`` (``PRED_BANK_BIT``). Each
 bank is its own set of RAMs behind ``lth_sram_1p``, so a lookup in one bank
 and an update in the other go ahead in the same cycle.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 26 22 22 30
-
-   * - Array
-     - Entries
-     - Per bank
-     - Row
-   * - Bimodal base
-     - 4,096 by 2 slots
-     - 2,048 rows, in two RAMs of 1,024
-     - 4 bits and parity
-   * - Tagged table k (k = 1 to 6)
-     - 1,024
-     - 512 rows
-     - 17 bits and parity
-   * - ITTAGE
-     - 512
-     - 256 rows
-     - 58 bits and parity
+===========================  ================  ==================  ==================
+Array                        Entries           Per bank            Row
+===========================  ================  ==================  ==================
+Bimodal base                 4,096 by 2 slots  2,048 rows, in two  4 bits and parity
+                                               RAMs of 1,024
+Tagged table k (k = 1 to 6)  1,024             512 rows            17 bits and parity
+ITTAGE                       512               256 rows            58 bits and parity
+===========================  ================  ==================  ==================
 
 A bimodal row holds a 2-bit counter for each slot, ``{ctr1[1:0],
 ctr0[1:0]}``. A counter predicts taken when its upper bit is set.
@@ -49,15 +37,15 @@ ctr0[1:0]}``. A counter predicts taken when its upper bit is set.
 A tagged row is one block's entry and holds both slots. It has this layout,
 low bit first:
 
-====  =========  =============================================================
+====  =========  ==============================================
 Bits  Field      Meaning
-====  =========  =============================================================
+====  =========  ==============================================
 0     ``u``      Usefulness bit.
 3:1   ``ctr0``   3-bit counter of slot 0, taken when 4 or more.
 6:4   ``ctr1``   3-bit counter of slot 1.
 15:7  ``tag``    9-bit partial tag.
 16    ``valid``  Set when the row was allocated.
-====  =========  =============================================================
+====  =========  ==============================================
 
 The history lengths of tables 1 to 6 are 8, 14, 25, 44, 78 and 138 bits.
 Indices and tags of every table come from the same lookup, so one block
@@ -200,9 +188,9 @@ marked for clearing its usefulness. With ``p == 6`` there is no victim.
 The answer carries this metadata in ``tage_pred_resp_p2.meta``, low bit
 first. A field whose table number is 0 is all zero.
 
-============  ===================  ===========================================
+============  ===================  ==========================================
 Bits          Field                Content
-============  ===================  ===========================================
+============  ===================  ==========================================
 2:0           ``provider``         ``p``.
 11:3          ``provider_index``   ``row_p``.
 28:12         ``provider_row``     Row p as read.
@@ -221,7 +209,7 @@ Bits          Field                Content
                                    parity error).
 77            ``bim_perr``         The bimodal row failed parity.
 127:78        Zero
-============  ===================  ===========================================
+============  ===================  ==========================================
 
 A lookup presented before ``tage_pred_init_done`` reads no RAM. Its answer
 is not taken in both slots with the whole metadata zero.
@@ -302,14 +290,14 @@ A parity error costs at most a misprediction. It is reported on
 When several arrays fail in one lookup we report the bimodal base first,
 then the lowest-numbered table. The location is:
 
-=====  =======================================================================
+=====  =====================================================================
 Bits   Field
-=====  =======================================================================
+=====  =====================================================================
 15:13  0 for the bimodal base, k for table k.
 12     Zero.
 11:0   ``{index, bank}`` for the bimodal base, ``{2'b0, row_k, bank}`` for a
        table.
-=====  =======================================================================
+=====  =====================================================================
 
 An injection armed with class ``ARRAY_TAGE`` lands on the next word an
 update writes, taking the bimodal base first, then tables 1 to 6 in order,
@@ -327,13 +315,13 @@ Every row sits in an ``lth_sram_1p`` whose simulation build has
 index counts as for injection. Below the ``lth_ifu`` instance, with ``b`` the
 bank (``pc[5]``):
 
-==============  ===============================================================  ====================================
+==============  ===============================================================  ===============
 Array           RAM instance                                                     RAM row
-==============  ===============================================================  ====================================
+==============  ===============================================================  ===============
 Bimodal base    ``u_bpu.u_tage.u_bimodal.g_bank[b].g_part[index[0]].u_ram``      ``index[10:1]``
 Tagged table k  ``u_bpu.u_tage.g_table[k-1].u_table.g_bank[b].g_part[0].u_ram``  ``row_k``
 ITTAGE          ``u_bpu.u_ittage.u_table.g_bank[b].g_part[0].u_ram``             ``row``
-==============  ===============================================================  ====================================
+==============  ===============================================================  ===============
 
 A tagged or ITTAGE row is in use when its ``valid`` bit is set. A bimodal
 row is always in use.
@@ -389,15 +377,15 @@ row is valid, the tag matches and the parity is good. The answer at p2 has
 ``hit``, the row's ``target`` when it hits and zero otherwise, and this
 ``meta``, which again carries the lookup's own row and tag for the update:
 
-=====  =======================================================================
+=====  ================================
 Bits   Field
-=====  =======================================================================
+=====  ================================
 0      ``hit``
 1      ``perr``, the row failed parity.
 9:2    ``row``
 18:10  ``tag``
 47:19  Zero
-=====  =======================================================================
+=====  ================================
 
 A lookup before ``ittage_pred_init_done`` misses with zero metadata.
 
