@@ -880,8 +880,6 @@ Where requests meet
 Targets and how they are measured
 =================================
 
-The targets are measured by the top-level tests.
-
 ====================================  ================  ==============================
 Target                                Limit             Measurement
 ====================================  ================  ==============================
