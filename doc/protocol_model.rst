@@ -146,8 +146,7 @@ were a prefetch. These are modelling choices, not rules.
 Rules we had to decide
 ======================
 
-The architecture leaves these open, and the models hold exactly these
-rules.
+The models hold exactly these rules.
 
 #. A miss may attach to an MSHR that holds its physical line, is not marked
    and has not yet received beat 1. The alias set does not matter, and the
