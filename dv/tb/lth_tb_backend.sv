@@ -287,9 +287,9 @@ module lth_tb_backend
   int unsigned guess_sum[uc_end_e];
   int unsigned guess_dropped;
 
-  // Guess hits whose first instruction is a conditional branch that a p3
-  // override makes taken, so its end mark comes from the level-2 BTB
-  longint unsigned p3_override_cycle;
+  // Guess hits whose block a p3 override ends at a taken conditional
+  // branch, which only the level-2 BTB predicted
+  longint unsigned p3_branch_cycle[FTQ_DEPTH];
   int unsigned level2_samples;
   int unsigned level2_max;
   int unsigned level2_sum;
@@ -1351,8 +1351,7 @@ module lth_tb_backend
       guess_hits[guess_end]++;
       cover_hit($sformatf("uc_guess_redirect_%s", uc_end_name(guess_end)));
     end
-    level2 = guess_hit && p3_override_cycle > measure_from && uop.end_of_block && uop.pred_taken &&
-        br_type_of(uop.raw, uop.rvc) == BR_COND;
+    level2 = guess_hit && p3_branch_cycle[uop.ftq_idx] > measure_from;
     if (level2) begin
       level2_samples++;
       level2_sum += latency;
@@ -1362,7 +1361,7 @@ module lth_tb_backend
     limit = guess_end == UC_END_OTHER ? REDIRECT_LIMIT_ICACHE_HIT : REDIRECT_LIMIT_UC_HIT;
     if (latency > limit) begin
       string how;
-      if (level2) how = "guess hit, first instruction taken by a p3 override";
+      if (level2) how = "guess hit, a branch in it taken by a p3 override";
       else if (guess_hit) how = "guess hit";
       else if (uc_written) how = "micro-op cache hit";
       else how = "micro-op cache miss";
@@ -1402,7 +1401,7 @@ module lth_tb_backend
       commit_driving = 1'b0;
       next_idx_known = 1'b0;
       measure_armed = 1'b0;
-      p3_override_cycle = 0;
+      foreach (p3_branch_cycle[index]) p3_branch_cycle[index] = 0;
       reset_released = 1'b0;
       block_checker = new();
       hold_until = 0;
@@ -1449,7 +1448,9 @@ module lth_tb_backend
 
 `ifndef LTH_TB_PORTS_ONLY
       if (lth_tb_top.u_dut.fag_recovery_override_valid && lth_tb_top.u_dut.fag_pred_override_p3) begin
-        p3_override_cycle = tb_cycle;
+        if (lth_tb_top.u_dut.fag_recovery_override.pred.taken &&
+            lth_tb_top.u_dut.fag_recovery_override.pred.br_type == BR_COND)
+          p3_branch_cycle[lth_tb_top.u_dut.fag_recovery_override.ptr.idx] = tb_cycle;
       end
 `endif
       redirect_handshake = be_ifu_redirect_valid && ifu_be_redirect_ready;

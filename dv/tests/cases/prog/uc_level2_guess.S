@@ -1,14 +1,15 @@
-// Mispredicts into lines whose first instruction is a branch that only the level-2 BTB predicts
+// Mispredicts into lines whose second instruction is a branch that only the level-2 BTB predicts
 #include "lth_test.h"
 
-#define PASSES 120
-#define GROUPS 5
-#define STEPS 20
+#define PASSES 100
+#define GROUPS 8
+#define STEPS 40
 
   .altmacro
 
 // Seven instructions and a jump over a gap, so every step needs a micro-BTB
-// entry and the 100 steps of a pass keep replacing the entries of the heads
+// entry. The steps fill the micro-BTB in the first pass, before any head's
+// beq is taken, and its resident set then keeps the heads out.
 .macro step index
   add a0, a0, a1
   xori a1, a1, (\index * 29) % 1024
@@ -30,7 +31,7 @@
 .endm
 
 // Group k takes the 16 KiB from 0x80008000 + k * 16 KiB. Its head comes
-// first, placed so that all five heads sit in one level-1 BTB set (bank 0,
+// first, placed so that all eight heads sit in one level-1 BTB set (bank 0,
 // row pc[13:6] ^ pc[21:14] = 0x12), where blocks visited in turn keep
 // pushing each other out to level 2. The steps of each group use I-cache
 // sets of their own. A random branch either goes straight to the head or
@@ -41,10 +42,11 @@
   .skip 1024 + ((0x12 ^ (\index + 2)) - 0x10) * 64
 
   // Not taken in the first pass, so the line is built with eight
-  // instructions, and taken from then on
+  // instructions, and taken from then on. The beq is second, because a
+  // guess never takes a line with a conditional branch in its first 4 bytes.
 head_\index:
-  beq s5, zero, tail_\index
   add t2, t2, a0
+  beq s5, zero, tail_\index
   xor t3, t3, t2
   addi t4, t4, 1
   sub t5, t5, t3
@@ -59,7 +61,7 @@ tail_\index:
   .endif
 
   .balign 512
-  .skip \index * 0x300
+  .skip \index * 0x600
 group_\index:
   slli t0, s6, 13
   xor s6, s6, t0
@@ -97,3 +99,6 @@ done:
   group 2, 3
   group 3, 4
   group 4, 5
+  group 5, 6
+  group 6, 7
+  group 7, 8
