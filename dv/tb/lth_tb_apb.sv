@@ -563,14 +563,17 @@ module lth_tb_apb
   localparam int unsigned UQ_WORD_BITS = 120;
 
   function automatic bit queue_flip();
-    int head;
     int occupancy;
-    int slot;
-    int bit_index;
-    head = int'(lth_tb_top.u_dut.u_uop_queue.head_q);
     occupancy = int'(7'(lth_tb_top.u_dut.u_uop_queue.tail_q - lth_tb_top.u_dut.u_uop_queue.head_q));
     if (occupancy <= UQ_REREAD_DISTANCE) return 1'b0;
-    slot = (head + $urandom_range(occupancy - 1, UQ_REREAD_DISTANCE)) % 64;
+    return queue_slot_flip($urandom_range(occupancy - 1, UQ_REREAD_DISTANCE));
+  endfunction
+
+  // The queue slot this many places behind the head
+  function automatic bit queue_slot_flip(int distance);
+    int slot;
+    int bit_index;
+    slot = (int'(lth_tb_top.u_dut.u_uop_queue.head_q) + distance) % 64;
     if (!word_clean($sformatf("%0d", slot), 1'b1)) return 1'b0;
     flipped_at[$sformatf("%0d", slot)] = tb_cycle;
     bit_index = $urandom_range(UQ_WORD_BITS - 1);
@@ -983,18 +986,29 @@ module lth_tb_apb
   end
 `endif
 
-  // FTQ start address flipped in the cycle that a micro-op cache refetch or
-  // an extending correction sends fetch back into its entry, so the move
-  // reads a failing start. +ftq_move_flips picks the entries: 1 those no
-  // longer among the last 8 blocks handed to fetch, 2 the oldest held entry,
-  // whose predecessor was released, 3 the first block after a redirect,
-  // which the block before it did not name, and 4 any entry. Modes 2 and 3
-  // take recent blocks too, because the programs seldom move fetch back into
-  // an old one.
-  // The last 8 fetches and each entry's link are followed at the FTQ ports.
+  // FTQ start address flipped in the cycle that fetch moves back into its
+  // entry, so the move reads a failing start. +ftq_move_flips picks the
+  // entries: 1 those no longer among the last 8 blocks handed to fetch, 2
+  // the oldest held entry, whose predecessor was released, 3 the first block
+  // after a redirect, which the block before it did not name, and 4 any
+  // entry. The last 8 fetches and each entry's link are followed at the FTQ
+  // ports.
+  //
+  // The programs seldom move fetch back into such an entry, so modes 1 to 3
+  // set the move up. A micro-op cache refetch comes within a few fetches of
+  // its lookup, so mode 1 uses a queue parity restart instead: a queue slot
+  // a few places behind the head is flipped while rename idles, and the
+  // restart comes once rename takes the queue up to it. Modes 2 and 3 hold
+  // an entry's first micro-op from commit, refetch at it from the back end,
+  // so that the same FTQ entry is given to the block again, and flip the
+  // data of the micro-op cache line its lookup hits, so that the cache
+  // refetches it. Mode 3 first refetches inside a block, so that the next
+  // block starts where the block before it did not point, and mode 2 waits
+  // until every older entry is released.
   localparam int unsigned MOVE_RECENT_FETCHES = 8;
   localparam int unsigned MOVE_FLIP_GAP = 200;
   int unsigned move_mode;
+  bit move_directed;
   bit move_pending;
   bit [FTQ_IDX_W-1:0] move_entry;
   longint unsigned move_at;
@@ -1002,12 +1016,96 @@ module lth_tb_apb
   int unsigned moves_seen[string];
   logic [VA_W-1:0] entry_next_va[FTQ_DEPTH];
   bit entry_linked[FTQ_DEPTH];
+  int unsigned setups[string];
 
-  initial move_mode = arg_int("ftq_move_flips", 0);
+  initial begin
+    move_mode = arg_int("ftq_move_flips", 0);
+    move_directed = move_mode inside {1, 2, 3} && arg_int("ftq_move_setup", 1) != 0;
+  end
+
+`ifndef LTH_TB_PORTS_ONLY
+  typedef enum int {
+    SETUP_IDLE,
+    SETUP_SPLIT,
+    SETUP_HOLD,
+    SETUP_WAIT,
+    SETUP_LOOKUP,
+    SETUP_MOVE
+  } setup_e;
+
+  localparam int unsigned SETUP_SPLIT_WAIT = 60;
+  localparam int unsigned SETUP_HOLD_WAIT = 200;
+  localparam int unsigned SETUP_WAIT_LIMIT = 300;
+  localparam int unsigned SETUP_LOOKUP_WAIT = 40;
+  localparam int unsigned SETUP_MOVE_WAIT = 40;
+  localparam int unsigned SETUP_GAP = 20;
+  setup_e setup_state = SETUP_IDLE;
+  longint unsigned setup_since;
+  lth_ftq_ptr_t setup_ptr;
+  longint unsigned setup_window;
+
+  function automatic void setup_enter(setup_e next);
+    setup_state = next;
+    setup_since = tb_cycle;
+  endfunction
+
+  function automatic void setup_abandon(string why);
+    setups[why]++;
+    start_hold_request = 1'b0;
+    start_refetch_request = 1'b0;
+    setup_enter(SETUP_IDLE);
+  endfunction
+
+  // A valid micro-op cache line starts at this address in the fetch context
+  function automatic bit uc_line_starts(bit [63:0] pc);
+    int unsigned set;
+    lth_ctx_t ctx;
+    set = pc[LINE_OFFSET_W+lth_uop_cache_pkg::UC_SET_W-1:LINE_OFFSET_W];
+    ctx = lth_tb_top.u_dut.u_uop_cache.recovery_uc_ctx;
+    for (int unsigned way = 0; way < UC_WAYS; way++) begin
+      lth_uop_cache_pkg::lth_uc_line_view_t view;
+      view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(set, way);
+      if (view.valid && view.tag_parity_ok && view.data_parity_ok &&
+          view.start_va == pc[VA_W-1:0] && view.priv == ctx.priv &&
+          view.mode == ctx_mode(ctx) && view.asid == ctx.asid)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit setup_free();
+    return tb_cycle > move_at + MOVE_FLIP_GAP && !move_pending && !recovery_open && !irq_handling &&
+        !directed_refetch_request && !lth_tb_top.u_backend.pend_valid &&
+        !lth_tb_top.u_backend.driving;
+  endfunction
+
+  // An allocation, with the link the block before it gave
+  function automatic void setup_alloc(lth_ftq_ptr_t ptr, bit linked);
+    if (setup_state == SETUP_SPLIT && !directed_refetch_request &&
+        tb_cycle > directed_refetch_taken_at) begin
+      if (linked) begin
+        setup_abandon("split named");
+      end else begin
+        setup_ptr = ptr;
+        start_hold_idx = ptr.idx;
+        start_hold_request = 1'b1;
+        setup_enter(SETUP_HOLD);
+      end
+    end else if (setup_state == SETUP_IDLE && move_mode == 2 && setup_free() &&
+               tb_cycle > setup_since + SETUP_GAP) begin
+      setup_ptr = ptr;
+      start_hold_idx = ptr.idx;
+      start_hold_request = 1'b1;
+      setup_enter(SETUP_HOLD);
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       recent_fetch.delete();
+      setup_enter(SETUP_IDLE);
+      start_hold_request = 1'b0;
+      start_refetch_request = 1'b0;
     end else if (move_mode != 0) begin
       if (lth_tb_top.u_dut.u_ftq.ftq_icache_req_valid_f0 &&
           lth_tb_top.u_dut.u_ftq.icache_ftq_req_ready_f0) begin
@@ -1028,6 +1126,98 @@ module lth_tb_apb
         entry_linked[ptr.idx] =
             entry_next_va[prev] == lth_tb_top.u_dut.u_ftq.fag_ftq_alloc_p0.start_va;
         entry_next_va[ptr.idx] = lth_tb_top.u_dut.u_ftq.fag_ftq_alloc_p0.pred.next_va;
+        if (move_directed) setup_alloc(ptr, entry_linked[ptr.idx]);
+      end
+
+      if (move_directed) begin
+        case (setup_state)
+          SETUP_IDLE: begin
+            if (move_mode == 3 && setup_free() && tb_cycle > setup_since + SETUP_GAP &&
+                lth_tb_top.u_backend.rob.size() != 0) begin
+              directed_refetch_request = 1'b1;
+              directed_refetch_not_before = tb_cycle;
+              setup_enter(SETUP_SPLIT);
+            end
+          end
+          SETUP_SPLIT: begin
+            if (tb_cycle > setup_since + SETUP_SPLIT_WAIT) begin
+              directed_refetch_request = 1'b0;
+              setup_abandon("split not taken");
+            end
+          end
+          SETUP_HOLD: begin
+            if (start_held) setup_enter(SETUP_WAIT);
+            else if (tb_cycle > setup_since + SETUP_HOLD_WAIT)
+              setup_abandon("first micro-op not seen");
+          end
+          // The back end drops the hold once the micro-op is squashed
+          SETUP_WAIT: begin
+            if (!start_held) begin
+              setup_abandon("held micro-op squashed");
+            end else if (uc_line_starts(start_held_pc) && !recovery_open && !irq_handling &&
+                         (move_mode != 2 || lth_tb_top.u_dut.u_ftq.release_q ==
+                                                {setup_ptr.wrap, setup_ptr.idx})) begin
+              start_refetch_request = 1'b1;
+              setup_enter(SETUP_LOOKUP);
+            end else if (tb_cycle > setup_since + SETUP_WAIT_LIMIT) begin
+              setup_abandon(uc_line_starts(start_held_pc) ? "older entries held" : "no line built");
+            end
+          end
+          SETUP_LOOKUP: begin
+            if (tb_cycle > setup_since + SETUP_LOOKUP_WAIT) setup_abandon("no lookup");
+          end
+          SETUP_MOVE: begin
+            if (move_pending) begin
+              setups["flipped"]++;
+              setup_enter(SETUP_IDLE);
+            end else if (tb_cycle > setup_since + SETUP_MOVE_WAIT) begin
+              setup_abandon("no move");
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // The lookup of the refetched block: a line it will hit gets a data flip
+  always @(negedge clk) begin
+    if (rst_n && move_directed && setup_state == SETUP_LOOKUP &&
+        lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_valid_u0 &&
+        lth_tb_top.u_dut.u_uop_cache.uc_ftq_req_ready_u0 &&
+        lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_u0.ptr == setup_ptr) begin
+      int way;
+      int unsigned set;
+      lth_fetch_req_t req;
+      req = lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_u0;
+      set = req.start_va[LINE_OFFSET_W+lth_uop_cache_pkg::UC_SET_W-1:LINE_OFFSET_W];
+      way = lth_tb_top.u_uc_parity.hitting_way(req,
+                                               lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_guess_u0,
+                                               lth_tb_top.u_dut.u_uop_cache.recovery_uc_ctx);
+      if (way < 0) begin
+        setup_abandon("lookup misses");
+      end else begin
+        uc_flip_cycle[set] = tb_cycle;
+        lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(set, way, $urandom_range(927));
+        tb_info($sformatf("micro-op cache set %0d way %0d data flipped for the lookup of entry %0d",
+                          set, way, setup_ptr.idx));
+        setup_enter(SETUP_MOVE);
+      end
+    end
+  end
+
+  // Mode 1: one queue slot a window, once rename has let the queue fill
+  always @(negedge clk) begin
+    if (rst_n && move_directed && move_mode == 1 && setup_free() &&
+        lth_tb_top.u_backend.idle_until != setup_window &&
+        lth_tb_top.u_backend.idle_until > tb_cycle + 20 &&
+        lth_tb_top.u_backend.idle_until + QUEUE_FILL_WAIT <
+            tb_cycle + lth_tb_top.u_backend.idle_cycles) begin
+      setup_window = lth_tb_top.u_backend.idle_until;
+      if (int'(7'(lth_tb_top.u_dut.u_uop_queue.tail_q - lth_tb_top.u_dut.u_uop_queue.head_q)) >
+          UQ_REREAD_DISTANCE + 2 &&
+          queue_slot_flip(UQ_REREAD_DISTANCE + $urandom_range(2))) begin
+        setups["queue slot flipped"]++;
       end
     end
   end
@@ -1049,23 +1239,31 @@ module lth_tb_apb
     endcase
   endfunction
 
+  // A queue restart brings the queue's PC along, which the move takes only
+  // when the copy fails too. Only mode 1 flips at such a move.
   always @(negedge clk) begin
     if (rst_n && move_mode != 0 && (!move_pending || tb_cycle > move_at + S3_WAIT) &&
         tb_cycle > move_at + MOVE_FLIP_GAP && !recovery_open && !irq_handling &&
-        lth_tb_top.u_dut.u_ftq.u_continue.move_back &&
-        !(lth_tb_top.u_dut.u_ftq.recovery_ftq_rewind_valid &&
-          lth_tb_top.u_dut.u_ftq.recovery_ftq_queue_start_valid)) begin
+        lth_tb_top.u_dut.u_ftq.u_continue.move_back) begin
       lth_ftq_ptr_t ptr;
       int bit_index;
+      bit queue_move;
+      string kind;
+      queue_move = lth_tb_top.u_dut.u_ftq.recovery_ftq_rewind_valid &&
+          lth_tb_top.u_dut.u_ftq.recovery_ftq_queue_start_valid;
+      kind = queue_move ? "queue restart" :
+          lth_tb_top.u_dut.u_ftq.recovery_ftq_rewind_valid ? "refetch" : "extension";
       ptr = lth_tb_top.u_dut.u_ftq.recovery_ftq_rewind_valid ?
           lth_tb_top.u_dut.u_ftq.recovery_ftq_rewind_pos.ptr :
           lth_tb_top.u_dut.u_ftq.recovery_ftq_cut_pos.ptr;
       bit_index = $urandom_range(FTQ_START_BITS - 1, 1);
-      moves_seen[lth_tb_top.u_dut.u_ftq.recovery_ftq_rewind_valid ? "refetch" : "extension"]++;
-      if (!move_entry_recent(ptr)) moves_seen["old"]++;
-      if (lth_tb_top.u_dut.u_ftq.release_q == {ptr.wrap, ptr.idx}) moves_seen["released"]++;
-      if (!entry_linked[ptr.idx]) moves_seen["first"]++;
-      if (move_entry_picked(ptr) && word_clean($sformatf("f%0d", ptr.idx), 1'b1) &&
+      moves_seen[kind]++;
+      if (!move_entry_recent(ptr)) moves_seen[{kind, " old"}]++;
+      if (lth_tb_top.u_dut.u_ftq.release_q == {ptr.wrap, ptr.idx})
+        moves_seen[{kind, " released"}]++;
+      if (!entry_linked[ptr.idx]) moves_seen[{kind, " first"}]++;
+      if ((!queue_move || move_mode == 1) && move_entry_picked(ptr) &&
+          word_clean($sformatf("f%0d", ptr.idx), 1'b1) &&
           !lth_tb_top.u_dut.u_ftq.u_continue.stored_start_fail) begin
         move_entry = ptr.idx;
         flipped_at[$sformatf("f%0d", move_entry)] = tb_cycle;
@@ -1074,23 +1272,26 @@ module lth_tb_apb
         move_at = tb_cycle;
         backdoor_flips++;
         tb_info($sformatf("FTQ entry %0d start bit %0d flipped as fetch moves back into it (%s)",
-                          move_entry, bit_index,
-                          lth_tb_top.u_dut.u_ftq.recovery_ftq_rewind_valid ? "refetch" : "extension"));
+                          move_entry, bit_index, kind));
         cover_hit("ftq_start_flipped_at_move");
         if (!move_entry_recent(ptr)) cover_hit("ftq_move_flip_beyond_recent");
-        cover_hit(lth_tb_top.u_dut.u_ftq.recovery_ftq_rewind_valid ? "ftq_move_flip_refetch" :
+        cover_hit(queue_move ? "ftq_move_flip_queue_restart" :
+                  lth_tb_top.u_dut.u_ftq.recovery_ftq_rewind_valid ? "ftq_move_flip_refetch" :
                   "ftq_move_flip_extension");
       end
     end
   end
+
+`endif
 
   // How often the program gave each kind of move, to tell a mode that finds
   // no entry from one that never flips
   function automatic string move_summary();
     string line;
     line = "";
-    foreach (moves_seen[kind]) line = $sformatf("%s %s %0d", line, kind, moves_seen[kind]);
-    return line == "" ? " none" : line;
+    foreach (moves_seen[kind]) line = $sformatf("%s, %s %0d", line, kind, moves_seen[kind]);
+    foreach (setups[why]) line = $sformatf("%s, set up: %s %0d", line, why, setups[why]);
+    return line == "" ? "none" : line.substr(2, line.len() - 1);
   endfunction
 
   // Correct-path lanes as the back end will judge them at the coming edge

@@ -220,6 +220,8 @@ module lth_tb_backend
   // taken, and a refetch waiting for the first micro-op after it
   longint unsigned eob_taken_cycle;
   bit eob_next_armed;
+  // Sequence number of the micro-op held for start_refetch_request
+  int unsigned start_held_seq;
   // Rename holds its ready low until this cycle, so the queue fills and
   // the front end stands still
   longint unsigned idle_until;
@@ -1284,6 +1286,13 @@ module lth_tb_backend
       end
     end
 
+    // First micro-op of the entry a directed test waits for
+    if (start_hold_request && !start_held && uop.offset == 0 && uop.ftq_idx == start_hold_idx) begin
+      entry.hold = HOLD_AT;
+      start_held = 1'b1;
+      start_held_seq = entry.seq;
+      start_held_pc = uop.pc;
+    end
     rob.push_back(entry);
   endfunction
 
@@ -1670,6 +1679,25 @@ module lth_tb_backend
           cover_hit("directed_refetch");
         end else if (tb_cycle > directed_refetch_not_before + 20) begin
           directed_refetch_request = 1'b0;
+        end
+      end
+
+      // Refetch at a held first micro-op, or the hold dropped
+      if (start_held) begin
+        int position;
+        position = rob_find(start_held_seq);
+        if (position < 0) begin
+          start_held = 1'b0;
+        end else if (!start_hold_request) begin
+          rob[position].hold = HOLD_NONE;
+          start_held = 1'b0;
+        end else if (start_refetch_request && !ending && !pend_valid && !driving) begin
+          present_redirect(make_pending(CAUSE_REFETCH, rob[position], rob[position].pc,
+                                        rob[position].step, 1'b1));
+          start_hold_request = 1'b0;
+          start_refetch_request = 1'b0;
+          start_held = 1'b0;
+          cover_hit("directed_start_refetch");
         end
       end
 

@@ -785,6 +785,16 @@ package lth_tb_pkg;
   longint unsigned directed_refetch_not_before = 0;
   longint unsigned directed_refetch_taken_at = 0;
 
+  // Refetch at the first micro-op of one FTQ entry, asked for by a directed
+  // test. The back end keeps that micro-op from commit once rename takes it
+  // (start_held), refetches at it when asked, and drops the hold when the
+  // request is withdrawn or the micro-op is squashed.
+  bit start_hold_request = 1'b0;
+  bit [FTQ_IDX_W-1:0] start_hold_idx = '0;
+  bit start_refetch_request = 1'b0;
+  bit start_held = 1'b0;
+  bit [63:0] start_held_pc = '0;
+
   // Latest backdoor flip of a micro-op cache line in each set. Lookups of
   // the set still in u0 or u1 may have read the tags before the flip, so
   // the decision check leaves them alone. A lookup can wait in u1 across

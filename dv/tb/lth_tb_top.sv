@@ -411,7 +411,7 @@ module lth_tb_top;
         $display("STATS %s errors that need no refetch: %s", u_apb.label, u_apb.unneeded_summary());
       end
       if (u_apb.move_mode != 0) begin
-        $display("STATS ftq moves without a queue PC:%s", u_apb.move_summary());
+        $display("STATS ftq moves into held entries: %s", u_apb.move_summary());
       end
     end
     if (u_apb.checks) begin
