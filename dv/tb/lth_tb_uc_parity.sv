@@ -30,6 +30,7 @@ module lth_tb_uc_parity
   bit backend_redirect;
   int unsigned redirect_delay_max;
   bit random_flips;
+  int unsigned lookup_wait;
 
   initial begin
     events = arg_int("uc_parity_events", 0);
@@ -38,6 +39,7 @@ module lth_tb_uc_parity
     backend_redirect = arg_int("uc_parity_backend", 0) != 0;
     redirect_delay_max = arg_int("uc_parity_redirect_delay_max", 2);
     random_flips = arg_int("uc_flip_permille", 0) != 0;
+    lookup_wait = arg_int("uc_parity_lookup_wait", LOOKUP_WAIT);
   end
 
   state_e state;
@@ -258,7 +260,7 @@ module lth_tb_uc_parity
                                     : req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W] == target_set)) begin
             ask_redirect();
             enter(WAIT_REPORT);
-          end else if (tb_cycle - state_since > LOOKUP_WAIT) begin
+          end else if (tb_cycle - state_since > lookup_wait) begin
             give_up();
           end
         end
