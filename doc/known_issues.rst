@@ -93,7 +93,7 @@ Verification gaps
 - Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_backdoor``, ``inject_uq_backdoor``, ``uc_parity_backend_apb`` and ``_apb_data``, ``uc_parity_override_apb_data`` (seed 2), ``poison_random``, ``pred_parity_indirect`` (seed 5) and ``ras_regs_top`` (seeds 3 and 4). CI runs seed 1 of the coverage build, where they pass.
 - ``ras_regs_top`` times no recovery samples, because its register checks turn the campaign off.
 - A micro-op cache refetch or an extending correction comes within a few fetches of its block's own fetch, so at the top level only a queue parity restart moves fetch back into an entry outside the last 8 blocks handed to fetch. ``ftq_move_start_old`` therefore uses queue restarts, whose moves also carry the queue's PC.
-- On kernel_mixed every entry that ``ftq_move_start_first`` flipped also had its predecessor released (46 to 49 flips a run on seeds 1 to 3 of both builds), because the block's micro-op cache line is built after the block before it commits. Only kernel_norvc gives first entries whose predecessor is still held (18 to 21 a run).
+- On kernel_mixed every entry that ``ftq_move_start_first`` flipped also had its predecessor released (46 to 49 flips a run on seeds 1 to 3 of both builds), because the set-up waits for the block's micro-op cache line to be built, and by then the block before it has committed. Only kernel_norvc gives first entries whose predecessor is still held (18 to 21 a run).
 - An I-cache error found by a fetch of another line of the same set opens a sample that ends on that line's own refill, because the sample rule keys on the set.
 - A committed FTQ entry counts as delivered for 6 cycles after its commit, so an error in a new block at that index within those cycles counts as refetching nothing.
 - The queue unit testbench keeps its squashes away from discards, requests and armed injections, so those meetings are checked at the top level only, and the queue proof assumes no lane is formed again.
