@@ -220,6 +220,8 @@ module lth_tb_backend
   // taken, and a refetch waiting for the first micro-op after it
   longint unsigned eob_taken_cycle;
   bit eob_next_armed;
+  // Sequence number of the micro-op held for start_refetch_request
+  int unsigned start_held_seq;
   // Rename holds its ready low until this cycle, so the queue fills and
   // the front end stands still
   longint unsigned idle_until;
@@ -287,9 +289,9 @@ module lth_tb_backend
   int unsigned guess_sum[uc_end_e];
   int unsigned guess_dropped;
 
-  // Guess hits whose first instruction is a conditional branch that a p3
-  // override makes taken, so its end mark comes from the level-2 BTB
-  longint unsigned p3_override_cycle;
+  // Guess hits whose block a p3 override ends at a taken conditional
+  // branch, which only the level-2 BTB predicted
+  longint unsigned p3_branch_cycle[FTQ_DEPTH];
   int unsigned level2_samples;
   int unsigned level2_max;
   int unsigned level2_sum;
@@ -1284,6 +1286,13 @@ module lth_tb_backend
       end
     end
 
+    // First micro-op of the entry a directed test waits for
+    if (start_hold_request && !start_held && uop.offset == 0 && uop.ftq_idx == start_hold_idx) begin
+      entry.hold = HOLD_AT;
+      start_held = 1'b1;
+      start_held_seq = entry.seq;
+      start_held_pc = uop.pc;
+    end
     rob.push_back(entry);
   endfunction
 
@@ -1351,8 +1360,7 @@ module lth_tb_backend
       guess_hits[guess_end]++;
       cover_hit($sformatf("uc_guess_redirect_%s", uc_end_name(guess_end)));
     end
-    level2 = guess_hit && p3_override_cycle > measure_from && uop.end_of_block && uop.pred_taken &&
-        br_type_of(uop.raw, uop.rvc) == BR_COND;
+    level2 = guess_hit && p3_branch_cycle[uop.ftq_idx] > measure_from;
     if (level2) begin
       level2_samples++;
       level2_sum += latency;
@@ -1362,7 +1370,7 @@ module lth_tb_backend
     limit = guess_end == UC_END_OTHER ? REDIRECT_LIMIT_ICACHE_HIT : REDIRECT_LIMIT_UC_HIT;
     if (latency > limit) begin
       string how;
-      if (level2) how = "guess hit, first instruction taken by a p3 override";
+      if (level2) how = "guess hit, a branch in it taken by a p3 override";
       else if (guess_hit) how = "guess hit";
       else if (uc_written) how = "micro-op cache hit";
       else how = "micro-op cache miss";
@@ -1402,7 +1410,7 @@ module lth_tb_backend
       commit_driving = 1'b0;
       next_idx_known = 1'b0;
       measure_armed = 1'b0;
-      p3_override_cycle = 0;
+      foreach (p3_branch_cycle[index]) p3_branch_cycle[index] = 0;
       reset_released = 1'b0;
       block_checker = new();
       hold_until = 0;
@@ -1449,7 +1457,9 @@ module lth_tb_backend
 
 `ifndef LTH_TB_PORTS_ONLY
       if (lth_tb_top.u_dut.fag_recovery_override_valid && lth_tb_top.u_dut.fag_pred_override_p3) begin
-        p3_override_cycle = tb_cycle;
+        if (lth_tb_top.u_dut.fag_recovery_override.pred.taken &&
+            lth_tb_top.u_dut.fag_recovery_override.pred.br_type == BR_COND)
+          p3_branch_cycle[lth_tb_top.u_dut.fag_recovery_override.ptr.idx] = tb_cycle;
       end
 `endif
       redirect_handshake = be_ifu_redirect_valid && ifu_be_redirect_ready;
@@ -1669,6 +1679,25 @@ module lth_tb_backend
           cover_hit("directed_refetch");
         end else if (tb_cycle > directed_refetch_not_before + 20) begin
           directed_refetch_request = 1'b0;
+        end
+      end
+
+      // Refetch at a held first micro-op, or the hold dropped
+      if (start_held) begin
+        int position;
+        position = rob_find(start_held_seq);
+        if (position < 0) begin
+          start_held = 1'b0;
+        end else if (!start_hold_request) begin
+          rob[position].hold = HOLD_NONE;
+          start_held = 1'b0;
+        end else if (start_refetch_request && !ending && !pend_valid && !driving) begin
+          present_redirect(make_pending(CAUSE_REFETCH, rob[position], rob[position].pc,
+                                        rob[position].step, 1'b1));
+          start_hold_request = 1'b0;
+          start_refetch_request = 1'b0;
+          start_held = 1'b0;
+          cover_hit("directed_start_refetch");
         end
       end
 
