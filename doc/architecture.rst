@@ -260,7 +260,7 @@ the signals adds a cycle to a path.
      - None
    * - ``uc_icache_take_valid_u1``
      - Micro-op cache u1
-     - I-cache fetch queue, filter
+     - I-cache fetch queue, filter, predecode's squash points
      - u1 tag compare, the recovery squash and ``uq_uc_ready_u2``
      - None
    * - ``uc_icache_decide_valid_u1``
@@ -700,7 +700,14 @@ point it records and puts it on that access, and on the fetch buffer
 entries of the block. The last kept instruction therefore ends the block.
 A point is recorded only when the FTQ says the entry has been handed to the
 I-cache (``ftq_predecode_cut_fetched``), because overrides also cut blocks
-that were never fetched, and predecode keeps up to 8 points.
+that were never fetched, and predecode keeps up to 8 points. A point is
+retired by the first access predecode takes at or after it (of a younger
+block, or of the same block from the point on), by a squash at or before
+it, and by a micro-op cache take of its block, because the filter then
+drops every access of that block. The take matters for a squash that
+reaches the entry while its lookup waits in u1. Such a squash still records
+a point, and without the take nothing would retire it until the FTQ pointer
+came round and the point cut an unrelated block.
 When the block grew, the old access no longer reaches the end, and the
 refetch from the old end continues the block. Predecode also selects in a
 squash cycle, from the head as the squash leaves it, so an override of the
@@ -987,8 +994,8 @@ I-cache two reads, which took ``delivery_upc`` on kernel_norvc from 5.76 to
        queue's ready), held low by the write wait counter
    * - ``uc_icache_take_valid_u1``, ``uc_icache_take_ptr_u1``
      - The block hit in its decision cycle. The fetch queue drops its
-       second access if it has not been issued, and the filter drops its
-       line accesses at f2.
+       second access if it has not been issued, the filter drops its
+       line accesses at f2, and predecode retires the block's squash points.
      - The tag compare in u1 and the same free state as the ready
    * - ``uc_icache_decide_valid_u1``, ``_ptr_u1``, ``_begin_u1``
      - The lookup left u1 by its decision, for the filter only

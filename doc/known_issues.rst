@@ -36,7 +36,6 @@ Failing tests
 Correctness and robustness
 ==========================
 
-- A squash that reaches an entry while its lookup waits in u1, and which the micro-op cache takes later, leaves a predecode cut point that nothing retires (found by reading, not reproduced).
 - An end-of-block lane already counted into the restart point during a discard is not formed again, so a squash in that block while rename is stalled would fire ``a_no_stale_end``.
 - If both an FTQ start and its copy fail and fetch goes back into the entry without a queue PC, fetch waits there, because two flips in one entry are outside the single-bit model.
 - An APB injection never reaches the FTQ start copy, so only the FTQ unit testbench's backdoor flips it.
@@ -100,7 +99,7 @@ Verification gaps
 - The queue unit testbench keeps its squashes away from discards, requests and armed injections, so those meetings are checked at the top level only, and the queue proof assumes no lane is formed again.
 - The micro-op cache unit testbench drives ``recovery_uc_continue`` low only for a squash at the end of a block held in the output register, so a cut block's last-lane end mark is checked at the top level only.
 - The micro-op cache unit testbench places no squash inside an entry while its lookup is in u1, because there the unit starts a build and the testbench's model does not, and the document reads either way.
-- The predecode unit testbench ties ``recovery_predecode_cut_valid`` low and has no FTQ lap, and its checker forgets ended blocks once predecode is empty.
+- The predecode unit testbench ties ``recovery_predecode_cut_valid`` and the micro-op cache take low and has no FTQ lap, and its checker forgets ended blocks once predecode is empty. Only the directed squash point cases (``tb_lth_predecode_cut``) drive a take.
 - The I-cache touch case times its touches from the design's own install and hit signals and names one set for both touches, where a real spill touch is always the next set.
 - The clear of history and return stack on a failing FTQ checkpoint is checked in the FTQ unit test only up to the flagged restore.
 - The queue's order check tells a squash one FTQ length away apart by the expected block's cut bit, because it has no pointer to the FTQ head.

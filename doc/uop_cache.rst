@@ -692,7 +692,9 @@ accesses of a block the UC took. For a squash inside such an entry, also
 one that the UC takes in the squash cycle, the filter tells predecode to
 keep no cut point. No access of that entry reaches predecode to retire the
 point, so it would stay until the FTQ pointer came round and then cut
-another block. The I-cache's own lookup of the first line touches that
+another block. A squash that reaches the entry while its lookup waits in u1
+still leaves a point, and predecode retires it when the UC takes the block
+(``uc_icache_take_valid_u1``). The I-cache's own lookup of the first line touches that
 line, and the ``uc_icache_touch`` outputs touch the start and spill lines
 of every hit in the I-cache's pseudo-LRU, so a spill line in which no block
 of a streaming loop starts stays young as well.

@@ -116,6 +116,25 @@ module lth_tb_top;
   end
 `endif
 
+  // Predecode's squash points: the most held at once, and micro-op cache
+  // takes of a block that still holds one, which the take must retire
+  int unsigned cut_points_max = 0;
+
+`ifndef LTH_TB_PORTS_ONLY
+  always @(posedge clk) begin
+    if (rst_n && u_dut.rst_sync_n &&
+        $countones(u_dut.u_predecode.u_cut.cut_valid_q) > cut_points_max)
+      cut_points_max = $countones(u_dut.u_predecode.u_cut.cut_valid_q);
+    if (rst_n && u_dut.rst_sync_n && u_dut.uc_icache_take_valid_u1) begin
+      for (int c = 0; c < lth_predecode_pkg::CUT_DEPTH; c++) begin
+        if (u_dut.u_predecode.u_cut.cut_valid_q[c] &&
+            (u_dut.u_predecode.u_cut.cut_pos_q[c].ptr == u_dut.uc_icache_take_ptr_u1))
+          cover_hit("uc_take_of_cut_block");
+      end
+    end
+  end
+`endif
+
   // Taken transfers of the committed path between two trace steps
   function automatic int unsigned taken_between(int first, int last);
     int unsigned taken;
@@ -314,6 +333,9 @@ module lth_tb_top;
     longint unsigned cycles;
     $display("STATS cycles %0d committed %0d of %0d instructions, checker %0d", tb_cycle,
              u_backend.committed_insts, trace_inst_count, checker_committed_insts);
+`ifndef LTH_TB_PORTS_ONLY
+    $display("STATS predecode squash points: at most %0d held", cut_points_max);
+`endif
     $display(
         "STATS redirects %0d (mispredict %0d exception %0d refetch %0d fence.i %0d sfence.vma %0d)",
         u_backend.redirects_sent, u_backend.redirects_by_cause[CAUSE_MISPREDICT],

@@ -19,6 +19,9 @@ module lth_predecode
     /* verilator lint_on UNUSEDSIGNAL */
     // The squash needs no cut point: the micro-op cache owns its entry
     input logic uc_predecode_cut_skip,
+    // Whole-block take of the micro-op cache, which ends the entry's cut points
+    input logic uc_predecode_take_valid,
+    input lth_ftq_ptr_t uc_predecode_take_ptr,
     input logic recovery_predecode_cut_fetched,
     input logic recovery_predecode_cut_valid,
     input lth_block_pred_t recovery_predecode_cut_pred,
@@ -287,6 +290,8 @@ module lth_predecode
       .recovery_cut_fetched     (recovery_predecode_cut_fetched),
       .recovery_cut_pred_valid  (cut_valid),
       .recovery_cut_pred        (recovery_predecode_cut_pred),
+      .uc_cut_take_valid        (uc_predecode_take_valid),
+      .uc_cut_take_ptr          (uc_predecode_take_ptr),
       .bound_cut_take_f3        (line_take_f3),
       .bound_cut_first_f3       (line_first_f3),
       .cut_bound_keep_offset_f3 (cut_keep_offset_f3),

@@ -4,9 +4,10 @@
 // arrives, possibly many cycles later. A point is kept for as long as an
 // access of its block from before the squash can arrive: a later access of
 // the block from at or after the point, or an access of a younger block,
-// retires it because the I-cache answers in order. A block can hold two
-// points when it was fetched again from the first one and squashed again.
-// A squash at offset 0 leaves no access of its block behind.
+// retires it because the I-cache answers in order, and so does a micro-op
+// cache take of the block, because the filter then drops its accesses. A
+// block can hold two points when it was fetched again from the first one and
+// squashed again. A squash at offset 0 leaves no access of its block behind.
 module lth_predecode_cut
   import lth_pkg::*;
   import lth_predecode_pkg::*;
@@ -19,6 +20,8 @@ module lth_predecode_cut
     input logic recovery_cut_fetched,
     input logic recovery_cut_pred_valid,
     input lth_block_pred_t recovery_cut_pred,
+    input logic uc_cut_take_valid,
+    input lth_ftq_ptr_t uc_cut_take_ptr,
     input logic bound_cut_take_f3,
     input lth_fetch_pos_t bound_cut_first_f3,
     output logic [BLOCK_OFFSET_W:0] cut_bound_keep_offset_f3,
@@ -96,6 +99,13 @@ module lth_predecode_cut
         cut_valid_next[c] = 1'b0;
       end
       if (recovery_cut_squash_valid && pos_squashed(cut_pos_q[c], recovery_cut_squash_pos)) begin
+        cut_valid_next[c] = 1'b0;
+      end
+
+      // A lookup that waited in u1 through the squash can take the block
+      // later, and then no access of it reaches predecode. Left in place, the
+      // point would stay until the pointer came round and cut a new block.
+      if (uc_cut_take_valid && (uc_cut_take_ptr == cut_pos_q[c].ptr)) begin
         cut_valid_next[c] = 1'b0;
       end
     end

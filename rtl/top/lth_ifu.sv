@@ -566,6 +566,8 @@ module lth_ifu
       .recovery_predecode_squash_valid(recovery_all_squash_valid),
       .recovery_predecode_squash      (recovery_all_squash),
       .uc_predecode_cut_skip          (filter_predecode_cut_skip),
+      .uc_predecode_take_valid        (uc_icache_take_valid_u1),
+      .uc_predecode_take_ptr          (uc_icache_take_ptr_u1),
       .icache_predecode_valid_f2      (filter_predecode_valid_f2),
       .icache_predecode_line_f2       (filter_predecode_line_f2),
       .recovery_predecode_cut_fetched (ftq_predecode_cut_fetched),

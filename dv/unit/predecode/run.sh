@@ -71,6 +71,19 @@ if [ ${build_rc} -ne 0 ]; then
   exit 3
 fi
 
+# Directed cases of the squash points
+verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
+  --build-jobs "${jobs}" -j "${jobs}" \
+  --top-module tb_lth_predecode_cut --Mdir "${build}/obj_cut" -o tb_lth_predecode_cut \
+  "${root}/rtl/pkg/lth_pkg.sv" "${root}/rtl/predecode/lth_predecode_pkg.sv" \
+  "${root}/rtl/predecode/lth_predecode_cut.sv" "${here}/tb_lth_predecode_cut.sv" \
+  >"${build}/build_cut.log" 2>&1 &&
+  timeout 60 "${build}/obj_cut/tb_lth_predecode_cut" >"${build}/run_cut.log" 2>&1 &&
+  grep -q "^PASS$" "${build}/run_cut.log" && ! grep -q "ERROR\|%Error" "${build}/run_cut.log"
+cut_rc=$?
+[ ${cut_rc} -ne 0 ] && tail -n 20 "${build}/build_cut.log" "${build}/run_cut.log"
+note_result "squash point cases" ${cut_rc}
+
 # Runs
 for seed in "${seeds[@]}"; do
   log="${build}/run_seed${seed}.log"

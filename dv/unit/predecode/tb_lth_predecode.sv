@@ -81,6 +81,8 @@ module tb_lth_predecode;
       .recovery_predecode_squash_valid(squash_valid),
       .recovery_predecode_squash      (squash),
       .uc_predecode_cut_skip          (1'b0),
+      .uc_predecode_take_valid        (1'b0),
+      .uc_predecode_take_ptr          ('0),
       .recovery_predecode_cut_fetched (1'b1),
       .recovery_predecode_cut_valid   (1'b0),
       .recovery_predecode_cut_pred    ('0),
