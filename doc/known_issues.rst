@@ -51,7 +51,6 @@ Correctness and robustness
 - A fetch that finds its line still waiting in an MSHR for the install marks it not installed, so that block is not built into the micro-op cache.
 - A micro-op cache touch reaches the I-cache pseudo-LRU two cycles after the hit, so a way refilled in between is made young instead.
 - An error reported while the previous record of its class is still valid keeps only ``OVERFLOW``, so its location is lost, as the register map specifies.
-- ``inject_uc_data_backdoor`` on seed 2 (kernel_mixed) found ``CE_COUNT[3]`` unchanged after a recorded micro-op cache data error, and ``inject_uc_tag_backdoor`` once saw ``ras_irq`` rise with ``ERR_RECORD[2]`` reading 0 (not analysed, so a fault in the bank or in the testbench's handler is open).
 - The FTQ gives up allocation while a micro-op cache hit's first I-cache access still waits for an L2 miss after its entry was released, because a new block at that index would alias the held one (the cost has not been measured).
 
 Prediction accuracy
