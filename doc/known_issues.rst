@@ -39,7 +39,6 @@ Correctness and robustness
 - An end-of-block lane already counted into the restart point during a discard is not formed again, so a squash in that block while rename is stalled would fire ``a_no_stale_end``.
 - If both an FTQ start and its copy fail and fetch goes back into the entry without a queue PC, fetch waits there, because two flips in one entry are outside the single-bit model.
 - An APB injection never reaches the FTQ start copy, so only the FTQ unit testbench's backdoor flips it.
-- The reset-quiet assertions start at the second clock edge in runs where random initial state leaves the synchronized reset low from time zero, because there is no reset edge before the first clock.
 - Fill writes have no bound under squashes every other cycle, because first accesses go ahead of a fill for 2 cycles after each squash.
 - The FTQ presents one error report a cycle, so when two entries fail in one cycle the second is reported only if a later read finds it again.
 - An ITLB flip that changes an entry's tag is never found until the entry is replaced or removed, because only a lookup that matches the stored tag checks parity.

@@ -135,6 +135,25 @@ module lth_tb_top;
   end
 `endif
 
+  // Every unit is reset, and every reset-quiet check armed, by the falling
+  // edge of the synchronized reset before the first clock edge
+`ifndef LTH_TB_PORTS_ONLY
+  bit sync_reset_fell = 1'b0;
+  bit first_edge_seen = 1'b0;
+
+  always @(negedge u_dut.rst_sync_n) sync_reset_fell = 1'b1;
+
+  always @(posedge clk) begin
+    if (!first_edge_seen) begin
+      first_edge_seen = 1'b1;
+      if (!sync_reset_fell) tb_error("synchronized reset did not fall before the first clock edge");
+      if (!u_dut.u_predecode.u_lth_predecode_checker.reset_applied_q ||
+          !u_dut.u_ras_regs.u_lth_ras_regs_checker.reset_applied_q)
+        tb_error("reset-quiet checks not armed at the first clock edge");
+    end
+  end
+`endif
+
   // Taken transfers of the committed path between two trace steps
   function automatic int unsigned taken_between(int first, int last);
     int unsigned taken;
@@ -604,7 +623,14 @@ module lth_tb_top;
     first_cycle_access = arg_int("first_cycle_access", 0) != 0;
     if ($value$plusargs("pmp_deny=%s", pmp_text)) pmp_parse(pmp_text);
 
-    // A falling edge before the first clock edge applies the asynchronous reset
+    // A falling edge before the first clock edge applies the asynchronous reset.
+    // Random initial state can leave the synchronizer's output low already,
+    // and then no unit would see the edge and each would stay unreset until
+    // the first clock edge, so the synchronizer starts at all ones.
+`ifndef LTH_TB_PORTS_ONLY
+    force u_dut.u_reset_sync.sync_q = '1;
+    release u_dut.u_reset_sync.sync_q;
+`endif
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     if (program_name == "") begin

@@ -46,9 +46,9 @@ module lth_itlb_checker
   end
 
   // The flag is set by the falling edge of reset, so the quiet checks start at
-  // the first clock edge of reset. When random initial state leaves the
-  // synchronized reset low from time zero there is no falling edge, the first
-  // clock edge resets the unit, and the checks start at the second edge.
+  // the first clock edge of reset. A testbench must give that falling edge
+  // before the first clock edge. Without it the unit stays unreset until the
+  // first clock edge, and the checks start only at the second.
   // verilator lint_off PROCASSINIT
   // Testbench-only flag: the declaration gives its start value
   logic reset_applied_q = 1'b0;
