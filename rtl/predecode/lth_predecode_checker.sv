@@ -22,7 +22,11 @@ module lth_predecode_checker
     input logic [BUFFER_DEPTH-1:0] buffer_slot_valid,
     input logic held_valid,
     input logic block_valid,
-    input logic cut_overflow
+    input logic cut_overflow,
+    input logic uc_predecode_take_valid,
+    input lth_ftq_ptr_t uc_predecode_take_ptr,
+    input logic [CUT_DEPTH-1:0] cut_valid,
+    input lth_fetch_pos_t [CUT_DEPTH-1:0] cut_pos
 );
 
   // Strictly later in program order
@@ -259,6 +263,16 @@ module lth_predecode_checker
   a_cut_room :
   assert property (@(posedge clk) disable iff (!rst_n) !cut_overflow);
 
+  // No access of a block the micro-op cache took reaches predecode, so none
+  // of its squash points may stay
+  for (genvar c = 0; c < CUT_DEPTH; c++) begin : g_cut
+    a_no_point_of_taken_block :
+    assert property (@(posedge clk) disable iff (!rst_n) uc_predecode_take_valid |=>
+      !(cut_valid[c] && (cut_pos[c].ptr == $past(
+        uc_predecode_take_ptr
+    ))));
+  end
+
   a_held_in_block :
   assert property (@(posedge clk) disable iff (!rst_n) !held_valid || block_valid);
 
@@ -283,5 +297,9 @@ bind lth_predecode lth_predecode_checker u_lth_predecode_checker (
     .buffer_slot_valid              (u_buffer.slot_valid_q),
     .held_valid                     (held_valid_q),
     .block_valid                    (block_valid_q),
-    .cut_overflow                   (cut_overflow)
+    .cut_overflow                   (cut_overflow),
+    .uc_predecode_take_valid        (uc_predecode_take_valid),
+    .uc_predecode_take_ptr          (uc_predecode_take_ptr),
+    .cut_valid                      (u_cut.cut_valid_q),
+    .cut_pos                        (u_cut.cut_pos_q)
 );
