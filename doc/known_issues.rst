@@ -46,7 +46,7 @@ Correctness and robustness
 - Nothing protects a line in an MSHR line buffer or the f2 registers, and parity finds only an odd number of flipped bits in a word.
 - The micro-op cache line's fixed-end bit has no parity, so a flip can make a guess miss or let a guess take a line whose end depends on a prediction.
 - PMP regions that govern instruction fetch must cover whole 4 KiB pages, because the ITLB keeps one PMP answer per page.
-- Predecode keeps up to 8 squash points, a bound that an assertion checks (``a_cut_room``) but no proof shows.
+- Predecode keeps up to 8 squash points, a bound that an assertion checks (``a_cut_room``) but no proof shows, because the FTQ counts a cut entry as fetched once any of its bytes went to the I-cache, so a point can outlive the accesses it was kept for, and one block can hold more than one point (a p2 override that extends it and a p3 override that shortens it leave two before its refetch is issued, found by reading). The top-level runs of this revision held at most 5 (``STATS predecode squash points``).
 - A fetch that finds its line still waiting in an MSHR for the install marks it not installed, so that block is not built into the micro-op cache.
 - A micro-op cache touch reaches the I-cache pseudo-LRU two cycles after the hit, so a way refilled in between is made young instead.
 - An error reported while the previous record of its class is still valid keeps only ``OVERFLOW``, so its location is lost, as the register map specifies.
@@ -81,7 +81,7 @@ Prediction accuracy
 Timing and layout
 =================
 
-- The replacement logic of the micro-BTB, the I-cache's probe priority and touch inputs, the filter's same-cycle take in predecode's cut enable, and the FTQ's and ITLB's parity checks have not been through synthesis.
+- The replacement logic of the micro-BTB, the I-cache's probe priority and touch inputs, the filter's same-cycle take in predecode's cut enable, the micro-op cache take that retires predecode's squash points, and the FTQ's and ITLB's parity checks have not been through synthesis.
 - The p2 answer from ``lth_bpu`` through ``lth_fag``'s override compare into recovery has been timed only unit by unit (``make synth-bpu``, ``make synth-fag``).
 - The BTB uses 32 ``fakeram_256x128`` macros, one per way, bank and level, where about 12 of 256x256 were planned, so about 19% of each word is unused.
 - The I-cache tag word is 65 bits and takes two 256x34 macros a way, where one 256x64 macro a way was planned.
