@@ -90,7 +90,8 @@ Timing and layout
 Verification gaps
 =================
 
-- Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_backdoor``, ``inject_uq_backdoor``, ``uc_parity_backend_apb`` and ``_apb_data``, ``uc_parity_override_apb_data`` (seed 2), ``poison_random``, ``pred_parity_indirect`` (seed 5) and ``ras_regs_top`` (seeds 3 and 4). CI runs seed 1 of the coverage build, where they pass.
+- Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_backdoor``, ``inject_uq_backdoor``, ``uc_parity_backend_apb`` and ``_apb_data``, ``uc_parity_override_apb_data`` (seed 2), ``poison_random``, ``pred_parity_indirect`` (seed 5) and ``ras_regs_top`` (seeds 3 and 4, and seed 2 of the plain build, which misses ``write_meets_report_record_valid`` on priv_sv48). CI runs seed 1 of the coverage build, where they pass.
+- ``itlb_inject_backdoor`` on priv_sv48 with seed 1 of the plain build times one ITLB sample at 101 cycles against the limit of 80. The error was reported at cycle 1,899 and the walk of its page answered at cycle 1,919, but the program had left the page, so the sample ran on to the next call into it at cycle 1,998. The lookup that found the error was probably on a path that a squash removed, which the ITLB sample rule does not recognize (not analysed further).
 - ``ras_regs_top`` times no recovery samples, because its register checks turn the campaign off.
 - An I-cache error found by a fetch of another line of the same set opens a sample that ends on that line's own refill, because the sample rule keys on the set.
 - A committed FTQ entry counts as delivered for 6 cycles after its commit, so an error in a new block at that index within those cycles counts as refetching nothing.
