@@ -33,11 +33,9 @@ Failing tests
 Correctness and robustness
 ==========================
 
-- A squash that reaches an entry while its lookup waits in u1, and which the micro-op cache takes later, leaves a predecode cut point that nothing retires (found by reading, not reproduced).
 - An end-of-block lane already counted into the restart point during a discard is not formed again, so a squash in that block while rename is stalled would fire ``a_no_stale_end``.
 - If both an FTQ start and its copy fail and fetch goes back into the entry without a queue PC, fetch waits there, because two flips in one entry are outside the single-bit model.
 - An APB injection never reaches the FTQ start copy, so only the FTQ unit testbench's backdoor flips it.
-- The reset-quiet assertions start at the second clock edge in runs where random initial state leaves the synchronized reset low from time zero, because there is no reset edge before the first clock.
 - Fill writes have no bound under squashes every other cycle, because first accesses go ahead of a fill for 2 cycles after each squash.
 - The FTQ presents one error report a cycle, so when two entries fail in one cycle the second is reported only if a later read finds it again.
 - An ITLB flip that changes an entry's tag is never found until the entry is replaced or removed, because only a lookup that matches the stored tag checks parity.
@@ -45,11 +43,10 @@ Correctness and robustness
 - Nothing protects a line in an MSHR line buffer or the f2 registers, and parity finds only an odd number of flipped bits in a word.
 - The micro-op cache line's fixed-end bit has no parity, so a flip can make a guess miss or let a guess take a line whose end depends on a prediction.
 - PMP regions that govern instruction fetch must cover whole 4 KiB pages, because the ITLB keeps one PMP answer per page.
-- Predecode keeps up to 8 squash points, a bound that an assertion checks (``a_cut_room``) but no proof shows.
+- Predecode keeps up to 8 squash points, a bound that an assertion checks (``a_cut_room``) but no proof shows, because the FTQ counts a cut entry as fetched once any of its bytes went to the I-cache, so a point can outlive the accesses it was kept for, and one block can hold more than one point (a p2 override that extends it and a p3 override that shortens it leave two before its refetch is issued, found by reading). The top-level runs of this revision held at most 5 (``STATS predecode squash points``).
 - A fetch that finds its line still waiting in an MSHR for the install marks it not installed, so that block is not built into the micro-op cache.
 - A micro-op cache touch reaches the I-cache pseudo-LRU two cycles after the hit, so a way refilled in between is made young instead.
 - An error reported while the previous record of its class is still valid keeps only ``OVERFLOW``, so its location is lost, as the register map specifies.
-- ``inject_uc_data_backdoor`` on seed 2 (kernel_mixed) found ``CE_COUNT[3]`` unchanged after a recorded micro-op cache data error, and ``inject_uc_tag_backdoor`` once saw ``ras_irq`` rise with ``ERR_RECORD[2]`` reading 0 (not analysed, so a fault in the bank or in the testbench's handler is open).
 - The FTQ gives up allocation while a micro-op cache hit's first I-cache access still waits for an L2 miss after its entry was released, because a new block at that index would alias the held one (the cost has not been measured).
 
 Prediction accuracy
@@ -81,7 +78,7 @@ Prediction accuracy
 Timing and layout
 =================
 
-- The replacement logic of the micro-BTB, the I-cache's probe priority and touch inputs, the filter's same-cycle take in predecode's cut enable, and the FTQ's and ITLB's parity checks have not been through synthesis.
+- The replacement logic of the micro-BTB, the I-cache's probe priority and touch inputs, the filter's same-cycle take in predecode's cut enable, the micro-op cache take that retires predecode's squash points, and the FTQ's and ITLB's parity checks have not been through synthesis.
 - The p2 answer from ``lth_bpu`` through ``lth_fag``'s override compare into recovery has been timed only unit by unit (``make synth-bpu``, ``make synth-fag``).
 - The BTB uses 32 ``fakeram_256x128`` macros, one per way, bank and level, where about 12 of 256x256 were planned, so about 19% of each word is unused.
 - The I-cache tag word is 65 bits and takes two 256x34 macros a way, where one 256x64 macro a way was planned.
@@ -90,7 +87,8 @@ Timing and layout
 Verification gaps
 =================
 
-- Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_backdoor``, ``inject_uq_backdoor``, ``uc_parity_backend_apb`` and ``_apb_data``, ``uc_parity_override_apb_data`` (seed 2), ``poison_random``, ``pred_parity_indirect`` (seed 5) and ``ras_regs_top`` (seeds 3 and 4). CI runs seed 1 of the coverage build, where they pass.
+- Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_backdoor``, ``inject_uq_backdoor``, ``uc_parity_backend_apb`` and ``_apb_data``, ``uc_parity_override_apb_data`` (seed 2), ``poison_random``, ``pred_parity_indirect`` (seed 5) and ``ras_regs_top`` (seeds 3 and 4, and seed 2 of the plain build, which misses ``write_meets_report_record_valid`` on priv_sv48). CI runs seed 1 of the coverage build, where they pass.
+- ``itlb_inject_backdoor`` on priv_sv48 with seed 1 of the plain build times one ITLB sample at 101 cycles against the limit of 80. The error was reported at cycle 1,899 and the walk of its page answered at cycle 1,919, but the program had left the page, so the sample ran on to the next call into it at cycle 1,998. The lookup that found the error was probably on a path that a squash removed, which the ITLB sample rule does not recognize (not analysed further).
 - ``ras_regs_top`` times no recovery samples, because its register checks turn the campaign off.
 - A micro-op cache refetch or an extending correction comes within a few fetches of its block's own fetch, so at the top level only a queue parity restart moves fetch back into an entry outside the last 8 blocks handed to fetch. ``ftq_move_start_old`` therefore uses queue restarts, whose moves also carry the queue's PC.
 - On kernel_mixed every entry that ``ftq_move_start_first`` flipped also had its predecessor released (46 to 49 flips a run on seeds 1 to 3 of both builds), because the set-up waits for the block's micro-op cache line to be built, and by then the block before it has committed. Only kernel_norvc gives first entries whose predecessor is still held (18 to 21 a run).
@@ -99,7 +97,7 @@ Verification gaps
 - The queue unit testbench keeps its squashes away from discards, requests and armed injections, so those meetings are checked at the top level only, and the queue proof assumes no lane is formed again.
 - The micro-op cache unit testbench drives ``recovery_uc_continue`` low only for a squash at the end of a block held in the output register, so a cut block's last-lane end mark is checked at the top level only.
 - The micro-op cache unit testbench places no squash inside an entry while its lookup is in u1, because there the unit starts a build and the testbench's model does not, and the document reads either way.
-- The predecode unit testbench ties ``recovery_predecode_cut_valid`` low and has no FTQ lap, and its checker forgets ended blocks once predecode is empty.
+- The predecode unit testbench ties ``recovery_predecode_cut_valid`` and the micro-op cache take low and has no FTQ lap, and its checker forgets ended blocks once predecode is empty. Only the directed squash point cases (``tb_lth_predecode_cut``) drive a take.
 - The I-cache touch case times its touches from the design's own install and hit signals and names one set for both touches, where a real spill touch is always the next set.
 - The clear of history and return stack on a failing FTQ checkpoint is checked in the FTQ unit test only up to the flagged restore.
 - The queue's order check tells a squash one FTQ length away apart by the expected block's cut bit, because it has no pointer to the FTQ head.
