@@ -15,6 +15,8 @@ module lth_ftq_proof
     input lth_fetch_pos_t recovery_ftq_cut_pos,
     input logic recovery_ftq_cut_pred_valid,
     input lth_block_pred_t recovery_ftq_cut_pred,
+    input logic recovery_ftq_cut_next_valid,
+    input lth_fetch_pos_t recovery_ftq_cut_next_pos,
     input logic recovery_ftq_rewind_valid,
     input lth_fetch_pos_t recovery_ftq_rewind_pos,
 
@@ -63,6 +65,10 @@ module lth_ftq_proof
   // Reset in the first cycle only. The proof needs a known first state, so
   // this flop alone relies on its initial value.
   logic started_q = 1'b0;
+
+  // Cut that recovery announced for this cycle
+  logic announced_valid_q;
+  lth_fetch_pos_t announced_pos_q;
 
   ptr_t head_ref;
   ptr_t head_before;
@@ -255,10 +261,28 @@ module lth_ftq_proof
   assign prefetch_age = prefetch_q - release_q;
   assign tail_age = tail_q - release_q;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      announced_valid_q <= 1'b0;
+    end else begin
+      announced_valid_q <= recovery_ftq_cut_next_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    announced_pos_q <= recovery_ftq_cut_next_pos;
+  end
+
   // Input rules
   always_comb begin
     assume (rst_n == started_q);
   end
+
+  // Recovery names each cut one cycle ahead
+  m_cut_announced :
+  assume property (@(posedge clk)
+    (recovery_ftq_cut_valid == announced_valid_q) &&
+      (!recovery_ftq_cut_valid || (recovery_ftq_cut_pos == announced_pos_q)));
 
   m_quiet_in_reset :
   assume property (@(posedge clk)
@@ -453,6 +477,8 @@ bind lth_ftq lth_ftq_proof #(
     .recovery_ftq_cut_pos       (recovery_ftq_cut_pos),
     .recovery_ftq_cut_pred_valid(recovery_ftq_cut_pred_valid),
     .recovery_ftq_cut_pred      (recovery_ftq_cut_pred),
+    .recovery_ftq_cut_next_valid(recovery_ftq_cut_next_valid),
+    .recovery_ftq_cut_next_pos  (recovery_ftq_cut_next_pos),
     .recovery_ftq_rewind_valid  (recovery_ftq_rewind_valid),
     .recovery_ftq_rewind_pos    (recovery_ftq_rewind_pos),
     .ftq_fag_alloc_ready        (ftq_fag_alloc_ready),

@@ -25,6 +25,8 @@ module lth_ftq
     input lth_fetch_pos_t recovery_ftq_cut_pos,
     input logic recovery_ftq_cut_pred_valid,
     input lth_block_pred_t recovery_ftq_cut_pred,
+    input logic recovery_ftq_cut_next_valid,
+    input lth_fetch_pos_t recovery_ftq_cut_next_pos,
     input logic recovery_ftq_mispredict_valid,
     input logic [BLOCK_OFFSET_W-1:0] recovery_ftq_mispredict_offset,
     input logic recovery_ftq_rewind_valid,
@@ -150,7 +152,11 @@ module lth_ftq
   logic squash_now;
 
   // Allocation and fetch
-  logic alloc_open_q;
+  logic alloc_ready_q;
+  ptr_t cut_next_ptr;
+  logic cut_next_live;
+  ptr_t tail_announced;
+  logic alloc_room_next;
   ptr_t icache_oldest;
   logic icache_lapped;
   logic alloc;
@@ -298,17 +304,37 @@ module lth_ftq
     end
   end
 
-  // Allocation at the tail left by the cut
+  // Allocation at the tail left by the cut. The ready is registered from
+  // the pointers this cycle leaves and the cut that recovery has chosen for
+  // the next cycle, so it is exact and the entries a cut frees are offered
+  // in the cut's own cycle.
   assign ftq_fag_alloc_ptr = from_ptr(tail_cut);
-  assign ftq_fag_alloc_ready = alloc_open_q && (tail_cut_age < ptr_t'(DEPTH)) && !icache_lapped;
+  assign ftq_fag_alloc_ready = alloc_ready_q;
+
+  assign cut_next_ptr = to_ptr(recovery_ftq_cut_next_pos.ptr);
+  assign cut_next_live = recovery_ftq_cut_next_valid &&
+      (ptr_t'(cut_next_ptr - release_next) < ptr_t'(tail_next - release_next));
+
+  always_comb begin
+    tail_announced = tail_next;
+    if (cut_next_live) begin
+      tail_announced = (recovery_ftq_cut_next_pos.offset == '0) ? cut_next_ptr :
+          cut_next_ptr + 1'b1;
+    end
+  end
+
+  assign alloc_room_next = ptr_t'(tail_announced - release_next) < ptr_t'(DEPTH);
 
   // Hold allocation while the I-cache still holds a block of this index
   // from the last lap. A micro-op cache hit can be committed and released
   // while a miss keeps its first I-cache access waiting, and a new block at
   // that index would turn every age compare against the old pointer around.
+  // The I-cache's oldest block only gets younger, and a block it takes in
+  // this cycle is never older than the released entries, so the check
+  // against this cycle's oldest block holds for the next one.
   assign icache_oldest = to_ptr(icache_ftq_oldest_ptr);
   assign icache_lapped = icache_ftq_oldest_valid &&
-      (ptr_t'(tail_cut - icache_oldest) == ptr_t'(DEPTH));
+      (ptr_t'(tail_announced - icache_oldest) == ptr_t'(DEPTH));
 
   assign alloc = fag_ftq_alloc_valid_p0;
   assign alloc_idx = tail_cut[IDX_W-1:0];
@@ -460,9 +486,9 @@ module lth_ftq
   // Ready rises the cycle after reset ends
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_open_q <= 1'b0;
+      alloc_ready_q <= 1'b0;
     end else begin
-      alloc_open_q <= 1'b1;
+      alloc_ready_q <= alloc_room_next && !icache_lapped;
     end
   end
 

@@ -23,6 +23,9 @@ module lth_ftq_checker
     input logic alloc,
     input logic ftq_fag_alloc_ready,
     input logic recovery_ftq_cut_valid,
+    input lth_fetch_pos_t recovery_ftq_cut_pos,
+    input logic recovery_ftq_cut_next_valid,
+    input lth_fetch_pos_t recovery_ftq_cut_next_pos,
     input logic cut_live,
     input logic recovery_ftq_commit_valid,
     input logic update_issue,
@@ -48,6 +51,8 @@ module lth_ftq_checker
     input logic ftq_ras_inject_done
 );
 
+  logic announced_valid_q;
+  lth_fetch_pos_t announced_pos_q;
   logic [IDX_W:0] head_age;
   logic [IDX_W:0] head_seen_age;
   logic [IDX_W:0] fetch_age;
@@ -116,6 +121,24 @@ module lth_ftq_checker
     !(alloc && icache_ftq_oldest_valid && ((tail_cut - {
       icache_ftq_oldest_ptr.wrap, icache_ftq_oldest_ptr.idx[IDX_W-1:0]
     }) == (IDX_W + 1)'(DEPTH))));
+
+  // The allocation ready was registered from the cut announced a cycle ahead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      announced_valid_q <= 1'b0;
+    end else begin
+      announced_valid_q <= recovery_ftq_cut_next_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    announced_pos_q <= recovery_ftq_cut_next_pos;
+  end
+
+  a_cut_announced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (recovery_ftq_cut_valid == announced_valid_q) &&
+      (!recovery_ftq_cut_valid || (recovery_ftq_cut_pos == announced_pos_q)));
 
   a_full_not_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -241,6 +264,9 @@ bind lth_ftq lth_ftq_checker #(
     .alloc                        (alloc),
     .ftq_fag_alloc_ready          (ftq_fag_alloc_ready),
     .recovery_ftq_cut_valid       (recovery_ftq_cut_valid),
+    .recovery_ftq_cut_pos         (recovery_ftq_cut_pos),
+    .recovery_ftq_cut_next_valid  (recovery_ftq_cut_next_valid),
+    .recovery_ftq_cut_next_pos    (recovery_ftq_cut_next_pos),
     .cut_live                     (cut_live),
     .recovery_ftq_commit_valid    (recovery_ftq_commit_valid),
     .update_issue                 (update_issue),

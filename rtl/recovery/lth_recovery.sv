@@ -61,6 +61,8 @@ module lth_recovery
     output logic [FTQ_IDX_W-1:0] recovery_ftq_restore_idx,
     output logic recovery_ftq_cut_valid,
     output lth_fetch_pos_t recovery_ftq_cut_pos,
+    output logic recovery_ftq_cut_next_valid,
+    output lth_fetch_pos_t recovery_ftq_cut_next_pos,
     output logic recovery_ftq_cut_pred_valid,
     output lth_block_pred_t recovery_ftq_cut_pred,
     output logic recovery_ftq_mispredict_valid,
@@ -138,6 +140,8 @@ module lth_recovery
   logic take_uq_ftq_error;
   lth_block_pred_t correction_pred;
   lth_fetch_pos_t correction_pos;
+  logic cut_next_valid;
+  lth_fetch_pos_t cut_next_pos;
   logic ftq_covered;
   logic ftq_alive;
   logic take_ftq;
@@ -256,6 +260,15 @@ module lth_recovery
   assign recovery_uq_hold_offset = (override_pos.offset > INST_BYTES) ?
       override_pos.offset - INST_BYTES : '0;
 
+  // Cut of the next cycle. The FTQ registers its allocation ready from it,
+  // so the entries a cut frees are offered in the cut's own cycle.
+  assign cut_next_valid = take_be || take_fix || take_override || take_uq_ftq_error || take_ftq;
+  assign cut_next_pos = take_be ? be_point :
+      take_uq_ftq_error ? uq_recovery_restart_pos :
+      take_ftq ? ftq_recovery_read_error_pos : correction_pos;
+  assign recovery_ftq_cut_next_valid = cut_next_valid;
+  assign recovery_ftq_cut_next_pos = cut_next_pos;
+
   // Checkpoint read for the winner that restarts prediction from an entry
   assign recovery_ftq_restore_valid = take_be || take_fix || take_uq_ftq_error || take_ftq;
   assign recovery_ftq_restore_idx = take_be ? be_ptr.idx :
@@ -282,7 +295,7 @@ module lth_recovery
         ctx_q <= be_ifu_redirect.ctx;
       end
       squash_valid_q <= take_be || take_uq || take_fix || take_override || take_uq_ftq_error;
-      cut_valid_q <= take_be || take_fix || take_override;
+      cut_valid_q <= cut_next_valid;
       cut_pred_valid_q <= take_be ? (be_ifu_redirect.cause == CAUSE_MISPREDICT) : 1'b1;
       mispredict_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_MISPREDICT);
       rewind_valid_q <= take_uq;
@@ -292,14 +305,12 @@ module lth_recovery
       // The FTQ error request cuts its entry before the position, as a
       // refetch does
       if (take_uq_ftq_error) begin
-        cut_valid_q <= 1'b1;
         cut_pred_valid_q <= 1'b0;
       end
       fencei_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_FENCE_I);
       sfence_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_SFENCE_VMA);
       if (take_ftq) begin
         squash_valid_q <= 1'b1;
-        cut_valid_q <= 1'b1;
         restart_valid_q <= 1'b1;
       end
     end
@@ -311,7 +322,6 @@ module lth_recovery
       continue_q <= 1'b0;
       squash_q.pos <= be_point;
       squash_q.delivery_only <= 1'b0;
-      cut_pos_q <= be_point;
       cut_pred_q <= be_pred;
       mispredict_offset_q <= be_ifu_redirect.offset;
       restart_va_q <= be_ifu_redirect.target;
@@ -323,7 +333,6 @@ module lth_recovery
       continue_q <= 1'b0;
       squash_q.pos <= uq_recovery_restart_pos;
       squash_q.delivery_only <= 1'b0;
-      cut_pos_q <= uq_recovery_restart_pos;
       restart_va_q <= uq_recovery_ftq_error_pc;
     end else begin
       if (take_uq) begin
@@ -336,10 +345,12 @@ module lth_recovery
       continue_q <= take_uq || ((take_fix || take_override) &&
           (correction_pred.end_offset > correction_pos.offset));
       if (take_fix || take_override) begin
-        cut_pos_q <= correction_pos;
         cut_pred_q <= correction_pred;
         restart_va_q <= va_extend(correction_pred.next_va, ctx_mode(ctx_q));
       end
+    end
+    if (cut_next_valid) begin
+      cut_pos_q <= cut_next_pos;
     end
     if (take_uq) begin
       rewind_pos_q   <= uq_recovery_restart_pos;
@@ -356,7 +367,6 @@ module lth_recovery
       continue_q <= ftq_recovery_read_error_pred.end_offset > ftq_recovery_read_error_pos.offset;
       squash_q.pos <= ftq_recovery_read_error_pos;
       squash_q.delivery_only <= 1'b0;
-      cut_pos_q <= ftq_recovery_read_error_pos;
       cut_pred_q <= ftq_recovery_read_error_pred;
       restart_va_q <= va_extend(ftq_recovery_read_error_pred.next_va, ctx_mode(ctx_q));
     end

@@ -113,6 +113,8 @@ module tb_lth_ftq;
   lth_fetch_pos_t recovery_ftq_cut_pos;
   logic recovery_ftq_cut_pred_valid;
   lth_block_pred_t recovery_ftq_cut_pred;
+  logic recovery_ftq_cut_next_valid;
+  lth_fetch_pos_t recovery_ftq_cut_next_pos;
   logic recovery_ftq_mispredict_valid;
   logic [BLOCK_OFFSET_W-1:0] recovery_ftq_mispredict_offset;
   logic recovery_ftq_rewind_valid;
@@ -183,6 +185,8 @@ module tb_lth_ftq;
       .recovery_ftq_cut_pos           (recovery_ftq_cut_pos),
       .recovery_ftq_cut_pred_valid    (recovery_ftq_cut_pred_valid),
       .recovery_ftq_cut_pred          (recovery_ftq_cut_pred),
+      .recovery_ftq_cut_next_valid    (recovery_ftq_cut_next_valid),
+      .recovery_ftq_cut_next_pos      (recovery_ftq_cut_next_pos),
       .recovery_ftq_mispredict_valid  (recovery_ftq_mispredict_valid),
       .recovery_ftq_mispredict_offset (recovery_ftq_mispredict_offset),
       .recovery_ftq_rewind_valid      (recovery_ftq_rewind_valid),
@@ -207,6 +211,8 @@ module tb_lth_ftq;
       .recovery_ftq_cut_pos          (recovery_ftq_cut_pos),
       .recovery_ftq_cut_pred_valid   (recovery_ftq_cut_pred_valid),
       .recovery_ftq_cut_pred         (recovery_ftq_cut_pred),
+      .recovery_ftq_cut_next_valid   (recovery_ftq_cut_next_valid),
+      .recovery_ftq_cut_next_pos     (recovery_ftq_cut_next_pos),
       .recovery_ftq_mispredict_valid (recovery_ftq_mispredict_valid),
       .recovery_ftq_mispredict_offset(recovery_ftq_mispredict_offset),
       .recovery_ftq_rewind_valid     (recovery_ftq_rewind_valid),

@@ -91,6 +91,8 @@ module tb_lth_recovery_queue;
       .recovery_ftq_cut_pos           (cut_pos),
       .recovery_ftq_cut_pred_valid    (cut_pred_valid),
       .recovery_ftq_cut_pred          (cut_pred),
+      .recovery_ftq_cut_next_valid    (),
+      .recovery_ftq_cut_next_pos      (),
       .recovery_ftq_mispredict_valid  (mispredict_valid),
       .recovery_ftq_mispredict_offset (mispredict_offset),
       .recovery_ftq_rewind_valid      (rewind_valid),
