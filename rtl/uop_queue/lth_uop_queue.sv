@@ -108,7 +108,11 @@ module lth_uop_queue
   logic discard;
   logic discard_ftq;
   logic write_drop;
-  logic [RENAME_WIDTH-1:0] out_counted_q;
+  logic [OUT_COUNT_W-1:0] counted_count_q;
+  logic [RENAME_WIDTH-1:0] out_counted;
+  logic [OUT_COUNT_W-1:0] squash_keep_count;
+  logic [OUT_COUNT_W-1:0] counted_base;
+  logic [OUT_COUNT_W-1:0] counted_next;
 
   // Squash
   logic [PTR_W-1:0] count;
@@ -225,11 +229,11 @@ module lth_uop_queue
   // withdraw the lane but keep its slot, so fill steps back, the bank reads
   // the slot again and the lane reaches rename two cycles later with a PC
   // formed from the new prediction. Everything behind it is younger than the
-  // squash point. A lane already counted into the restart point is left
-  // alone, because loading it again would count it twice.
+  // squash point. A lane counted into the restart point stays counted when
+  // it is loaded again, because the count follows its slot.
   always_comb begin
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      out_reform[k] = recovery_uq_squash_valid && out_occupied[k] && !out_counted_q[k] &&
+      out_reform[k] = recovery_uq_squash_valid && out_occupied[k] &&
           out_entry_q[k].end_of_block && (out_entry_q[k].pos.ptr == recovery_uq_squash.pos.ptr) &&
           !pos_squashed(out_entry_q[k].pos, recovery_uq_squash.pos);
     end
@@ -467,14 +471,32 @@ module lth_uop_queue
 
   assign fill_next = head_next + PTR_W'(out_count_next);
 
-  // A lane kept through a discard has already moved the restart point
+  // Lanes kept through a discard have already moved the restart point. We
+  // count them as slots from the head, so a counted lane that is withdrawn
+  // and loaded again, or moves up when rename takes the lanes in front of
+  // it, is still counted.
+  always_comb begin
+    squash_keep_count = OUT_COUNT_W'(RENAME_WIDTH);
+    for (int k = RENAME_WIDTH - 1; k >= 0; k--) begin
+      if (recovery_uq_squash_valid && out_occupied[k] &&
+          pos_squashed(out_entry_q[k].pos, recovery_uq_squash.pos)) begin
+        squash_keep_count = OUT_COUNT_W'(k);
+      end
+    end
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      out_counted[k] = OUT_COUNT_W'(k) < counted_count_q;
+    end
+  end
+
+  assign counted_base = discard ? visible_count :
+      ((squash_keep_count < counted_count_q) ? squash_keep_count : counted_count_q);
+  assign counted_next = (counted_base > take_count) ? (counted_base - take_count) : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_counted_q <= '0;
+      counted_count_q <= '0;
     end else begin
-      for (int k = 0; k < RENAME_WIDTH; k++) begin
-        out_counted_q[k] <= !out_load[k] && (out_counted_q[k] || discard);
-      end
+      counted_count_q <= counted_next;
     end
   end
 
@@ -529,7 +551,7 @@ module lth_uop_queue
       .out_entry_q                (out_entry_q),
       .out_uop_q                  (out_uop_q),
       .out_occupied               (out_occupied),
-      .out_counted_q              (out_counted_q),
+      .out_counted                (out_counted),
       .uq_parity_error_q          (uq_parity_error_q),
       .take_count                 (take_count),
       .visible_count              (visible_count),

@@ -27,7 +27,7 @@ module lth_uop_queue_restart
     input lth_uop_t out_uop_q[RENAME_WIDTH],
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [RENAME_WIDTH-1:0] out_occupied,
-    input logic [RENAME_WIDTH-1:0] out_counted_q,
+    input logic [RENAME_WIDTH-1:0] out_counted,
     input logic [RENAME_WIDTH-1:0] uq_parity_error_q,
     input logic [OUT_COUNT_W-1:0] take_count,
     input logic [OUT_COUNT_W-1:0] visible_count,
@@ -79,7 +79,7 @@ module lth_uop_queue_restart
   // until rename takes them. A kept lane is counted once.
   always_comb begin
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      out_advance[k] = !out_counted_q[k] &&
+      out_advance[k] = !out_counted[k] &&
           ((OUT_COUNT_W'(k) < take_count) || (discard && (OUT_COUNT_W'(k) < visible_count)));
     end
   end

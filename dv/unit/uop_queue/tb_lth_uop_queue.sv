@@ -58,6 +58,7 @@ module tb_lth_uop_queue;
     COV_RESTART_PC_CHECKED,
     COV_PRIOR_COUNT_CHECKED,
     COV_STALE_END_FORMED_AGAIN,
+    COV_COUNTED_END_FORMED_AGAIN,
     COV_CACHE_BLOCK_WAITED,
     COV_CACHE_BLOCK_SQUASHED,
     COV_COUNT
@@ -67,6 +68,7 @@ module tb_lth_uop_queue;
     DIRECTED_NONE,
     DIRECTED_TWO_CUTS,
     DIRECTED_STALE_END,
+    DIRECTED_COUNTED_END,
     DIRECTED_CACHE_WAITS,
     DIRECTED_CACHE_SQUASHED
   } directed_e;
@@ -384,7 +386,7 @@ module tb_lth_uop_queue;
   function automatic int first_reform_lane();
     if (!squash_valid) return -1;
     for (int k = 0; k < lanes_shown(); k++) begin
-      if (ref_queue[k].in_lanes && ref_queue[k].formed_end && !ref_queue[k].counted &&
+      if (ref_queue[k].in_lanes && ref_queue[k].formed_end &&
           ref_queue[k].entry.pos.ptr == squash.pos.ptr &&
           !pos_squashed(
               ref_queue[k].entry.pos, squash.pos
@@ -746,6 +748,66 @@ module tb_lth_uop_queue;
     endcase
   endtask
 
+  // Two blocks of two 32-bit micro-ops at the model FTQ's next entries,
+  // each ending at offset 8. The second block's FTQ fields fail their check.
+  task automatic counted_end_blocks();
+    for (int block = 0; block < 2; block++) begin
+      ftq_table[gen_ptr.idx].start_va = random_va();
+      ftq_table[gen_ptr.idx].taken = 1'b1;
+      ftq_table[gen_ptr.idx].next_va = random_va();
+      ftq_table[gen_ptr.idx].addr_fault = 1'b0;
+      ftq_table[gen_ptr.idx].error = (block == 1);
+      ftq_table[gen_ptr.idx].end_offset = BLOCK_OFFSET_W'(8);
+      for (int k = 0; k < 2; k++) begin
+        lth_uq_entry_t e;
+        e = random_uop();
+        e.rvc = 1'b0;
+        e.pos.ptr = gen_ptr;
+        e.pos.offset = BLOCK_OFFSET_W'(4 * k);
+        e.end_of_block = (k == 1);
+        source.push_back(e);
+      end
+      gen_ptr = gen_ptr + 1'b1;
+    end
+    gen_in_block = 0;
+  endtask
+
+  // Rename stalls while the first block's two lanes are kept through the
+  // discard of the second block, so the end lane is counted into the
+  // restart point. After recovery has answered the FTQ error, a squash just
+  // behind the end lane extends the first block. The counted end lane must
+  // be withdrawn and come back two cycles later without its end mark, and
+  // rename then takes both lanes.
+  task automatic drive_counted_end();
+    case (directed_step)
+      0: drive_idle();
+      1: begin
+        drive_idle();
+        counted_end_blocks();
+        offer_decode_lanes(4);
+      end
+      2: drive_idle();
+      3: begin
+        drive_idle();
+        answer_request();
+      end
+      4: begin
+        drive_idle();
+        squash_valid = 1;
+        squash_refetch = 1;
+        squash.pos = ref_queue[1].entry.pos;
+        squash.pos.offset = BLOCK_OFFSET_W'(8);
+        ftq_table[squash.pos.ptr.idx].end_offset = '1;
+      end
+      5, 6: drive_idle();
+      7: begin
+        drive_idle();
+        rename_ready = 1;
+      end
+      default: drive_cycle();
+    endcase
+  endtask
+
   // Micro-op cache cases: blocks 0 and 1 of the model FTQ, with three and
   // two 32-bit micro-ops
   function automatic lth_uq_entry_t cache_case_uop(int block, int index);
@@ -802,6 +864,7 @@ module tb_lth_uop_queue;
     case (directed)
       DIRECTED_TWO_CUTS: drive_two_cuts();
       DIRECTED_STALE_END: drive_stale_end();
+      DIRECTED_COUNTED_END: drive_counted_end();
       DIRECTED_CACHE_WAITS, DIRECTED_CACHE_SQUASHED: drive_cache_case();
       default: drive_cycle();
     endcase
@@ -888,6 +951,25 @@ module tb_lth_uop_queue;
              ));
       end
       if (directed_step == 4) cov[COV_STALE_END_FORMED_AGAIN]++;
+    end
+    if (directed == DIRECTED_COUNTED_END) begin
+      logic [RENAME_WIDTH-1:0] want_valid;
+      want_valid = (directed_step == 4 || directed_step == 5) ? RENAME_WIDTH'(1) :
+          RENAME_WIDTH'(3);
+      if (directed_step >= 2 && directed_step <= 7 && rename_valid !== want_valid) begin
+        fail($sformatf("counted end: step %0d rename lanes %b", directed_step, rename_valid));
+      end
+      if (directed_step == 2 && !u_dut.discard) fail("counted end: no discard at step 2");
+      if (directed_step == 7 && (rename_uop[1].offset != BLOCK_OFFSET_W'(4) ||
+                                 rename_uop[1].end_of_block || rename_uop[1].pred_taken)) begin
+        fail($sformatf(
+             "counted end: lane 1 offset %0d end %b taken %b after forming again",
+             rename_uop[1].offset,
+             rename_uop[1].end_of_block,
+             rename_uop[1].pred_taken
+             ));
+      end
+      if (directed_step == 7) cov[COV_COUNTED_END_FORMED_AGAIN]++;
     end
   endtask
 
