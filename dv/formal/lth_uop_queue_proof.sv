@@ -13,8 +13,6 @@ module lth_uop_queue_proof
     input logic rst_n,
     input logic recovery_uq_squash_valid,
     input lth_squash_t recovery_uq_squash,
-    input logic recovery_uq_hold_valid,
-    input lth_ftq_ptr_t recovery_uq_hold_ptr,
     input logic [DECODE_WIDTH-1:0] decode_uq_valid_d1,
     input lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1,
     input logic uq_decode_ready_d1,
@@ -80,7 +78,6 @@ module lth_uop_queue_proof
   lth_fetch_pos_t [LANES-1:0] write_pos;
   logic [LANES-1:0] write_early;
   logic [LANES-1:0] write_late;
-  logic [LANES-1:0] write_held;
   logic group_in_order;
   logic group_in_window;
   logic bound_valid;
@@ -88,15 +85,6 @@ module lth_uop_queue_proof
   lth_fetch_pos_t bound_pos;
   logic first_after_bound;
   logic squash_in_window;
-
-  // Override hold
-  lth_fetch_pos_t hold_pos;
-  logic hold_in_window;
-  logic [DEPTH-1:0] slot_before_hold;
-  logic held_q;
-  lth_ftq_ptr_t held_ptr_q;
-  lth_fetch_pos_t held_pos;
-  logic out_lag_held;
 
   // FTQ window. Its base is an FTQ head that only passes blocks rename has
   // taken, because the age compare of FTQ pointers means nothing across a
@@ -114,13 +102,11 @@ module lth_uop_queue_proof
   lth_fetch_pos_t early_pos;
   logic [RENAME_WIDTH-1:0] early_take;
   logic [DRAIN_W-1:0] early_drain;
-  logic early_delayed;
   logic late_idle;
   logic late_live;
   lth_fetch_pos_t late_pos;
   logic [RENAME_WIDTH-1:0] late_take;
   logic [DRAIN_W-1:0] late_drain;
-  logic late_delayed;
   logic late_after_early;
   logic late_squashed;
   logic late_survives;
@@ -159,12 +145,9 @@ module lth_uop_queue_proof
   endfunction
 
   // A micro-op with this many ready cycles behind it and this many slots
-  // ahead of it still leaves within the drain limit, one cycle later when
-  // a hold kept it back
-  function automatic logic drain_fits(logic [DRAIN_W-1:0] drain, logic delayed,
-                                      logic [IDX_W-1:0] ahead);
-    return (REACH_W'(drain) * REACH_W'(RENAME_WIDTH) + REACH_W'(ahead)) <=
-        (REACH_W'(DEPTH - 1) + (delayed ? REACH_W'(RENAME_WIDTH) : '0));
+  // ahead of it still leaves within the drain limit
+  function automatic logic drain_fits(logic [DRAIN_W-1:0] drain, logic [IDX_W-1:0] ahead);
+    return (REACH_W'(drain) * REACH_W'(RENAME_WIDTH) + REACH_W'(ahead)) <= REACH_W'(DEPTH - 1);
   endfunction
 
   always_ff @(posedge clk) begin
@@ -203,7 +186,6 @@ module lth_uop_queue_proof
       write_pos[lane]   = write_entry[lane].pos;
       write_early[lane] = write_kept[lane] && write_entry[lane].raw[EARLY_TAG];
       write_late[lane]  = write_kept[lane] && write_entry[lane].raw[LATE_TAG];
-      write_held[lane]  = recovery_uq_hold_valid && pos_squashed(write_pos[lane], hold_pos);
       if (write_valid[lane] && !in_window(write_entry[lane].pos.ptr, window_base_q)) begin
         group_in_window = 1'b0;
       end
@@ -211,24 +193,6 @@ module lth_uop_queue_proof
   end
 
   assign squash_in_window = in_window(recovery_uq_squash.pos.ptr, window_base_q);
-
-  // An override keeps its block out of the output lanes for one cycle
-  assign hold_pos = '{ptr: recovery_uq_hold_ptr, offset: '0};
-  assign hold_in_window = in_window(recovery_uq_hold_ptr, window_base_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_q <= 1'b0;
-    end else begin
-      held_q <= recovery_uq_hold_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    held_ptr_q <= recovery_uq_hold_ptr;
-  end
-
-  assign held_pos = '{ptr: held_ptr_q, offset: '0};
 
   // Rename lanes with their full FTQ pointer, rebuilt inside the window
   always_comb begin
@@ -265,7 +229,6 @@ module lth_uop_queue_proof
       .restart     (1'b0),
       .write_hit   (write_early),
       .write_pos   (write_pos),
-      .write_held  (write_held),
       .squash_valid(recovery_uq_squash_valid),
       .squash_pos  (recovery_uq_squash.pos),
       .out_hit     (out_early),
@@ -274,8 +237,7 @@ module lth_uop_queue_proof
       .live        (early_live),
       .pos         (early_pos),
       .take        (early_take),
-      .drain       (early_drain),
-      .delayed     (early_delayed)
+      .drain       (early_drain)
   );
 
   lth_uop_queue_token #(
@@ -286,7 +248,6 @@ module lth_uop_queue_proof
       .restart     (1'b0),
       .write_hit   (write_late),
       .write_pos   (write_pos),
-      .write_held  (write_held),
       .squash_valid(recovery_uq_squash_valid),
       .squash_pos  (recovery_uq_squash.pos),
       .out_hit     (out_late),
@@ -295,8 +256,7 @@ module lth_uop_queue_proof
       .live        (late_live),
       .pos         (late_pos),
       .take        (late_take),
-      .drain       (late_drain),
-      .delayed     (late_delayed)
+      .drain       (late_drain)
   );
 
   assign late_after_early = (early_take & (late_take - 1'b1)) != '0;
@@ -350,13 +310,12 @@ module lth_uop_queue_proof
       early_slots[i] = stored[i].raw[EARLY_TAG];
       late_slots[i] = stored[i].raw[LATE_TAG];
       slot_in_window[i] = in_window(slot_pos_q[i].ptr, window_base_q);
-      slot_before_hold[i] = !pos_squashed(slot_pos_q[i], hold_pos);
       slot_sorted[i] = !occupied[IDX_W'(next)] || (next == head_q[IDX_W-1:0]) ||
           pos_after(slot_pos_q[IDX_W'(next)], slot_pos_q[i]);
       slot_early_fits[i] = early_live && (slot_pos_q[i] == early_pos) &&
-          drain_fits(early_drain, early_delayed, distance[i]);
+          drain_fits(early_drain, distance[i]);
       slot_late_fits[i] = late_live && (slot_pos_q[i] == late_pos) &&
-          drain_fits(late_drain, late_delayed, distance[i]);
+          drain_fits(late_drain, distance[i]);
     end
   end
 
@@ -400,11 +359,6 @@ module lth_uop_queue_proof
     end
   end
 
-  // Output lanes short of the queue only behind last cycle's hold
-  assign out_lag_held = held_q && (out_count_q < out_expected) && pos_squashed(
-      slot_pos_q[fill_q[IDX_W-1:0]], held_pos
-  );
-
   assign bound_in_window = in_window(bound_pos.ptr, window_base_q);
   assign bound_is_newest = bound_inclusive ? pos_after(
       bound_pos, slot_pos_q[newest_slot]
@@ -445,19 +399,10 @@ module lth_uop_queue_proof
   m_squash_in_window :
   assume property (@(posedge clk) !recovery_uq_squash_valid || squash_in_window);
 
-  m_hold_in_window :
-  assume property (@(posedge clk) !recovery_uq_hold_valid || hold_in_window);
-
   // A lane that the queue forms again after a squash is left to the unit
   // testbench
   m_no_reform :
   assume property (@(posedge clk) out_reform == '0);
-
-  // A block's micro-ops reach the queue no earlier than its last override,
-  // so every micro-op held when a hold comes is older than the held block
-  m_hold_new_block :
-  assume property (@(posedge clk)
-    !recovery_uq_hold_valid || ((occupied & ~slot_before_hold) == '0));
 
   m_early_once :
   assume property (@(posedge clk)
@@ -485,11 +430,11 @@ module lth_uop_queue_proof
 
   a_early_drains :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !early_live || (early_drain <= DRAIN_W'(DRAIN_LIMIT + 32'(early_delayed))));
+    !early_live || (early_drain <= DRAIN_W'(DRAIN_LIMIT)));
 
   a_late_drains :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !late_live || (late_drain <= DRAIN_W'(DRAIN_LIMIT + 32'(late_delayed))));
+    !late_live || (late_drain <= DRAIN_W'(DRAIN_LIMIT)));
 
   // Queue invariants
   a_occupancy_bound :
@@ -514,7 +459,7 @@ module lth_uop_queue_proof
   // watched micro-ops agree
   a_out_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (out_count_q == out_expected) || out_lag_held);
+    out_count_q == out_expected);
 
   a_fill :
   assert property (@(posedge clk) disable iff (!rst_n) fill_q == head_q + PTR_W'(out_count_q));
@@ -540,22 +485,6 @@ module lth_uop_queue_proof
   a_bound_newest :
   assert property (@(posedge clk) disable iff (!rst_n)
     (occupancy == '0) || (bound_valid && bound_is_newest));
-
-  a_held_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) !held_q || in_window(
-      held_ptr_q, window_base_q
-  ));
-
-  // What last cycle's hold kept back was written in that cycle
-  a_early_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !(held_q && early_live && pos_squashed(
-      early_pos, held_pos
-  )) || (early_delayed && (early_drain == '0)));
-
-  a_late_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !(held_q && late_live && pos_squashed(
-      late_pos, held_pos
-  )) || (late_delayed && (late_drain == '0)));
 
   a_early_before_late_live :
   assert property (@(posedge clk) disable iff (!rst_n) live_in_order);
@@ -627,14 +556,6 @@ module lth_uop_queue_proof
     late_live && (late_pos.ptr.wrap != window_base_q.wrap) &&
       (early_pos.ptr.wrap == window_base_q.wrap));
 
-  c_lanes_lag_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) out_lag_held);
-
-  // The extra cycle a hold costs is used in full
-  c_late_waits_held :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    late_live && late_delayed && (late_drain == DRAIN_W'(DRAIN_LIMIT + 1)));
-
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n)
     occupancy == PTR_W'(DEPTH - ROOM + DECODE_WIDTH));
@@ -648,8 +569,6 @@ bind lth_uop_queue lth_uop_queue_proof #(
     .rst_n                   (rst_n),
     .recovery_uq_squash_valid(recovery_uq_squash_valid),
     .recovery_uq_squash      (recovery_uq_squash),
-    .recovery_uq_hold_valid  (recovery_uq_hold_valid),
-    .recovery_uq_hold_ptr    (recovery_uq_hold_ptr),
     .decode_uq_valid_d1      (decode_uq_valid_d1),
     .decode_uq_entry_d1      (decode_uq_entry_d1),
     .uq_decode_ready_d1      (uq_decode_ready_d1),

@@ -11,8 +11,6 @@ module lth_uop_queue_props_sva
     input logic rst_n,
     input logic recovery_uq_squash_valid,
     input lth_fetch_pos_t recovery_uq_squash_pos,
-    input logic recovery_uq_hold_valid,
-    input lth_ftq_ptr_t recovery_uq_hold_ptr,
     input logic [DECODE_WIDTH-1:0] decode_uq_valid_d1,
     input lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1,
     input logic uq_decode_ready_d1,
@@ -59,7 +57,6 @@ module lth_uop_queue_props_sva
   logic [COUNT_W-1:0] gap_q;
   logic [LANES-1:0] write_early;
   logic [LANES-1:0] write_late;
-  logic [LANES-1:0] write_held;
   logic restart;
 
   logic [RENAME_WIDTH-1:0] out_early;
@@ -69,13 +66,11 @@ module lth_uop_queue_props_sva
   lth_fetch_pos_t early_pos;
   logic [RENAME_WIDTH-1:0] early_take;
   logic [DRAIN_W-1:0] early_drain;
-  logic early_delayed;
   logic late_idle;
   logic late_live;
   lth_fetch_pos_t late_pos;
   logic [RENAME_WIDTH-1:0] late_take;
   logic [DRAIN_W-1:0] late_drain;
-  logic late_delayed;
 
   logic [PTR_W-1:0] occupancy;
   logic late_after_early;
@@ -116,8 +111,6 @@ module lth_uop_queue_props_sva
       write_pos[lane] = write_entry[lane].pos;
       write_early[lane] = write_kept[lane] && (count == early_pick_q);
       write_late[lane] = write_kept[lane] && (count == late_pick_q);
-      write_held[lane] = recovery_uq_hold_valid &&
-          pos_squashed(write_pos[lane], '{ptr: recovery_uq_hold_ptr, offset: '0});
       count = count + COUNT_W'(write_kept[lane]);
     end
     written_next = count;
@@ -161,7 +154,6 @@ module lth_uop_queue_props_sva
       .restart     (restart),
       .write_hit   (write_early),
       .write_pos   (write_pos),
-      .write_held  (write_held),
       .squash_valid(recovery_uq_squash_valid),
       .squash_pos  (recovery_uq_squash_pos),
       .out_hit     (out_early),
@@ -170,8 +162,7 @@ module lth_uop_queue_props_sva
       .live        (early_live),
       .pos         (early_pos),
       .take        (early_take),
-      .drain       (early_drain),
-      .delayed     (early_delayed)
+      .drain       (early_drain)
   );
 
   lth_uop_queue_token #(
@@ -182,7 +173,6 @@ module lth_uop_queue_props_sva
       .restart     (restart),
       .write_hit   (write_late),
       .write_pos   (write_pos),
-      .write_held  (write_held),
       .squash_valid(recovery_uq_squash_valid),
       .squash_pos  (recovery_uq_squash_pos),
       .out_hit     (out_late),
@@ -191,8 +181,7 @@ module lth_uop_queue_props_sva
       .live        (late_live),
       .pos         (late_pos),
       .take        (late_take),
-      .drain       (late_drain),
-      .delayed     (late_delayed)
+      .drain       (late_drain)
   );
 
   assign occupancy = tail_q - head_q;
@@ -234,11 +223,11 @@ module lth_uop_queue_props_sva
 
   a_early_drains :
   assert property (@(posedge clk) disable iff (!rst_n)
-    early_live |-> early_drain <= DRAIN_W'(DRAIN_LIMIT + 32'(early_delayed)));
+    early_live |-> early_drain <= DRAIN_W'(DRAIN_LIMIT));
 
   a_late_drains :
   assert property (@(posedge clk) disable iff (!rst_n)
-    late_live |-> late_drain <= DRAIN_W'(DRAIN_LIMIT + 32'(late_delayed)));
+    late_live |-> late_drain <= DRAIN_W'(DRAIN_LIMIT));
 
   // Queue invariants
   a_occupancy_bound :
@@ -270,8 +259,6 @@ bind lth_uop_queue lth_uop_queue_props_sva #(
     .rst_n                   (rst_n),
     .recovery_uq_squash_valid(recovery_uq_squash_valid),
     .recovery_uq_squash_pos  (recovery_uq_squash.pos),
-    .recovery_uq_hold_valid  (recovery_uq_hold_valid),
-    .recovery_uq_hold_ptr    (recovery_uq_hold_ptr),
     .decode_uq_valid_d1      (decode_uq_valid_d1),
     .decode_uq_entry_d1      (decode_uq_entry_d1),
     .uq_decode_ready_d1      (uq_decode_ready_d1),

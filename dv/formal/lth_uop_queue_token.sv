@@ -11,7 +11,6 @@ module lth_uop_queue_token
 
     input logic [LANES-1:0] write_hit,
     input lth_fetch_pos_t [LANES-1:0] write_pos,
-    input logic [LANES-1:0] write_held,
     input logic squash_valid,
     input lth_fetch_pos_t squash_pos,
     input logic [RENAME_WIDTH-1:0] out_hit,
@@ -21,8 +20,7 @@ module lth_uop_queue_token
     output logic live,
     output lth_fetch_pos_t pos,
     output logic [RENAME_WIDTH-1:0] take,
-    output logic [DRAIN_W-1:0] drain,
-    output logic delayed
+    output logic [DRAIN_W-1:0] drain
 );
 
   typedef enum logic [1:0] {
@@ -34,7 +32,6 @@ module lth_uop_queue_token
   token_state_e state_q;
   lth_fetch_pos_t pos_q;
   logic [DRAIN_W-1:0] drain_q;
-  logic delayed_q;
   logic squashed;
   lth_fetch_pos_t hit_pos;
 
@@ -42,7 +39,6 @@ module lth_uop_queue_token
   assign live = (state_q == TOKEN_LIVE);
   assign pos = pos_q;
   assign drain = drain_q;
-  assign delayed = delayed_q;
 
   // A take on a squashed position in the squash cycle does not count
   assign squashed = live && squash_valid && pos_squashed(pos_q, squash_pos);
@@ -62,19 +58,16 @@ module lth_uop_queue_token
       state_q   <= TOKEN_IDLE;
       pos_q     <= '0;
       drain_q   <= '0;
-      delayed_q <= 1'b0;
     end else if (restart) begin
       state_q   <= TOKEN_IDLE;
       drain_q   <= '0;
-      delayed_q <= 1'b0;
     end else begin
       case (state_q)
         TOKEN_IDLE: begin
           if (write_hit != '0) begin
-            state_q   <= TOKEN_LIVE;
-            pos_q     <= hit_pos;
-            drain_q   <= '0;
-            delayed_q <= (write_hit & write_held) != '0;
+            state_q <= TOKEN_LIVE;
+            pos_q   <= hit_pos;
+            drain_q <= '0;
           end
         end
         TOKEN_LIVE: begin

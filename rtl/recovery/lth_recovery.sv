@@ -49,10 +49,7 @@ module lth_recovery
     output logic recovery_icache_fencei_valid,
     output logic recovery_itlb_sfence_valid,
     output lth_sfence_t recovery_itlb_sfence,
-    output logic recovery_uq_hold_valid,
     output logic recovery_uq_continue,
-    output lth_ftq_ptr_t recovery_uq_hold_ptr,
-    output logic [BLOCK_OFFSET_W-1:0] recovery_uq_hold_offset,
 
     // FTQ
     input lth_ftq_ptr_t ftq_recovery_head,
@@ -189,8 +186,8 @@ module lth_recovery
   // cache guess hit comes that early). We drop such an override when its end
   // lies past the corrected end, because the bytes in between were never
   // fetched and the line's own instructions end the block there. One that
-  // repeats the correction is dropped too, so that the queue does not hold
-  // the block's first micro-ops for it.
+  // repeats the correction is dropped too, so that the queue does not form
+  // the block's lanes again for it.
   assign override_after_fix = fix_cut_q && (fag_recovery_override.ptr == cut_pos_q.ptr) &&
       ((fag_recovery_override.pred.end_offset > cut_pos_q.offset) ||
        (fag_recovery_override.pred == cut_pred_q));
@@ -247,18 +244,6 @@ module lth_recovery
 
   assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : fag_recovery_override.pred;
   assign correction_pos = take_fix ? fix_pos : override_pos;
-
-  // The queue keeps an overridden entry out of its output lanes for this
-  // cycle, from 4 bytes before the point on. Lanes loaded now are at rename
-  // with the squash, and their end mark and next PC would still be the old
-  // prediction's. Only an instruction that ends at or after the point can
-  // gain or lose the end mark, so the first micro-ops of a block overridden
-  // at p3 still reach rename on time. A fetch-side fix needs no hold, since
-  // its block reaches the queue after the fix or the FTQ already holds the fix.
-  assign recovery_uq_hold_valid = take_override;
-  assign recovery_uq_hold_ptr = override_pos.ptr;
-  assign recovery_uq_hold_offset = (override_pos.offset > INST_BYTES) ?
-      override_pos.offset - INST_BYTES : '0;
 
   // Cut of the next cycle. The FTQ registers its allocation ready from it,
   // so the entries a cut frees are offered in the cut's own cycle.

@@ -264,10 +264,7 @@ module lth_ifu
   logic recovery_fag_cut_valid;
   lth_fetch_pos_t recovery_fag_cut_pos;
   logic fag_recovery_override_valid;
-  logic recovery_uq_hold_valid;
   logic recovery_uq_continue;
-  lth_ftq_ptr_t recovery_uq_hold_ptr;
-  logic [BLOCK_OFFSET_W-1:0] recovery_uq_hold_offset;
   lth_fetch_fix_t fag_recovery_override;
 
   // Fetch address generation to the FTQ
@@ -324,10 +321,7 @@ module lth_ifu
       .recovery_icache_fencei_valid   (recovery_icache_fencei_valid),
       .recovery_itlb_sfence_valid     (recovery_itlb_sfence_valid),
       .recovery_itlb_sfence           (recovery_itlb_sfence),
-      .recovery_uq_hold_valid         (recovery_uq_hold_valid),
       .recovery_uq_continue           (recovery_uq_continue),
-      .recovery_uq_hold_ptr           (recovery_uq_hold_ptr),
-      .recovery_uq_hold_offset        (recovery_uq_hold_offset),
       .ftq_recovery_head              (ftq_recovery_head),
       .recovery_ftq_commit_valid      (recovery_ftq_commit_valid),
       .recovery_ftq_restore_valid     (recovery_ftq_restore_valid),
@@ -756,10 +750,7 @@ module lth_ifu
       .rst_n                    (rst_sync_n),
       .recovery_uq_ctx          (recovery_all_ctx),
       .recovery_uq_squash_valid (recovery_all_squash_valid),
-      .recovery_uq_hold_valid   (recovery_uq_hold_valid),
       .recovery_uq_continue     (recovery_uq_continue),
-      .recovery_uq_hold_ptr     (recovery_uq_hold_ptr),
-      .recovery_uq_hold_offset  (recovery_uq_hold_offset),
       .recovery_uq_squash       (recovery_all_squash),
       .decode_uq_valid_d1       (decode_uq_valid_d1 & {DECODE_WIDTH{!order_decode_hold_d1}}),
       .decode_uq_entry_d1       (decode_uq_entry_d1),

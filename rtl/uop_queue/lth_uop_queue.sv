@@ -24,10 +24,7 @@ module lth_uop_queue
     /* verilator lint_off UNUSEDSIGNAL */
     input lth_squash_t recovery_uq_squash,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic recovery_uq_hold_valid,
     input logic recovery_uq_continue,
-    input lth_ftq_ptr_t recovery_uq_hold_ptr,
-    input logic [BLOCK_OFFSET_W-1:0] recovery_uq_hold_offset,
 
     input  logic          [DECODE_WIDTH-1:0] decode_uq_valid_d1,
     input  lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1,
@@ -224,17 +221,25 @@ module lth_uop_queue
   assign discard = |out_bad;
   assign write_drop = discard || restart_raise_q || ftq_error_raise_q;
 
-  // A squash behind the end-of-block micro-op of its own entry can move
-  // that entry's end, and the lane was formed from the old prediction. We
-  // withdraw the lane but keep its slot, so fill steps back, the bank reads
-  // the slot again and the lane reaches rename two cycles later with a PC
-  // formed from the new prediction. Everything behind it is younger than the
-  // squash point. A lane counted into the restart point stays counted when
-  // it is loaded again, because the count follows its slot.
+  // A squash in the entry of a lane in front of the point can move that
+  // entry's end, and the lane was formed from the old prediction. This is
+  // the case for a lane with the end mark, and for the lane that ends at a
+  // point where the entry now ends. We withdraw the lane but keep its slot,
+  // so fill steps back, the bank reads the slot again and the lane reaches
+  // rename two cycles later with a PC formed from the new prediction.
+  // Everything behind it is younger than the squash point. A lane counted
+  // into the restart point stays counted when it is loaded again, because
+  // the count follows its slot.
   always_comb begin
     for (int k = 0; k < RENAME_WIDTH; k++) begin
+      logic [BLOCK_OFFSET_W:0] lane_end;
+      logic gains_end;
+      lane_end = {1'b0, out_entry_q[k].pos.offset} +
+          (out_entry_q[k].rvc ? (BLOCK_OFFSET_W + 1)'(2) : (BLOCK_OFFSET_W + 1)'(4));
+      gains_end = !recovery_uq_continue && (lane_end >= {1'b0, recovery_uq_squash.pos.offset});
       out_reform[k] = recovery_uq_squash_valid && out_occupied[k] &&
-          out_entry_q[k].end_of_block && (out_entry_q[k].pos.ptr == recovery_uq_squash.pos.ptr) &&
+          (out_entry_q[k].end_of_block || gains_end) &&
+          (out_entry_q[k].pos.ptr == recovery_uq_squash.pos.ptr) &&
           !pos_squashed(out_entry_q[k].pos, recovery_uq_squash.pos);
     end
   end
@@ -413,8 +418,6 @@ module lth_uop_queue
     assign stream_parity_error[i] = window_parity_error[bank];
     assign stream_valid[i] = window_valid[bank] && !(recovery_uq_squash_valid && pos_squashed(
         stream_entry[i].pos, recovery_uq_squash.pos
-    )) && !(recovery_uq_hold_valid && pos_squashed(
-        stream_entry[i].pos, '{ptr: recovery_uq_hold_ptr, offset: recovery_uq_hold_offset}
     ));
     assign uq_ftq_addr_idx_q[i] = stream_entry[i].pos.ptr.idx;
 

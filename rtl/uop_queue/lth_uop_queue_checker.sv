@@ -13,8 +13,7 @@ module lth_uop_queue_checker
     input logic rst_n,
     input logic recovery_uq_squash_valid,
     input lth_fetch_pos_t recovery_uq_squash_pos,
-    input logic recovery_uq_hold_valid,
-    input lth_ftq_ptr_t recovery_uq_hold_ptr,
+    input logic recovery_uq_continue,
     input logic [DECODE_WIDTH-1:0] decode_uq_valid_d1,
     input lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1,
     input logic uq_decode_ready_d1,
@@ -61,7 +60,7 @@ module lth_uop_queue_checker
   logic [COUNT_W-1:0] offered;
   logic [RENAME_WIDTH-1:0] rename_valid_q;
   lth_fetch_pos_t last_written_pos;
-  logic held_too_late;
+  logic missing_end;
 
   // Position of the last micro-op written this cycle, by either path
   always_comb begin
@@ -153,18 +152,18 @@ module lth_uop_queue_checker
     end
   end
 
-  // An override's hold must come before any micro-op of its block is held,
-  // because the hold keeps the block out of the output lanes for one cycle
-  // only and lanes loaded earlier would reach rename with the old prediction
+  // Nor may it leave the lane that now ends the block there without the
+  // mark. Lanes of a faulting block keep the mark of their delivery path.
   always_comb begin
-    held_too_late = 1'b0;
-    for (int i = 0; i < DEPTH; i++) begin
-      logic [IDX_W-1:0] distance;
-      distance = IDX_W'(i) - head_q[IDX_W-1:0];
-      if (recovery_uq_hold_valid && (PTR_W'(distance) < occupancy) && pos_squashed(
-              slot_pos_q[i], '{ptr: recovery_uq_hold_ptr, offset: '0}
-          )) begin
-        held_too_late = 1'b1;
+    missing_end = 1'b0;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (recovery_uq_squash_valid && !recovery_uq_continue && uq_rename_valid[k] &&
+          !out_entry[k].end_of_block && (out_entry[k].exc == EXC_NONE) &&
+          (out_entry[k].pos.ptr == recovery_uq_squash_pos.ptr) &&
+          (({1'b0, out_entry[k].pos.offset} + (out_entry[k].rvc ? (BLOCK_OFFSET_W + 1)'(2) :
+                                                                 (BLOCK_OFFSET_W + 1)'(4))) ==
+           {1'b0, recovery_uq_squash_pos.offset})) begin
+        missing_end = 1'b1;
       end
     end
   end
@@ -280,8 +279,8 @@ module lth_uop_queue_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (decode_uq_valid_d1 & (decode_uq_valid_d1 + 1'b1)) == '0);
 
-  a_hold_before_block :
-  assert property (@(posedge clk) disable iff (!rst_n) !held_too_late);
+  a_no_missing_end :
+  assert property (@(posedge clk) disable iff (!rst_n) !missing_end);
 
   a_no_stale_end :
   assert property (@(posedge clk) disable iff (!rst_n) !stale_end);
@@ -323,8 +322,7 @@ bind lth_uop_queue lth_uop_queue_checker #(
     .rst_n                      (rst_n),
     .recovery_uq_squash_valid   (recovery_uq_squash_valid),
     .recovery_uq_squash_pos     (recovery_uq_squash.pos),
-    .recovery_uq_hold_valid     (recovery_uq_hold_valid),
-    .recovery_uq_hold_ptr       (recovery_uq_hold_ptr),
+    .recovery_uq_continue       (recovery_uq_continue),
     .decode_uq_valid_d1         (decode_uq_valid_d1),
     .decode_uq_entry_d1         (decode_uq_entry_d1),
     .uq_decode_ready_d1         (uq_decode_ready_d1),

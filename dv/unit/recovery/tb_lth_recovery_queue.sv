@@ -46,9 +46,6 @@ module tb_lth_recovery_queue;
   logic [XLEN-1:0] fag_restart_va;
   logic fag_cut_valid;
   lth_fetch_pos_t fag_cut_pos;
-  logic hold_valid;
-  lth_ftq_ptr_t hold_ptr;
-  logic [BLOCK_OFFSET_W-1:0] hold_offset;
 
   int errors;
   int cases;
@@ -103,10 +100,7 @@ module tb_lth_recovery_queue;
       .recovery_fag_restart_valid     (fag_restart_valid),
       .recovery_fag_restart_va        (fag_restart_va),
       .recovery_fag_cut_valid         (fag_cut_valid),
-      .recovery_fag_cut_pos           (fag_cut_pos),
-      .recovery_uq_hold_valid         (hold_valid),
-      .recovery_uq_hold_ptr           (hold_ptr),
-      .recovery_uq_hold_offset        (hold_offset)
+      .recovery_fag_cut_pos           (fag_cut_pos)
   );
 
   initial clk = 1'b0;
@@ -315,8 +309,6 @@ module tb_lth_recovery_queue;
     cases++;
     present_tie(1'b1, 12);
     check(!restore_valid, "an override reads no checkpoint");
-    check(hold_valid && hold_ptr == position(9, 0).ptr && hold_offset == 6'd8,
-          "the queue holds the entry from 4 bytes before the point");
     next_cycle();
     expect_correction(position(9, 12), 1'b1, 48'h0000_8000_a000);
 

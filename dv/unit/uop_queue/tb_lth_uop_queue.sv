@@ -59,6 +59,7 @@ module tb_lth_uop_queue;
     COV_PRIOR_COUNT_CHECKED,
     COV_STALE_END_FORMED_AGAIN,
     COV_COUNTED_END_FORMED_AGAIN,
+    COV_CUT_END_FORMED_AGAIN,
     COV_CACHE_BLOCK_WAITED,
     COV_CACHE_BLOCK_SQUASHED,
     COV_COUNT
@@ -69,6 +70,7 @@ module tb_lth_uop_queue;
     DIRECTED_TWO_CUTS,
     DIRECTED_STALE_END,
     DIRECTED_COUNTED_END,
+    DIRECTED_CUT_END,
     DIRECTED_CACHE_WAITS,
     DIRECTED_CACHE_SQUASHED
   } directed_e;
@@ -145,10 +147,7 @@ module tb_lth_uop_queue;
       .recovery_uq_ctx            (ctx),
       .recovery_uq_squash_valid   (squash_valid),
       .recovery_uq_squash         (squash),
-      .recovery_uq_hold_valid     (1'b0),
       .recovery_uq_continue       (squash_refetch),
-      .recovery_uq_hold_ptr       ('0),
-      .recovery_uq_hold_offset    ('0),
       .decode_uq_valid_d1         (decode_valid),
       .decode_uq_entry_d1         (decode_entry),
       .uq_decode_ready_d1         (decode_ready),
@@ -381,12 +380,16 @@ module tb_lth_uop_queue;
     return (shown < ref_lane_limit) ? shown : ref_lane_limit;
   endfunction
 
-  // First lane holding the end of the squashed entry with a surviving
-  // position, which the queue withdraws and forms again
+  // First lane of the squashed entry with a surviving position that holds
+  // the entry's end, or ends at a point where a cut now ends the entry.
+  // The queue withdraws it and forms it again.
   function automatic int first_reform_lane();
     if (!squash_valid) return -1;
     for (int k = 0; k < lanes_shown(); k++) begin
-      if (ref_queue[k].in_lanes && ref_queue[k].formed_end &&
+      int lane_end;
+      lane_end = int'(ref_queue[k].entry.pos.offset) + (ref_queue[k].entry.rvc ? 2 : 4);
+      if (ref_queue[k].in_lanes &&
+          (ref_queue[k].formed_end || (!squash_refetch && lane_end >= int'(squash.pos.offset))) &&
           ref_queue[k].entry.pos.ptr == squash.pos.ptr &&
           !pos_squashed(
               ref_queue[k].entry.pos, squash.pos
@@ -808,6 +811,55 @@ module tb_lth_uop_queue;
     endcase
   endtask
 
+  // A block of three 32-bit micro-ops sits in the output lanes while rename
+  // stalls, and an override cuts it at offset 8. The lane at 4 now ends the
+  // block, so it is withdrawn and comes back two cycles later with the end
+  // mark and the override's target.
+  task automatic drive_cut_end();
+    case (directed_step)
+      0: drive_idle();
+      1: begin
+        drive_idle();
+        ftq_table[gen_ptr.idx].start_va = random_va();
+        ftq_table[gen_ptr.idx].taken = 1'b0;
+        ftq_table[gen_ptr.idx].next_va = random_va();
+        ftq_table[gen_ptr.idx].addr_fault = 1'b0;
+        ftq_table[gen_ptr.idx].error = 1'b0;
+        ftq_table[gen_ptr.idx].end_offset = BLOCK_OFFSET_W'(12);
+        for (int k = 0; k < 3; k++) begin
+          lth_uq_entry_t e;
+          e = random_uop();
+          e.rvc = 1'b0;
+          e.pos.ptr = gen_ptr;
+          e.pos.offset = BLOCK_OFFSET_W'(4 * k);
+          e.end_of_block = (k == 2);
+          source.push_back(e);
+        end
+        gen_ptr = gen_ptr + 1'b1;
+        gen_in_block = 0;
+        offer_decode_lanes(3);
+      end
+      2: begin
+        drive_idle();
+        squash_valid = 1;
+        squash_refetch = 0;
+        squash.pos = ref_queue[0].entry.pos;
+        squash.pos.offset = BLOCK_OFFSET_W'(8);
+        ftq_table[squash.pos.ptr.idx].end_offset = BLOCK_OFFSET_W'(8);
+        ftq_table[squash.pos.ptr.idx].taken = 1'b1;
+        ftq_table[squash.pos.ptr.idx].next_va = random_va();
+        predict_valid = 1;
+        predict_va = va_extend(ftq_table[squash.pos.ptr.idx].next_va, ctx_mode(ctx));
+      end
+      3: drive_idle();
+      4: begin
+        drive_idle();
+        rename_ready = 1;
+      end
+      default: drive_cycle();
+    endcase
+  endtask
+
   // Micro-op cache cases: blocks 0 and 1 of the model FTQ, with three and
   // two 32-bit micro-ops
   function automatic lth_uq_entry_t cache_case_uop(int block, int index);
@@ -865,6 +917,7 @@ module tb_lth_uop_queue;
       DIRECTED_TWO_CUTS: drive_two_cuts();
       DIRECTED_STALE_END: drive_stale_end();
       DIRECTED_COUNTED_END: drive_counted_end();
+      DIRECTED_CUT_END: drive_cut_end();
       DIRECTED_CACHE_WAITS, DIRECTED_CACHE_SQUASHED: drive_cache_case();
       default: drive_cycle();
     endcase
@@ -970,6 +1023,24 @@ module tb_lth_uop_queue;
              ));
       end
       if (directed_step == 7) cov[COV_COUNTED_END_FORMED_AGAIN]++;
+    end
+    if (directed == DIRECTED_CUT_END) begin
+      logic [RENAME_WIDTH-1:0] want_valid;
+      want_valid = (directed_step == 4) ? RENAME_WIDTH'(3) :
+          ((directed_step >= 2) ? RENAME_WIDTH'(1) : '0);
+      if (directed_step >= 2 && directed_step <= 4 && rename_valid !== want_valid) begin
+        fail($sformatf("cut end: step %0d rename lanes %b", directed_step, rename_valid));
+      end
+      if (directed_step == 4 && (rename_uop[1].offset != BLOCK_OFFSET_W'(4) ||
+                                 !rename_uop[1].end_of_block || !rename_uop[1].pred_taken)) begin
+        fail($sformatf(
+             "cut end: lane 1 offset %0d end %b taken %b after forming again",
+             rename_uop[1].offset,
+             rename_uop[1].end_of_block,
+             rename_uop[1].pred_taken
+             ));
+      end
+      if (directed_step == 4) cov[COV_CUT_END_FORMED_AGAIN]++;
     end
   endtask
 
