@@ -25,6 +25,9 @@ module lth_uop_queue
     input lth_squash_t recovery_uq_squash,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic recovery_uq_continue,
+    input logic recovery_uq_cut_pred_valid,
+    input logic recovery_uq_cut_taken,
+    input logic [VA_W-1:0] recovery_uq_cut_next_va,
 
     input  logic          [DECODE_WIDTH-1:0] decode_uq_valid_d1,
     input  lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1,
@@ -94,6 +97,10 @@ module lth_uop_queue
   logic [RENAME_WIDTH-1:0] uq_parity_error_q;
   logic [RENAME_WIDTH-1:0] out_addr_error_q;
   lth_uq_entry_t out_entry_q[RENAME_WIDTH];
+  logic [RENAME_WIDTH-1:0] out_gains_end;
+  logic [RENAME_WIDTH-1:0] out_mark;
+  lth_uop_t out_uop_shown[RENAME_WIDTH];
+  lth_uq_entry_t out_entry_shown[RENAME_WIDTH];
   logic [RENAME_WIDTH-1:0] out_visible;
   logic [RENAME_WIDTH-1:0] out_reform;
   logic [OUT_COUNT_W-1:0] visible_count;
@@ -222,25 +229,46 @@ module lth_uop_queue
   assign write_drop = discard || restart_raise_q || ftq_error_raise_q;
 
   // A squash in the entry of a lane in front of the point can move that
-  // entry's end, and the lane was formed from the old prediction. This is
-  // the case for a lane with the end mark, and for the lane that ends at a
-  // point where the entry now ends. We withdraw the lane but keep its slot,
-  // so fill steps back, the bank reads the slot again and the lane reaches
-  // rename two cycles later with a PC formed from the new prediction.
-  // Everything behind it is younger than the squash point. A lane counted
-  // into the restart point stays counted when it is loaded again, because
-  // the count follows its slot.
+  // entry's end, and the lane was formed from the old prediction. A lane
+  // that ends where a cut now ends the entry (a p2 or p3 override of a block
+  // loaded in the override cycle) was formed as a fall-through, so we mark
+  // it in place from the cut's direction and target. Any other lane whose
+  // mark may be wrong is withdrawn but keeps its slot, so fill steps back,
+  // the bank reads the slot again and the lane reaches rename two cycles
+  // later with a PC formed from the new prediction. Everything behind it is
+  // younger than the squash point. A counted lane stays counted when it is
+  // loaded again, because the count follows its slot.
   always_comb begin
     for (int k = 0; k < RENAME_WIDTH; k++) begin
       logic [BLOCK_OFFSET_W:0] lane_end;
-      logic gains_end;
+      logic in_entry;
       lane_end = {1'b0, out_entry_q[k].pos.offset} +
           (out_entry_q[k].rvc ? (BLOCK_OFFSET_W + 1)'(2) : (BLOCK_OFFSET_W + 1)'(4));
-      gains_end = !recovery_uq_continue && (lane_end >= {1'b0, recovery_uq_squash.pos.offset});
-      out_reform[k] = recovery_uq_squash_valid && out_occupied[k] &&
-          (out_entry_q[k].end_of_block || gains_end) &&
+      in_entry = recovery_uq_squash_valid && out_occupied[k] &&
           (out_entry_q[k].pos.ptr == recovery_uq_squash.pos.ptr) &&
           !pos_squashed(out_entry_q[k].pos, recovery_uq_squash.pos);
+      out_gains_end[k] = in_entry && !recovery_uq_continue && !out_entry_q[k].end_of_block &&
+          (lane_end >= {1'b0, recovery_uq_squash.pos.offset});
+      out_mark[k] = out_gains_end[k] && recovery_uq_cut_pred_valid &&
+          (out_entry_q[k].exc == EXC_NONE);
+      out_reform[k] = in_entry && (out_entry_q[k].end_of_block || out_gains_end[k]) &&
+          !out_mark[k];
+    end
+  end
+
+  // Output lanes as rename sees them
+  always_comb begin
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      out_uop_shown[k] = out_uop_q[k];
+      out_entry_shown[k] = out_entry_q[k];
+      if (out_mark[k]) begin
+        out_uop_shown[k].end_of_block = 1'b1;
+        out_uop_shown[k].pred_taken = recovery_uq_cut_taken;
+        out_entry_shown[k].end_of_block = 1'b1;
+        if (recovery_uq_cut_taken) begin
+          out_uop_shown[k].pred_next_pc = va_extend(recovery_uq_cut_next_va, fetch_mode);
+        end
+      end
     end
   end
 
@@ -263,7 +291,7 @@ module lth_uop_queue
   assign uq_rename_valid = out_visible;
 
   for (genvar k = 0; k < RENAME_WIDTH; k++) begin : g_rename
-    assign uq_rename_uop[k] = out_uop_q[k];
+    assign uq_rename_uop[k] = out_uop_shown[k];
   end
 
   // Dequeue
@@ -507,6 +535,10 @@ module lth_uop_queue
     for (int k = 0; k < RENAME_WIDTH; k++) begin
       if (out_load[k]) begin
         out_uop_q[k] <= out_uop_next[k];
+      end else if (out_mark[k]) begin
+        out_uop_q[k] <= out_uop_shown[k];
+      end
+      if (out_load[k]) begin
         out_wrap_q[k] <= out_wrap_next[k];
         uq_parity_error_q[k] <= out_parity_error_next[k];
         out_addr_error_q[k] <= out_addr_error_next[k];
@@ -551,8 +583,8 @@ module lth_uop_queue
       .recovery_uq_restart_valid  (recovery_uq_restart_valid),
       .recovery_uq_restart_va     (recovery_uq_restart_va),
       .recovery_uq_cut_end        (recovery_uq_cut_end),
-      .out_entry_q                (out_entry_q),
-      .out_uop_q                  (out_uop_q),
+      .out_entry                  (out_entry_shown),
+      .out_uop                    (out_uop_shown),
       .out_occupied               (out_occupied),
       .out_counted                (out_counted),
       .uq_parity_error_q          (uq_parity_error_q),

@@ -33,6 +33,7 @@ module lth_uop_queue_checker
     input logic [PTR_W-1:0] tail_q,
     input lth_fetch_pos_t slot_pos_q[DEPTH],
     input lth_uq_entry_t out_entry[RENAME_WIDTH],
+    input logic [RENAME_WIDTH-1:0] out_mark,
     input logic [$clog2(UQ_WRITE_WIDTH+1)-1:0] write_count,
     input logic write_in_order
 );
@@ -141,29 +142,27 @@ module lth_uop_queue_checker
   // The output lanes hold PCs formed from the FTQ a cycle or more ago, and
   // the FTQ passes a cut's new prediction on only in the cut's own cycle. A
   // squash must therefore never leave an end-of-block micro-op of its own
-  // block in the output lanes.
+  // block in the output lanes, except the one that ends where a cut ends the
+  // block, which the queue marks itself. Nor may it leave that micro-op
+  // without the mark. Lanes of a faulting block keep the mark of their
+  // delivery path.
   always_comb begin
     stale_end = 1'b0;
-    for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (recovery_uq_squash_valid && uq_rename_valid[k] && out_entry[k].end_of_block &&
-          (out_entry[k].pos.ptr == recovery_uq_squash_pos.ptr)) begin
-        stale_end = 1'b1;
-      end
-    end
-  end
-
-  // Nor may it leave the lane that now ends the block there without the
-  // mark. Lanes of a faulting block keep the mark of their delivery path.
-  always_comb begin
     missing_end = 1'b0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (recovery_uq_squash_valid && !recovery_uq_continue && uq_rename_valid[k] &&
-          !out_entry[k].end_of_block && (out_entry[k].exc == EXC_NONE) &&
-          (out_entry[k].pos.ptr == recovery_uq_squash_pos.ptr) &&
+      logic ends_at_cut;
+      ends_at_cut = !recovery_uq_continue &&
           (({1'b0, out_entry[k].pos.offset} + (out_entry[k].rvc ? (BLOCK_OFFSET_W + 1)'(2) :
-                                                                 (BLOCK_OFFSET_W + 1)'(4))) ==
-           {1'b0, recovery_uq_squash_pos.offset})) begin
-        missing_end = 1'b1;
+                                                (BLOCK_OFFSET_W + 1)'(4))) ==
+           {1'b0, recovery_uq_squash_pos.offset});
+      if (recovery_uq_squash_valid && uq_rename_valid[k] &&
+          (out_entry[k].pos.ptr == recovery_uq_squash_pos.ptr)) begin
+        if (out_entry[k].end_of_block && !(ends_at_cut && out_mark[k])) begin
+          stale_end = 1'b1;
+        end
+        if (!out_entry[k].end_of_block && ends_at_cut && (out_entry[k].exc == EXC_NONE)) begin
+          missing_end = 1'b1;
+        end
       end
     end
   end
@@ -341,7 +340,8 @@ bind lth_uop_queue lth_uop_queue_checker #(
     .head_q                     (head_q),
     .tail_q                     (tail_q),
     .slot_pos_q                 (slot_pos_q),
-    .out_entry                  (out_entry_q),
+    .out_entry                  (out_entry_shown),
+    .out_mark                   (out_mark),
     .write_count                (write_count),
     .write_in_order             (write_in_order)
 );

@@ -23,8 +23,8 @@ module lth_uop_queue_restart
     // Output lanes. The restart point reads their position, size, raw bits
     // and end mark, and their predicted next PC.
     /* verilator lint_off UNUSEDSIGNAL */
-    input lth_uq_entry_t out_entry_q[RENAME_WIDTH],
-    input lth_uop_t out_uop_q[RENAME_WIDTH],
+    input lth_uq_entry_t out_entry[RENAME_WIDTH],
+    input lth_uop_t out_uop[RENAME_WIDTH],
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [RENAME_WIDTH-1:0] out_occupied,
     input logic [RENAME_WIDTH-1:0] out_counted,
@@ -65,11 +65,11 @@ module lth_uop_queue_restart
   // Conditional branches, judged on the raw bits as predecode does
   always_comb begin
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (out_entry_q[k].rvc) begin
-        out_cond[k] = (out_entry_q[k].raw[1:0] == 2'b01) && (out_entry_q[k].raw[15:14] == 2'b11);
+      if (out_entry[k].rvc) begin
+        out_cond[k] = (out_entry[k].raw[1:0] == 2'b01) && (out_entry[k].raw[15:14] == 2'b11);
       end else begin
-        out_cond[k] = (out_entry_q[k].raw[6:0] == 7'b1100011) &&
-            (out_entry_q[k].raw[14:13] != 2'b01);
+        out_cond[k] = (out_entry[k].raw[6:0] == 7'b1100011) &&
+            (out_entry[k].raw[14:13] != 2'b01);
       end
     end
   end
@@ -91,16 +91,16 @@ module lth_uop_queue_restart
     logic last_end;
     logic last_rvc;
     logic [XLEN-1:0] last_next_pc;
-    last_pos = out_entry_q[0].pos;
-    last_end = out_entry_q[0].end_of_block;
-    last_rvc = out_entry_q[0].rvc;
-    last_next_pc = out_uop_q[0].pred_next_pc;
+    last_pos = out_entry[0].pos;
+    last_end = out_entry[0].end_of_block;
+    last_rvc = out_entry[0].rvc;
+    last_next_pc = out_uop[0].pred_next_pc;
     for (int k = 1; k < RENAME_WIDTH; k++) begin
       if (out_advance[k]) begin
-        last_pos = out_entry_q[k].pos;
-        last_end = out_entry_q[k].end_of_block;
-        last_rvc = out_entry_q[k].rvc;
-        last_next_pc = out_uop_q[k].pred_next_pc;
+        last_pos = out_entry[k].pos;
+        last_end = out_entry[k].end_of_block;
+        last_rvc = out_entry[k].rvc;
+        last_next_pc = out_uop[k].pred_next_pc;
       end
     end
     restart_candidate = restart_pos_q;
@@ -120,10 +120,10 @@ module lth_uop_queue_restart
           prior_candidate = '0;
         end
         for (int k = 0; k < RENAME_WIDTH; k++) begin
-          if (out_advance[k] && (out_entry_q[k].pos.ptr == last_pos.ptr)) begin
+          if (out_advance[k] && (out_entry[k].pos.ptr == last_pos.ptr)) begin
             prior_candidate.count = prior_candidate.count + 1'b1;
             if (out_cond[k]) begin
-              prior_candidate.cond_mask[out_entry_q[k].pos.offset[HALF_IDX_W:1]] = 1'b1;
+              prior_candidate.cond_mask[out_entry[k].pos.offset[HALF_IDX_W:1]] = 1'b1;
             end
           end
         end

@@ -59,7 +59,7 @@ module tb_lth_uop_queue;
     COV_PRIOR_COUNT_CHECKED,
     COV_STALE_END_FORMED_AGAIN,
     COV_COUNTED_END_FORMED_AGAIN,
-    COV_CUT_END_FORMED_AGAIN,
+    COV_CUT_END_MARKED,
     COV_CACHE_BLOCK_WAITED,
     COV_CACHE_BLOCK_SQUASHED,
     COV_COUNT
@@ -85,6 +85,8 @@ module tb_lth_uop_queue;
   lth_ctx_t ctx;
   logic squash_valid;
   bit squash_refetch;
+  logic cut_pred_valid;
+  lth_block_pred_t cut_pred;
   lth_squash_t squash;
   logic [DECODE_WIDTH-1:0] decode_valid;
   lth_uq_entry_t [DECODE_WIDTH-1:0] decode_entry;
@@ -148,6 +150,9 @@ module tb_lth_uop_queue;
       .recovery_uq_squash_valid   (squash_valid),
       .recovery_uq_squash         (squash),
       .recovery_uq_continue       (squash_refetch),
+      .recovery_uq_cut_pred_valid (cut_pred_valid),
+      .recovery_uq_cut_taken      (cut_pred.taken),
+      .recovery_uq_cut_next_va    (cut_pred.next_va),
       .decode_uq_valid_d1         (decode_valid),
       .decode_uq_entry_d1         (decode_entry),
       .uq_decode_ready_d1         (decode_ready),
@@ -361,6 +366,8 @@ module tb_lth_uop_queue;
     squash_valid = 0;
     squash_refetch = 0;
     squash = '0;
+    cut_pred_valid = 0;
+    cut_pred = '0;
     decode_valid = '0;
     decode_entry = '0;
     uc_valid = '0;
@@ -380,6 +387,16 @@ module tb_lth_uop_queue;
     return (shown < ref_lane_limit) ? shown : ref_lane_limit;
   endfunction
 
+  // A lane formed as a fall-through that ends where a cut with a prediction
+  // ends its entry is marked in place
+  function automatic bit marked_in_place(ref_item_t item);
+    int lane_end;
+    lane_end = int'(item.entry.pos.offset) + (item.entry.rvc ? 2 : 4);
+    return squash_valid && !squash_refetch && cut_pred_valid && item.in_lanes &&
+        !item.formed_end && item.entry.exc == EXC_NONE &&
+        item.entry.pos.ptr == squash.pos.ptr && lane_end == int'(squash.pos.offset);
+  endfunction
+
   // First lane of the squashed entry with a surviving position that holds
   // the entry's end, or ends at a point where a cut now ends the entry.
   // The queue withdraws it and forms it again.
@@ -389,7 +406,8 @@ module tb_lth_uop_queue;
       int lane_end;
       lane_end = int'(ref_queue[k].entry.pos.offset) + (ref_queue[k].entry.rvc ? 2 : 4);
       if (ref_queue[k].in_lanes &&
-          (ref_queue[k].formed_end || (!squash_refetch && lane_end >= int'(squash.pos.offset))) &&
+          (ref_queue[k].formed_end || (!squash_refetch && lane_end >= int'(squash.pos.offset) &&
+                                       !marked_in_place(ref_queue[k]))) &&
           ref_queue[k].entry.pos.ptr == squash.pos.ptr &&
           !pos_squashed(
               ref_queue[k].entry.pos, squash.pos
@@ -539,6 +557,7 @@ module tb_lth_uop_queue;
       ftq_table[point.ptr.idx].end_offset = point.offset;
       ftq_table[point.ptr.idx].taken = ($urandom_range(1) == 1);
       ftq_table[point.ptr.idx].next_va = random_va();
+      set_cut_pred(point);
       for (int k = source.size() - 1; k >= 0; k--) begin
         if (source[k].pos.ptr == point.ptr && !pos_squashed(source[k].pos, point)) begin
           if (source[k].exc == EXC_NONE) source[k].end_of_block = 1'b1;
@@ -565,6 +584,15 @@ module tb_lth_uop_queue;
       predict_valid = 1;
       predict_va = va_extend(random_va(), ctx_mode(ctx));
     end
+  endtask
+
+  // The cut's new prediction, as recovery passes it on with the squash
+  task automatic set_cut_pred(lth_fetch_pos_t point);
+    cut_pred_valid = 1;
+    cut_pred.end_offset = point.offset;
+    cut_pred.taken = ftq_table[point.ptr.idx].taken;
+    cut_pred.br_type = BR_NONE;
+    cut_pred.next_va = ftq_table[point.ptr.idx].next_va;
   endtask
 
   // Recovery answers a queue request with a squash at its point in the same cycle
@@ -813,8 +841,8 @@ module tb_lth_uop_queue;
 
   // A block of three 32-bit micro-ops sits in the output lanes while rename
   // stalls, and an override cuts it at offset 8. The lane at 4 now ends the
-  // block, so it is withdrawn and comes back two cycles later with the end
-  // mark and the override's target.
+  // block, so the queue marks it in place with the override's target, and
+  // rename sees it marked in the squash cycle.
   task automatic drive_cut_end();
     case (directed_step)
       0: drive_idle();
@@ -850,6 +878,7 @@ module tb_lth_uop_queue;
         ftq_table[squash.pos.ptr.idx].next_va = random_va();
         predict_valid = 1;
         predict_va = va_extend(ftq_table[squash.pos.ptr.idx].next_va, ctx_mode(ctx));
+        set_cut_pred(squash.pos);
       end
       3: drive_idle();
       4: begin
@@ -1025,22 +1054,21 @@ module tb_lth_uop_queue;
       if (directed_step == 7) cov[COV_COUNTED_END_FORMED_AGAIN]++;
     end
     if (directed == DIRECTED_CUT_END) begin
-      logic [RENAME_WIDTH-1:0] want_valid;
-      want_valid = (directed_step == 4) ? RENAME_WIDTH'(3) :
-          ((directed_step >= 2) ? RENAME_WIDTH'(1) : '0);
-      if (directed_step >= 2 && directed_step <= 4 && rename_valid !== want_valid) begin
+      if (directed_step >= 2 && directed_step <= 4 && rename_valid !== RENAME_WIDTH'(3)) begin
         fail($sformatf("cut end: step %0d rename lanes %b", directed_step, rename_valid));
       end
-      if (directed_step == 4 && (rename_uop[1].offset != BLOCK_OFFSET_W'(4) ||
-                                 !rename_uop[1].end_of_block || !rename_uop[1].pred_taken)) begin
+      if ((directed_step == 2 || directed_step == 3) &&
+          (rename_uop[1].offset != BLOCK_OFFSET_W'(4) || !rename_uop[1].end_of_block ||
+           !rename_uop[1].pred_taken)) begin
         fail($sformatf(
-             "cut end: lane 1 offset %0d end %b taken %b after forming again",
+             "cut end: step %0d lane 1 offset %0d end %b taken %b",
+             directed_step,
              rename_uop[1].offset,
              rename_uop[1].end_of_block,
              rename_uop[1].pred_taken
              ));
       end
-      if (directed_step == 4) cov[COV_CUT_END_FORMED_AGAIN]++;
+      if (directed_step == 2) cov[COV_CUT_END_MARKED]++;
     end
   endtask
 
@@ -1269,6 +1297,9 @@ module tb_lth_uop_queue;
     reform = first_reform_lane();
     shown = lanes_shown();
     ref_lane_limit = RENAME_WIDTH;
+    for (int k = 0; k < shown; k++) begin
+      if (marked_in_place(ref_queue[k])) ref_queue[k].formed_end = 1;
+    end
 
     // Rename takes the lanes that survive the squash, up to a failing one or
     // one withdrawn for forming again
