@@ -237,8 +237,7 @@ the signals adds a cycle to a path.
    * - ``ftq_fag_alloc_ready``
      - FTQ
      - ``lth_fag``
-     - FTQ pointers, and recovery's registered cut through the tail it
-       leaves
+     - Allocation ready flop (``alloc_ready_q``)
      - None
    * - ``icache_ftq_req_ready_f0``
      - I-cache fetch queue
@@ -304,22 +303,33 @@ the signals adds a cycle to a path.
      - Order stage hold flops, the micro-op cache output register and the
        decoder's d1 pointer
      - None
-   * - ``recovery_uq_hold_valid``
-     - Recovery
-     - Queue output lanes
-     - This cycle's arbitration: the back-end redirect port, the p2 and p3
-       overrides of ``lth_fag`` and the joined fetch-side correction. The
-       micro-op cache's part of that correction follows the recovery
-       squash and ``uq_uc_ready_u2``.
-     - None
 
-Six rows break the rule. The recovery squash reaches
+Four rows break the rule. The recovery squash reaches
 ``icache_ftq_req_ready_f0``, ``uc_ftq_req_ready_u0``, the take and the
-decision in the cycle it is broadcast, recovery's registered cut reaches
-``ftq_fag_alloc_ready``, and the hold is formed from this cycle's sources
-instead of a flop. The queue's readies and the decoder's ready see no
-squash, but they follow the micro-op cache output register through the path
-choice, so they do not come from the queue's flops alone.
+decision in the cycle it is broadcast. The queue's readies and the
+decoder's ready see no squash, but they follow the micro-op cache output
+register through the path choice, so they do not come from the queue's
+flops alone.
+
+The FTQ sets its allocation ready flop from its pointers after the cycle's
+allocation and release, and from the cut that recovery has just chosen for
+the next cycle (``recovery_ftq_cut_next_valid`` and
+``recovery_ftq_cut_next_pos``, the inputs of recovery's cut flops). The
+ready is therefore exact in the cut cycle, and the first block after a
+redirect is written into a full FTQ without a lost cycle. The cost is a
+path from recovery's arbitration, which starts at the p2 override compare
+of ``lth_fag``, through the FTQ's tail compare into the ready flop. The
+FTQ's checker asserts that every cut was announced a cycle ahead
+(``a_cut_announced``). The I-cache's oldest block only moves on, and a block
+it takes in a cycle is never older than the FTQ's released entries, so the
+allocation hold against the I-cache's last lap is checked against this
+cycle's oldest block and may release one cycle late.
+
+Recovery gives the queue no hold for an override. Lanes loaded in the
+override cycle reach rename in the squash cycle, and the queue applies that
+squash to its own lanes like any other. The lane that now ends the
+overridden block is marked in place from the cut's prediction, which
+recovery also sends from flops, as the queue section describes.
 
 The build write no longer waits for the lookup request, but the longest
 chain still crosses four units in one cycle. It starts at the recovery
@@ -327,10 +337,7 @@ squash and at the queue's room flop and order state, goes through the path
 choice and u2's free state to the take and the u0 ready, and ends at the
 fetch queue's issue select and accept and at the FTQ's fetch pointer. The
 queue's ready also reaches the micro-op cache's data address and build
-write choice through the u1 data read. The hold closes a second loop of
-units in one cycle. A micro-op cache correction that depends on the queue's
-ready and the squash goes through the join to recovery's arbitration and
-comes back to the queue's output lanes.
+write choice through the u1 data read.
 
 The redirect budgets were worked through with every handshake registered.
 The micro-op cache hit path keeps 5 cycles only when the u0 ready, formed
@@ -338,8 +345,10 @@ from the cache's own flops without the squash, is high in t+1. It is low
 whenever u1 and u2 both hold lookups in t+1, which happens when a hit waits
 in the output register behind older decoded blocks or a full queue. The
 first block then enters u0 in t+2 and reaches rename in t+6. A fetch queue
-holding 4 blocks or an FTQ holding 32 entries in cycle t costs both paths
-the same cycle at f0 or p0, so the I-cache path takes 9 or 10 cycles. Beyond
+holding 4 blocks in cycle t costs both paths the same cycle at f0, so the
+I-cache path takes 9 or 10 cycles. An FTQ ready registered from the FTQ's
+own pointers alone would cost p0 the same cycle whenever the FTQ holds 32
+entries, which the announced cut avoids. Beyond
 f0 nothing is lost, because f2, predecode and the decoder are empty after
 the squash when the first block reaches them, and the queue's room flop
 already holds the squash.
@@ -469,10 +478,13 @@ when the room flop and the order state already hold the squash.
 
 Note that the readies still depend on the block the micro-op cache offers
 (its valid bit and FTQ pointer) through that order compare. A ready driven
-by a flop alone needs a skid register on the micro-op cache path that takes
-blocks before they are next in FTQ order, and the micro-op cache's build
-and the order stage at the top level read ``uq_uc_ready_u2`` as a write in
-FTQ order.
+by a flop alone needs skid registers on both paths that take blocks before
+they are next in FTQ order. The micro-op cache would then have to change as
+well, because three of its parts read ``uq_uc_ready_u2`` as a write in FTQ
+order. The build gives up an unfinished block once a younger one is
+reported written, the order stage releases its hold on such a report, and
+the output register drops its block on the ready even while the order
+stage hides that block from the queue.
 
 Before rename can take a micro-op, the queue checks it in its output lane.
 The lane holds two flags loaded with it: the parity check of its stored
@@ -490,7 +502,9 @@ the first micro-op behind those rename took, the number of instructions of
 its block before it with the halfword mask of their conditional branches,
 and its PC (the ``pred_next_pc`` of the micro-op before it). In a discard
 cycle the lanes kept in front of the failing one move the point as if
-rename had taken them, and each lane remembers that it has been counted.
+rename had taken them. The queue keeps the number of lanes counted so
+(``counted_count_q``), so a counted lane stays counted when rename takes the
+lanes in front of it or when the lane is withdrawn and formed again.
 In the cycle after the discard the queue raises its request from the
 register. A squash that comes from the back end lands at or before the
 point. When the squash ends its entry there, the point moves to the start
@@ -537,6 +551,11 @@ lets it take at most five more instructions.
    * - ``recovery_uq_cut_end``
      - in
      - The squash ends its entry at its point
+   * - ``recovery_uq_cut_pred_valid``, ``recovery_uq_cut_taken``,
+       ``recovery_uq_cut_next_va``
+     - in
+     - The squash comes with a cut that carries a new prediction, and that
+       prediction's direction and target
    * - ``uq_ras_err_valid``, ``uq_ras_err``
      - out
      - Parity error report (``ARRAY_UQ``, the slot as location)
@@ -563,17 +582,32 @@ which withdraws squashed micro-ops in the squash cycle. Only the queue's
 tail waits for the full compare of every held slot. A squash inside a block
 also rewrites that block's prediction, and the FTQ's address table passes
 the new prediction on in the squash cycle, so lanes loaded in that cycle
-are formed from it. An end-of-block micro-op that already sits in an output
-lane was formed from the old prediction. When a squash lands behind it in
-its own entry (a correction that moves the end further on, for example),
-the queue withdraws that lane in the squash cycle but keeps its slot. Fill
-steps back to the slot, the bank reads it again, and the micro-op reaches
-rename two cycles after the squash with its end mark and next PC formed
-from the new prediction. Everything behind it is younger than the squash
-point and is dropped. A lane already counted into the restart point in a
-discard is not withdrawn, since loading it again would count it twice. The
-queue's checker asserts that no offered lane keeps an old end mark in a
-squash cycle.
+are formed from it. A micro-op that already sits in an output lane was
+formed from the old prediction, and its end mark is wrong in two cases.
+
+A micro-op that ends exactly at the point of a squash that cuts the entry
+there now ends the block. This happens when a p2 or p3 override shortens a
+block whose micro-ops were loaded in the override cycle. The lane was
+formed as a fall-through, so its next PC is right unless the cut is taken.
+The queue marks it in place in the squash cycle, with the cut's direction
+and target (``recovery_uq_cut_taken``, ``recovery_uq_cut_next_va``), and
+rename sees it marked in that same cycle. For example, an override that
+ends block 5 at offset 8 with a taken branch to A finds lanes 0 to 2 holding
+offsets 0, 4 and 8 of block 5. In the squash cycle lane 2 is withdrawn as
+squashed, and lane 1 is offered with the end mark, ``pred_taken`` set and
+A as its next PC.
+
+An end-of-block micro-op in front of the point may no longer end the block
+(a correction that moves the end further on, for example), and a faulting
+micro-op keeps the mark of its delivery path. The queue withdraws such a
+lane in the squash cycle but keeps its slot. Fill steps back to the slot,
+the bank reads it again, and the micro-op reaches rename two cycles after
+the squash with its end mark and next PC formed from the new prediction.
+Everything behind it is younger than the squash point and is dropped. A
+lane counted into the restart point in a discard is withdrawn too and
+stays counted. The queue's checker asserts that no offered lane keeps an
+old end mark in a squash cycle (``a_no_stale_end`` and
+``a_no_missing_end``).
 
 Testbench access
 ----------------
@@ -1039,8 +1073,9 @@ that the I-cache path would make anyway.
 A guess lookup takes a line only when the line's end cannot depend on a
 prediction, that is when the line holds eight micro-ops or ends at a direct
 jump. It also leaves a line alone when a conditional branch in it ends at
-or before byte 4, because a p3 override of that branch would hold the first
-micro-op back a cycle in the queue. The block then ends where the line
+or before byte 4. That rule was made for a queue hold on p3 overrides, and
+the queue now marks such a first micro-op in place instead, so the rule
+may cost guess hits for nothing (see the known issues). The block then ends where the line
 ends, and the block check corrects the entry to that end. Its direction is
 the instruction's for a direct jump and the not-taken default otherwise,
 and in the second case the correction yields to an override at the same

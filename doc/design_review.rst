@@ -503,11 +503,20 @@ the rule.
        loads. The path leaves the queue and comes back to it through three
        other units.
      - Medium
-     - None yet. The hold cannot simply be registered, because lanes loaded
-       in the override cycle reach rename with the old end mark. Forming
-       it from the override and the back-end port alone would break the
-       loop and hold the lanes for one cycle when the correction wins.
-     - None yet. Found by reading.
+     - Fixed. Recovery gives the queue no hold. Lanes loaded in the
+       override cycle reach rename in the squash cycle. There the queue
+       marks the lane that ends where the cut now ends the entry in place,
+       from the cut's direction and target, and withdraws and forms again
+       an end-of-block lane in front of the point, so no lane reaches rename
+       with the old end mark. Withdrawing the newly ending lane as well cost
+       a cycle on micro-op cache hits whose first micro-op a p3 override
+       ends (7 cycles in ``uc_guess_redirect`` seed 3 and
+       ``uc_eob_squash_latency`` seeds 1 to 3).
+     - The queue unit testbench's cut-end case (cover point
+       ``COV_CUT_END_MARKED``) cuts a block at offset 8 while its three
+       lanes wait in the output lanes. Without the fix its lane at offset 4
+       is offered without the end mark on seed 1, and the queue's checker
+       (``a_no_missing_end``) fires.
    * - F4
      - In the cycle recovery's cut reaches the FTQ,
        ``ftq_fag_alloc_ready`` is formed from the tail the cut leaves, and
@@ -516,7 +525,17 @@ the rule.
        for ``icache_ftq_req_ready_f0``, which also gates the micro-op
        cache's request.
      - Medium
-     - None yet. Registered readies cost the first block after a redirect
-       one cycle whenever the FTQ holds 32 entries or the fetch queue holds
-       4 blocks at the redirect.
-     - None yet. Found by reading.
+     - Fixed for the FTQ. ``ftq_fag_alloc_ready`` is a flop, set from the
+       FTQ's pointers after the cycle's allocation and release and from the
+       cut that recovery announces for the next cycle, so it is exact in the
+       cut cycle. A flop set from the pointers alone cost the first block
+       after a redirect into a full FTQ one cycle. The fetch queue's ready is
+       unchanged.
+     - The FTQ unit testbench's ``truncated_entry_commits`` case redirects
+       into a full FTQ and expects the next block in the cut cycle. It fails
+       with the pointer-only flop, as do ``redirect_latency``,
+       ``redirect_latency_traffic`` and ``redirect_latency_uc`` on seeds 1
+       to 3 and ``uc_guess_redirect`` on seed 1, each one cycle over its
+       limit (9 cycles on an I-cache hit, 6 on a micro-op cache hit). The
+       FTQ's checker asserts that every cut was announced
+       (``a_cut_announced``).

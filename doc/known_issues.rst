@@ -14,13 +14,13 @@ Targets missed
 - The overrides cost 3.37 (kernel_alu) and 3.12 (kernel_mixed) cycles per taken branch against 0.18 (``make top-override_budget``), for the same reason.
 - The whole design has no timing figure for this revision: ``make synth`` ran out of its 7,200 s limit in technology mapping on a host busy with simulations, and the last figure, -2,700.7 ps at the slow corner, is from an older revision.
 - The micro-op cache's take into the I-cache and its request ready still depend on recovery's squash and the queue's path choice in one cycle (review row F2), because a registered take cost 0.85 micro-ops a cycle on kernel_norvc and a registered ready cost the 5-cycle redirect.
-- The micro-op queue's readies depend on the micro-op cache's offered block through the order compare, because a flop-only ready needs a skid register and a new meaning of ``uq_uc_ready_u2``.
-- ``recovery_uq_hold_valid`` and ``ftq_fag_alloc_ready`` are not driven from flops (review rows F3 and F4).
+- The micro-op queue's readies depend on the micro-op cache's offered block through the order compare, because a flop-only ready needs skid registers that take blocks out of FTQ order, while the micro-op cache's output register drops its block on ``uq_uc_ready_u2`` whatever the order stage shows the queue, and its build gives up an unfinished block once a younger one is reported written.
+- The fetch queue's ready ``icache_ftq_req_ready_f0`` still counts only the blocks that survive the squash of its own cycle (review row F4).
 - The FTQ has 101,092 cells (``make synth-ftq``), above the 60,000 that one layout run on this machine takes, because its six queue address ports cost about 44,000 cells and removing them needs a port change.
 - The FTQ alone misses the clock by 51.0 ps at the slow corner (``make synth-ftq``) on a path from the cut position input through the start rewrite to the fetch request output, counted with the flow's 750 ps budget at each port.
 - Only the decoder has been placed and routed (``make pnr-decode``), because no other unit was run and the top and the FTQ need more memory than this machine has.
 - ``make gate-reset`` and ``make gate-test`` have not run on a synthesized netlist, because ``make synth`` produced none, and the whole netlist is probably too large for Verilator in 6 GiB (the RTL stand-in's C++ build alone took 5.0 GB).
-- A guess hit still takes 6 cycles when the BTB has learned a block end at or before byte 4 from an entry that a back-end refetch cut there (``make top-uc_guess_redirect`` seed 4), because the p3 override then holds the first micro-op.
+- A guess hit still takes 6 cycles when the BTB has learned a block end at or before byte 4 from an entry that a back-end refetch cut there (``make top-uc_guess_redirect`` seed 4). The queue holds no lanes for a p3 override, which was taken as the cause, yet the case measures the same, so its cause is not analysed.
 - A redirect whose first I-cache access meets an invalidation probe that has already waited 14 cycles is late by up to 4 cycles, because the probe then goes first to bound the acknowledge.
 - ``.ci/run`` has not been measured on a 2-core host.
 
@@ -37,7 +37,6 @@ Correctness and robustness
 ==========================
 
 - A squash that reaches an entry while its lookup waits in u1, and which the micro-op cache takes later, leaves a predecode cut point that nothing retires (found by reading, not reproduced).
-- An end-of-block lane already counted into the restart point during a discard is not formed again, so a squash in that block while rename is stalled would fire ``a_no_stale_end``.
 - If both an FTQ start and its copy fail and fetch goes back into the entry without a queue PC, fetch waits there, because two flips in one entry are outside the single-bit model.
 - An APB injection never reaches the FTQ start copy, so only the FTQ unit testbench's backdoor flips it.
 - The reset-quiet assertions start at the second clock edge in runs where random initial state leaves the synchronized reset low from time zero, because there is no reset edge before the first clock.
@@ -79,13 +78,15 @@ Prediction accuracy
 - After a fetch-side correction and a taken p3 override of the same entry, the correction's checkpoint repair wins over p3's history bit.
 - A micro-op cache block cut by a squash reports no block facts to the FTQ, and the join's 4-entry facts queue drops its oldest entry when full.
 - A guess lookup rejects a line that ended just before a third conditional branch, because the line does not record why it ended.
+- The micro-op cache's guess lookup still refuses a line with a conditional branch that ends at or before byte 4, a rule made for a queue hold on p3 overrides that the queue no longer has, so it may cost guess hits (not measured).
 - A completed build waits at most 4 cycles for a write slot, but the bound restarts at every squash, so frequent squashes can put a build write off.
 
 Timing and layout
 =================
 
 - The replacement logic of the micro-BTB, the I-cache's probe priority and touch inputs, the filter's same-cycle take in predecode's cut enable, and the FTQ's and ITLB's parity checks have not been through synthesis.
-- The p2 answer from ``lth_bpu`` through ``lth_fag``'s override compare into recovery has been timed only unit by unit (``make synth-bpu``, ``make synth-fag``).
+- The p2 answer from ``lth_bpu`` through ``lth_fag``'s override compare into recovery has been timed only unit by unit (``make synth-bpu``, ``make synth-fag``), and it runs on through the announced cut into the FTQ's allocation ready flop, a path no synthesis run has seen.
+- The queue's rename lanes pass the squash compare on their end mark, direction and next PC as well as on their valid bits, because a lane that a cut ends is marked in place, and no synthesis run has seen that path.
 - The BTB uses 32 ``fakeram_256x128`` macros, one per way, bank and level, where about 12 of 256x256 were planned, so about 19% of each word is unused.
 - The I-cache tag word is 65 bits and takes two 256x34 macros a way, where one 256x64 macro a way was planned.
 - The FTQ places 17 ``fakeregfile_32x46`` macros for slices below the macro threshold, whose area and placement have not been looked at.
@@ -108,5 +109,6 @@ Verification gaps
 - Murphi traces 3 and 4 (a fence.i or an invalidation in a fill's install cycle) are reached only by random traffic, and trace 1 cannot happen here (an assertion checks it).
 - The gate-level test runs only ``seq_*`` tests, because the port-only testbench leaves out every check that reads the design's internals, and the macro models return random data rather than X after a cycle without a read.
 - Mutant M15 (reset value of the probe's compare-valid flop) survives and is waived: eqy reports it equivalent, but it also reports a control mutant equivalent that changes behaviour after reset, so it does not check reset values and proves nothing here.
-- The 8-entry queue proof relies on an input rule for the override hold that the queue's checker asserts in simulation (``a_hold_before_block``) but no proof shows at the recovery end.
+- The queue and FTQ proof harnesses were changed for the removed override hold and the announced cut (``m_cut_announced``) and have not been run on this revision.
+- The queue unit testbench's random squashes never cut an entry that has a lane in the output lanes, so a lane marked in place and a counted lane formed again are each covered by one directed case, and how often top-level runs reach them was not measured.
 - The 16-entry queue proof takes 20 to 40 minutes and runs only in ``dv/formal/run.sh long``, so CI proves the queue at 8 entries, and it was not run on this revision.
