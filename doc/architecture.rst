@@ -348,10 +348,10 @@ first block then enters u0 in t+2 and reaches rename in t+6. A fetch queue
 holding 4 blocks in cycle t costs both paths the same cycle at f0, so the
 I-cache path takes 9 or 10 cycles. An FTQ ready registered from the FTQ's
 own pointers alone would cost p0 the same cycle whenever the FTQ holds 32
-entries, which the announced cut avoids. Beyond
-f0 nothing is lost, because f2, predecode and the decoder are empty after
-the squash when the first block reaches them, and the queue's room flop
-already holds the squash.
+entries, which the announced cut avoids. Beyond f0 nothing is lost,
+because f2, predecode and the decoder are empty after the squash when the
+first block reaches them, and the queue's room flop already holds the
+squash.
 
 The 8-micro-op delivery path keeps one block a cycle, since the room flop
 reserves a whole block. The path choice could be registered from the order
