@@ -32,7 +32,7 @@ Failing tests
 - ``uc_eob_squash_latency`` has 6-cycle guess hits after redirects next to end-of-block micro-ops, from the 6-cycle case above.
 - ``uc_parity_backend_apb_data_busy`` often ends without a recovery sample or its cover point, because at 70% rename readiness few errors meet a back-end redirect.
 - ``ftq_move_start_old``, ``ftq_move_start_released`` and ``ftq_move_start_first`` rarely or never reach their case at the top level, so only the FTQ unit testbench covers it.
-- ``redirect_latency_traffic`` fails on seed 3, which CI does not run, with one I-cache hit at 9 cycles against 8. The FTQ wrote and presented the new block in the cut cycle, and its first access waited in the fetch queue behind two older blocks that survived the squash, so the cycle is lost in the I-cache (not analysed further). Seeds 1, 2 and 4 to 6 pass.
+- ``redirect_latency_traffic`` fails on seed 3, which CI does not run, with one I-cache hit at 9 cycles against 8. The FTQ wrote and presented the new block in the cut cycle and the fetch queue took it, with one older block still there, but its line reached f2 a cycle late, so the cycle is lost in the I-cache (not analysed further). Seeds 1, 2 and 4 to 6 pass.
 
 Correctness and robustness
 ==========================
