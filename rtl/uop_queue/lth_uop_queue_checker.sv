@@ -13,8 +13,7 @@ module lth_uop_queue_checker
     input logic rst_n,
     input logic recovery_uq_squash_valid,
     input lth_fetch_pos_t recovery_uq_squash_pos,
-    input logic recovery_uq_hold_valid,
-    input lth_ftq_ptr_t recovery_uq_hold_ptr,
+    input logic recovery_uq_continue,
     input logic [DECODE_WIDTH-1:0] decode_uq_valid_d1,
     input lth_uq_entry_t [DECODE_WIDTH-1:0] decode_uq_entry_d1,
     input logic uq_decode_ready_d1,
@@ -34,6 +33,7 @@ module lth_uop_queue_checker
     input logic [PTR_W-1:0] tail_q,
     input lth_fetch_pos_t slot_pos_q[DEPTH],
     input lth_uq_entry_t out_entry[RENAME_WIDTH],
+    input logic [RENAME_WIDTH-1:0] out_mark,
     input logic [$clog2(UQ_WRITE_WIDTH+1)-1:0] write_count,
     input logic write_in_order
 );
@@ -61,7 +61,7 @@ module lth_uop_queue_checker
   logic [COUNT_W-1:0] offered;
   logic [RENAME_WIDTH-1:0] rename_valid_q;
   lth_fetch_pos_t last_written_pos;
-  logic held_too_late;
+  logic missing_end;
 
   // Position of the last micro-op written this cycle, by either path
   always_comb begin
@@ -142,29 +142,27 @@ module lth_uop_queue_checker
   // The output lanes hold PCs formed from the FTQ a cycle or more ago, and
   // the FTQ passes a cut's new prediction on only in the cut's own cycle. A
   // squash must therefore never leave an end-of-block micro-op of its own
-  // block in the output lanes.
+  // block in the output lanes, except the one that ends where a cut ends the
+  // block, which the queue marks itself. Nor may it leave that micro-op
+  // without the mark. Lanes of a faulting block keep the mark of their
+  // delivery path.
   always_comb begin
     stale_end = 1'b0;
+    missing_end = 1'b0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (recovery_uq_squash_valid && uq_rename_valid[k] && out_entry[k].end_of_block &&
+      logic ends_at_cut;
+      ends_at_cut = !recovery_uq_continue &&
+          (({1'b0, out_entry[k].pos.offset} + (out_entry[k].rvc ? (BLOCK_OFFSET_W + 1)'(2) :
+                                                (BLOCK_OFFSET_W + 1)'(4))) ==
+           {1'b0, recovery_uq_squash_pos.offset});
+      if (recovery_uq_squash_valid && uq_rename_valid[k] &&
           (out_entry[k].pos.ptr == recovery_uq_squash_pos.ptr)) begin
-        stale_end = 1'b1;
-      end
-    end
-  end
-
-  // An override's hold must come before any micro-op of its block is held,
-  // because the hold keeps the block out of the output lanes for one cycle
-  // only and lanes loaded earlier would reach rename with the old prediction
-  always_comb begin
-    held_too_late = 1'b0;
-    for (int i = 0; i < DEPTH; i++) begin
-      logic [IDX_W-1:0] distance;
-      distance = IDX_W'(i) - head_q[IDX_W-1:0];
-      if (recovery_uq_hold_valid && (PTR_W'(distance) < occupancy) && pos_squashed(
-              slot_pos_q[i], '{ptr: recovery_uq_hold_ptr, offset: '0}
-          )) begin
-        held_too_late = 1'b1;
+        if (out_entry[k].end_of_block && !(ends_at_cut && out_mark[k])) begin
+          stale_end = 1'b1;
+        end
+        if (!out_entry[k].end_of_block && ends_at_cut && (out_entry[k].exc == EXC_NONE)) begin
+          missing_end = 1'b1;
+        end
       end
     end
   end
@@ -280,8 +278,8 @@ module lth_uop_queue_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (decode_uq_valid_d1 & (decode_uq_valid_d1 + 1'b1)) == '0);
 
-  a_hold_before_block :
-  assert property (@(posedge clk) disable iff (!rst_n) !held_too_late);
+  a_no_missing_end :
+  assert property (@(posedge clk) disable iff (!rst_n) !missing_end);
 
   a_no_stale_end :
   assert property (@(posedge clk) disable iff (!rst_n) !stale_end);
@@ -323,8 +321,7 @@ bind lth_uop_queue lth_uop_queue_checker #(
     .rst_n                      (rst_n),
     .recovery_uq_squash_valid   (recovery_uq_squash_valid),
     .recovery_uq_squash_pos     (recovery_uq_squash.pos),
-    .recovery_uq_hold_valid     (recovery_uq_hold_valid),
-    .recovery_uq_hold_ptr       (recovery_uq_hold_ptr),
+    .recovery_uq_continue       (recovery_uq_continue),
     .decode_uq_valid_d1         (decode_uq_valid_d1),
     .decode_uq_entry_d1         (decode_uq_entry_d1),
     .uq_decode_ready_d1         (uq_decode_ready_d1),
@@ -343,7 +340,8 @@ bind lth_uop_queue lth_uop_queue_checker #(
     .head_q                     (head_q),
     .tail_q                     (tail_q),
     .slot_pos_q                 (slot_pos_q),
-    .out_entry                  (out_entry_q),
+    .out_entry                  (out_entry_shown),
+    .out_mark                   (out_mark),
     .write_count                (write_count),
     .write_in_order             (write_in_order)
 );

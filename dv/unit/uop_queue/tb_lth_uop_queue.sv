@@ -58,6 +58,8 @@ module tb_lth_uop_queue;
     COV_RESTART_PC_CHECKED,
     COV_PRIOR_COUNT_CHECKED,
     COV_STALE_END_FORMED_AGAIN,
+    COV_COUNTED_END_FORMED_AGAIN,
+    COV_CUT_END_MARKED,
     COV_CACHE_BLOCK_WAITED,
     COV_CACHE_BLOCK_SQUASHED,
     COV_COUNT
@@ -67,6 +69,8 @@ module tb_lth_uop_queue;
     DIRECTED_NONE,
     DIRECTED_TWO_CUTS,
     DIRECTED_STALE_END,
+    DIRECTED_COUNTED_END,
+    DIRECTED_CUT_END,
     DIRECTED_CACHE_WAITS,
     DIRECTED_CACHE_SQUASHED
   } directed_e;
@@ -81,6 +85,8 @@ module tb_lth_uop_queue;
   lth_ctx_t ctx;
   logic squash_valid;
   bit squash_refetch;
+  logic cut_pred_valid;
+  lth_block_pred_t cut_pred;
   lth_squash_t squash;
   logic [DECODE_WIDTH-1:0] decode_valid;
   lth_uq_entry_t [DECODE_WIDTH-1:0] decode_entry;
@@ -143,10 +149,10 @@ module tb_lth_uop_queue;
       .recovery_uq_ctx            (ctx),
       .recovery_uq_squash_valid   (squash_valid),
       .recovery_uq_squash         (squash),
-      .recovery_uq_hold_valid     (1'b0),
       .recovery_uq_continue       (squash_refetch),
-      .recovery_uq_hold_ptr       ('0),
-      .recovery_uq_hold_offset    ('0),
+      .recovery_uq_cut_pred_valid (cut_pred_valid),
+      .recovery_uq_cut_taken      (cut_pred.taken),
+      .recovery_uq_cut_next_va    (cut_pred.next_va),
       .decode_uq_valid_d1         (decode_valid),
       .decode_uq_entry_d1         (decode_entry),
       .uq_decode_ready_d1         (decode_ready),
@@ -360,6 +366,8 @@ module tb_lth_uop_queue;
     squash_valid = 0;
     squash_refetch = 0;
     squash = '0;
+    cut_pred_valid = 0;
+    cut_pred = '0;
     decode_valid = '0;
     decode_entry = '0;
     uc_valid = '0;
@@ -379,12 +387,27 @@ module tb_lth_uop_queue;
     return (shown < ref_lane_limit) ? shown : ref_lane_limit;
   endfunction
 
-  // First lane holding the end of the squashed entry with a surviving
-  // position, which the queue withdraws and forms again
+  // A lane formed as a fall-through that ends where a cut with a prediction
+  // ends its entry is marked in place
+  function automatic bit marked_in_place(ref_item_t item);
+    int lane_end;
+    lane_end = int'(item.entry.pos.offset) + (item.entry.rvc ? 2 : 4);
+    return squash_valid && !squash_refetch && cut_pred_valid && item.in_lanes &&
+        !item.formed_end && item.entry.exc == EXC_NONE &&
+        item.entry.pos.ptr == squash.pos.ptr && lane_end == int'(squash.pos.offset);
+  endfunction
+
+  // First lane of the squashed entry with a surviving position that holds
+  // the entry's end, or ends at a point where a cut now ends the entry.
+  // The queue withdraws it and forms it again.
   function automatic int first_reform_lane();
     if (!squash_valid) return -1;
     for (int k = 0; k < lanes_shown(); k++) begin
-      if (ref_queue[k].in_lanes && ref_queue[k].formed_end && !ref_queue[k].counted &&
+      int lane_end;
+      lane_end = int'(ref_queue[k].entry.pos.offset) + (ref_queue[k].entry.rvc ? 2 : 4);
+      if (ref_queue[k].in_lanes &&
+          (ref_queue[k].formed_end || (!squash_refetch && lane_end >= int'(squash.pos.offset) &&
+                                       !marked_in_place(ref_queue[k]))) &&
           ref_queue[k].entry.pos.ptr == squash.pos.ptr &&
           !pos_squashed(
               ref_queue[k].entry.pos, squash.pos
@@ -534,6 +557,7 @@ module tb_lth_uop_queue;
       ftq_table[point.ptr.idx].end_offset = point.offset;
       ftq_table[point.ptr.idx].taken = ($urandom_range(1) == 1);
       ftq_table[point.ptr.idx].next_va = random_va();
+      set_cut_pred(point);
       for (int k = source.size() - 1; k >= 0; k--) begin
         if (source[k].pos.ptr == point.ptr && !pos_squashed(source[k].pos, point)) begin
           if (source[k].exc == EXC_NONE) source[k].end_of_block = 1'b1;
@@ -560,6 +584,15 @@ module tb_lth_uop_queue;
       predict_valid = 1;
       predict_va = va_extend(random_va(), ctx_mode(ctx));
     end
+  endtask
+
+  // The cut's new prediction, as recovery passes it on with the squash
+  task automatic set_cut_pred(lth_fetch_pos_t point);
+    cut_pred_valid = 1;
+    cut_pred.end_offset = point.offset;
+    cut_pred.taken = ftq_table[point.ptr.idx].taken;
+    cut_pred.br_type = BR_NONE;
+    cut_pred.next_va = ftq_table[point.ptr.idx].next_va;
   endtask
 
   // Recovery answers a queue request with a squash at its point in the same cycle
@@ -746,6 +779,116 @@ module tb_lth_uop_queue;
     endcase
   endtask
 
+  // Two blocks of two 32-bit micro-ops at the model FTQ's next entries,
+  // each ending at offset 8. The second block's FTQ fields fail their check.
+  task automatic counted_end_blocks();
+    for (int block = 0; block < 2; block++) begin
+      ftq_table[gen_ptr.idx].start_va = random_va();
+      ftq_table[gen_ptr.idx].taken = 1'b1;
+      ftq_table[gen_ptr.idx].next_va = random_va();
+      ftq_table[gen_ptr.idx].addr_fault = 1'b0;
+      ftq_table[gen_ptr.idx].error = (block == 1);
+      ftq_table[gen_ptr.idx].end_offset = BLOCK_OFFSET_W'(8);
+      for (int k = 0; k < 2; k++) begin
+        lth_uq_entry_t e;
+        e = random_uop();
+        e.rvc = 1'b0;
+        e.pos.ptr = gen_ptr;
+        e.pos.offset = BLOCK_OFFSET_W'(4 * k);
+        e.end_of_block = (k == 1);
+        source.push_back(e);
+      end
+      gen_ptr = gen_ptr + 1'b1;
+    end
+    gen_in_block = 0;
+  endtask
+
+  // Rename stalls while the first block's two lanes are kept through the
+  // discard of the second block, so the end lane is counted into the
+  // restart point. After recovery has answered the FTQ error, a squash just
+  // behind the end lane extends the first block. The counted end lane must
+  // be withdrawn and come back two cycles later without its end mark, and
+  // rename then takes both lanes.
+  task automatic drive_counted_end();
+    case (directed_step)
+      0: drive_idle();
+      1: begin
+        drive_idle();
+        counted_end_blocks();
+        offer_decode_lanes(4);
+      end
+      2: drive_idle();
+      3: begin
+        drive_idle();
+        answer_request();
+      end
+      4: begin
+        drive_idle();
+        squash_valid = 1;
+        squash_refetch = 1;
+        squash.pos = ref_queue[1].entry.pos;
+        squash.pos.offset = BLOCK_OFFSET_W'(8);
+        ftq_table[squash.pos.ptr.idx].end_offset = '1;
+      end
+      5, 6: drive_idle();
+      7: begin
+        drive_idle();
+        rename_ready = 1;
+      end
+      default: drive_cycle();
+    endcase
+  endtask
+
+  // A block of three 32-bit micro-ops sits in the output lanes while rename
+  // stalls, and an override cuts it at offset 8. The lane at 4 now ends the
+  // block, so the queue marks it in place with the override's target, and
+  // rename sees it marked in the squash cycle.
+  task automatic drive_cut_end();
+    case (directed_step)
+      0: drive_idle();
+      1: begin
+        drive_idle();
+        ftq_table[gen_ptr.idx].start_va = random_va();
+        ftq_table[gen_ptr.idx].taken = 1'b0;
+        ftq_table[gen_ptr.idx].next_va = random_va();
+        ftq_table[gen_ptr.idx].addr_fault = 1'b0;
+        ftq_table[gen_ptr.idx].error = 1'b0;
+        ftq_table[gen_ptr.idx].end_offset = BLOCK_OFFSET_W'(12);
+        for (int k = 0; k < 3; k++) begin
+          lth_uq_entry_t e;
+          e = random_uop();
+          e.rvc = 1'b0;
+          e.pos.ptr = gen_ptr;
+          e.pos.offset = BLOCK_OFFSET_W'(4 * k);
+          e.end_of_block = (k == 2);
+          source.push_back(e);
+        end
+        gen_ptr = gen_ptr + 1'b1;
+        gen_in_block = 0;
+        offer_decode_lanes(3);
+      end
+      2: begin
+        drive_idle();
+        squash_valid = 1;
+        squash_refetch = 0;
+        squash.pos = ref_queue[0].entry.pos;
+        squash.pos.offset = BLOCK_OFFSET_W'(8);
+        ftq_table[squash.pos.ptr.idx].end_offset = BLOCK_OFFSET_W'(8);
+        ftq_table[squash.pos.ptr.idx].taken = 1'b1;
+        ftq_table[squash.pos.ptr.idx].next_va = random_va();
+        predict_valid = 1;
+        predict_va = va_extend(ftq_table[squash.pos.ptr.idx].next_va, ctx_mode(ctx));
+        set_cut_pred(squash.pos);
+      end
+      3: drive_idle();
+      4: begin
+        drive_idle();
+        rename_ready = 1;
+      end
+      default: drive_cycle();
+    endcase
+  endtask
+
   // Micro-op cache cases: blocks 0 and 1 of the model FTQ, with three and
   // two 32-bit micro-ops
   function automatic lth_uq_entry_t cache_case_uop(int block, int index);
@@ -802,6 +945,8 @@ module tb_lth_uop_queue;
     case (directed)
       DIRECTED_TWO_CUTS: drive_two_cuts();
       DIRECTED_STALE_END: drive_stale_end();
+      DIRECTED_COUNTED_END: drive_counted_end();
+      DIRECTED_CUT_END: drive_cut_end();
       DIRECTED_CACHE_WAITS, DIRECTED_CACHE_SQUASHED: drive_cache_case();
       default: drive_cycle();
     endcase
@@ -888,6 +1033,42 @@ module tb_lth_uop_queue;
              ));
       end
       if (directed_step == 4) cov[COV_STALE_END_FORMED_AGAIN]++;
+    end
+    if (directed == DIRECTED_COUNTED_END) begin
+      logic [RENAME_WIDTH-1:0] want_valid;
+      want_valid = (directed_step == 4 || directed_step == 5) ? RENAME_WIDTH'(1) :
+          RENAME_WIDTH'(3);
+      if (directed_step >= 2 && directed_step <= 7 && rename_valid !== want_valid) begin
+        fail($sformatf("counted end: step %0d rename lanes %b", directed_step, rename_valid));
+      end
+      if (directed_step == 2 && !u_dut.discard) fail("counted end: no discard at step 2");
+      if (directed_step == 7 && (rename_uop[1].offset != BLOCK_OFFSET_W'(4) ||
+                                 rename_uop[1].end_of_block || rename_uop[1].pred_taken)) begin
+        fail($sformatf(
+             "counted end: lane 1 offset %0d end %b taken %b after forming again",
+             rename_uop[1].offset,
+             rename_uop[1].end_of_block,
+             rename_uop[1].pred_taken
+             ));
+      end
+      if (directed_step == 7) cov[COV_COUNTED_END_FORMED_AGAIN]++;
+    end
+    if (directed == DIRECTED_CUT_END) begin
+      if (directed_step >= 2 && directed_step <= 4 && rename_valid !== RENAME_WIDTH'(3)) begin
+        fail($sformatf("cut end: step %0d rename lanes %b", directed_step, rename_valid));
+      end
+      if ((directed_step == 2 || directed_step == 3) &&
+          (rename_uop[1].offset != BLOCK_OFFSET_W'(4) || !rename_uop[1].end_of_block ||
+           !rename_uop[1].pred_taken)) begin
+        fail($sformatf(
+             "cut end: step %0d lane 1 offset %0d end %b taken %b",
+             directed_step,
+             rename_uop[1].offset,
+             rename_uop[1].end_of_block,
+             rename_uop[1].pred_taken
+             ));
+      end
+      if (directed_step == 2) cov[COV_CUT_END_MARKED]++;
     end
   endtask
 
@@ -1116,6 +1297,9 @@ module tb_lth_uop_queue;
     reform = first_reform_lane();
     shown = lanes_shown();
     ref_lane_limit = RENAME_WIDTH;
+    for (int k = 0; k < shown; k++) begin
+      if (marked_in_place(ref_queue[k])) ref_queue[k].formed_end = 1;
+    end
 
     // Rename takes the lanes that survive the squash, up to a failing one or
     // one withdrawn for forming again
