@@ -34,7 +34,7 @@ module lth_bpu
     input logic ftq_pred_restore_valid,
     input lth_ckpt_t ftq_pred_restore_ckpt,
     input logic ftq_pred_restore_error,
-    // The cut's entry was already given by the restore index
+    // The cut's wrap bit plays no part
     /* verilator lint_off UNUSEDSIGNAL */
     input lth_fetch_pos_t recovery_pred_cut_pos,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -154,6 +154,8 @@ module lth_bpu
   lth_bpu_repair_note_t repair_note_in;
 
   logic update_hold_p0;
+  logic restore_cut_q;
+  logic cut_plain_valid;
 
   //--------------------------------------------------------------------------
   // Units
@@ -406,12 +408,28 @@ module lth_bpu
   //--------------------------------------------------------------------------
   // Commit-time update
 
+  // A restore's cut arrives a cycle after its index. One without a
+  // prediction (an exception, a refetch, a fence, an FTQ-field error) that
+  // keeps part of its entry is marked, so its end is never trained.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_cut_q <= 1'b0;
+    end else begin
+      restore_cut_q <= recovery_pred_restore_valid;
+    end
+  end
+
+  assign cut_plain_valid = restore_cut_q && !recovery_pred_cut_pred_valid &&
+      (recovery_pred_cut_pos.offset != '0);
+
   lth_bpu_update u_update (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .note_wr_en              (note_write),
       .note_wr_idx             (note_idx),
       .note_wr                 (note),
+      .cut_plain_valid         (cut_plain_valid),
+      .cut_plain_idx           (recovery_pred_cut_pos.ptr.idx),
       .ftq_pred_update_valid   (ftq_pred_update_valid),
       .ftq_pred_update         (ftq_pred_update),
       .fag_pred_req_valid_p0   (fag_pred_req_valid_p0),

@@ -21,6 +21,10 @@ module lth_bpu_update
     input logic [FTQ_IDX_W-1:0] note_wr_idx,
     input lth_bpu_note_t note_wr,
 
+    // Cuts that are not a branch outcome (an exception, a refetch, a fence)
+    input logic cut_plain_valid,
+    input logic [FTQ_IDX_W-1:0] cut_plain_idx,
+
     // Committed blocks
     input logic ftq_pred_update_valid,
     input lth_pred_update_t ftq_pred_update,
@@ -68,6 +72,8 @@ module lth_bpu_update
   /* verilator lint_on UNUSEDSIGNAL */
   logic valid_u1_q;
   lth_pred_update_t update_u1_q;
+  logic [FTQ_DEPTH-1:0] plain_cut_q;
+  logic plain_cut_u1_q;
 
   // Stage u1: split
   lth_bpu_note_t note;
@@ -76,6 +82,7 @@ module lth_bpu_update
   lth_pred_update_t update;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [BLOCK_OFFSET_W-1:0] block_end;
+  logic plain_cut;
   logic [1:0] btb_level;
   logic btb_hit;
   lth_br_type_e last_type;
@@ -156,6 +163,31 @@ module lth_bpu_update
     end
   end
 
+  // An entry's end moved by a plain cut. The mark is cleared when a new
+  // block's note is written into the entry, and a plain cut is the last cut
+  // an entry sees, because every instruction before it has committed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plain_cut_q <= '0;
+    end else begin
+      for (int e = 0; e < FTQ_DEPTH; e++) begin
+        if (cut_plain_valid && (cut_plain_idx == FTQ_IDX_W'(e))) begin
+          plain_cut_q[e] <= 1'b1;
+        end else if (note_wr_en && (note_wr_idx == FTQ_IDX_W'(e))) begin
+          plain_cut_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plain_cut_u1_q <= 1'b0;
+    end else if (ftq_pred_update_valid) begin
+      plain_cut_u1_q <= plain_cut_q[ftq_pred_update.info.ptr.idx];
+    end
+  end
+
   //--------------------------------------------------------------------------
   // u1
 
@@ -164,16 +196,18 @@ module lth_bpu_update
   assign block_end = update.pred.end_offset;
   assign btb_level = update.meta[BTB_META_LSB+BTB_LEVEL_LSB+:2];
   assign btb_hit = (btb_level == 2'd1) || (btb_level == 2'd2);
+  assign plain_cut = plain_cut_u1_q;
 
   // Last instruction of the block as committed: the mispredicted one, or
-  // the end predecode found when the block still ends there
+  // the end predecode found when the block still ends there. After a plain
+  // cut the predicted transfer never ran.
   always_comb begin
     last_type   = BR_NONE;
     last_offset = '0;
     if (update.mispredict) begin
       last_type   = update.pred.br_type;
       last_offset = update.mispredict_offset;
-    end else if (update.info.end_offset == block_end) begin
+    end else if (!plain_cut && (update.info.end_offset == block_end)) begin
       last_type   = update.info.last_br_type;
       last_offset = update.info.last_br_offset;
     end
@@ -237,7 +271,8 @@ module lth_bpu_update
       (entry.slot[1].br_type == note.slot[1].br_type) &&
       ((entry.slot[1].br_type != BR_COND) || (entry.slot[1].target == note.slot1_target))));
 
-  assign btb_needed = !(btb_hit && !update.mispredict && entry_same) &&
+  // A plain cut's end is never trained
+  assign btb_needed = !plain_cut && !(btb_hit && !update.mispredict && entry_same) &&
       (btb_hit || entry.slot[0].valid || entry.slot[1].valid || (block_end != WINDOW_END));
 
   // TAGE: the conditional slots of the entry written back, which the next
@@ -249,7 +284,7 @@ module lth_bpu_update
   always_comb begin
     for (int s = 0; s < BTB_SLOTS; s++) begin
       br_valid[s] = slot_cond[s];
-      br_taken[s] = br_valid[s] && update.pred.taken &&
+      br_taken[s] = br_valid[s] && update.pred.taken && !plain_cut &&
           (slot_end(slot_of(entry.slot[s])) == block_end);
       br_mispredict[s] = br_valid[s] && (note.taken[s] != br_taken[s]);
     end
@@ -269,7 +304,8 @@ module lth_bpu_update
   assign tage_needed = (|br_valid) && lth_tage_pkg::tage_update_changes(tage_candidate);
 
   // Indirect predictor: a taken indirect jump or call at the block end
-  assign indirect = update.pred.taken && ((last_type == BR_JALR) || (last_type == BR_CALL_IND));
+  assign indirect = update.pred.taken && !plain_cut &&
+      ((last_type == BR_JALR) || (last_type == BR_CALL_IND));
   assign ittage_mispredict = update.mispredict && (update.mispredict_offset == last_offset);
   assign ittage_needed = indirect &&
       (ittage_mispredict || update.meta[ITTAGE_META_LSB+ITTAGE_PERR_BIT]);
