@@ -890,6 +890,17 @@ cycle and splits the block into unit writes in the next:
 * Indirect predictor: a taken indirect jump or call at the block's end, only
   when its target was mispredicted or its row failed parity.
 
+A back-end exception, refetch, fence.i or SFENCE.VMA, and a queue's
+FTQ-field restart, cut a block where no branch decided, so the committed
+end of such a block is never learned. The predictor top marks the entry
+when the restore's cut carries no prediction and keeps part of the entry,
+and clears the mark when a new block's note is written there. The update
+of a marked entry writes no BTB entry and trains neither a taken slot nor
+the indirect predictor, since the predicted transfer never ran. Without
+this, a refetch at byte 4 of a block would teach the BTB an end at byte 4,
+and on a later micro-op cache guess hit the p3 override to that end would
+hold the block's first micro-op back a cycle.
+
 The records wait in an 8-entry queue until p0 is not reading their bank
 (bit 5 of the block start) and each unit is ready. Prediction gives up p0
 while more than 4 records wait, in a restart cycle as well, so that a

@@ -20,16 +20,15 @@ Targets missed
 - The FTQ alone misses the clock by 51.0 ps at the slow corner (``make synth-ftq``) on a path from the cut position input through the start rewrite to the fetch request output, counted with the flow's 750 ps budget at each port.
 - Only the decoder has been placed and routed (``make pnr-decode``), because no other unit was run and the top and the FTQ need more memory than this machine has.
 - ``make gate-reset`` and ``make gate-test`` have not run on a synthesized netlist, because ``make synth`` produced none, and the whole netlist is probably too large for Verilator in 6 GiB (the RTL stand-in's C++ build alone took 5.0 GB).
-- A guess hit still takes 6 cycles when the BTB has learned a block end at or before byte 4 from an entry that a back-end refetch cut there (``make top-uc_guess_redirect`` seed 4), because the p3 override then holds the first micro-op.
 - A redirect whose first I-cache access meets an invalidation probe that has already waited 14 cycles is late by up to 4 cycles, because the probe then goes first to bound the acknowledge.
 - ``.ci/run`` has not been measured on a 2-core host.
 
 Failing tests
 =============
 
-- ``uc_branch_flip`` runs a loop as three blocks an iteration at 4.0 micro-ops a cycle after its ``beq`` turns not taken, because the BTB keeps the block's short end, and growing it back broke predecode's conditional-branch count for fetches that start inside a block.
+- ``uc_branch_flip`` runs a loop as three blocks an iteration at 4.0 micro-ops a cycle after its ``beq`` turns not taken, because the BTB stores a taken branch's end as the block's fall-through end. Keeping the fall-through end makes p2 overrides grow blocks past the micro-BTB's branch (see below), and splitting such blocks at the branch instead cost ``uc_spill_touch`` resident micro-op cache lines, so neither is in this revision.
 - ``uc_level2_guess`` never produces a guess hit that a level-2 override changes on this revision, so its cover point is missed and it cannot test its case.
-- ``uc_eob_squash_latency`` has 6-cycle guess hits after redirects next to end-of-block micro-ops, from the 6-cycle case above.
+- ``uc_eob_squash_latency`` has two or three 6-cycle micro-op cache hits on each of seeds 1 to 3 without coverage (0x80000528 on seed 1), none at a block that starts with a conditional branch, so they are not the BTB refetch case that was fixed (cause not analysed). Seed 1 with coverage passes.
 - ``uc_parity_backend_apb_data_busy`` often ends without a recovery sample or its cover point, because at 70% rename readiness few errors meet a back-end redirect.
 - ``ftq_move_start_old``, ``ftq_move_start_released`` and ``ftq_move_start_first`` rarely or never reach their case at the top level, so only the FTQ unit testbench covers it.
 
@@ -48,6 +47,7 @@ Correctness and robustness
 - Nothing protects a line in an MSHR line buffer or the f2 registers, and parity finds only an odd number of flipped bits in a word.
 - The micro-op cache line's fixed-end bit has no parity, so a flip can make a guess miss or let a guess take a line whose end depends on a prediction.
 - PMP regions that govern instruction fetch must cover whole 4 KiB pages, because the ITLB keeps one PMP answer per page.
+- A block that an override grows is fetched on from its old end, where predecode counts conditional branches from zero, so the block can pass its third conditional branch. This was seen (``uc_sweep_inv`` on loops_calls, seeds 1 to 3) only with a BTB that kept fall-through ends past taken branches, which makes such overrides common, and that BTB also fired ``a_write_in_ftq_order`` in ``uc_context`` seed 2 (not analysed).
 - Predecode keeps up to 8 squash points, a bound that an assertion checks (``a_cut_room``) but no proof shows.
 - A fetch that finds its line still waiting in an MSHR for the install marks it not installed, so that block is not built into the micro-op cache.
 - A micro-op cache touch reaches the I-cache pseudo-LRU two cycles after the hit, so a way refilled in between is made young instead.
@@ -65,7 +65,6 @@ Prediction accuracy
 - Only the first failing way of a BTB lookup is reported, and errors found by the victim-row read are neither reported nor cleared.
 - BTB tag bits above 21 enter through an 8-bit hash, so blocks can alias at the cost of a misprediction.
 - A conditional branch enters the BTB only once it has been taken or mispredicted, because the update knows only the last instruction's target and a slot-0 branch already held.
-- A block end learned from a refetch or exception cut is trained into the BTB, so the block stays split on later passes.
 - Returns after a redirect to a call that only level 2 predicts were seen predicted to a wrong target in one program layout (not analysed).
 - A tight loop sees one back-end mispredict in its third iteration (``make top-bank_loop``), because its first commit-time update lands after several predicted iterations.
 - TAGE rows are written back from the copy read at prediction, so an update of the same row by another block in between is lost.

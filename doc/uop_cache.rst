@@ -748,10 +748,9 @@ before the override's point on out of its output lanes for a cycle, since
 only they can gain or lose the end mark. The block's first micro-op
 is held only when the override's point is at or before byte 4, which for
 a guess hit would be a conditional branch in the line's first 4 bytes.
-The hit rule keeps guesses off such lines. The BTB can still hold an end
-at or before byte 4 that is not a branch, when a back-end refetch cut an
-earlier entry of the same start there, and a p3 override to that end
-holds the first micro-op of a guess hit as well.
+The hit rule keeps guesses off such lines. The BTB does not learn an end
+from a back-end refetch or exception cut, so an end that early and not at
+a branch can only come from an aliased entry.
 A squash that reaches the entry while the block is in u1 or u2, at a point
 below ``E``, cuts the block and suppresses the correction, so a correction
 never names a position that an older point has already removed.
