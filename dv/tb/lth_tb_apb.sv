@@ -1409,8 +1409,8 @@ module lth_tb_apb
     bit squash_valid;
     lth_fetch_pos_t squash_pos;
     logic [IC_WAYS-1:0] fail;
-    take_valid = lth_tb_top.u_dut.u_icache.uc_icache_take_valid_u1;
-    take_ptr = lth_tb_top.u_dut.u_icache.uc_icache_take_ptr_u1;
+    take_valid = lth_tb_top.u_dut.u_uop_cache.uc_icache_take_valid_u1;
+    take_ptr = lth_tb_top.u_dut.u_uop_cache.uc_icache_take_ptr_u1;
     squash_valid = lth_tb_top.u_dut.recovery_all_squash_valid;
     squash_pos = lth_tb_top.u_dut.recovery_all_squash.pos;
 

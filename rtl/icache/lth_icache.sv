@@ -64,9 +64,9 @@ module lth_icache
     output logic [1:0] icache_uc_purge_valid,
     output logic [1:0][IC_SET_W-1:0] icache_uc_purge_set,
     output logic [1:0][IC_WAYS-1:0] icache_uc_purge_ways,
-    // Blocks the micro-op cache took, in its decision cycle
-    input logic uc_icache_take_valid_u1,
-    input lth_ftq_ptr_t uc_icache_take_ptr_u1,
+    // Blocks the micro-op cache took, a cycle after its decision
+    input logic uc_icache_take_valid_u2,
+    input lth_ftq_ptr_t uc_icache_take_ptr_u2,
     // Start line (0) and spill line (1) of each micro-op cache hit
     input logic [1:0] uc_icache_touch_valid,
     input logic [IC_SET_W-1:0] uc_icache_touch_set[2],
@@ -87,6 +87,7 @@ module lth_icache
   logic queue_lookup_valid_f0;
   lth_icache_access_t queue_lookup_access_f0;
   logic lookup_queue_issue_f0;
+  logic [IC_BQ_DEPTH-1:0] queue_lookup_drop;
   logic lookup_queue_rewind_valid;
   lth_icache_bq_ptr_t lookup_queue_rewind_slot;
   logic lookup_queue_rewind_second;
@@ -196,14 +197,15 @@ module lth_icache
       .queue_lookup_valid_f0       (queue_lookup_valid_f0),
       .queue_lookup_access_f0      (queue_lookup_access_f0),
       .lookup_queue_issue_f0       (lookup_queue_issue_f0),
+      .queue_lookup_drop           (queue_lookup_drop),
       .lookup_queue_rewind_valid   (lookup_queue_rewind_valid),
       .lookup_queue_rewind_slot    (lookup_queue_rewind_slot),
       .lookup_queue_rewind_second  (lookup_queue_rewind_second),
       .lookup_queue_done_valid     (lookup_queue_done_valid),
       .lookup_queue_done_slot      (lookup_queue_done_slot),
       .lookup_queue_done_second    (lookup_queue_done_second),
-      .uc_queue_take_valid         (uc_icache_take_valid_u1),
-      .uc_queue_take_ptr           (uc_icache_take_ptr_u1)
+      .uc_queue_take_valid_u2      (uc_icache_take_valid_u2),
+      .uc_queue_take_ptr_u2        (uc_icache_take_ptr_u2)
   );
 
   // Reads wait while parity reports back up
@@ -324,6 +326,7 @@ module lth_icache
       .lookup_arrays_request_f0    (lookup_arrays_request_f0),
       .arrays_lookup_grant_f0      (arrays_lookup_grant_f0),
       .lookup_queue_issue_f0       (lookup_queue_issue_f0),
+      .queue_lookup_drop           (queue_lookup_drop),
       .lookup_queue_rewind_valid   (lookup_queue_rewind_valid),
       .lookup_queue_rewind_slot    (lookup_queue_rewind_slot),
       .lookup_queue_rewind_second  (lookup_queue_rewind_second),

@@ -6,7 +6,8 @@
 // whose bytes cross a line gives two accesses. With nothing waiting, the FTQ
 // request is issued at f0 in the cycle it is taken. A squash never applies to
 // the FTQ request, because in a squash cycle it is already the first block
-// after the squash point.
+// after the squash point. A block that the micro-op cache took is dropped a
+// cycle after its decision, with its accesses in f1 and f2.
 module lth_icache_fetch_queue
   import lth_pkg::*;
   import lth_icache_pkg::*;
@@ -29,6 +30,7 @@ module lth_icache_fetch_queue
     output logic queue_lookup_valid_f0,
     output lth_icache_access_t queue_lookup_access_f0,
     input logic lookup_queue_issue_f0,
+    output logic [IC_BQ_DEPTH-1:0] queue_lookup_drop,
 
     input logic lookup_queue_rewind_valid,
     input lth_icache_bq_ptr_t lookup_queue_rewind_slot,
@@ -41,9 +43,9 @@ module lth_icache_fetch_queue
     /* verilator lint_on UNUSEDSIGNAL */
     input logic lookup_queue_done_second,
 
-    // A block the micro-op cache delivers needs no second access
-    input logic uc_queue_take_valid,
-    input lth_ftq_ptr_t uc_queue_take_ptr
+    // Blocks the micro-op cache took in the cycle before
+    input logic uc_queue_take_valid_u2,
+    input lth_ftq_ptr_t uc_queue_take_ptr_u2
 );
 
   typedef struct packed {
@@ -103,7 +105,6 @@ module lth_icache_fetch_queue
   logic issue_second_q;
   lth_icache_bq_ptr_t count;
   logic [IC_BQ_IDX_W-1:0] head_index;
-  logic [IC_BQ_IDX_W-1:0] issue_index;
 
   // Incoming block, of whose geometry only the crossing is kept
   /* verilator lint_off UNUSEDSIGNAL */
@@ -115,6 +116,8 @@ module lth_icache_fetch_queue
 
   // Issue
   logic issue_pending;
+  lth_icache_bq_ptr_t issue_at;
+  logic [IC_BQ_IDX_W-1:0] issue_at_index;
   lth_fetch_req_t issue_req;
   lth_icache_geometry_t issue_geometry;
   logic issue_second;
@@ -128,10 +131,10 @@ module lth_icache_fetch_queue
   lth_icache_bq_ptr_t survivors;
   lth_icache_bq_ptr_t tail_survivors;
 
-  // Second accesses dropped for the micro-op cache
+  // Blocks the micro-op cache took
   logic [IC_BQ_DEPTH-1:0] entry_taken;
-  logic taken_at_issue;
-  logic issue_blocked;
+  logic [IC_BQ_DEPTH-1:0] block_taken_q;
+  logic [IC_BQ_DEPTH-1:0] entry_dropped;
 
   // Next pointers
   lth_icache_bq_ptr_t issue_target;
@@ -145,7 +148,6 @@ module lth_icache_fetch_queue
   logic retire;
 
   assign head_index = head_q[IC_BQ_IDX_W-1:0];
-  assign issue_index = issue_q[IC_BQ_IDX_W-1:0];
   assign count = tail_q - head_q;
 
   // Intake
@@ -162,17 +164,35 @@ module lth_icache_fetch_queue
   assign icache_ftq_oldest_valid = count != '0;
   assign icache_ftq_oldest_ptr = block_req_q[head_index].ptr;
 
-  // Access at the issue pointer, or the FTQ request when none is waiting. An
+  // The first waiting access from the issue pointer on that the squash leaves
+  // and that no taken block holds, or the FTQ request when none is waiting. An
   // access that the squash removes in this cycle is not issued, so the FTQ
   // request can go to f0 in the squash cycle.
-  assign issue_pending = ((issue_q - head_q) < survivors) &&
-      !(issue_second_q && (entry_kill_second[issue_index] || entry_taken[issue_index]));
-  assign issue_req = issue_pending ? block_req_q[issue_index] : ftq_icache_req_f0;
+  always_comb begin
+    issue_pending = 1'b0;
+    issue_at = issue_q;
+    issue_second = 1'b0;
+    for (int k = 0; k < IC_BQ_DEPTH; k++) begin
+      lth_icache_bq_ptr_t slot;
+      logic [IC_BQ_IDX_W-1:0] index;
+      logic skip;
+      slot  = issue_q + IC_BQ_PTR_W'(k);
+      index = slot[IC_BQ_IDX_W-1:0];
+      skip  = entry_dropped[index] || ((k == 0) && issue_second_q && entry_kill_second[index]);
+      if (!issue_pending && (IC_BQ_PTR_W'(slot - head_q) < survivors) && !skip) begin
+        issue_pending = 1'b1;
+        issue_at = slot;
+        issue_second = (k == 0) && issue_second_q;
+      end
+    end
+  end
+
+  assign issue_at_index = issue_at[IC_BQ_IDX_W-1:0];
+  assign issue_req = issue_pending ? block_req_q[issue_at_index] : ftq_icache_req_f0;
   assign issue_geometry = block_geometry(issue_req);
-  assign issue_second = issue_pending && issue_second_q;
-  assign issue_second_needed = issue_pending ?
-      (block_second_q[issue_index] && !entry_taken[issue_index]) : incoming_geometry.crosses;
-  assign issue_slot = issue_pending ? issue_q : tail_survivors;
+  assign issue_second_needed = issue_pending ? block_second_q[issue_at_index] :
+      incoming_geometry.crosses;
+  assign issue_slot = issue_pending ? issue_at : tail_survivors;
   assign incoming_issue = !issue_pending && lookup_queue_issue_f0;
 
   always_comb begin
@@ -194,12 +214,7 @@ module lth_icache_fetch_queue
     queue_lookup_access_f0.second = issue_second;
   end
 
-  // A dropped second access with older blocks still waiting behind it costs
-  // the cycle, so the FTQ request never passes them
-  assign taken_at_issue = issue_second_q && entry_taken[issue_index];
-  assign issue_blocked = taken_at_issue && ((issue_q + 1'b1 - head_q) < survivors);
-  assign queue_lookup_valid_f0 = issue_pending ||
-      (ftq_icache_req_valid_f0 && incoming_ready && !issue_blocked);
+  assign queue_lookup_valid_f0 = issue_pending || (ftq_icache_req_valid_f0 && incoming_ready);
 
   // Squash: the killed blocks are always the youngest ones
   always_comb begin
@@ -227,17 +242,22 @@ module lth_icache_fetch_queue
 
   assign tail_survivors = head_q + survivors;
 
-  // The micro-op cache decides a block a cycle after its first access, so
-  // only a second access that has not left the queue yet is dropped
+  // The take comes from a flop of the micro-op cache, a cycle after its
+  // decision. By then the block's first access, and the second one of a block
+  // that crosses a line, may have issued, so the lookup drops those in f1 and
+  // f2, and the block leaves the queue in the next cycle without waiting for
+  // them. The squash is left out of the match to keep it off the take path.
   always_comb begin
     for (int i = 0; i < IC_BQ_DEPTH; i++) begin
       lth_icache_bq_ptr_t relative;
       relative = IC_BQ_PTR_W'(IC_BQ_IDX_W'(IC_BQ_IDX_W'(i) - head_index));
-      entry_taken[i] = uc_queue_take_valid && block_second_q[i] &&
-          (block_req_q[i].ptr == uc_queue_take_ptr) && (block_req_q[i].begin_offset == '0) &&
-          (relative >= (issue_q - head_q)) && (relative < survivors);
+      entry_taken[i] = uc_queue_take_valid_u2 && (block_req_q[i].ptr == uc_queue_take_ptr_u2) &&
+          (block_req_q[i].begin_offset == '0) && (relative < count);
     end
   end
+
+  assign entry_dropped = entry_taken | block_taken_q;
+  assign queue_lookup_drop = entry_taken;
 
   // Issue pointer: rewind, advance, then clamp to what the squash left
   always_comb begin
@@ -250,12 +270,12 @@ module lth_icache_fetch_queue
     end else if (lookup_queue_issue_f0) begin
       issue_target = issue_slot + 1'b1;
       issue_target_second = 1'b0;
-    end else if (taken_at_issue) begin
-      issue_target = issue_q + 1'b1;
-      issue_target_second = 1'b0;
+    end else if (issue_pending) begin
+      issue_target = issue_at;
+      issue_target_second = issue_second;
     end else begin
-      issue_target = issue_q;
-      issue_target_second = issue_second_q;
+      issue_target = tail_survivors;
+      issue_target_second = 1'b0;
     end
   end
 
@@ -280,9 +300,10 @@ module lth_icache_fetch_queue
     end
   end
 
-  // Retire the oldest block once every access it still needs has left f2
-  assign head_complete = block_done_q[head_index][0] &&
-      (!block_second_q[head_index] || block_done_q[head_index][1]);
+  // Retire the oldest block once every access it still needs has left f2, or
+  // once the micro-op cache took it
+  assign head_complete = block_taken_q[head_index] || (block_done_q[head_index][0] &&
+      (!block_second_q[head_index] || block_done_q[head_index][1]));
   assign retire = (count != '0) && head_complete && !entry_kill[head_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -293,13 +314,15 @@ module lth_icache_fetch_queue
       issue_second_q <= 1'b0;
       block_second_q <= '0;
       block_done_q <= '0;
+      block_taken_q <= '0;
     end else begin
       head_q <= head_q + IC_BQ_PTR_W'(retire);
       tail_q <= tail_survivors + IC_BQ_PTR_W'(incoming_accept);
       issue_q <= issue_d;
       issue_second_q <= issue_second_d;
+      block_taken_q <= block_taken_q | entry_taken;
       for (int i = 0; i < IC_BQ_DEPTH; i++) begin
-        if (entry_kill_second[i] || entry_taken[i]) begin
+        if (entry_kill_second[i]) begin
           block_second_q[i] <= 1'b0;
         end
         if (lookup_queue_done_valid && (lookup_queue_done_slot[IC_BQ_IDX_W-1:0] ==
@@ -310,6 +333,7 @@ module lth_icache_fetch_queue
       if (incoming_accept) begin
         block_second_q[incoming_index] <= incoming_geometry.crosses;
         block_done_q[incoming_index]   <= '0;
+        block_taken_q[incoming_index]  <= 1'b0;
       end
     end
   end

@@ -26,6 +26,7 @@ module lth_icache_lookup
     output logic lookup_arrays_request_f0,
     input logic arrays_lookup_grant_f0,
     output logic lookup_queue_issue_f0,
+    input logic [IC_BQ_DEPTH-1:0] queue_lookup_drop,
     output logic lookup_queue_rewind_valid,
     output lth_icache_bq_ptr_t lookup_queue_rewind_slot,
     output logic lookup_queue_rewind_second,
@@ -100,7 +101,7 @@ module lth_icache_lookup
   logic [IC_OUT_DEPTH-1:0] out_valid_q;
   lth_fetch_line_t out_line_q[IC_OUT_DEPTH];
 
-  // Squash
+  // Squash and blocks the micro-op cache took
   logic r1_kill;
   logic r2_kill;
   logic [IC_OUT_DEPTH-1:0] out_kill;
@@ -147,13 +148,13 @@ module lth_icache_lookup
   lth_fetch_line_t out_line_d[IC_OUT_DEPTH];
   logic [IC_OUT_DEPTH-1:0] out_load;
 
-  // Squash
-  assign r1_kill = recovery_icache_squash_valid && pos_squashed(
+  // Squash, and drop of the accesses of a block the micro-op cache took
+  assign r1_kill = (recovery_icache_squash_valid && pos_squashed(
       {r1_access_q.ptr, r1_access_q.first_offset}, recovery_icache_squash.pos
-  );
-  assign r2_kill = recovery_icache_squash_valid && pos_squashed(
+  )) || queue_lookup_drop[r1_access_q.slot[IC_BQ_IDX_W-1:0]];
+  assign r2_kill = (recovery_icache_squash_valid && pos_squashed(
       {r2_access_q.ptr, r2_access_q.first_offset}, recovery_icache_squash.pos
-  );
+  )) || queue_lookup_drop[r2_access_q.slot[IC_BQ_IDX_W-1:0]];
   always_comb begin
     for (int i = 0; i < IC_OUT_DEPTH; i++) begin
       out_kill[i] = recovery_icache_squash_valid &&

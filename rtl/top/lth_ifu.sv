@@ -123,7 +123,13 @@ module lth_ifu
   lth_ftq_ptr_t uc_icache_decide_ptr_u1;
   logic [BLOCK_OFFSET_W-1:0] uc_icache_decide_begin_u1;
   logic uc_icache_take_valid_u1;
+  // The filter goes by the decision's pointer, and the fetch queue takes
+  // the registered take
+  /* verilator lint_off UNUSEDSIGNAL */
   lth_ftq_ptr_t uc_icache_take_ptr_u1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic uc_icache_take_valid_u2;
+  lth_ftq_ptr_t uc_icache_take_ptr_u2;
   // Hits keep the I-cache lines they were built from young
   logic [1:0] uc_icache_touch_valid;
   logic [IC_SET_W-1:0] uc_icache_touch_set[2];
@@ -542,8 +548,8 @@ module lth_ifu
       .icache_uc_purge_valid       (icache_uc_purge_valid),
       .icache_uc_purge_set         (icache_uc_purge_set),
       .icache_uc_purge_ways        (icache_uc_purge_ways),
-      .uc_icache_take_valid_u1     (uc_icache_take_valid_u1),
-      .uc_icache_take_ptr_u1       (uc_icache_take_ptr_u1),
+      .uc_icache_take_valid_u2     (uc_icache_take_valid_u2),
+      .uc_icache_take_ptr_u2       (uc_icache_take_ptr_u2),
       .uc_icache_touch_valid       (uc_icache_touch_valid),
       .uc_icache_touch_set         (uc_icache_touch_set),
       .uc_icache_touch_way         (uc_icache_touch_way),
@@ -637,6 +643,8 @@ module lth_ifu
       .uc_icache_decide_begin_u1(uc_icache_decide_begin_u1),
       .uc_icache_take_valid_u1  (uc_icache_take_valid_u1),
       .uc_icache_take_ptr_u1    (uc_icache_take_ptr_u1),
+      .uc_icache_take_valid_u2  (uc_icache_take_valid_u2),
+      .uc_icache_take_ptr_u2    (uc_icache_take_ptr_u2),
       .uc_icache_touch_valid    (uc_icache_touch_valid),
       .uc_icache_touch_set      (uc_icache_touch_set),
       .uc_icache_touch_way      (uc_icache_touch_way),

@@ -39,6 +39,8 @@ module lth_uop_cache
     output logic [BLOCK_OFFSET_W-1:0] uc_icache_decide_begin_u1,
     output logic uc_icache_take_valid_u1,
     output lth_ftq_ptr_t uc_icache_take_ptr_u1,
+    output logic uc_icache_take_valid_u2,
+    output lth_ftq_ptr_t uc_icache_take_ptr_u2,
     output logic [1:0] uc_icache_touch_valid,
     output logic [IC_SET_W-1:0] uc_icache_touch_set[2],
     output logic [IC_WAY_W-1:0] uc_icache_touch_way[2],
@@ -342,7 +344,18 @@ module lth_uop_cache
   assign uc_icache_take_valid_u1 = take;
   assign uc_icache_take_ptr_u1 = u1_req_q.ptr;
 
-  // u2: parity, block end, checks
+  // u2: parity, block end, checks. The I-cache gets the take from a flop and
+  // drops the block a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uc_icache_take_valid_u2 <= 1'b0;
+    end else begin
+      uc_icache_take_valid_u2 <= take;
+    end
+  end
+
+  assign uc_icache_take_ptr_u2 = u2_ptr_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       u2_valid_q <= 1'b0;
