@@ -63,6 +63,7 @@ module lth_icache_checker
     // Only the position is checked
     /* verilator lint_off UNUSEDSIGNAL */
     input lth_icache_access_t queue_issue_access,
+    input logic queue_issue_dropped,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Parity
@@ -254,6 +255,11 @@ module lth_icache_checker
       {queue_issue_access.ptr, queue_issue_access.first_offset}, recovery_icache_squash.pos
   ));
 
+  // A block the micro-op cache took issues no further access
+  a_issue_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (queue_issue_f0 && queue_issue_pending) |-> !queue_issue_dropped);
+
   // L2 beats only for an MSHR that expects them, in order
   a_beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -395,6 +401,7 @@ bind lth_icache lth_icache_checker u_lth_icache_checker (
     .queue_issue_pending(u_fetch_queue.issue_pending),
     .queue_issue_f0(lookup_queue_issue_f0),
     .queue_issue_access(queue_lookup_access_f0),
+    .queue_issue_dropped(u_fetch_queue.entry_dropped[u_fetch_queue.issue_at_index]),
     .all_arrays_read_set(all_arrays_read_set),
     .all_arrays_read_halves(all_arrays_read_halves),
     .arrays_tag(arrays_all_tag),

@@ -45,6 +45,10 @@ module tb_lth_icache;
     lth_exc_e exc;
     logic [15:0] pa_index;
     logic [15:0] min_version;
+    logic [31:0] block_id;
+    // The micro-op cache took the block, so the access may be left out
+    logic droppable;
+    logic [1:0] handoffs_left;
   } expected_access_t;
 
   typedef struct packed {
@@ -108,6 +112,8 @@ module tb_lth_icache;
   logic [1:0] uc_touch_valid;
   logic [IC_SET_W-1:0] uc_touch_set[2];
   logic [IC_WAY_W-1:0] uc_touch_way[2];
+  logic uc_take_valid;
+  lth_ftq_ptr_t uc_take_ptr;
 
   lth_icache dut (
       .clk                         (clk),
@@ -143,8 +149,8 @@ module tb_lth_icache;
       .l2_icache_inv_line          (inv_line),
       .icache_l2_inv_ready         (inv_ready),
       .icache_l2_inv_ack           (inv_ack),
-      .uc_icache_take_valid_u1     (1'b0),
-      .uc_icache_take_ptr_u1       ('0),
+      .uc_icache_take_valid_u2     (uc_take_valid),
+      .uc_icache_take_ptr_u2       (uc_take_ptr),
       .uc_icache_touch_valid       (uc_touch_valid),
       .uc_icache_touch_set         (uc_touch_set),
       .uc_icache_touch_way         (uc_touch_way),
@@ -501,6 +507,24 @@ module tb_lth_icache;
   bit rewind_pending = 1'b0;
   lth_fetch_req_t rewind_req;
 
+  // Micro-op cache model. It takes a block that starts at offset 0 at the
+  // earliest two cycles after the I-cache accepted it (decision at u1, then
+  // the take flop), in FTQ order, and never once a squash reached the block
+  // before its decision.
+  typedef struct {
+    lth_ftq_ptr_t ptr;
+    int unsigned  block_id;
+    int unsigned  cycle;
+  } take_plan_t;
+
+  take_plan_t take_plans[$];
+  int unsigned take_percent = 0;
+  int unsigned block_id_next = 0;
+  int unsigned take_id_driven = 0;
+  int unsigned last_take_cycle = 0;
+  int unsigned takes = 0;
+  int unsigned taken_lines_dropped = 0;
+
   // Squash and fence.i requested by the sequencer for the next cycle
   bit command_squash = 1'b0;
   lth_fetch_pos_t command_pos;
@@ -525,6 +549,7 @@ module tb_lth_icache;
     access.ptr = req.ptr;
     access.start_va = req.start_va;
     access.pred = req.pred;
+    access.block_id = block_id_next;
     if (req.addr_exc != EXC_NONE) begin
       address = req.start_va + VA_W'(req.begin_offset);
       access.line_va = address[VA_W-1:LINE_OFFSET_W];
@@ -631,7 +656,57 @@ module tb_lth_icache;
       if (!pos_squashed(pos, squash.pos)) kept.push_back(expected[i]);
     end
     expected = kept;
+    cancel_takes();
   endtask
+
+  // A squash kills the lookup in u1 of every block it reaches, so takes
+  // planned for a later cycle are dropped
+  function automatic void cancel_takes();
+    take_plan_t kept_plans[$];
+    lth_fetch_pos_t pos;
+    foreach (take_plans[i]) begin
+      pos.ptr = take_plans[i].ptr;
+      pos.offset = '0;
+      if (!(pos_squashed(pos, squash.pos) && (take_plans[i].cycle > cycle))) begin
+        kept_plans.push_back(take_plans[i]);
+      end
+    end
+    take_plans = kept_plans;
+  endfunction
+
+  // The I-cache hands on no access of a taken block after the take, except
+  // those already in its two-entry output queue
+  function automatic void mark_taken(int unsigned block_id);
+    takes++;
+    foreach (expected[i]) begin
+      if (expected[i].block_id == block_id) begin
+        expected[i].droppable = 1'b1;
+        expected[i].handoffs_left = 2'd2;
+      end
+    end
+  endfunction
+
+  function automatic void count_handoff();
+    expected_access_t kept[$];
+    foreach (expected[i]) begin
+      if (expected[i].droppable) begin
+        expected[i].handoffs_left--;
+        if (expected[i].handoffs_left == '0) begin
+          taken_lines_dropped++;
+          continue;
+        end
+      end
+      kept.push_back(expected[i]);
+    end
+    expected = kept;
+  endfunction
+
+  function automatic int unsigned expected_required();
+    int unsigned count;
+    count = 0;
+    foreach (expected[i]) if (!expected[i].droppable) count++;
+    return count;
+  endfunction
 
   // FTQ restart, one edge ahead of the squash, so that in the squash cycle
   // the FTQ already presents the first block after the squash point (or
@@ -670,6 +745,11 @@ module tb_lth_icache;
     int low;
     int top;
     bit found;
+    while ((expected.size() != 0) && expected[0].droppable && ((expected[0].ptr != line.ptr) ||
+           (expected[0].first_offset != line.first_offset) || (expected[0].line_va != line.line_va))) begin
+      void'(expected.pop_front());
+      taken_lines_dropped++;
+    end
     if (expected.size() == 0) begin
       tb_error($sformatf("unexpected line access ptr %0d offset %0d", line.ptr, line.first_offset));
       return;
@@ -827,11 +907,13 @@ module tb_lth_icache;
         bypass_line_cycle = cycle;
       end
 
-      // Line accesses, unless squashed in this cycle
+      // Take of this cycle, then line accesses unless squashed in this cycle
+      if (uc_take_valid) mark_taken(take_id_driven);
       if (line_valid && predecode_ready) begin
         pos.ptr = line.ptr;
         pos.offset = line.first_offset;
         if (!(squash_valid && pos_squashed(pos, squash.pos))) check_line();
+        count_handoff();
       end
 
       // L2 and ITLB
@@ -854,6 +936,19 @@ module tb_lth_icache;
                    int'(ftq_req.addr_exc));
         end
         expect_block(ftq_req);
+        if ((take_percent != 0) && (ftq_req.begin_offset == '0) &&
+            (ftq_req.addr_exc == EXC_NONE) && ($urandom_range(
+                99, 0
+            ) < take_percent)) begin
+          take_plan_t plan;
+          plan.ptr = ftq_req.ptr;
+          plan.block_id = block_id_next;
+          plan.cycle = cycle + 2 + $urandom_range(2, 0);
+          if (plan.cycle <= last_take_cycle) plan.cycle = last_take_cycle + 1;
+          last_take_cycle = plan.cycle;
+          take_plans.push_back(plan);
+        end
+        block_id_next++;
         accepted_block[ftq_req.ptr] = ftq_req;
         next_ptr = ftq_req.ptr + 1'b1;
         blocks++;
@@ -866,7 +961,7 @@ module tb_lth_icache;
         end
       end
 
-      if (line_valid || (expected.size() == 0)) last_progress = cycle;
+      if (line_valid || (expected_required() == 0)) last_progress = cycle;
       if (cycle - last_progress > WATCHDOG_CYCLES) begin
         tb_error("watchdog: no line access for too long");
         $display("FAIL: watchdog");
@@ -876,6 +971,16 @@ module tb_lth_icache;
 
     // Next inputs
     restart = 1'b0;
+    while ((take_plans.size() != 0) && (take_plans[0].cycle <= cycle)) begin
+      void'(take_plans.pop_front());
+    end
+    uc_take_valid <= 1'b0;
+    if (rst_n && (take_plans.size() != 0) && (take_plans[0].cycle == cycle + 1)) begin
+      uc_take_valid <= 1'b1;
+      uc_take_ptr   <= take_plans[0].ptr;
+      take_id_driven = take_plans[0].block_id;
+      void'(take_plans.pop_front());
+    end
     if (!rst_n) begin
       l2_resp_valid <= 1'b0;
       squash_valid  <= 1'b0;
@@ -959,6 +1064,10 @@ module tb_lth_icache;
     COVER_PARITY_PREFETCH,
     COVER_PARITY_SQUASH,
     COVER_PARITY_HOLD,
+    COVER_TAKE_INFLIGHT,
+    COVER_TAKE_SECOND_ISSUED,
+    COVER_TAKE_SKIPPED,
+    COVER_TAKE_FILL_WAIT,
     COVER_COUNT
   } cover_e;
 
@@ -988,7 +1097,11 @@ module tb_lth_icache;
       "error found by a probe read",
       "error found by a prefetch read",
       "error found in a squash cycle",
-      "reads held for error reports"
+      "reads held for error reports",
+      "taken block dropped in f1 or f2",
+      "issued second access of a taken block dropped",
+      "taken block passed over at the issue pointer",
+      "taken block dropped while waiting for a fill"
   };
 
   always @(posedge clk) begin
@@ -1034,6 +1147,26 @@ module tb_lth_icache;
         if (squash_valid) cover_count[COVER_PARITY_SQUASH]++;
       end
       if (dut.parity_arrays_read_hold) cover_count[COVER_PARITY_HOLD]++;
+      if ((dut.u_lookup.r1_valid_q &&
+           dut.queue_lookup_drop[dut.u_lookup.r1_access_q.slot[lth_icache_pkg::IC_BQ_IDX_W-1:0]]) ||
+          (dut.u_lookup.r2_valid_q &&
+           dut.queue_lookup_drop[dut.u_lookup.r2_access_q.slot[lth_icache_pkg::IC_BQ_IDX_W-1:0]])) begin
+        cover_count[COVER_TAKE_INFLIGHT]++;
+        if ((dut.u_lookup.r1_valid_q && dut.u_lookup.r1_access_q.second &&
+             dut.queue_lookup_drop[dut.u_lookup.r1_access_q.slot[lth_icache_pkg::IC_BQ_IDX_W-1:0]]) ||
+            (dut.u_lookup.r2_valid_q && dut.u_lookup.r2_access_q.second &&
+             dut.queue_lookup_drop[dut.u_lookup.r2_access_q.slot[lth_icache_pkg::IC_BQ_IDX_W-1:0]])) begin
+          cover_count[COVER_TAKE_SECOND_ISSUED]++;
+        end
+      end
+      if (dut.u_lookup.r2_valid_q && (dut.u_lookup.r2_state_q == lth_icache_pkg::F2_FILL) &&
+          dut.queue_lookup_drop[dut.u_lookup.r2_access_q.slot[lth_icache_pkg::IC_BQ_IDX_W-1:0]]) begin
+        cover_count[COVER_TAKE_FILL_WAIT]++;
+      end
+      if (dut.u_fetch_queue.issue_pending &&
+          (dut.u_fetch_queue.issue_at != dut.u_fetch_queue.issue_q)) begin
+        cover_count[COVER_TAKE_SKIPPED]++;
+      end
     end
   end
 
@@ -1238,8 +1371,9 @@ module tb_lth_icache;
   task automatic wait_quiet();
     int unsigned start;
     start = cycle;
-    while (ftq_valid || (directed.size() != 0) || (expected.size() != 0) || !l2_idle() ||
-           (inv_pending.size() != 0) || (inv_taken.size() != 0) || inv_valid) begin
+    while (ftq_valid || (directed.size() != 0) || (expected_required() != 0) || !l2_idle() ||
+           (inv_pending.size() != 0) || (inv_taken.size() != 0) || inv_valid || line_valid ||
+           (take_plans.size() != 0)) begin
       @(negedge clk);
       if (cycle - start > 20 * WATCHDOG_CYCLES) begin
         $display("FAIL: drain did not finish (expected %0d, pending inv %0d)", expected.size(),
@@ -1248,6 +1382,9 @@ module tb_lth_icache;
       end
     end
     wait_cycles(4);
+    // Accesses of taken blocks that the cache left out
+    foreach (expected[i]) if (expected[i].droppable) taken_lines_dropped++;
+    expected.delete();
   endtask
 
   task automatic fetch_block(logic [VA_W-1:0] start_va, int unsigned begin_offset,
@@ -1319,6 +1456,7 @@ module tb_lth_icache;
     // Models restart with the cache: nothing in flight, memory kept
     expected.delete();
     directed.delete();
+    take_plans.delete();
     l2_reset();
     inv_pending.delete();
     inv_taken.delete();
@@ -2431,6 +2569,7 @@ module tb_lth_icache;
     l2_poison_permille = 20;
     random_flip_permille = 4;
     tlb_evict_permille = 2;
+    take_percent = 40;
     stop = cycle + length;
     while (cycle < stop) begin
       @(negedge clk);
@@ -2448,6 +2587,7 @@ module tb_lth_icache;
       end
     end
     stream_enable = 1'b0;
+    take_percent = 0;
     prefetch_percent = 0;
     l2_poison_permille = 0;
     random_flip_permille = 0;
@@ -2490,6 +2630,8 @@ module tb_lth_icache;
     inv_line = '0;
     inject = '0;
     command_pos = '0;
+    uc_take_valid = 1'b0;
+    uc_take_ptr = '0;
     tlb_resident = '0;
     tlb_fault_ready = '0;
     tlb_walk = '{default: 0};
@@ -2547,6 +2689,8 @@ module tb_lth_icache;
     if (poison_fill_pulses != poison_fills_sent) tb_error("poisoned-fill pulses miscounted");
     $display("stats: %0d squashes, %0d fence.i, %0d invalidations, %0d resets", squashes, fences,
              inv_acks, resets);
+    $display("stats: %0d blocks taken by the micro-op cache model, %0d of their accesses left out",
+             takes, taken_lines_dropped);
     $display("stats: %0d flips, %0d tag and %0d data reports, recovery at most %0d cycles",
              flips_made, tag_reports, data_reports, recovery_max);
     for (int c = 0; c < int'(COVER_COUNT); c++) begin

@@ -167,6 +167,11 @@ module tb_lth_uop_cache;
   logic req_ready;
   logic take_valid;
   lth_ftq_ptr_t take_ptr;
+  logic take_valid_u2;
+  lth_ftq_ptr_t take_ptr_u2;
+  // The model's take of the cycle before, which the I-cache gets from a flop
+  bit take_before = 1'b0;
+  lth_ftq_ptr_t take_ptr_before;
   logic decide_valid;
   lth_ftq_ptr_t decide_ptr;
   logic [BLOCK_OFFSET_W-1:0] decide_begin;
@@ -216,6 +221,8 @@ module tb_lth_uop_cache;
       .uc_icache_decide_begin_u1(decide_begin),
       .uc_icache_take_valid_u1  (take_valid),
       .uc_icache_take_ptr_u1    (take_ptr),
+      .uc_icache_take_valid_u2  (take_valid_u2),
+      .uc_icache_take_ptr_u2    (take_ptr_u2),
       .uc_icache_touch_valid    (touch_valid),
       .uc_icache_touch_set      (touch_set),
       .uc_icache_touch_way      (touch_way),
@@ -1506,7 +1513,8 @@ module tb_lth_uop_cache;
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
-      if (req_ready || take_valid || decide_valid || ftq_fix_valid || (touch_valid != '0) || (uq_valid != '0) || info_valid || fix_valid ||
+      take_before = 1'b0;
+      if (req_ready || take_valid || take_valid_u2 || decide_valid || ftq_fix_valid || (touch_valid != '0) || (uq_valid != '0) || info_valid || fix_valid ||
           refetch_valid || tag_err_valid || data_err_valid || inject_done) begin
         fail("a ready or valid output is high in reset");
       end
@@ -1582,6 +1590,13 @@ module tb_lth_uop_cache;
         fail($sformatf("take %0b ptr %0d.%0d, model %0b ptr %0d.%0d", take_valid, take_ptr.wrap, take_ptr.idx,
                        model.take_valid, model.take_ptr.wrap, model.take_ptr.idx));
       end
+      if ((take_valid_u2 !== take_before) || (take_before && (take_ptr_u2 !== take_ptr_before))) begin
+        fail($sformatf("registered take %0b ptr %0d.%0d, model %0b ptr %0d.%0d a cycle before",
+                       take_valid_u2, take_ptr_u2.wrap, take_ptr_u2.idx, take_before,
+                       take_ptr_before.wrap, take_ptr_before.idx));
+      end
+      take_before = model.take_valid;
+      take_ptr_before = model.take_ptr;
       if (in_now.squash_valid) begin
         for (int b = 0; b < BUILD_SLOTS; b++) begin
           if (busy_before[b] && (model.drop_cause[b] != DROP_SQUASH) &&
