@@ -155,6 +155,27 @@ module lth_tb_uc_parity
     return 1'b0;
   endfunction
 
+  // A lookup of the set in the write cycle checks the written tag beside
+  // it, so the injected line can be found and removed in the cycle the
+  // injection reports done. Its report is then already out when the line
+  // is looked for.
+  function automatic bit found_by_report();
+    bit report;
+    lth_err_report_t error;
+    report = data_error ? lth_tb_top.u_dut.u_uop_cache.uc_ras_data_err_valid
+        : lth_tb_top.u_dut.u_uop_cache.uc_ras_tag_err_valid;
+    error = data_error ? lth_tb_top.u_dut.u_uop_cache.uc_ras_data_err
+        : lth_tb_top.u_dut.u_uop_cache.uc_ras_tag_err;
+    if (!report || bad_before.exists(32'(error.location))) return 1'b0;
+    target_set = 32'(error.location) / UC_WAYS;
+    target_way = 32'(error.location) % UC_WAYS;
+    target_start = last_lookup_start[target_set];
+    target_ctx = last_lookup_ctx[target_set];
+    target_bit = apb_inject_bit;
+    target_known = 1'b0;
+    return 1'b1;
+  endfunction
+
   localparam int unsigned PATH_LOOKAHEAD = 24;
 
   function automatic bit on_path(bit [63:0] pc);
@@ -251,6 +272,7 @@ module lth_tb_uc_parity
         end
         FIND: begin
           if (find_injected()) enter(WAIT_LOOKUP);
+          else if (found_by_report()) enter(WAIT_REPORT);
           else give_up();
         end
         WAIT_LOOKUP: begin
