@@ -260,8 +260,15 @@ the signals adds a cycle to a path.
      - None
    * - ``uc_icache_take_valid_u1``
      - Micro-op cache u1
-     - I-cache fetch queue, filter
-     - u1 tag compare, the recovery squash and ``uq_uc_ready_u2``
+     - Filter
+     - u1 tag compare, the recovery squash and ``uq_uc_ready_u2``. The
+       filter registers it, except for the cut skip it gives predecode in a
+       squash cycle.
+     - None
+   * - ``uc_icache_take_valid_u2``
+     - Micro-op cache
+     - I-cache fetch queue and lookup
+     - Take flop and u2 pointer flops
      - None
    * - ``uc_icache_decide_valid_u1``
      - Micro-op cache u1
@@ -314,23 +321,24 @@ the signals adds a cycle to a path.
      - None
 
 Six rows break the rule. The recovery squash reaches
-``icache_ftq_req_ready_f0``, ``uc_ftq_req_ready_u0``, the take and the
-decision in the cycle it is broadcast, recovery's registered cut reaches
+``icache_ftq_req_ready_f0``, ``uc_ftq_req_ready_u0``, and the filter's take
+and decision in the cycle it is broadcast, recovery's registered cut reaches
 ``ftq_fag_alloc_ready``, and the hold is formed from this cycle's sources
 instead of a flop. The queue's readies and the decoder's ready see no
 squash, but they follow the micro-op cache output register through the path
 choice, so they do not come from the queue's flops alone.
 
-The build write no longer waits for the lookup request, but the longest
-chain still crosses four units in one cycle. It starts at the recovery
-squash and at the queue's room flop and order state, goes through the path
-choice and u2's free state to the take and the u0 ready, and ends at the
-fetch queue's issue select and accept and at the FTQ's fetch pointer. The
-queue's ready also reaches the micro-op cache's data address and build
-write choice through the u1 data read. The hold closes a second loop of
-units in one cycle. A micro-op cache correction that depends on the queue's
-ready and the squash goes through the join to recovery's arbitration and
-comes back to the queue's output lanes.
+The build write no longer waits for the lookup request, and the take
+reaches the fetch queue from a flop, but the longest chain still crosses
+four units in one cycle. It starts at the recovery squash and at the
+queue's room flop and order state, goes through the path choice and u2's
+free state to the u0 ready, and ends at the fetch queue's accept and issue
+select, through the I-cache's request valid, and at the FTQ's fetch
+pointer. The queue's ready also reaches the micro-op cache's data address
+and build write choice through the u1 data read. The hold closes a second
+loop of units in one cycle. A micro-op cache correction that depends on the
+queue's ready and the squash goes through the join to recovery's
+arbitration and comes back to the queue's output lanes.
 
 The redirect budgets were worked through with every handshake registered.
 The micro-op cache hit path keeps 5 cycles only when the u0 ready, formed
@@ -347,10 +355,8 @@ already holds the squash.
 The 8-micro-op delivery path keeps one block a cycle, since the room flop
 reserves a whole block. The path choice could be registered from the order
 state after the cycle's write and the pointer of the block that the output
-register will hold. The cycle is lost at the take instead. A take from a
-flop reaches the fetch queue after it has issued the second access of a
-line-crossing block, which the micro-op cache section puts at 5.76 against
-4.91 micro-ops a cycle on kernel_norvc.
+register will hold. The take costs no cycle, although it comes from a flop
+(see the micro-op cache section).
 
 Squash points
 =============
@@ -963,14 +969,24 @@ I-cache path, and the decoder's micro-ops of that block are built into a new
 line.
 
 The table lists the signals between the micro-op cache and the I-cache
-path. None of them adds a cycle. The ready and the take come from logic,
-not flops. Both follow u1's squash compare and the queue's ready to the
-output register in the same cycle, and the take reaches the fetch queue's
-issue select. We keep the take there because a take from a flop would come
-a cycle after the decision, when the fetch queue has already issued the
-second access of a block that crosses a line. Such a block then costs the
-I-cache two reads, which took ``delivery_upc`` on kernel_norvc from 5.76 to
-4.91 micro-ops a cycle.
+path. None of them adds a cycle. The ready comes from logic, not flops. It
+follows u1's squash compare and the queue's ready to the output register in
+the same cycle. The I-cache gets the take from a flop, a cycle after the
+decision, and goes ahead with the block until then. On the take it drops
+the block's accesses in f1 and f2, passes over the block at its issue
+pointer in the same cycle and retires it from the fetch queue in the next.
+Only the filter sees the take in the decision cycle, and it registers it.
+
+For example, block A crosses a line and is accepted in cycle t, and its
+first access issues at once. In t+1 the micro-op cache decides A, and the
+fetch queue issues A's second access and accepts block B. In t+2 the take
+of A drops both of A's accesses, and B's first access issues. In t+3 the
+take of B arrives before B's second access, if it has one, can issue, so
+the fetch queue issues C's first access instead. The fetch queue now runs a cycle behind
+the micro-op cache, and each later block costs the I-cache one read. The
+one read lost in t+1 does not lower ``delivery_upc``, which stays at 5.76
+micro-ops a cycle on kernel_norvc. A registered take that dropped only a
+second access still waiting in the fetch queue took it to 4.91.
 
 .. list-table::
    :header-rows: 1
@@ -985,11 +1001,14 @@ I-cache two reads, which took ``delivery_upc`` on kernel_norvc from 5.76 to
      - Logic on u1's valid flop, the squash compare of u1 and the free
        state of u2 and the output register (``out_valid_q`` and the
        queue's ready), held low by the write wait counter
-   * - ``uc_icache_take_valid_u1``, ``uc_icache_take_ptr_u1``
-     - The block hit in its decision cycle. The fetch queue drops its
-       second access if it has not been issued, and the filter drops its
-       line accesses at f2.
+   * - ``uc_icache_take_valid_u1``
+     - The block hit in its decision cycle, for the filter, which drops its
+       line accesses at f2
      - The tag compare in u1 and the same free state as the ready
+   * - ``uc_icache_take_valid_u2``, ``uc_icache_take_ptr_u2``
+     - The same take a cycle later. The fetch queue drops the block and the
+       lookup its accesses in f1 and f2.
+     - The take flop and the u2 pointer flops
    * - ``uc_icache_decide_valid_u1``, ``_ptr_u1``, ``_begin_u1``
      - The lookup left u1 by its decision, for the filter only
      - u1 logic, registered in the filter
@@ -1003,15 +1022,14 @@ I-cache two reads, which took ``delivery_upc`` on kernel_norvc from 5.76 to
 The build write and the data array address of the micro-op cache do not
 depend on the FTQ request, so the I-cache's accept does not reach them.
 
-The I-cache keeps every block in its fetch queue until the block's first
-access has left f2, also a block that the micro-op cache took. When that
-access misses it waits an L2 round trip, and meanwhile the micro-op cache
-may deliver the block and the back end commit it, which releases its FTQ
-entry. The FTQ therefore allocates no new block at an index while the
-I-cache still holds the block of the previous lap there
+The I-cache keeps every block in its fetch queue until the block's accesses
+have left f2 or the take has dropped it. The FTQ allocates no new block at
+an index while the I-cache still holds the block of the previous lap there
 (``icache_ftq_oldest_ptr``). The two pointers would differ only in the wrap
 bit, and a squash of the new block would then also remove the old one and
-every block behind it in the I-cache.
+every block behind it in the I-cache. A block that the micro-op cache took
+does not wait in f2 for an L2 miss, because the take drops it long before
+its micro-ops can commit and release the entry.
 
 The queue writes the two paths in FTQ order. A hit waits in the micro-op
 cache's output register while the decoder writes older blocks. The block

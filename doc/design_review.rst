@@ -489,12 +489,27 @@ the rule.
        fetch pointer in the same cycle, so the chain that missed timing
        still crosses four units, without its build write end.
      - High
-     - None. A take from a flop either costs the 5-cycle redirect latency
-       or reaches the fetch queue after the second access of a
-       line-crossing block has issued, which the micro-op cache section of
-       the architecture puts at 5.76 against 4.91 micro-ops a cycle on
-       kernel_norvc.
-     - None yet. Only a synthesis run of the whole design shows the path.
+     - Half fixed. The I-cache gets the take from a flop of the micro-op
+       cache (``uc_icache_take_valid_u2``) a cycle after the decision. It
+       goes ahead with the block until then. The fetch queue then drops the
+       block and passes over it at the issue pointer in the same cycle, and
+       the lookup drops its accesses in f1 and f2. Redirects keep 5 and 9
+       cycles and ``delivery_upc`` keeps 5.76, 5.76 and 5.82 micro-ops a
+       cycle. ``uc_ftq_req_ready_u0`` still follows u1's kill compare and
+       the path choice to the FTQ's fetch pointer and, through the
+       I-cache's request valid, to the fetch queue's accept and issue
+       select, because a registered ready costs the 5-cycle redirect.
+     - The I-cache unit testbench takes 40% of the blocks that start at
+       offset 0, two to four cycles after the I-cache accepted them, and
+       lets a taken block's accesses be left out but never reordered or
+       handed on later than two line handoffs after the take. Cover points
+       show accesses dropped in f1 and f2, issued second accesses and fill
+       waits dropped, and taken blocks passed over at the issue pointer,
+       and the checker asserts that no access of a taken block issues
+       (``a_issue_not_taken``). The micro-op cache unit testbench checks
+       the registered take against the model's take of the cycle before.
+       ``make top-delivery_upc`` measures the delivery. The remaining path
+       shows only in a synthesis run of the whole design.
    * - F3
      - In one cycle the queue's ready lets the u2 block into the micro-op
        cache's output register, its correction goes through the join to
@@ -518,5 +533,10 @@ the rule.
      - Medium
      - None yet. Registered readies cost the first block after a redirect
        one cycle whenever the FTQ holds 32 entries or the fetch queue holds
-       4 blocks at the redirect.
+       4 blocks at the redirect. A fetch queue ready formed from its
+       pointers alone was simulated on seeds 1 to 3. It gave 6-cycle
+       micro-op cache hits in ``redirect_latency``, ``redirect_latency_uc``
+       and ``uc_guess_redirect`` and I-cache hits a cycle over the limit in
+       ``redirect_latency`` and ``redirect_latency_traffic``, so it was not
+       kept.
      - None yet. Found by reading.

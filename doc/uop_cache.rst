@@ -198,6 +198,10 @@ suffixes follow the lookup pipeline below.
      - out
      - ``lth_ftq_ptr_t``
      - FTQ pointer of that block
+   * - ``uc_icache_take_valid_u2``, ``uc_icache_take_ptr_u2``
+     - out
+     - 1, ``lth_ftq_ptr_t``
+     - The same take and pointer one cycle later, from flops
    * - ``uc_icache_touch_valid``
      - out
      - 2
@@ -365,7 +369,8 @@ costs one flop a line (512 flops) next to the covered end.
 When any valid way of the set has a tag parity error the lookup misses,
 whatever the other ways hold. A lookup hits at most one way. A hit touches
 the set's replacement state in its decision cycle and pulses
-``uc_icache_take_valid_u1``. One cycle later ``uc_icache_touch_valid`` names
+``uc_icache_take_valid_u1``. One cycle later ``uc_icache_take_valid_u2``
+repeats the take and ``uc_icache_touch_valid`` names
 the I-cache start line and, when the line has a spill key, the spill line.
 
 A miss is handed to the I-cache path and may start a build (below). A lookup
@@ -681,21 +686,25 @@ In the top level
 
 ``lth_ifu`` instantiates the unit as ``u_uop_cache`` beside the I-cache.
 The FTQ hands each entry to both in the same cycle, and the handshake
-completes only when both are ready. The I-cache still reads the first line
-of every block, because the UC decides a cycle after that access has
-started. The take pulse reaches the I-cache's fetch queue in the decision
-cycle and drops the block's second access when it has not left the queue,
-so a block that crosses a line costs the I-cache one cycle, not two. A
+completes only when both are ready. The I-cache goes ahead with every block
+as if the UC had not taken it, until the registered take
+(``uc_icache_take_valid_u2``) reaches its fetch queue a cycle after the
+decision. The fetch queue then drops the block, the lookup drops its
+accesses in f1 and f2, and an access that has not issued never does. After
+the first block that crosses a line the fetch queue runs a cycle behind the
+UC, so the take of each later block arrives before its second access
+issues, and a streaming loop costs the I-cache one read a block. A
 filter (``lth_uop_cache_filter``) between the I-cache and predecode holds
 each line access until the UC has decided its entry, and drops the
 accesses of a block the UC took. For a squash inside such an entry, also
 one that the UC takes in the squash cycle, the filter tells predecode to
 keep no cut point. No access of that entry reaches predecode to retire the
 point, so it would stay until the FTQ pointer came round and then cut
-another block. The I-cache's own lookup of the first line touches that
-line, and the ``uc_icache_touch`` outputs touch the start and spill lines
-of every hit in the I-cache's pseudo-LRU, so a spill line in which no block
-of a streaming loop starts stays young as well.
+another block. The I-cache's own lookup touches a line only when the
+access gets through f2, which an access of a taken block seldom does. The
+``uc_icache_touch`` outputs therefore touch the start and spill lines of
+every hit in the I-cache's pseudo-LRU, so the lines of a streaming loop stay
+young.
 
 The queue writes whichever path holds the next block in FTQ order. A UC block
 goes first when it is next, and otherwise waits in the output register while
