@@ -13,9 +13,9 @@ Targets missed
 - Delivery on kernel_alu and kernel_mixed is 2.27 and 2.37 micro-ops a cycle against 5.5 (``make top-delivery_upc``), because a pass needs 320 and 256 micro-BTB entries and the 64 entries hold at most 64 of those blocks, so the rest pay a p2 override. The kernels that fit the micro-BTB reach 5.76 and 5.82.
 - The overrides cost 3.37 (kernel_alu) and 3.12 (kernel_mixed) cycles per taken branch against 0.18 (``make top-override_budget``), for the same reason.
 - The whole design has no timing figure for this revision: ``make synth`` ran out of its 7,200 s limit in technology mapping on a host busy with simulations, and the last figure, -2,700.7 ps at the slow corner, is from an older revision.
-- The micro-op cache's take into the I-cache and its request ready still depend on recovery's squash and the queue's path choice in one cycle (review row F2), because a registered take cost 0.85 micro-ops a cycle on kernel_norvc and a registered ready cost the 5-cycle redirect.
+- The micro-op cache's request ready still depends on recovery's squash and the queue's path choice in one cycle and reaches the FTQ's fetch pointer and the I-cache's fetch queue (review row F2), because a registered ready cost the 5-cycle redirect.
 - The micro-op queue's readies depend on the micro-op cache's offered block through the order compare, because a flop-only ready needs a skid register and a new meaning of ``uq_uc_ready_u2``.
-- ``recovery_uq_hold_valid`` and ``ftq_fag_alloc_ready`` are not driven from flops (review rows F3 and F4).
+- ``recovery_uq_hold_valid``, ``ftq_fag_alloc_ready`` and ``icache_ftq_req_ready_f0`` are not driven from flops (review rows F3 and F4), because a fetch queue ready from its pointers alone gave 6-cycle micro-op cache redirects (``make top-redirect_latency_uc``).
 - The FTQ has 101,092 cells (``make synth-ftq``), above the 60,000 that one layout run on this machine takes, because its six queue address ports cost about 44,000 cells and removing them needs a port change.
 - The FTQ alone misses the clock by 51.0 ps at the slow corner (``make synth-ftq``) on a path from the cut position input through the start rewrite to the fetch request output, counted with the flow's 750 ps budget at each port.
 - Only the decoder has been placed and routed (``make pnr-decode``), because no other unit was run and the top and the FTQ need more memory than this machine has.
@@ -31,6 +31,7 @@ Failing tests
 - ``uc_level2_guess`` never produces a guess hit that a level-2 override changes on this revision, so its cover point is missed and it cannot test its case.
 - ``uc_eob_squash_latency`` has 6-cycle guess hits after redirects next to end-of-block micro-ops, from the 6-cycle case above.
 - ``uc_parity_backend_apb_data_busy`` often ends without a recovery sample or its cover point, because at 70% rename readiness few errors meet a back-end redirect.
+- ``uc_parity_backend_apb_data`` misses its cover point on seeds 1 and 3 of the coverage build, because a run plants only 7 to 10 data errors before kernel_norvc ends and none of the few reported meets a back-end redirect.
 - ``ftq_move_start_old``, ``ftq_move_start_released`` and ``ftq_move_start_first`` rarely or never reach their case at the top level, so only the FTQ unit testbench covers it.
 
 Correctness and robustness
@@ -53,7 +54,7 @@ Correctness and robustness
 - A micro-op cache touch reaches the I-cache pseudo-LRU two cycles after the hit, so a way refilled in between is made young instead.
 - An error reported while the previous record of its class is still valid keeps only ``OVERFLOW``, so its location is lost, as the register map specifies.
 - ``inject_uc_data_backdoor`` on seed 2 (kernel_mixed) found ``CE_COUNT[3]`` unchanged after a recorded micro-op cache data error, and ``inject_uc_tag_backdoor`` once saw ``ras_irq`` rise with ``ERR_RECORD[2]`` reading 0 (not analysed, so a fault in the bank or in the testbench's handler is open).
-- The FTQ gives up allocation while a micro-op cache hit's first I-cache access still waits for an L2 miss after its entry was released, because a new block at that index would alias the held one (the cost has not been measured).
+- After a micro-op cache hit that crosses a line, the I-cache issues a cycle behind the micro-op cache until the FTQ leaves a gap, because the registered take arrives after the second access has issued, so the first micro-op cache miss after such a run reaches predecode a cycle later. ``uc_spill_touch``, which mixes hits and overrides, delivers 4.20 micro-ops a cycle on seed 1 against 4.24 with a take in the decision cycle.
 
 Prediction accuracy
 ===================
@@ -93,7 +94,7 @@ Timing and layout
 Verification gaps
 =================
 
-- Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_backdoor``, ``inject_uq_backdoor``, ``uc_parity_backend_apb`` and ``_apb_data``, ``uc_parity_override_apb_data`` (seed 2), ``poison_random``, ``pred_parity_indirect`` (seed 5) and ``ras_regs_top`` (seeds 3 and 4). CI runs seed 1 of the coverage build, where they pass.
+- Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_apb`` and ``inject_ic_tag_backdoor`` (seeds 2 and 3), ``inject_uq_backdoor``, ``uc_parity_backend_apb`` (seeds 1 to 3 of the plain build), ``uc_parity_override_apb_data`` (seed 2), ``poison_random``, ``pred_parity_indirect`` (seed 5) and ``ras_regs_top`` (seeds 3 and 4). CI runs seed 1 of the coverage build, where they pass.
 - ``ras_regs_top`` times no recovery samples, because its register checks turn the campaign off.
 - An I-cache error found by a fetch of another line of the same set opens a sample that ends on that line's own refill, because the sample rule keys on the set.
 - A committed FTQ entry counts as delivered for 6 cycles after its commit, so an error in a new block at that index within those cycles counts as refetching nothing.
