@@ -13,9 +13,9 @@ Targets missed
 - Delivery on kernel_alu and kernel_mixed is 2.27 and 2.37 micro-ops a cycle against 5.5 (``make top-delivery_upc``), because a pass needs 320 and 256 micro-BTB entries and the 64 entries hold at most 64 of those blocks, so the rest pay a p2 override. The kernels that fit the micro-BTB reach 5.76 and 5.82.
 - The overrides cost 3.37 (kernel_alu) and 3.12 (kernel_mixed) cycles per taken branch against 0.18 (``make top-override_budget``), for the same reason.
 - The whole design has no timing figure for this revision: ``make synth`` ran out of its 7,200 s limit in technology mapping on a host busy with simulations, and the last figure, -2,700.7 ps at the slow corner, is from an older revision.
-- The micro-op cache's take into the I-cache and its request ready still depend on recovery's squash and the queue's path choice in one cycle (review row F2), because a registered take cost 0.85 micro-ops a cycle on kernel_norvc and a registered ready cost the 5-cycle redirect.
+- The micro-op cache's request ready still depends on recovery's squash and the queue's path choice in one cycle and reaches the FTQ's fetch pointer and the I-cache's fetch queue (review row F2), because a registered ready cost the 5-cycle redirect.
 - The micro-op queue's readies depend on the micro-op cache's offered block through the order compare, because a flop-only ready needs skid registers that take blocks out of FTQ order, while the micro-op cache's output register drops its block on ``uq_uc_ready_u2`` whatever the order stage shows the queue, and its build gives up an unfinished block once a younger one is reported written.
-- The fetch queue's ready ``icache_ftq_req_ready_f0`` still counts only the blocks that survive the squash of its own cycle (review row F4).
+- The fetch queue's ready ``icache_ftq_req_ready_f0`` still counts only the blocks that survive the squash of its own cycle (review row F4), because a ready from the fetch queue's pointers alone gave 6-cycle micro-op cache redirects (``make top-redirect_latency_uc``).
 - The FTQ has 101,092 cells (``make synth-ftq``), above the 60,000 that one layout run on this machine takes, because its six queue address ports cost about 44,000 cells and removing them needs a port change.
 - The FTQ alone misses the clock by 51.0 ps at the slow corner (``make synth-ftq``) on a path from the cut position input through the start rewrite to the fetch request output, counted with the flow's 750 ps budget at each port.
 - Only the decoder has been placed and routed (``make pnr-decode``), because no other unit was run and the top and the FTQ need more memory than this machine has.
@@ -29,6 +29,7 @@ Failing tests
 - ``uc_branch_flip`` runs a loop as three blocks an iteration at 4.0 micro-ops a cycle after its ``beq`` turns not taken, because the BTB stores a taken branch's end as the block's fall-through end. Keeping the fall-through end makes p2 overrides grow blocks past the micro-BTB's branch (see below), and splitting such blocks at the branch instead cost ``uc_spill_touch`` resident micro-op cache lines, so neither is in this revision.
 - ``uc_eob_squash_latency`` has two or three 6-cycle micro-op cache hits on each of seeds 1 to 3 without coverage (0x80000528 on seed 1), none at a block that starts with a conditional branch, so they are not the BTB refetch case that was fixed (cause not analysed). Seed 1 with coverage passes.
 - ``redirect_latency_traffic`` fails on seed 3, which CI does not run, with one I-cache hit at 9 cycles against 8. The FTQ wrote and presented the new block in the cut cycle and the fetch queue took it, with one older block still there, but its line reached f2 a cycle late, so the cycle is lost in the I-cache (not analysed further). Seeds 1, 2 and 4 to 6 pass.
+- ``uc_parity_backend_apb_data`` misses its cover point on seeds 1 and 3 of the coverage build, because a run plants only 7 to 10 data errors before kernel_norvc ends and none of the few reported meets a back-end redirect.
 
 Correctness and robustness
 ==========================
@@ -47,7 +48,7 @@ Correctness and robustness
 - A fetch that finds its line still waiting in an MSHR for the install marks it not installed, so that block is not built into the micro-op cache.
 - A micro-op cache touch reaches the I-cache pseudo-LRU two cycles after the hit, so a way refilled in between is made young instead.
 - An error reported while the previous record of its class is still valid keeps only ``OVERFLOW``, so its location is lost, as the register map specifies.
-- The FTQ gives up allocation while a micro-op cache hit's first I-cache access still waits for an L2 miss after its entry was released, because a new block at that index would alias the held one (the cost has not been measured).
+- After a micro-op cache hit that crosses a line, the I-cache issues a cycle behind the micro-op cache until the FTQ leaves a gap, because the registered take arrives after the second access has issued, so the first micro-op cache miss after such a run reaches predecode a cycle later. ``uc_spill_touch``, which mixes hits and overrides, delivers 4.20 micro-ops a cycle on seed 1 against 4.24 with a take in the decision cycle.
 
 Prediction accuracy
 ===================
@@ -88,7 +89,7 @@ Timing and layout
 Verification gaps
 =================
 
-- Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_backdoor``, ``inject_uq_backdoor``, ``uc_parity_backend_apb`` and ``_apb_data``, ``uc_parity_override_apb_data`` (seed 2), ``poison_random``, ``pred_parity_indirect`` (seed 5) and ``ras_regs_top`` (seeds 3 and 4, and seed 2 of the plain build, which misses ``write_meets_report_record_valid`` on priv_sv48). CI runs seed 1 of the coverage build, where they pass.
+- Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_apb`` and ``inject_ic_tag_backdoor`` (seeds 2 and 3), ``inject_uq_backdoor``, ``uc_parity_backend_apb`` (seeds 1 to 3 of the plain build) and ``_apb_data``, ``uc_parity_override_apb_data`` (seed 2), ``poison_random``, ``pred_parity_indirect`` (seed 5) and ``ras_regs_top`` (seeds 3 and 4, and seed 2 of the plain build, which misses ``write_meets_report_record_valid`` on priv_sv48). CI runs seed 1 of the coverage build, where they pass.
 - ``itlb_inject_backdoor`` on priv_sv48 with seed 1 of the plain build times one ITLB sample at 101 cycles against the limit of 80. The error was reported at cycle 1,899 and the walk of its page answered at cycle 1,919, but the program had left the page, so the sample ran on to the next call into it at cycle 1,998. The lookup that found the error was probably on a path that a squash removed, which the ITLB sample rule does not recognize (not analysed further).
 - ``ras_regs_top`` times no recovery samples, because its register checks turn the campaign off.
 - A micro-op cache refetch or an extending correction comes within a few fetches of its block's own fetch, so at the top level only a queue parity restart moves fetch back into an entry outside the last 8 blocks handed to fetch. ``ftq_move_start_old`` therefore uses queue restarts, whose moves also carry the queue's PC.
