@@ -103,6 +103,7 @@ module lth_icache_lookup
 
   // Squash and blocks the micro-op cache took
   logic r1_kill;
+  logic r2_squash;
   logic r2_kill;
   logic [IC_OUT_DEPTH-1:0] out_kill;
 
@@ -133,6 +134,7 @@ module lth_icache_lookup
   lth_fetch_line_t r2_line;
 
   // f1 decision
+  logic r1_translated;
   logic r1_advance;
   logic r1_flush;
   logic f0_cancel;
@@ -152,9 +154,10 @@ module lth_icache_lookup
   assign r1_kill = (recovery_icache_squash_valid && pos_squashed(
       {r1_access_q.ptr, r1_access_q.first_offset}, recovery_icache_squash.pos
   )) || queue_lookup_drop[r1_access_q.slot[IC_BQ_IDX_W-1:0]];
-  assign r2_kill = (recovery_icache_squash_valid && pos_squashed(
+  assign r2_squash = recovery_icache_squash_valid && pos_squashed(
       {r2_access_q.ptr, r2_access_q.first_offset}, recovery_icache_squash.pos
-  )) || queue_lookup_drop[r2_access_q.slot[IC_BQ_IDX_W-1:0]];
+  );
+  assign r2_kill = r2_squash || queue_lookup_drop[r2_access_q.slot[IC_BQ_IDX_W-1:0]];
   always_comb begin
     for (int i = 0; i < IC_OUT_DEPTH; i++) begin
       out_kill[i] = recovery_icache_squash_valid &&
@@ -303,12 +306,19 @@ module lth_icache_lookup
     end
   end
 
-  // f1: the access moves on when f2 frees, or goes back to the fetch queue
-  assign r1_advance = r1_valid_q && !r1_kill && !replay && (!r2_valid_q || r2_leave);
+  // f1: the access moves on when f2 frees, or goes back to the fetch queue.
+  // An access at f2 that waits for its translation owns the ITLB port, and
+  // when the micro-op cache takes its block it leaves f2 while a younger
+  // access of another block stays live at f1. That access got no answer of
+  // its own in this cycle, so we send it back instead of letting it move on
+  // with an empty one, which would read physical page 0.
+  assign r1_translated = !(r2_valid_q && (r2_state_q == F2_TRANSLATE));
+  assign r1_advance = r1_valid_q && !r1_kill && !replay && (!r2_valid_q || r2_leave) &&
+      r1_translated;
   assign r1_flush = r1_valid_q && !r1_kill && !r1_advance;
   assign f0_cancel = replay || r1_flush;
 
-  assign lookup_queue_rewind_valid = (replay || r1_flush) && !(r2_valid_q && r2_kill);
+  assign lookup_queue_rewind_valid = (replay || r1_flush) && !(r2_valid_q && r2_squash);
   assign lookup_queue_rewind_slot = replay ? r2_access_q.slot : r1_access_q.slot;
   assign lookup_queue_rewind_second = replay ? r2_access_q.second : r1_access_q.second;
 

@@ -249,23 +249,26 @@ module tb_lth_icache;
   int unsigned tlb_walk[PAGES];
   int unsigned tlb_evict_permille = 0;
 
+  // Like the ITLB, no answer without a request
   always_comb begin
     int page;
     itlb_resp = '0;
     page = page_of(itlb_vpn);
-    if (page < 0) begin
-      itlb_resp.exc = EXC_ACCESS_FAULT;
-    end else if (page_exc(page) != EXC_NONE) begin
-      if (tlb_fault_ready[page]) begin
-        itlb_resp.exc = page_exc(page);
+    if (itlb_valid) begin
+      if (page < 0) begin
+        itlb_resp.exc = EXC_ACCESS_FAULT;
+      end else if (page_exc(page) != EXC_NONE) begin
+        if (tlb_fault_ready[page]) begin
+          itlb_resp.exc = page_exc(page);
+        end else begin
+          itlb_resp.miss = 1'b1;
+        end
+      end else if (tlb_resident[page]) begin
+        itlb_resp.hit = 1'b1;
+        itlb_resp.ppn = ppn_of(itlb_vpn);
       end else begin
         itlb_resp.miss = 1'b1;
       end
-    end else if (tlb_resident[page]) begin
-      itlb_resp.hit = 1'b1;
-      itlb_resp.ppn = ppn_of(itlb_vpn);
-    end else begin
-      itlb_resp.miss = 1'b1;
     end
   end
 
@@ -519,6 +522,8 @@ module tb_lth_icache;
 
   take_plan_t take_plans[$];
   int unsigned take_percent = 0;
+  // Cycles from acceptance to the take of the next block, for directed cases
+  int take_next_delay = -1;
   int unsigned block_id_next = 0;
   int unsigned take_id_driven = 0;
   int unsigned last_take_cycle = 0;
@@ -936,7 +941,16 @@ module tb_lth_icache;
                    int'(ftq_req.addr_exc));
         end
         expect_block(ftq_req);
-        if ((take_percent != 0) && (ftq_req.begin_offset == '0) &&
+        if ((take_next_delay >= 2) && (ftq_req.begin_offset == '0)) begin
+          take_plan_t plan;
+          plan.ptr = ftq_req.ptr;
+          plan.block_id = block_id_next;
+          plan.cycle = cycle + take_next_delay;
+          if (plan.cycle <= last_take_cycle) plan.cycle = last_take_cycle + 1;
+          last_take_cycle = plan.cycle;
+          take_plans.push_back(plan);
+          take_next_delay = -1;
+        end else if ((take_percent != 0) && (ftq_req.begin_offset == '0) &&
             (ftq_req.addr_exc == EXC_NONE) && ($urandom_range(
                 99, 0
             ) < take_percent)) begin
@@ -1068,6 +1082,7 @@ module tb_lth_icache;
     COVER_TAKE_SECOND_ISSUED,
     COVER_TAKE_SKIPPED,
     COVER_TAKE_FILL_WAIT,
+    COVER_TAKE_TRANSLATE,
     COVER_COUNT
   } cover_e;
 
@@ -1101,7 +1116,8 @@ module tb_lth_icache;
       "taken block dropped in f1 or f2",
       "issued second access of a taken block dropped",
       "taken block passed over at the issue pointer",
-      "taken block dropped while waiting for a fill"
+      "taken block dropped while waiting for a fill",
+      "walk of a taken block dropped, next at f1"
   };
 
   always @(posedge clk) begin
@@ -1162,6 +1178,11 @@ module tb_lth_icache;
       if (dut.u_lookup.r2_valid_q && (dut.u_lookup.r2_state_q == lth_icache_pkg::F2_FILL) &&
           dut.queue_lookup_drop[dut.u_lookup.r2_access_q.slot[lth_icache_pkg::IC_BQ_IDX_W-1:0]]) begin
         cover_count[COVER_TAKE_FILL_WAIT]++;
+      end
+      if (dut.u_lookup.r2_valid_q && (dut.u_lookup.r2_state_q == lth_icache_pkg::F2_TRANSLATE) &&
+          dut.queue_lookup_drop[dut.u_lookup.r2_access_q.slot[lth_icache_pkg::IC_BQ_IDX_W-1:0]] &&
+          dut.u_lookup.r1_valid_q && !dut.u_lookup.r1_kill) begin
+        cover_count[COVER_TAKE_TRANSLATE]++;
       end
       if (dut.u_fetch_queue.issue_pending &&
           (dut.u_fetch_queue.issue_at != dut.u_fetch_queue.issue_q)) begin
@@ -1934,6 +1955,28 @@ module tb_lth_icache;
     if (request_count[index] != requests_before) tb_error("clean refill was not installed");
   endtask
 
+  // A block waiting at f2 for its walk is taken while the next block, on a
+  // resident page, sits at f1. The f1 access had no ITLB answer of its own in
+  // that cycle, so it must go back to the queue rather than move on with the
+  // empty answer, which names physical page 0.
+  task automatic test_take_translate();
+    logic [VA_W-1:0] va;
+    $display("test: take of a block waiting for its walk");
+    fetch_block(page_va(5, 0), 0, 32);
+    wait_quiet();
+    for (int delay = 2; delay < 5; delay++) begin
+      for (int page = 20; page < 24; page++) begin
+        va = page_va(page, 64 * delay);
+        tlb_resident[page] = 1'b0;
+        take_next_delay = delay;
+        fetch_block(va, 0, 32);
+        fetch_block(page_va(5, 64 * delay), 0, 32);
+        fetch_block(page_va(5, 64 * delay + 32), 0, 32);
+        wait_quiet();
+      end
+    end
+  endtask
+
   // Squash a fetch that waits on its MSHR, go on, and find the line filled
   task automatic test_squash_miss();
     int index;
@@ -2665,6 +2708,7 @@ module tb_lth_icache;
     test_fencei_fill();
     test_poison();
     test_squash_miss();
+    test_take_translate();
     test_evictions();
     test_plru_touches();
     test_fill_backpressure();
