@@ -88,7 +88,7 @@ Timing and layout
 Verification gaps
 =================
 
-- Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_apb`` and ``inject_ic_tag_backdoor`` (seeds 2 and 3), ``inject_uq_backdoor``, ``uc_parity_backend_apb`` (seeds 1 to 3 of the plain build) and ``_apb_data``, ``uc_parity_override_apb_data`` (seed 2), ``poison_random``, ``pred_parity_indirect`` (seed 5) and ``ras_regs_top`` (seeds 3 and 4, and seed 2 of the plain build, which misses ``write_meets_report_record_valid`` on priv_sv48). CI runs seed 1 of the coverage build, where they pass.
+- Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_apb`` and ``inject_ic_tag_backdoor`` (seeds 2 and 3), ``inject_uq_backdoor``, ``uc_parity_backend_apb`` (seeds 1 to 3 of the plain build) and ``_apb_data``, ``uc_parity_override_apb_data`` (seed 2), ``poison_random``, ``pred_parity_indirect`` (seed 5) and ``ras_regs_top`` (seeds 1 to 3 of the plain build, which miss ``write_meets_report_record_valid`` or ``write_meets_report_irq_status``). CI runs seed 1 of the coverage build, where they pass.
 - ``itlb_inject_backdoor`` on priv_sv48 with seed 1 of the plain build times one ITLB sample at 101 cycles against the limit of 80. The error was reported at cycle 1,899 and the walk of its page answered at cycle 1,919, but the program had left the page, so the sample ran on to the next call into it at cycle 1,998. The lookup that found the error was probably on a path that a squash removed, which the ITLB sample rule does not recognize (not analysed further).
 - ``ras_regs_top`` times no recovery samples, because its register checks turn the campaign off.
 - A micro-op cache refetch or an extending correction comes within a few fetches of its block's own fetch, so at the top level only a queue parity restart moves fetch back into an entry outside the last 8 blocks handed to fetch. ``ftq_move_start_old`` therefore uses queue restarts, whose moves also carry the queue's PC.
