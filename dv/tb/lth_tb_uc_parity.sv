@@ -172,12 +172,19 @@ module lth_tb_uc_parity
   endfunction
 
   // An error no lookup found is flipped back, so that the next one is the
-  // only error in the array
+  // only error in the array. Every lookup checks the tags of all valid ways
+  // of its set, so a tag error still in a valid line long after a lookup of
+  // that set was missed. A data error is read only by a hit, which a squash
+  // can take away, so only the tag case fails here.
   function automatic void give_up();
     lth_uc_line_view_t view;
     lost++;
     if (target_known) begin
       view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(target_set, target_way);
+      if (state == WAIT_REPORT && !data_error && view.valid && !view.tag_parity_ok) begin
+        tb_error($sformatf("micro-op cache tag error at set %0d way %0d not reported %0d cycles after a lookup of its set",
+                           target_set, target_way, tb_cycle - state_since));
+      end
       if (view.valid && (data_error ? !view.data_parity_ok : !view.tag_parity_ok)) begin
         if (data_error) lth_tb_top.u_dut.u_uop_cache.backdoor_flip_data(target_set, target_way, target_bit);
         else lth_tb_top.u_dut.u_uop_cache.backdoor_flip_tag(target_set, target_way, target_bit);
