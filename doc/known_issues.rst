@@ -94,7 +94,7 @@ Verification gaps
 =================
 
 - Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_backdoor``, ``inject_uq_backdoor``, ``uc_parity_backend_apb_data`` (seed 1 of the plain build), ``uc_parity_override_apb_data`` (seed 2), ``poison_random`` and ``pred_parity_indirect`` (seed 5). CI runs seed 1 of the coverage build, where they pass.
-- ``inject_ic_tag_apb`` gives no recovery sample on loops_calls with seeds 2 and 3 of the plain build. After its first fills that program refills mostly its exit line at 0x8000_0000, which only the fall-through wrong path of its loops fetches, so the injected errors are found on the wrong path and every sample is dropped.
+- ``inject_ic_tag_apb`` gives no recovery sample on loops_calls with seeds 2 and 3 of the plain build. That program fills few lines after its start, and the injected errors were found by wrong-path fetches (of its exit line at 0x8000_0000, which the fall-through path of its loops reaches, or behind a mispredicted return), so every sample is dropped.
 - ``ras_regs_top`` misses ``write_meets_report_record_valid`` on priv_sv48 with seed 2 of the plain build, a cover point that the other runs of seeds 2 and 3 hit only 1 to 4 times.
 - ``uc_parity_backend_apb`` misses ``uc_tag_error_with_backend_redirect`` with seed 3 of the plain build, because the requested back-end refetch seldom lands in the cycle the tag error is found (once in seed 2).
 - ``uc_parity_override_apb`` misses ``uc_tag_error_with_frontend_squash`` with seed 3 of the plain build. The L2 model aims most invalidations at recently filled lines, so at 80 per mille 20 of the 23 injected lines were purged before any lookup of their set, and only 2 errors were found.
