@@ -21,7 +21,7 @@ Targets missed
 - Only the decoder has been placed and routed (``make pnr-decode``), because no other unit was run and the top and the FTQ need more memory than this machine has.
 - ``make gate-reset`` and ``make gate-test`` have not run on a synthesized netlist, because ``make synth`` produced none, and the whole netlist is probably too large for Verilator in 6 GiB (the RTL stand-in's C++ build alone took 5.0 GB).
 - A guess hit still takes 6 cycles when the BTB has learned a block end at or before byte 4 from an entry that a back-end refetch cut there (``make top-uc_guess_redirect`` seed 4), because the p3 override then holds the first micro-op.
-- A micro-op cache hit whose block has a return in its first 4 bytes takes 6 cycles from the redirect when a p3 override at that return comes in the cycle the hit is written to the queue (``make top-seq_indirect_jumps`` and ``make top-redirect_causes_loops``, seed 2 of the plain build), because the override holds the first micro-op and the hit rule keeps only conditional branches out of guess hits. No test that checks the 5-cycle limit runs code with compressed returns, so only the STATS lines of other tests show it.
+- A micro-op cache hit whose block has a return in its first 4 bytes takes 6 cycles from the redirect when a p3 override at that return comes in the cycle the hit is written to the queue (``make top-seq_indirect_jumps`` and ``make top-redirect_causes_loops``, seed 2 of the plain build), because the override holds the first micro-op and the hit rule keeps only conditional branches out of guess hits. No test that checks the 5-cycle limit runs code with calls and returns, so only the STATS lines of other tests show it.
 - A redirect whose first I-cache access meets an invalidation probe that has already waited 14 cycles is late by up to 4 cycles, because the probe then goes first to bound the acknowledge.
 - ``.ci/run`` has not been measured on a 2-core host.
 
