@@ -21,6 +21,7 @@ module lth_tb_uc_parity
   localparam int unsigned LOOKUP_WAIT = 1500;
   localparam int unsigned REPORT_WAIT = 500;
   localparam int unsigned REST_CYCLES = 100;
+  localparam int unsigned FIND_WAIT = 3;
   localparam int unsigned BACKEND_WINDOW = 3;
 
   // Settings
@@ -256,9 +257,12 @@ module lth_tb_uc_parity
             give_up();
           end
         end
+        // A lookup of the set can find the injected tag and invalidate the
+        // line in the cycle inject_done pulses, before this step looks, so a
+        // report in the next few cycles is taken as the planted error
         FIND: begin
           if (find_injected()) enter(WAIT_LOOKUP);
-          else give_up();
+          else if (tb_cycle - state_since > FIND_WAIT) give_up();
         end
         WAIT_LOOKUP: begin
           if (accept && (data_error ? hits_target(req, guess, ctx)
@@ -317,10 +321,20 @@ module lth_tb_uc_parity
           end
         end else if (events == 0 && !random_flips) begin
           // Another part of the testbench plants the errors of this run
-        end else if (state != WAIT_REPORT && state != WAIT_LOOKUP) begin
+        end else if (state != WAIT_REPORT && state != WAIT_LOOKUP && !(state == FIND && !target_known)) begin
           tb_error($sformatf("micro-op cache %s parity report at location %0d with no error planted", what,
                              report.location));
         end else begin
+          if (state == FIND) begin
+            view = lth_tb_top.u_dut.u_uop_cache.backdoor_read_line(report.location / UC_WAYS, report.location % UC_WAYS);
+            if (view.tag_parity_ok && view.data_parity_ok) begin
+              tb_error($sformatf("micro-op cache %s parity report at location %0d, whose stored words pass parity",
+                                 what, report.location));
+            end
+            remember(report.location / UC_WAYS, report.location % UC_WAYS);
+            target_known = 1'b1;
+            cover_hit({"uc_", what, "_error_at_write"});
+          end
           if (tag_report == data_error || data_report != data_error) begin
             tb_error($sformatf("micro-op cache %s parity report, a %s error was planted", what,
                                data_error ? "data" : "tag"));
