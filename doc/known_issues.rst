@@ -95,10 +95,10 @@ Verification gaps
 =================
 
 - Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_backdoor``, ``inject_uq_backdoor``, ``uc_parity_backend_apb_data`` (seed 1 of the plain build), ``uc_parity_override_apb_data`` (seed 2), ``poison_random`` and ``pred_parity_indirect`` (seed 5). CI runs seed 1 of the coverage build, where they pass.
-- ``inject_ic_tag_apb`` gives no recovery sample on loops_calls with seeds 2 and 3 of the plain build. That program fills few lines after its start, and the injected errors were found by wrong-path fetches (of its exit line at 0x8000_0000, which the fall-through path of its loops reaches, or behind a mispredicted return), so every sample is dropped.
-- ``ras_regs_top`` misses ``write_meets_report_record_valid`` on priv_sv48 with seed 2 of the plain build, a cover point that the other runs of seeds 2 and 3 hit only 1 to 4 times.
-- ``uc_parity_backend_apb`` misses ``uc_tag_error_with_backend_redirect`` with seed 3 of the plain build, because the requested back-end refetch seldom lands in the cycle the tag error is found (once in seed 2).
-- ``uc_parity_override_apb`` misses ``uc_tag_error_with_frontend_squash`` with seed 3 of the plain build. The L2 model aims most invalidations at recently filled lines, so at 80 per mille 20 of the 23 injected lines were purged before any lookup of their set, and only 2 errors were found.
+- ``inject_ic_tag_apb`` gives no recovery sample on loops_calls with seeds 2 and 3 of the plain build (seeds 4 and 5 pass). That program fills few lines after its start, and the injected errors were found by wrong-path fetches (of its exit line at 0x8000_0000, which the fall-through path of its loops reaches, or behind a mispredicted return), so every sample is dropped.
+- ``ras_regs_top`` misses ``write_meets_report_record_valid`` with seeds 2 (priv_sv48) and 4 (priv_sv39) of the plain build, a cover point that the other runs of seeds 2 and 3 hit only 1 to 4 times (seeds 3 and 5 pass).
+- ``uc_parity_backend_apb`` misses ``uc_tag_error_with_backend_redirect`` with seed 3 of the plain build (seeds 4 and 5 pass), because the requested back-end refetch seldom lands in the cycle the tag error is found (once in seed 2).
+- ``uc_parity_override_apb`` misses ``uc_tag_error_with_frontend_squash`` with seeds 3 and 4 of the plain build (seeds 1, 2 and 5 pass). The L2 model aims most invalidations at recently filled lines, so at 80 per mille 20 of the 23 injected lines were purged before any lookup of their set, and only 2 errors were found.
 - A planted micro-op cache data error that is not reported within 500 cycles of a lookup expected to hit its line is counted as lost rather than failed, because a squash can remove that hit before the data read. A missed data check would only show as a low report count in the ``STATS micro-op cache parity`` line.
 - ``ras_regs_top`` times no recovery samples, because its register checks turn the campaign off.
 - An I-cache error found by a fetch of another line of the same set opens a sample that ends on that line's own refill, because the sample rule keys on the set.
