@@ -20,6 +20,7 @@ Targets missed
 - The FTQ alone misses the clock by 51.0 ps at the slow corner (``make synth-ftq``) on a path from the cut position input through the start rewrite to the fetch request output, counted with the flow's 750 ps budget at each port.
 - Only the decoder has been placed and routed (``make pnr-decode``), because no other unit was run and the top and the FTQ need more memory than this machine has.
 - ``make gate-reset`` and ``make gate-test`` have not run on a synthesized netlist, because ``make synth`` produced none, and the whole netlist is probably too large for Verilator in 6 GiB (the RTL stand-in's C++ build alone took 5.0 GB).
+- A micro-op cache hit whose block has a return in its first 4 bytes takes 6 cycles from the redirect when a p3 override at that return comes in the cycle the hit is written to the queue (``make top-seq_indirect_jumps`` and ``make top-redirect_causes_loops``, seed 2 of the plain build), because the override holds the first micro-op and the hit rule keeps only conditional branches out of guess hits. No test that checks the 5-cycle limit runs code with calls and returns, so only the STATS lines of other tests show it.
 - A redirect whose first I-cache access meets an invalidation probe that has already waited 14 cycles is late by up to 4 cycles, because the probe then goes first to bound the acknowledge.
 - ``.ci/run`` has not been measured on a 2-core host.
 
@@ -90,6 +91,8 @@ Verification gaps
 
 - Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_apb`` and ``inject_ic_tag_backdoor`` (seeds 2 and 3), ``inject_uq_backdoor``, ``uc_parity_backend_apb`` (seeds 1 to 3 of the plain build) and ``_apb_data``, ``uc_parity_override_apb_data`` (seed 2), ``poison_random``, ``pred_parity_indirect`` (seed 5) and ``ras_regs_top`` (seeds 1 to 3 of the plain build, which miss ``write_meets_report_record_valid`` or ``write_meets_report_irq_status``). CI runs seed 1 of the coverage build, where they pass.
 - ``itlb_inject_backdoor`` on priv_sv48 with seed 1 of the plain build times one ITLB sample at 101 cycles against the limit of 80. The error was reported at cycle 1,899 and the walk of its page answered at cycle 1,919, but the program had left the page, so the sample ran on to the next call into it at cycle 1,998. The lookup that found the error was probably on a path that a squash removed, which the ITLB sample rule does not recognize (not analysed further).
+- ``uc_parity_override_apb`` misses ``uc_tag_error_with_frontend_squash`` with seeds 3 and 4 of the plain build (seeds 1, 2 and 5 pass). The L2 model aims most invalidations at recently filled lines, so at 80 per mille 20 of the 23 injected lines were purged before any lookup of their set, and only 2 errors were found.
+- A planted micro-op cache error that no report follows within 500 cycles of a lookup of its line is counted as lost rather than failed, because a squash can take that lookup away before the check, so a missed check would only show as a low report count in the ``STATS micro-op cache parity`` line.
 - ``ras_regs_top`` times no recovery samples, because its register checks turn the campaign off.
 - A micro-op cache refetch or an extending correction comes within a few fetches of its block's own fetch, so at the top level only a queue parity restart moves fetch back into an entry outside the last 8 blocks handed to fetch. ``ftq_move_start_old`` therefore uses queue restarts, whose moves also carry the queue's PC.
 - On kernel_mixed every entry that ``ftq_move_start_first`` flipped also had its predecessor released (46 to 49 flips a run on seeds 1 to 3 of both builds), because the set-up waits for the block's micro-op cache line to be built, and by then the block before it has committed. Only kernel_norvc gives first entries whose predecessor is still held (18 to 21 a run).
