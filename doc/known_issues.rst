@@ -12,7 +12,7 @@ Targets missed
 
 - Delivery on kernel_alu and kernel_mixed is 2.27 and 2.37 micro-ops a cycle against 5.5 (``make top-delivery_upc``), because a pass needs 320 and 256 micro-BTB entries and the 64 entries hold at most 64 of those blocks, so the rest pay a p2 override. The kernels that fit the micro-BTB reach 5.76 and 5.82.
 - The overrides cost 3.37 (kernel_alu) and 3.12 (kernel_mixed) cycles per taken branch against 0.18 (``make top-override_budget``), for the same reason.
-- The whole design has no timing figure for this revision: ``make synth`` ran out of its 7,200 s limit in technology mapping on a host busy with simulations, and the last figure, -2,700.7 ps at the slow corner, is from an older revision.
+- The whole design misses the clock by 1,521.8 ps at the slow corner before placement (``make synth``, 678,830 cells), on the path from the BTB's p3 answer through the override compare and recovery's arbitration into the queue's output lanes, and the p3 answer also fails into the predictor repair (-945.7 ps), the FTQ (-805.7 ps) and recovery (-358.8 ps). The run is of the revision before this one's registered FTQ ready, removed queue hold and registered take, which have not been synthesized.
 - The micro-op cache's request ready still depends on recovery's squash and the queue's path choice in one cycle and reaches the FTQ's fetch pointer and the I-cache's fetch queue (review row F2), because a registered ready cost the 5-cycle redirect.
 - The micro-op queue's readies depend on the micro-op cache's offered block through the order compare, because a flop-only ready needs skid registers that take blocks out of FTQ order, while the micro-op cache's output register drops its block on ``uq_uc_ready_u2`` whatever the order stage shows the queue, and its build gives up an unfinished block once a younger one is reported written.
 - The fetch queue's ready ``icache_ftq_req_ready_f0`` still counts only the blocks that survive the squash of its own cycle (review row F4), because a ready from the fetch queue's pointers alone gave 6-cycle micro-op cache redirects (``make top-redirect_latency_uc``).
@@ -80,7 +80,7 @@ Timing and layout
 =================
 
 - The replacement logic of the micro-BTB, the I-cache's probe priority and touch inputs, the filter's same-cycle take in predecode's cut enable, the micro-op cache take that retires predecode's squash points, and the FTQ's and ITLB's parity checks have not been through synthesis.
-- The p2 answer from ``lth_bpu`` through ``lth_fag``'s override compare into recovery has been timed only unit by unit (``make synth-bpu``, ``make synth-fag``), and it runs on through the announced cut into the FTQ's allocation ready flop, a path no synthesis run has seen.
+- The override answers from ``lth_bpu`` through ``lth_fag``'s compare into recovery fail in the whole-design run (above), and their continuation through the announced cut into the FTQ's allocation ready flop has not been synthesized.
 - The queue's rename lanes pass the squash compare on their end mark, direction and next PC as well as on their valid bits, because a lane that a cut ends is marked in place, and no synthesis run has seen that path.
 - The BTB uses 32 ``fakeram_256x128`` macros, one per way, bank and level, where about 12 of 256x256 were planned, so about 19% of each word is unused.
 - The I-cache tag word is 65 bits and takes two 256x34 macros a way, where one 256x64 macro a way was planned.

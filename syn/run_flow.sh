@@ -12,7 +12,7 @@ main() {
   unit="${1:?usage: syn/run_flow.sh UNIT [synth|route]}"
   stage="${2:-synth}"
   case "${stage}" in
-    synth) limit="${LTH_FLOW_TIMEOUT:-7200}" ;;
+    synth) limit="${LTH_FLOW_TIMEOUT:-14400}" ;;
     route) limit="${LTH_FLOW_TIMEOUT:-43200}" ;;
     *) echo "run_flow: unknown stage ${stage} (synth or route)" && exit 2 ;;
   esac
