@@ -117,13 +117,13 @@ each recovery figure is the worst sample of the test's programs.
 | Predictor-array errors (micro-BTB, BTB, TAGE, ITTAGE, return stack) | committed stream unchanged | unchanged | `make top-pred_parity`, `make top-inject_btb_apb` (and the other predictor classes) |
 | Top-level tests | all pass | 95 of 98 pass; `delivery_upc`, `override_budget` and `uc_branch_flip` fail (listed) | `make test-top` |
 | RTL line and branch coverage of the top-level tests | 90% | 93.9% of lines, 91.6% of branches (135 runs) | `make coverage` |
-| Mutants | all killed or proved equivalent | MUTANT_RESULT | `make mutants` |
+| Mutants | all killed or proved equivalent | 28 of 30 killed; M15 and M20 survive and are waived with their reasons (eqy proves neither) | `make mutants` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | all proved: queue at 8 entries (628 s), FTQ at 4 (107 s), every cover reached, 5 seeded faults caught | `make formal` |
 | Setup slack, whole design, slow corner, before placement | no negative slack at 2,500 ps | -1,521.8 ps (678,830 cells) on the revision before this one's queue, FTQ and take changes; +644.9 ps at the fast corner | `make synth` |
 | Setup slack, units synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | ftq -51.0 ps (101,092 cells); btb +543.4, bpu +122.0, tage +368.3, ittage +856.3, fag +80.9, icache +60.8, itlb +66.4, decode +791.5, recovery +551.1, uop_queue +41.1, ras +895.5, predecode +337.9, uop_cache +96.2 ps from earlier revisions | `make synth-UNIT` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
 | Gate-level reset from X and one top-level test | pass | not run on a netlist (none produced); both pass on the RTL stand-in | `make gate-reset`, `make gate-test` |
-| CI duration | 30 minutes | CI_RESULT | `.ci/run` |
+| CI duration | 30 minutes | 36.4 minutes on 8 cores with a second CI run beside it for its first 16 minutes; not measured alone or on 2 cores | `.ci/run` |
 
 ## Known issues
 
