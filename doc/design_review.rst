@@ -559,3 +559,89 @@ the rule.
        limit (9 cycles on an I-cache hit, 6 on a micro-op cache hit). The
        FTQ's checker asserts that every cut was announced
        (``a_cut_announced``).
+
+Faults found after integration
+==============================
+
+These faults were found by the top-level tests or by reading the RTL once
+the units ran together. Each was fixed with a test that fails without the
+fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A squash lands in an entry in the cycle the micro-op cache takes
+       that block. Predecode keeps a cut point for the squash, the block
+       never reaches predecode, and when the FTQ pointer comes round the
+       point cuts an unrelated block. Seen as the block at 0x80000d54
+       delivered where the path goes on at 0x80000d48, with the block
+       before it missing its ``end_of_block``.
+     - High
+     - Predecode keeps no point for a squash in an entry that the micro-op
+       cache takes in the same cycle, and retires the points of every
+       entry the cache takes later (``uc_predecode_take_valid``). The
+       predecode checker asserts that a taken block leaves no point
+       (``a_no_point_of_taken_block``).
+     - ``uc_parity_backend_apb_data_busy`` (seeds 1 to 5 of both
+       builds), the predecode unit case ``tb_lth_predecode_cut``.
+   * - C2
+     - Two cuts at one point in consecutive cycles leave the micro-op
+       queue's kept PC at the first cut's target, so its FTQ-field request
+       carries the wrong address.
+     - High
+     - The queue moves its kept PC on every cut that does not continue
+       its entry, whatever the cut's delivery-only flag, so the later cut
+       sets it.
+     - A directed case of the queue unit testbench,
+       ``redirect_pair_same_point`` and ``redirect_pair_ftq_backdoor``.
+   * - C3
+     - An FTQ start that fails parity when fetch moves back into its
+       entry, and whose predecessor is released or did not name it, has no
+       trusted restart address, so fetch waits there and the core hangs
+       when nothing else redirects.
+     - High
+     - Every entry keeps a second copy of its start with its own parity,
+       and fetch restarts from the copy.
+     - The FTQ unit testbench, ``ftq_move_start_any``, ``_old``,
+       ``_released`` and ``_first``, which force each case.
+   * - C4
+     - From random initial state the micro-op cache checker's
+       ``a_quiet_in_reset`` fired at cycle 5 on seed 7, because the
+       checkers started their reset-quiet checks from an uninitialized
+       flag.
+     - Low
+     - Every checker sets its reset flag on the falling edge of reset, and
+       the testbench starts the reset synchronizer high, so the
+       synchronized reset falls before the first clock edge.
+     - Every top-level test runs from random initial state. A first-edge
+       check fails ``seq_rv32only`` on seeds 3, 4 and 6 without the start
+       value.
+   * - C5
+     - Every squash while an L2 invalidation waits pushed its probe back,
+       so back-to-back redirects held the acknowledge off for as long as
+       they lasted.
+     - Medium
+     - A probe that has waited 14 cycles goes ahead of a redirect's first
+       access, which bounds the acknowledge at 20 cycles
+       (``doc/interface.rst``).
+     - ``inv_ack_redirect_storm``, with a back-end redirect every other
+       cycle while invalidations arrive (20 cycles at most).
+   * - C6
+     - A squash behind an end-of-block micro-op already formed in the
+       queue's output lanes leaves that lane marked as the end of a block
+       that now goes on, and a lane already counted into the restart point
+       during a discard was not formed again.
+     - High
+     - The queue withdraws such a lane and forms it again in the squash
+       cycle, and counts kept lanes by slot from the head
+       (``a_no_stale_end``).
+     - ``uc_eob_squash``, which drives squashes into that cycle from the
+       micro-op cache path, and directed cases of the queue unit
+       testbench.
