@@ -123,7 +123,7 @@ each recovery figure is the worst sample of the test's programs.
 | Setup slack, units synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | ftq -51.0 ps (101,092 cells); btb +543.4, bpu +122.0, tage +368.3, ittage +856.3, fag +80.9, icache +60.8, itlb +66.4, decode +791.5, recovery +551.1, uop_queue +41.1, ras +895.5, predecode +337.9, uop_cache +96.2 ps from earlier revisions | `make synth-UNIT` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
 | Gate-level reset from X and one top-level test | pass | not run on a netlist (none produced); both pass on the RTL stand-in | `make gate-reset`, `make gate-test` |
-| CI duration | 30 minutes | 36.4 minutes on 8 cores with a second CI run beside it for its first 16 minutes; not measured alone or on 2 cores | `.ci/run` |
+| CI duration | 30 minutes | 29.9 minutes (1,796 s) on 8 cores, the proofs finishing last; not measured on 2 cores | `.ci/run` |
 
 ## Known issues
 
