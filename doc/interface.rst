@@ -34,7 +34,9 @@ presented in the first cycle after ``rst_n`` rises. Each is held by its
 sender until the ready rises, which happens within three cycles, and is then
 accepted like any other. Nothing is fetched before the first back-end
 redirect. A redirect taken before the walk ends sets the fetch address, and
-fetch starts when the walk is done.
+fetch starts when the walk is done. The first redirect after reset names no
+instruction: its ``cause``, ``ftq_idx``, ``offset`` and ``rvc`` are ignored,
+and the first block has FTQ index 0.
 
 Ports
 =====
@@ -116,7 +118,12 @@ Port                      Dir  Width                 Meaning
 ========================  ===  ====================  ==============================
 ``ifu_l2tlb_req_valid``   out  1                     A translation request. Held
                                                      until ready.
-``ifu_l2tlb_req``         out  ``lth_l2tlb_req_t``   ``vpn`` (36 bits), ``mode``
+``ifu_l2tlb_req``         out  ``lth_l2tlb_req_t``   ``vpn`` (36 bits), VA[47:12]
+                                                     of the fetch address. Under
+                                                     Sv39 its bits 35:27 repeat
+                                                     VA[38], and the L2 TLB
+                                                     translates bits 26:0.
+                                                     ``mode``
                                                      (``SATP_BARE``, ``SATP_SV39``,
                                                      ``SATP_SV48``), ``asid`` (16
                                                      bits), ``priv`` (``PRIV_U``,
@@ -183,9 +190,12 @@ Field                Bits               Meaning
                                         (instruction page fault),
                                         ``EXC_ACCESS_FAULT`` (instruction
                                         access fault) or ``EXC_ILLEGAL``.
-``exc_second_half``  1                  The fetch fault belongs to the second
-                                        half of a 32-bit instruction that
-                                        crosses a page. The trap value is then
+``exc_second_half``  1                  The fetch fault belongs only to the
+                                        second half of a 32-bit instruction:
+                                        its page faults while the first
+                                        half's does not, or its beat is
+                                        poisoned while the first half's is
+                                        not. The trap value is then
                                         ``pc + 2``, otherwise it is ``pc`` for
                                         a fetch fault and ``raw`` for an
                                         illegal instruction.
@@ -360,7 +370,9 @@ bytes lie in a page that the L2 TLB faults, or that the ITLB's own check
 refuses, carries the fault. The ITLB checks X on every fetch, and under Sv39
 and Sv48 it checks U against the privilege (a U-mode fetch needs U set, an
 S-mode fetch needs U clear). After a fetch fault no later instruction of that
-block is delivered.
+block is delivered. The fault's micro-op ends its block. Younger blocks may
+follow until the next redirect, and their PCs need not continue from the
+fault's ``pred_next_pc``.
 
 Back-end redirect
 =================
@@ -440,8 +452,8 @@ address and set removes those whose page holds ``sfence_vaddr``;
 ``sfence_rs2_valid`` clear removes entries of every address space, global
 ones included, and set removes non-global entries of ``sfence_asid`` only.
 
-A redirect always names an instruction that was delivered and that survived
-every earlier redirect.
+Every later redirect names an instruction that was delivered and that
+survived every earlier redirect.
 
 Commit
 ======
@@ -515,9 +527,10 @@ free, and sends a fresh request.
 The L2 must send the invalidation of a store's line no earlier than the cycle
 after it has made the store at its memory, so a request sent after the
 invalidation returns the new data. The back end sends a fence.i redirect only
-after every older store has been made at the L2. ``ifu_l2_inv_ready`` stays
-low from the cycle an invalidation is taken until its acknowledge, so one
-invalidation is in progress at a time. The acknowledge comes at most 20 cycles
+after every older store has been made at the L2. ``ifu_l2_inv_ready`` is
+low from the cycle after an invalidation is taken and high again in the cycle
+of its acknowledge, when the next one can be taken, so one invalidation is in
+progress at a time. The acknowledge comes at most 20 cycles
 after the cycle the invalidation is taken, however often the front end is
 squashed meanwhile (by back-end redirects or by its own corrections). It waits
 one more cycle for every cycle in which the I-cache holds its array reads for
@@ -771,7 +784,9 @@ Counters
 --------
 
 ``CE_COUNT[k]`` counts the reports of class ``k`` that have ``CORRECTED``
-set, and holds at 0xFFFF. ``POISON_COUNT`` counts fills of which either beat
+set, and holds at 0xFFFF. For classes 7 to 11 a failing word is reported by
+each lookup that reads it until it is written again, so ``CE_COUNT`` counts
+reports, not flips. ``POISON_COUNT`` counts fills of which either beat
 came back poisoned, whether or not a fetch used the data, and
 ``DROP_COUNT`` counts the predictor updates that were dropped. Both hold at
 0xFFFF_FFFF. Software clears a counter by writing zero, and can preset it to
