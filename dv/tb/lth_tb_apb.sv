@@ -92,6 +92,8 @@ module lth_tb_apb
   // Settings
   int unsigned access_permille;
   int unsigned inject_permille;
+  int unsigned inject_after;
+  int unsigned inject_count;
   int unsigned backdoor_permille;
   lth_array_e inject_class;
   string label;
@@ -161,6 +163,8 @@ module lth_tb_apb
     label = class_label(inject_class);
     inject_permille = arg_int("apb_inject_permille", arg_int("apb_itlb_inject_permille", 0));
     backdoor_permille = arg_int("backdoor_permille", arg_int("itlb_backdoor_permille", 0));
+    inject_after = arg_int("apb_inject_after", 0);
+    inject_count = arg_int("apb_inject_count", 0);
     inject_bits = arg_int("inject_bits", class_word_bits(inject_class));
     recovery_limit = arg_int("l2_latency", 20) + 60;
     uc_recovery_limit = recovery_limit;
@@ -2201,7 +2205,8 @@ module lth_tb_apb
         polled_at = tb_cycle;
         queue_op(1'b0, INJECT, '0, DO_POLL);
       end else if (inject_permille != 0 && !inject_armed && !recovery_open && !irq_handling &&
-                   chance_permille(
+                   tb_cycle >= inject_after &&
+                   (inject_count == 0 || injections_armed < inject_count) && chance_permille(
               idle_now() ? IDLE_INJECT_FACTOR * inject_permille : inject_permille
           )) begin
         // One error at a time: no new injection while one is handled or timed

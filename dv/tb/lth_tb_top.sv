@@ -454,6 +454,14 @@ module lth_tb_top;
       if (u_apb.move_mode != 0) begin
         $display("STATS ftq moves into held entries: %s", u_apb.move_summary());
       end
+      if (u_apb.inject_count != 0 && u_apb.injections_done < u_apb.inject_count) begin
+        tb_error($sformatf(
+                 "%0d of %0d %s injections seen done",
+                 u_apb.injections_done,
+                 u_apb.inject_count,
+                 u_apb.label
+                 ));
+      end
     end
     if (u_apb.checks) begin
       $display("STATS register checks: %0d APB accesses, %0d error reports", u_apb.accesses,
