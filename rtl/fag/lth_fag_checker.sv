@@ -17,7 +17,7 @@ module lth_fag_checker
     input logic valid_p3_q,
     input lth_ftq_ptr_t ptr_p3_q,
     input logic running_q,
-    input logic [UBTB_ENTRIES-1:0] ubtb_match_p0,
+    input logic [UBTB_ENTRIES-1:0] ubtb_good_p0,
     input logic [UBTB_ENTRIES-1:0] ubtb_free,
     input logic ubtb_install,
     input logic [$clog2(UBTB_ENTRIES)-1:0] ubtb_victim_q
@@ -97,10 +97,12 @@ module lth_fag_checker
     (fag_ftq_alloc_valid_p0 && (fag_ftq_alloc_exc_p0 != EXC_NONE)) |=>
       (!running_q && (!fag_ftq_alloc_valid_p0 || recovery_fag_restart_valid)));
 
-  // A block start sits in at most one micro-BTB entry
+  // A block start sits in at most one micro-BTB entry that passes parity.
+  // A flipped tag can equal the start of another entry, so the failing
+  // match is left out.
   a_ubtb_one_match :
   assert property (@(posedge clk) disable iff (!rst_n) !fag_pred_req_valid_p0 || $onehot0(
-      ubtb_match_p0
+      ubtb_good_p0
   ));
 
   // An install takes an entry that was free when the victim was chosen
@@ -127,7 +129,7 @@ bind lth_fag lth_fag_checker u_lth_fag_checker (
     .valid_p3_q                (valid_p3_q),
     .ptr_p3_q                  (ptr_p3_q),
     .running_q                 (running_q),
-    .ubtb_match_p0             (ubtb_match_p0),
+    .ubtb_good_p0              (ubtb_good_p0),
     .ubtb_free                 (ubtb_free),
     .ubtb_install              (ubtb_install),
     .ubtb_victim_q             (ubtb_victim_q)
