@@ -705,7 +705,9 @@ filled the table.
 
 An entry that fails parity on a lookup is invalidated, the lookup misses,
 and ``fag_ras_err`` reports ``ARRAY_UBTB`` with the entry number as the
-location. An armed injection flips the chosen bit of the next entry written.
+location. A flipped tag can equal the start of another valid entry, and
+the lookup then hits that entry while the failing one is reported and
+invalidated. An armed injection flips the chosen bit of the next entry written.
 
 Answers and overrides
 ---------------------

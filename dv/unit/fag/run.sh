@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Builds the fetch address generation testbench with Verilator and runs it on three seeds
+# Builds the fetch address generation testbench with Verilator and runs it on three seeds,
+# each with and without a micro-BTB tag flip
 set -euo pipefail
 
 here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
@@ -24,14 +25,18 @@ verilator --binary --timing --assert -Wall -Wno-fatal \
 
 status=0
 for seed in ${seeds}; do
-  log="${build}/seed_${seed}.log"
-  if "${build}/Vtb_lth_fag" +verilator+rand+reset+2 "+verilator+seed+${seed}" \
-    "+seed=${seed}" >"${log}" 2>&1 && grep -q '^PASS' "${log}"; then
-    echo "PASS: fag seed ${seed}"
-  else
-    tail -n 30 "${log}"
-    echo "FAIL: fag seed ${seed}"
-    status=1
-  fi
+  for flip in 0 1; do
+    log="${build}/seed_${seed}_flip_${flip}.log"
+    name="seed ${seed}"
+    [ "${flip}" = 1 ] && name="${name} tag flip"
+    if "${build}/Vtb_lth_fag" +verilator+rand+reset+2 "+verilator+seed+${seed}" \
+      "+seed=${seed}" "+tag_flip=${flip}" >"${log}" 2>&1 && grep -q '^PASS' "${log}"; then
+      echo "PASS: fag ${name}"
+    else
+      tail -n 30 "${log}"
+      echo "FAIL: fag ${name}"
+      status=1
+    fi
+  done
 done
 exit "${status}"

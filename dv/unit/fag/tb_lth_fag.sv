@@ -1,4 +1,5 @@
-// Unit testbench of lth_fag: micro-BTB residency on loops longer than the table
+// Unit testbench of lth_fag: micro-BTB residency on loops longer than the table,
+// and a flipped tag that equals another entry's block start
 
 // Struct fields are wider than the parts the checks use
 /* verilator lint_off UNUSEDSIGNAL */
@@ -22,6 +23,11 @@ module tb_lth_fag;
   localparam int unsigned SECOND_LOOP_PASSES = SETTLE_PASSES + 10;
   localparam int unsigned TIMEOUT_CYCLES = 200000;
   localparam int unsigned MAX_ERRORS = 10;
+
+  // With +tag_flip=1 the second block installed, at base+64, is written
+  // with address bit 6 of its tag flipped, so its entry matches the first
+  // block's start beside that block's own entry
+  localparam int unsigned TAG_FLIP_BIT = $bits(lth_block_pred_t) + 5;
 
   logic clk;
   logic rst_n;
@@ -78,6 +84,10 @@ module tb_lth_fag;
   int unsigned seed;
   int unsigned ready_pct;
   logic pass_open;
+  int unsigned flip_arg;
+  logic tag_flip;
+  logic flip_done;
+  int unsigned flip_reports;
 
   lth_fag u_dut (
       .clk                        (clk),
@@ -164,6 +174,10 @@ module tb_lth_fag;
       seed = 1;
     end
     void'($urandom(seed));
+    if (!$value$plusargs("tag_flip=%d", flip_arg)) begin
+      flip_arg = 0;
+    end
+    tag_flip = flip_arg != 0;
     ready_pct = 70 + ($urandom % 31);
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -173,7 +187,31 @@ module tb_lth_fag;
   assign ctx.priv = PRIV_M;
   assign ctx.mode = SATP_BARE;
   assign ctx.asid = '0;
-  assign inject = '0;
+  // Tag flip: armed at the first override, which installs the first block,
+  // so the flip lands on the second install
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject <= '0;
+      flip_done <= 1'b0;
+      flip_reports <= 0;
+    end else begin
+      if (tag_flip && override_valid && !inject.arm && !flip_done) begin
+        inject.arm <= 1'b1;
+        inject.array <= ARRAY_UBTB;
+        inject.bit_index <= 10'(TAG_FLIP_BIT);
+      end
+      if (inject_done) begin
+        inject.arm <= 1'b0;
+        flip_done  <= 1'b1;
+      end
+      if (err_valid) begin
+        flip_reports <= flip_reports + 1;
+        if (!tag_flip) begin
+          fail("micro-BTB parity error without an injection");
+        end
+      end
+    end
+  end
   assign resp_valid_p3 = 1'b0;
   assign resp_p3 = '0;
 
@@ -295,7 +333,15 @@ module tb_lth_fag;
       end
 
       if (second_loop && passes == SECOND_LOOP_PASSES) begin
-        if (errors == 0) begin
+        if (tag_flip && !flip_done) begin
+          fail("the tag flip was never written");
+        end
+        if (tag_flip && flip_reports != 1) begin
+          fail($sformatf("%0d micro-BTB parity reports after one flip", flip_reports));
+        end
+        if (errors == 0 && tag_flip) begin
+          $display("PASS fag seed %0d tag flip", seed);
+        end else if (errors == 0) begin
           $display("PASS fag seed %0d", seed);
         end else begin
           $display("FAIL fag: %0d errors", errors);
@@ -311,7 +357,9 @@ module tb_lth_fag;
     string loop_name;
     int unsigned first_full;
     loop_name  = second_loop ? "second" : "first";
-    first_full = second_loop ? SETTLE_PASSES : 1;
+    // The flipped entry is found and cleared in the second pass, and the
+    // block it held is installed again there
+    first_full = second_loop ? SETTLE_PASSES : (tag_flip ? 2 : 1);
     $display("pass %0d of the %s loop: %0d blocks, %0d micro-BTB hits", pass, loop_name, blocks,
              hits);
     if (blocks != LOOP_BLOCKS) begin
