@@ -2,8 +2,9 @@
 # Top-level testbench: build it, run one test of dv/tests/top_tests.txt, or run them all.
 #   run_top.sh build | run <test> | all | coverage
 # TOP_BUILD (build folder), TOP_SEEDS (seeds per test), TOP_ARGS (plusargs added to every
-# run), TOP_COVERAGE (1 to build with line coverage and keep each run's data) and JOBS
-# (builds and tests side by side) come from the environment.
+# run), TOP_COVERAGE (1 to build with line coverage and keep each run's data), JOBS
+# (builds and tests side by side), TOP_LIST (test list) and TOP_KNOWN (listed failures)
+# come from the environment.
 set -u
 cd "$(dirname "$0")/../.."
 TOP_BUILD="${TOP_BUILD:-${BUILD:-build}/top}"
@@ -14,13 +15,14 @@ JOBS="${JOBS:-2}"
 RTL_F="${RTL_F:-rtl/lth_ifu.f}"
 SVA_F="${SVA_F:-rtl/lth_ifu_sva.f}"
 TB_F=dv/tb/lth_tb.f
-LIST=dv/tests/top_tests.txt
-KNOWN=dv/tests/known_failures.txt
+LIST="${TOP_LIST:-dv/tests/top_tests.txt}"
+KNOWN="${TOP_KNOWN:-dv/tests/known_failures.txt}"
 TOP_COVERAGE="${TOP_COVERAGE:-0}"
 COVERAGE_TARGET=90
 SIM="$TOP_BUILD/obj/lth_tb_top"
 SELF="$(pwd)/dv/scripts/run_top.sh"
 export TOP_BUILD TOP_SEEDS TOP_TIMEOUT TOP_ARGS TOP_COVERAGE JOBS RTL_F SVA_F
+export TOP_LIST="$LIST" TOP_KNOWN="$KNOWN"
 
 # Every source of the build, file lists included
 sources() {
@@ -62,7 +64,49 @@ build() {
   echo "top: built $SIM"
 }
 
-# Runs one program of a test for one seed; prints its PASS or FAIL lines
+# Lines of the known-failures list that are neither a top-level entry
+# (top TEST PROGRAM /ERE/ REASON) nor a unit or coverage entry (unit NAME:
+# REASON, coverage: REASON)
+known_malformed() {
+  [ -f "$KNOWN" ] || return 0
+  awk '!/^#/ && NF && !/^top [^ ]+ [^ ]+ \/[^\/]+\/ [^ ]/ && !/^unit [^ :]+: [^ ]/ &&
+    !/^coverage: [^ ]/ {
+    print FILENAME ":" NR ": " $0
+  }' "$KNOWN"
+}
+
+# Patterns listed for one program of one test, one a line
+known_patterns() {
+  [ -f "$KNOWN" ] || return 0
+  awk -v test="$1" -v program="$2" '$1 == "top" && $2 == test && $3 == program {
+    start = index($0, "/")
+    rest = substr($0, start + 1)
+    print substr(rest, 1, index(rest, "/") - 1)
+  }' "$KNOWN"
+}
+
+# A failed run is excused only when the list names its program, it ran the
+# whole trace to its normal end, and every ERROR line matches a listed pattern.
+# A crash, timeout, assertion or stop at the error limit is never excused. The
+# testbench's own $fatal leaves a %Error line for its $stop.
+known_run() {
+  test="$1"
+  program="$2"
+  log="$3"
+  [ -n "$(known_malformed)" ] && return 1
+  grep -Eq "^FAIL $test: [0-9]+ errors\$" "$log" || return 1
+  grep -Eq '^STATS cycles [0-9]+ committed ([0-9]+) of \1 instructions' "$log" || return 1
+  grep '%Error' "$log" | grep -qv 'Verilog \$stop' && return 1
+  grep -q '^ERROR ' "$log" || return 1
+  known_patterns "$test" "$program" >"$log.known"
+  [ -s "$log.known" ] || { rm -f "$log.known"; return 1; }
+  unmatched=$(grep '^ERROR ' "$log" | grep -Ev -f "$log.known")
+  rm -f "$log.known"
+  [ -z "$unmatched" ]
+}
+
+# Runs one program of a test for one seed; prints its PASS, KNOWN or FAIL
+# lines and returns 0, 2 (a listed failure) or 1
 run_program() {
   test="$1"
   program="$2"
@@ -81,6 +125,11 @@ run_program() {
   if [ "$code" -eq 0 ] && grep -qx "PASS $test" "$log"; then
     return 0
   fi
+  if known_run "$test" "$program" "$log"; then
+    echo "KNOWN $test: failure listed in $KNOWN ($program, seed $seed, log $log)"
+    grep -m 5 '^ERROR' "$log"
+    return 2
+  fi
   if grep -q "^FAIL $test" "$log"; then
     echo "$(grep -m 1 "^FAIL $test" "$log") ($program, seed $seed, log $log)"
   else
@@ -91,7 +140,8 @@ run_program() {
 }
 
 # Runs one test for every seed and every program it names (a comma list);
-# prints its PASS or FAIL lines
+# prints its PASS, KNOWN or FAIL lines and returns 0, 2 (listed failures
+# only) or 1
 run_test() {
   test="$1"
   line=$(awk -v name="$test" '$1 == name' "$LIST")
@@ -104,20 +154,24 @@ run_test() {
   mkdir -p "$TOP_BUILD/logs"
   result=0
   for seed in $TOP_SEEDS; do
-    seed_ok=1
+    seed_result=0
     for program in $programs; do
       if [ "$programs" = "$program" ]; then
         log="$TOP_BUILD/logs/$test.s$seed.log"
       else
         log="$TOP_BUILD/logs/$test.$program.s$seed.log"
       fi
-      run_program "$test" "$program" "$seed" "$log" "$@" || seed_ok=0
+      run_program "$test" "$program" "$seed" "$log" "$@"
+      code=$?
+      [ "$code" -eq 2 ] && [ "$seed_result" -eq 0 ] && seed_result=2
+      [ "$code" -eq 1 ] && seed_result=1
     done
-    if [ "$seed_ok" -eq 1 ]; then
-      echo "PASS $test seed $seed"
-    else
-      result=1
-    fi
+    case "$seed_result" in
+      0) echo "PASS $test seed $seed" ;;
+      2) echo "KNOWN $test seed $seed: listed failures only" ;;
+    esac
+    [ "$seed_result" -eq 2 ] && [ "$result" -eq 0 ] && result=2
+    [ "$seed_result" -eq 1 ] && result=1
   done
   return $result
 }
@@ -134,6 +188,12 @@ case "${1:-}" in
     tests=$(awk '!/^#/ && NF { print $1 }' "$LIST")
     [ -n "$tests" ] || { echo "top: no test listed in $LIST"; exit 1; }
     [ -x "$SIM" ] || { echo "top: $SIM not built"; exit 1; }
+    malformed=$(known_malformed)
+    if [ -n "$malformed" ]; then
+      echo "top: lines of $KNOWN not in the format its first line gives:"
+      echo "$malformed"
+      exit 1
+    fi
     # Tests run side by side, JOBS at a time, and report in list order
     results="$TOP_BUILD/results"
     rm -rf "$results"
@@ -141,23 +201,21 @@ case "${1:-}" in
     echo "$tests" | xargs -P "$JOBS" -I {} sh -c \
       '"$1" run "$2" >"$3/$2.out" 2>&1; echo $? >"$3/$2.rc"' sh "$SELF" {} "$results"
     passed=0
+    known=0
     failed=0
-    status=0
     for test in $tests; do
       cat "$results/$test.out"
-      if [ "$(cat "$results/$test.rc" 2>/dev/null)" = 0 ]; then
-        passed=$((passed + 1))
-      else
-        failed=$((failed + 1))
-        if grep -Eq "^top $test(:|\$)" "$KNOWN" 2>/dev/null; then
-          echo "top $test: known issue, listed in $KNOWN"
-        else
-          status=1
-        fi
-      fi
+      case "$(cat "$results/$test.rc" 2>/dev/null)" in
+        0) passed=$((passed + 1)) ;;
+        2)
+          known=$((known + 1))
+          echo "top $test: only failures listed in $KNOWN"
+          ;;
+        *) failed=$((failed + 1)) ;;
+      esac
     done
-    echo "top: $passed passed, $failed failed"
-    exit $status
+    echo "top: $passed passed, $known failed as listed, $failed failed"
+    [ "$failed" -eq 0 ] || exit 1
     ;;
   coverage)
     # Line coverage of the RTL over every run of the last test-top, merged
