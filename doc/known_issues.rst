@@ -111,5 +111,6 @@ Verification gaps
 - The gate-level test runs only ``seq_*`` tests, because the port-only testbench leaves out every check that reads the design's internals, and the macro models return random data rather than X after a cycle without a read.
 - Mutant M15 (reset value of the probe's compare-valid flop) survives and is waived: eqy reports it equivalent, but it also reports a control mutant equivalent that changes behaviour after reset, so it does not check reset values and proves nothing here.
 - The queue unit testbench's random squashes never cut an entry that has a lane in the output lanes, so a lane marked in place and a counted lane formed again are each covered by one directed case, and how often top-level runs reach them was not measured.
+- ``inject_ubtb_apb`` and the forced injections of ``pred_parity`` flip only the first 48 bits of a micro-BTB word, which are next-address bits, so only ``ubtb_tag_flips`` flips micro-BTB tags. Drawing from the whole word left ``inject_ubtb_apb`` without ``ubtb_error_on_wrong_path`` on seed 3, because most flipped tags are never looked up.
 - A listed known failure is matched by the kind of its error, not by its figure, so a listed program can get worse (kernel_alu below 2.27 micro-ops a cycle in ``delivery_upc``) without failing CI.
 - The 16-entry queue proof takes 20 to 40 minutes and runs only in ``dv/formal/run.sh long``, so CI proves the queue at 8 entries, and it was not run on this revision.
