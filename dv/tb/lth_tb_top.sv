@@ -222,6 +222,9 @@ module lth_tb_top;
     // initial values.
     if (rst_n && u_dut.rst_sync_n) begin
       if (u_dut.fag_ras_err_valid) cover_hit("parity_error_ubtb");
+      if (u_dut.fag_pred_req_valid_p0 && !$onehot0(u_dut.u_fag.ubtb_match_p0)) begin
+        cover_hit("ubtb_two_matches");
+      end
       if (u_dut.btb_ras_err_valid) cover_hit("parity_error_btb");
       if (u_dut.tage_ras_err_valid) cover_hit("parity_error_tage");
       if (u_dut.ittage_ras_err_valid) cover_hit("parity_error_ittage");
@@ -453,6 +456,9 @@ module lth_tb_top;
       end
       if (u_apb.move_mode != 0) begin
         $display("STATS ftq moves into held entries: %s", u_apb.move_summary());
+      end
+      if (u_apb.inject_class == ARRAY_UBTB) begin
+        $display("STATS ubtb lookups that match two entries: %0d", cover_get("ubtb_two_matches"));
       end
       if (u_apb.inject_count != 0 && u_apb.injections_done < u_apb.inject_count) begin
         tb_error($sformatf(
