@@ -8,7 +8,8 @@
 // that differs from the block's prediction goes to recovery as an override,
 // and the p2 answer trains the micro-BTB. A start address that is not a legal
 // fetch address makes a one-instruction fault block, and prediction then
-// waits for a restart.
+// waits for a restart. A block in the last line below the top of the legal
+// range ends at the top, so the next block faults there.
 module lth_fag
   import lth_pkg::*;
 #(
@@ -62,6 +63,7 @@ module lth_fag
   // must equal it
   localparam int unsigned SV39_TOP_BIT = 38;
   localparam int unsigned SV48_TOP_BIT = 47;
+  localparam int unsigned WINDOW_BIT = $clog2(BLOCK_WINDOW_BYTES);
   localparam int unsigned UBTB_IDX_W = $clog2(UBTB_ENTRIES);
   // Refused installs in one replacement epoch. A loop keeps its resident
   // entries while it misses at most this many times a pass.
@@ -85,6 +87,7 @@ module lth_fag
     lth_block_pred_t pred;
     logic ubtb_hit;
     logic [UBTB_IDX_W-1:0] ubtb_idx;
+    logic top_line;
   } stage_block_t;
 
   // A block cut by recovery leaves its stage in the cut cycle
@@ -106,6 +109,10 @@ module lth_fag
   logic active_p0;
   logic fire_p0;
   logic legal_p0;
+  logic top_line_p0;
+  logic clip_p0;
+  logic [LINE_OFFSET_W-1:0] line_left_p0;
+  logic [XLEN-1:0] seq_next_p0;
   lth_block_pred_t pred_p0;
 
   // Micro-BTB
@@ -156,6 +163,7 @@ module lth_fag
   stage_block_t block_p2_q;
   lth_ftq_ptr_t ptr_p3_q;
   lth_block_pred_t pred_p3_q;
+  logic top_line_p3_q;
   logic killed_p1;
   logic killed_p2;
   logic killed_p3;
@@ -187,6 +195,17 @@ module lth_fag
     endcase
   end
 
+  // Blocks near the top of the legal range. The predictors are not used
+  // there, because an entry written for another context or an aliased BTB
+  // row could carry the block past the top. The window is cut at the top,
+  // and the fall-through stays in 64 bits.
+  assign top_line_p0 = legal_p0 && va_in_top_line(start_pc_p0[VA_W-1:LINE_OFFSET_W], mode);
+  assign clip_p0 = top_line_p0 && start_pc_p0[WINDOW_BIT];
+  assign line_left_p0 = LINE_OFFSET_W'(0) - start_pc_p0[LINE_OFFSET_W-1:0];
+  assign seq_next_p0 = {
+    seq_pc_p0[XLEN-1:WINDOW_BIT], clip_p0 ? WINDOW_BIT'(0) : seq_pc_p0[WINDOW_BIT-1:0]
+  };
+
   // The predictor top's hold delays a restart too, because an update that
   // must not be dropped could otherwise find its queue full
   assign active_p0 = recovery_fag_restart_valid || running_q;
@@ -203,7 +222,7 @@ module lth_fag
   end
 
   assign ubtb_good_p0 = ubtb_match_p0 & ~ubtb_bad_p0;
-  assign ubtb_hit_p0  = |ubtb_good_p0;
+  assign ubtb_hit_p0 = |ubtb_good_p0 && !top_line_p0;
 
   always_comb begin
     ubtb_pred_p0 = '0;
@@ -224,10 +243,10 @@ module lth_fag
 
   // p0 block: the micro-BTB's prediction, the whole window, or a fault block
   always_comb begin
-    pred_p0.end_offset = FALLTHROUGH_END;
+    pred_p0.end_offset = clip_p0 ? BLOCK_OFFSET_W'(line_left_p0) : FALLTHROUGH_END;
     pred_p0.taken = 1'b0;
     pred_p0.br_type = BR_NONE;
-    pred_p0.next_va = seq_pc_p0[VA_W-1:0];
+    pred_p0.next_va = seq_next_p0[VA_W-1:0];
     if (ubtb_hit_p0) begin
       pred_p0 = ubtb_pred_p0;
     end
@@ -269,7 +288,7 @@ module lth_fag
 
   always_ff @(posedge clk) begin
     if (fire_p0) begin
-      next_pc_q <= ubtb_hit_p0 ? va_extend(ubtb_pred_p0.next_va, mode) : seq_pc_p0;
+      next_pc_q <= ubtb_hit_p0 ? va_extend(ubtb_pred_p0.next_va, mode) : seq_next_p0;
     end else if (recovery_fag_restart_valid) begin
       next_pc_q <= recovery_fag_restart_va;
     end
@@ -283,12 +302,12 @@ module lth_fag
   assign live_p3 = valid_p3_q && !killed_p3;
 
   // p2 answer
-  assign hit_p2 = pred_fag_resp_valid_p2 && pred_fag_resp_p2.hit;
+  assign hit_p2 = pred_fag_resp_valid_p2 && pred_fag_resp_p2.hit && !block_p2_q.top_line;
   assign final_pred_p2 = hit_p2 ? pred_fag_resp_p2.pred : block_p2_q.pred;
   assign override_p2 = live_p2 && hit_p2 && (pred_fag_resp_p2.pred != block_p2_q.pred);
 
   // p3 answer, compared with what p2 left in the entry
-  assign hit_p3 = pred_fag_resp_valid_p3 && pred_fag_resp_p3.hit;
+  assign hit_p3 = pred_fag_resp_valid_p3 && pred_fag_resp_p3.hit && !top_line_p3_q;
   assign override_p3 = live_p3 && hit_p3 && (pred_fag_resp_p3.pred != pred_p3_q);
 
   assign fag_pred_live_p2 = live_p2;
@@ -314,13 +333,15 @@ module lth_fag
       block_p1_q.pred <= fag_ftq_alloc_p0.pred;
       block_p1_q.ubtb_hit <= ubtb_hit_p0;
       block_p1_q.ubtb_idx <= ubtb_idx_p0;
+      block_p1_q.top_line <= top_line_p0;
     end
     if (live_p1) begin
       block_p2_q <= block_p1_q;
     end
     if (live_p2) begin
-      ptr_p3_q  <= block_p2_q.ptr;
+      ptr_p3_q <= block_p2_q.ptr;
       pred_p3_q <= final_pred_p2;
+      top_line_p3_q <= block_p2_q.top_line;
     end
   end
 

@@ -755,6 +755,37 @@ package lth_pkg;
     return {{(XLEN - VA_W) {va[VA_W-1]}}, va};
   endfunction
 
+  // Line of the first address past the lower legal range (2^48 wraps to 0)
+  function automatic logic [VA_W-LINE_OFFSET_W-1:0] va_top_line(lth_satp_mode_e mode);
+    case (mode)
+      SATP_SV39: return (VA_W - LINE_OFFSET_W)'(64'h0000_0040_0000_0000 >> LINE_OFFSET_W);
+      SATP_SV48: return (VA_W - LINE_OFFSET_W)'(64'h0000_8000_0000_0000 >> LINE_OFFSET_W);
+      default:   return '0;
+    endcase
+  endfunction
+
+  // The line is the last one below the top of the lower legal range
+  function automatic logic va_in_top_line(logic [VA_W-LINE_OFFSET_W-1:0] line,
+                                          lth_satp_mode_e mode);
+    return line == (va_top_line(mode) - 1'b1);
+  endfunction
+
+  // Address after a block in 64 bits. A fall-through that crossed the top
+  // of the lower legal range is not wrapped or sign-extended, so it stays
+  // illegal. The branch type plays no part.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [XLEN-1:0] next_va_extend(lth_block_pred_t pred,
+                                                     lth_satp_mode_e mode);
+    logic crossed;
+    crossed = !pred.taken && (pred.next_va[VA_W-1:LINE_OFFSET_W] == va_top_line(mode)) &&
+        ({1'b0, pred.next_va[LINE_OFFSET_W-1:0]} < {1'b0, pred.end_offset});
+    if (crossed) begin
+      return {{(XLEN - VA_W - 1) {1'b0}}, mode == SATP_BARE, pred.next_va};
+    end
+    return va_extend(pred.next_va, mode);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Effective translation mode: M-mode fetches are never translated
   // The ASID plays no part in the mode
   /* verilator lint_off UNUSEDSIGNAL */
