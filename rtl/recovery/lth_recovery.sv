@@ -329,9 +329,12 @@ module lth_recovery
       end
       continue_q <= take_uq || ((take_fix || take_override) &&
           (correction_pred.end_offset > correction_pos.offset));
+      // No override comes from a block in the top line below the legal
+      // range, so only a fix can fall through past its top
       if (take_fix || take_override) begin
         cut_pred_q <= correction_pred;
-        restart_va_q <= va_extend(correction_pred.next_va, ctx_mode(ctx_q));
+        restart_va_q <= take_fix ? next_va_extend(predecode_recovery_fix_f4.pred, ctx_mode(ctx_q)) :
+            va_extend(fag_recovery_override.pred.next_va, ctx_mode(ctx_q));
       end
     end
     if (cut_next_valid) begin
@@ -353,7 +356,7 @@ module lth_recovery
       squash_q.pos <= ftq_recovery_read_error_pos;
       squash_q.delivery_only <= 1'b0;
       cut_pred_q <= ftq_recovery_read_error_pred;
-      restart_va_q <= va_extend(ftq_recovery_read_error_pred.next_va, ctx_mode(ctx_q));
+      restart_va_q <= next_va_extend(ftq_recovery_read_error_pred, ctx_mode(ctx_q));
     end
   end
 

@@ -189,6 +189,35 @@ module tb_lth_recovery_queue;
     check(fag_restart_valid && fag_restart_va[VA_W-1:0] == next_va, "prediction restarts at it");
   endtask
 
+  // Fix of entry 9 that ends its block at END with the given next address
+  task automatic present_top_fix(logic [BLOCK_OFFSET_W-1:0] old_end,
+                                 logic [BLOCK_OFFSET_W-1:0] end_offset, logic extend,
+                                 logic taken, logic [VA_W-1:0] next_va);
+    fix_valid = 1'b1;
+    fix.ptr = position(9, 0).ptr;
+    fix.old_end_offset = old_end;
+    fix.pred.end_offset = end_offset;
+    fix.pred.taken = taken;
+    fix.pred.br_type = taken ? BR_JAL : BR_NONE;
+    fix.pred.next_va = next_va;
+    fix.extend = extend;
+    present();
+  endtask
+
+  // A back-end exception redirect sets the fetch context
+  task automatic set_context(lth_priv_e priv, lth_satp_mode_e mode);
+    be_valid = 1'b1;
+    be_redirect = '0;
+    be_redirect.cause = CAUSE_EXCEPTION;
+    be_redirect.ftq_idx = 5'd3;
+    be_redirect.target = 64'h0000_0000_8000_0000;
+    be_redirect.ctx.priv = priv;
+    be_redirect.ctx.mode = mode;
+    present();
+    next_cycle();
+    next_cycle();
+  endtask
+
   initial begin
     lth_fetch_pos_t p;
     errors = 0;
@@ -403,6 +432,60 @@ module tb_lth_recovery_queue;
     present();
     next_cycle();
     check(!squash_valid && !fag_restart_valid, "an override equal to the correction is dropped");
+
+    next_cycle();
+
+    // 15: in Bare mode an extending fix whose block ends past 2^48 restarts
+    // at the full fall-through address
+    cases++;
+    present_top_fix(6'd14, 6'd16, 1'b1, 1'b0, 48'h0000_0000_0000_0002);
+    next_cycle();
+    check(fag_restart_valid && fag_restart_va == 64'h0001_0000_0000_0002,
+          "Bare fall-through past the top is not wrapped");
+
+    next_cycle();
+
+    // 16: a fix that ends a block exactly at the top restarts there
+    cases++;
+    present_top_fix(6'd20, 6'd14, 1'b0, 1'b0, 48'h0000_0000_0000_0000);
+    next_cycle();
+    check(fag_restart_valid && fag_restart_va == 64'h0001_0000_0000_0000,
+          "Bare fall-through at the top is not wrapped");
+
+    next_cycle();
+
+    // 17: under Sv48 the fall-through at 2^47 stays positive
+    cases++;
+    set_context(PRIV_S, SATP_SV48);
+    present_top_fix(6'd8, 6'd10, 1'b1, 1'b0, 48'h0000_8000_0000_0002);
+    next_cycle();
+    check(fag_restart_valid && fag_restart_va == 64'h0000_8000_0000_0002,
+          "Sv48 fall-through past the top is not sign-extended");
+
+    next_cycle();
+
+    // 18: a taken target there and a fall-through off the top of the upper
+    // half are extended as before
+    cases++;
+    present_top_fix(6'd32, 6'd12, 1'b0, 1'b1, 48'h0000_8000_0000_0000);
+    next_cycle();
+    check(fag_restart_valid && fag_restart_va == 64'hFFFF_8000_0000_0000,
+          "Sv48 taken target sign-extended");
+    next_cycle();
+    present_top_fix(6'd32, 6'd20, 1'b0, 1'b0, 48'h0000_0000_0000_0004);
+    next_cycle();
+    check(fag_restart_valid && fag_restart_va == 64'h0000_0000_0000_0004,
+          "Sv48 fall-through off the upper half wraps to 0");
+
+    next_cycle();
+
+    // 19: under Sv39 the fall-through at 2^38 is kept
+    cases++;
+    set_context(PRIV_U, SATP_SV39);
+    present_top_fix(6'd32, 6'd6, 1'b0, 1'b0, 48'h0000_0040_0000_0000);
+    next_cycle();
+    check(fag_restart_valid && fag_restart_va == 64'h0000_0040_0000_0000,
+          "Sv39 fall-through at the top is kept");
 
     repeat (2) @(posedge clk);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
