@@ -2,7 +2,9 @@
 //
 // The fall-through PC is computed from the block start in parallel with the
 // PC itself rather than by adding the size to the PC, so the two 48-bit adds
-// sit side by side. Only the carry into the upper 16 bits is serial.
+// sit side by side. The upper 16 bits of each are the start's extension
+// moved by the carry out of bit 47, so a PC never wraps at the top of the
+// 48-bit range or changes sign there.
 module lth_uop_queue_lane
   import lth_pkg::*;
 (
@@ -16,12 +18,17 @@ module lth_uop_queue_lane
 
   localparam int unsigned UPPER_W = XLEN - VA_W;
 
+  // Extension of the start plus the carry out of bit 47
+  function automatic logic [UPPER_W-1:0] upper_bits(logic negative, logic carry);
+    return carry ? UPPER_W'(!negative) : {UPPER_W{negative}};
+  endfunction
+
   logic [BLOCK_OFFSET_W:0] size;
   logic [BLOCK_OFFSET_W:0] next_offset;
   logic [VA_W:0] pc_sum;
   logic [VA_W:0] next_sum;
+  logic start_negative;
   logic [XLEN-1:0] pc_block;
-  logic [UPPER_W-1:0] next_upper;
   logic [XLEN-1:0] next_block;
   logic taken;
   logic block_end;
@@ -32,11 +39,11 @@ module lth_uop_queue_lane
   // PC and fall-through from the block start
   assign pc_sum = {1'b0, addr.start_va} + (VA_W + 1)'(entry.pos.offset);
   assign next_sum = {1'b0, addr.start_va} + (VA_W + 1)'(next_offset);
-  assign pc_block = va_extend(pc_sum[VA_W-1:0], mode);
 
-  // pc + size in 64 bits: the carry out of the low 48 bits moves the upper bits
-  assign next_upper = pc_block[XLEN-1:VA_W] + UPPER_W'(pc_sum[VA_W] ^ next_sum[VA_W]);
-  assign next_block = {next_upper, next_sum[VA_W-1:0]};
+  // Start plus offset in 64 bits
+  assign start_negative = (mode != SATP_BARE) && addr.start_va[VA_W-1];
+  assign pc_block = {upper_bits(start_negative, pc_sum[VA_W]), pc_sum[VA_W-1:0]};
+  assign next_block = {upper_bits(start_negative, next_sum[VA_W]), next_sum[VA_W-1:0]};
 
   // The block end is taken from the FTQ, because an override can move it
   // after the micro-op cache has marked its own last lane. A faulting block

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Builds the micro-op queue unit testbench with Verilator and runs it on three seeds
+# Builds the micro-op queue unit testbench with Verilator and runs it on three seeds,
+# then the directed lane cases
 set -euo pipefail
 
 here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
@@ -38,4 +39,22 @@ for seed in ${seeds}; do
     status=1
   fi
 done
+# Directed PC cases of one lane
+verilator --binary --timing --assert -Wall -Wno-fatal \
+  --build-jobs "${JOBS:-2}" -Mdir "${build}/lane" --top-module tb_lth_uop_queue_lane \
+  "${root}/rtl/pkg/lth_pkg.sv" \
+  "${root}/rtl/uop_queue/lth_uop_queue_lane.sv" \
+  "${here}/tb_lth_uop_queue_lane.sv" >"${build}/build_lane.log" 2>&1 || {
+  cat "${build}/build_lane.log"
+  echo "FAIL: build of the lane cases"
+  exit 3
+}
+log="${build}/lane.log"
+if "${build}/lane/Vtb_lth_uop_queue_lane" >"${log}" 2>&1 && grep -q '^PASS' "${log}"; then
+  echo "PASS: uop_queue lane cases"
+else
+  tail -n 30 "${log}"
+  echo "FAIL: uop_queue lane cases"
+  status=1
+fi
 exit "${status}"

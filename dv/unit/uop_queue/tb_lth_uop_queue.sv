@@ -307,10 +307,8 @@ module tb_lth_uop_queue;
 
   function automatic logic [XLEN-1:0] expected_pc(lth_uq_entry_t e, lth_ftq_addr_t a,
                                                   lth_satp_mode_e mode);
-    logic [VA_W-1:0] va;
     if (a.addr_fault) return fault_pc;
-    va = a.start_va + VA_W'(e.pos.offset);
-    return va_extend(va, mode);
+    return va_extend(a.start_va, mode) + XLEN'(e.pos.offset);
   endfunction
 
   function automatic lth_uop_t expected_uop(lth_uq_entry_t e);
