@@ -130,6 +130,28 @@ package ftq_ref_pkg;
     endcase
   endfunction
 
+  // First address past the lower legal range. Sequential blocks end there,
+  // and blocks that start in the 64 bytes below it are not predicted.
+  function automatic logic [XLEN-1:0] legal_top(lth_satp_mode_e mode);
+    case (mode)
+      SATP_SV39: return 64'h0000_0040_0000_0000;
+      SATP_SV48: return 64'h0000_8000_0000_0000;
+      default:   return 64'h0001_0000_0000_0000;
+    endcase
+  endfunction
+
+  function automatic bit below_top(logic [XLEN-1:0] va, lth_satp_mode_e mode);
+    return (va < legal_top(mode)) && (va + 64'd64 >= legal_top(mode));
+  endfunction
+
+  // End of a sequential block from its start: the window or the top
+  function automatic logic [XLEN-1:0] window_end(logic [XLEN-1:0] start, lth_satp_mode_e mode);
+    if ((start < legal_top(mode)) && (start + XLEN'(BLOCK_WINDOW_BYTES) > legal_top(mode))) begin
+      return legal_top(mode);
+    end
+    return start + XLEN'(BLOCK_WINDOW_BYTES);
+  endfunction
+
   function automatic bit pos_before(int seq_a, int off_a, int seq_b, int off_b);
     return (seq_a < seq_b) || ((seq_a == seq_b) && (off_a < off_b));
   endfunction
@@ -332,7 +354,7 @@ package ftq_ref_pkg;
           ent[act.corr.seq].pred_fail = 0;
           cut(act.corr.seq, point, act.corr.fix.extend);
         end
-        gen_pc = va_extend(act.corr.fix.pred.next_va, mode());
+        gen_pc = next_pc(act.corr.seq, act.corr.fix.pred);
         gen_running = 1;
         restart_now = 1;
       end
@@ -353,7 +375,7 @@ package ftq_ref_pkg;
           end
           cut(act.ftq_seq, act.ftq_offset, int'(pred.end_offset) > act.ftq_offset);
         end
-        gen_pc = va_extend(pred.next_va, mode());
+        gen_pc = next_pc(act.ftq_seq, pred);
         gen_running = 1;
         restart_now = 1;
       end
@@ -374,15 +396,29 @@ package ftq_ref_pkg;
       end
     endfunction
 
+    // Address after a block in 64 bits: a taken target is extended, and a
+    // fall-through is the entry's 64-bit start plus its end. A fall-through
+    // that does not follow from the start (a stale fix) and the FTQ's
+    // restart at an entry's own start are extended from their 48 bits.
+    function logic [XLEN-1:0] next_pc(int seq, lth_block_pred_t pred);
+      if (!pred.taken && (pred.end_offset != '0) && held(seq) &&
+          (pred.next_va == ent[seq].start_va + VA_W'(pred.end_offset))) begin
+        return ent[seq].fault_pc + XLEN'(pred.end_offset);
+      end
+      return va_extend(pred.next_va, mode());
+    endfunction
+
     // Block expected from the generator at p0
     function void expected_block(output lth_ftq_alloc_t blk, output bit legal);
+      logic [XLEN-1:0] block_end;
       legal = fetch_legal(gen_pc, mode());
       blk.start_va = gen_pc[VA_W-1:0];
       if (legal) begin
-        blk.pred.end_offset = BLOCK_OFFSET_W'(BLOCK_WINDOW_BYTES);
+        block_end = window_end(gen_pc, mode());
+        blk.pred.end_offset = BLOCK_OFFSET_W'(block_end - gen_pc);
         blk.pred.taken = 1'b0;
         blk.pred.br_type = BR_NONE;
-        blk.pred.next_va = gen_pc[VA_W-1:0] + VA_W'(BLOCK_WINDOW_BYTES);
+        blk.pred.next_va = block_end[VA_W-1:0];
         blk.addr_exc = EXC_NONE;
       end else begin
         blk.pred.end_offset = BLOCK_OFFSET_W'(2);
@@ -437,7 +473,7 @@ package ftq_ref_pkg;
       ent[tail] = e;
       tail++;
       if (legal) begin
-        gen_pc = gen_pc + XLEN'(BLOCK_WINDOW_BYTES);
+        gen_pc = window_end(gen_pc, mode());
       end else begin
         gen_running = 0;
       end

@@ -371,6 +371,7 @@ module tb_lth_ftq;
   int cover_uq_restart;
   int cover_override;
   int cover_fault_block;
+  int cover_top_fault;
   int cover_guess;
   int cover_known;
   int cover_updates;
@@ -998,6 +999,9 @@ module tb_lth_ftq;
       end
       if (model.ent[seq].exc != EXC_NONE) begin
         cover_fault_block++;
+        if (model.ent[seq].fault_pc == legal_top(model.mode())) begin
+          cover_top_fault++;
+        end
         if (fag_pred_req_valid_p0) begin
           model.fail("predictor request for a fault block");
         end
@@ -1082,14 +1086,21 @@ module tb_lth_ftq;
     request_t req3;
     bit alive2;
     bit alive3;
+    bit hit2;
+    bit hit3;
     req2 = requests[(cycle+2)%4];
     req3 = requests[(cycle+1)%4];
     alive2 = req2.valid && model.alive(req2.seq, req2.uid);
     alive3 = req3.valid && model.alive(req3.seq, req3.uid);
+    // Blocks just below the top of the legal range take no predictor answer
+    hit2 = pred_fag_resp_valid_p2 && pred_fag_resp_p2.hit &&
+        !(alive2 && below_top(model.ent[req2.seq].fault_pc, model.mode()));
+    hit3 = pred_fag_resp_valid_p3 && pred_fag_resp_p3.hit &&
+        !(alive3 && below_top(model.ent[req3.seq].fault_pc, model.mode()));
     valid = 0;
     ovr = '0;
     ovr_seq = 0;
-    if (alive3 && pred_fag_resp_valid_p3 && pred_fag_resp_p3.hit &&
+    if (alive3 && hit3 &&
         (pred_fag_resp_p3.pred != model.ent[req3.seq].pred)) begin
       valid = 1;
       ovr_seq = req3.seq;
@@ -1099,8 +1110,7 @@ module tb_lth_ftq;
       final_write(req3.seq, pred_fag_resp_p3.ckpt, pred_fag_resp_p3.meta);
       model.ent[req3.seq].guess = 0;
     end else begin
-      if (alive2 && pred_fag_resp_valid_p2 && pred_fag_resp_p2.hit &&
-          (pred_fag_resp_p2.pred != model.ent[req2.seq].pred)) begin
+      if (alive2 && hit2 && (pred_fag_resp_p2.pred != model.ent[req2.seq].pred)) begin
         valid = 1;
         ovr_seq = req2.seq;
         ovr.ptr = model.ptr_of(req2.seq);
@@ -1110,7 +1120,7 @@ module tb_lth_ftq;
       if (alive2) begin
         final_write(req2.seq, pred_fag_resp_valid_p2 ? pred_fag_resp_p2.ckpt : '0,
                     pred_fag_resp_valid_p2 ? pred_fag_resp_p2.meta : '0);
-        if (pred_fag_resp_valid_p2 && pred_fag_resp_p2.hit) begin
+        if (hit2) begin
           model.ent[req2.seq].guess = 0;
         end
       end
@@ -1598,7 +1608,7 @@ module tb_lth_ftq;
     max_occupancy = 0;
     foreach (cover_cause[i]) cover_cause[i] = 0;
     {cover_same_cycle_commit, cover_back_to_back, cover_fix_shrink, cover_fix_extend,
-     cover_uq_restart, cover_override, cover_fault_block, cover_guess, cover_known,
+     cover_uq_restart, cover_override, cover_fault_block, cover_top_fault, cover_guess, cover_known,
      cover_updates, cover_full, cover_bypass, cover_prefetch, cover_resets, cover_empty_redirect, cover_stale,
      cover_rewind_redirect, cover_same_instruction, cover_restore,
      cover_read_restart, cover_read_restart_mid, cover_update_skip, cover_restore_error,
@@ -1698,6 +1708,7 @@ module tb_lth_ftq;
              cover_fix_shrink, cover_fix_extend, cover_uq_restart, cover_override,
              cover_fault_block);
     $display("COVER guess_presented %0d known_presented %0d", cover_guess, cover_known);
+    $display("COVER fault_block_at_legal_top %0d", cover_top_fault);
     $display("COVER injections %0d done %0d reports %0d restores %0d", inject_flips,
              cover_inject_done, reports_seen, cover_restore);
     $display("COVER read_restarts %0d mid_block %0d skipped_updates %0d restore_errors %0d",
