@@ -17,7 +17,7 @@ module lth_icache
     input logic clk,
     input logic rst_n,
 
-    // The ITLB applies the context, and the cache is physically tagged
+    // The ITLB applies the context, and only its mode is used here
     /* verilator lint_off UNUSEDSIGNAL */
     input lth_ctx_t recovery_icache_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -82,6 +82,8 @@ module lth_icache
     output lth_err_report_t icache_ras_data_err,
     output logic icache_ras_data_inject_done
 );
+
+  lth_satp_mode_e fetch_mode;
 
   // Fetch queue to lookup
   logic queue_lookup_valid_f0;
@@ -208,6 +210,8 @@ module lth_icache
       .uc_queue_take_ptr_u2        (uc_icache_take_ptr_u2)
   );
 
+  assign fetch_mode = ctx_mode(recovery_icache_ctx);
+
   // Reads wait while parity reports back up
   assign lookup_read_request_f0 = lookup_arrays_request_f0 && !parity_arrays_read_hold;
   assign probe_read_request = probe_arrays_read_request && !parity_arrays_read_hold;
@@ -318,6 +322,7 @@ module lth_icache
   lth_icache_lookup u_lookup (
       .clk                         (clk),
       .rst_n                       (rst_n),
+      .recovery_icache_mode        (fetch_mode),
       .recovery_icache_squash_valid(recovery_icache_squash_valid),
       .recovery_icache_squash      (recovery_icache_squash),
       .recovery_icache_fencei_valid(recovery_icache_fencei_valid),

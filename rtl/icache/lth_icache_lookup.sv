@@ -13,6 +13,7 @@ module lth_icache_lookup
     input logic clk,
     input logic rst_n,
 
+    input lth_satp_mode_e recovery_icache_mode,
     input logic recovery_icache_squash_valid,
     // A delivery-only squash drops the same accesses as any other
     /* verilator lint_off UNUSEDSIGNAL */
@@ -138,6 +139,8 @@ module lth_icache_lookup
   logic r1_advance;
   logic r1_flush;
   logic f0_cancel;
+  logic r1_above_top;
+  lth_exc_e r1_exc;
   logic r1_translate;
   logic [2:0] inflight;
 
@@ -322,8 +325,22 @@ module lth_icache_lookup
   assign lookup_queue_rewind_slot = replay ? r2_access_q.slot : r1_access_q.slot;
   assign lookup_queue_rewind_second = replay ? r2_access_q.second : r1_access_q.second;
 
+  // A line past the top of the legal range faults without a translation.
+  // Only the line after a block's start line can be there, and only when a
+  // 32-bit instruction crosses the top or the block reaches past it.
+  assign r1_above_top = (r1_access_q.line_va[0] != r1_access_q.start_va[LINE_OFFSET_W]) &&
+      va_in_top_line(r1_access_q.start_va[VA_W-1:LINE_OFFSET_W], recovery_icache_mode);
+
+  always_comb begin
+    r1_exc = r1_access_q.addr_exc;
+    if ((r1_exc == EXC_NONE) && r1_above_top) begin
+      r1_exc = ((recovery_icache_mode == SATP_SV39) || (recovery_icache_mode == SATP_SV48)) ?
+          EXC_PAGE_FAULT : EXC_ACCESS_FAULT;
+    end
+  end
+
   // ITLB: the access waiting at f2 owns the port
-  assign r1_translate = r1_valid_q && (r1_access_q.addr_exc == EXC_NONE) && !r1_kill;
+  assign r1_translate = r1_valid_q && (r1_exc == EXC_NONE) && !r1_kill;
   always_comb begin
     if (r2_valid_q && (r2_state_q == F2_TRANSLATE)) begin
       icache_itlb_req_valid_f1 = !r2_kill;
@@ -355,9 +372,9 @@ module lth_icache_lookup
     r2_ppn_d   = r2_ppn_q;
     if (r2_load) begin
       r2_ppn_d = itlb_icache_resp_f1.ppn;
-      if (r1_access_q.addr_exc != EXC_NONE) begin
+      if (r1_exc != EXC_NONE) begin
         r2_state_d = F2_LOOKUP;
-        r2_exc_d   = r1_access_q.addr_exc;
+        r2_exc_d   = r1_exc;
       end else if (itlb_icache_resp_f1.hit) begin
         r2_state_d = F2_LOOKUP;
         r2_exc_d   = EXC_NONE;
