@@ -158,6 +158,20 @@ instruction, which only an aliased BTB entry gives, ends the block after
 that instruction. Conditional branches and indirect jumps are left to the
 back end.
 
+No block runs past the top of the lower legal range (2^48 in Bare mode,
+2^47 under Sv48, 2^38 under Sv39), because the 48-bit addresses the FTQ
+keeps would wrap there or change sign. A block that starts in the last
+64-byte line below the top ends at the top at p0, and its fall-through goes
+to the PC register in 64 bits, so the next block is the fault block at the
+top. The micro-BTB and the main predictors are not used for these blocks,
+because an entry written in another context, or an aliased BTB row, could
+move the end past the top. A 32-bit instruction across the top extends its
+block like any instruction across the predicted end. The I-cache faults the
+line past the top without a translation, so the instruction carries the
+fault in its second half, and recovery forms the restart address of a fix
+with a fall-through check that keeps such an address in 64 bits. The queue
+forms every PC as the extended block start plus the offset in 64 bits.
+
 Pipelines
 =========
 
