@@ -60,6 +60,7 @@ module tb_lth_uop_queue;
     COV_STALE_END_FORMED_AGAIN,
     COV_COUNTED_END_FORMED_AGAIN,
     COV_CUT_END_MARKED,
+    COV_EXTEND_ACROSS_END,
     COV_CACHE_BLOCK_WAITED,
     COV_CACHE_BLOCK_SQUASHED,
     COV_COUNT
@@ -71,6 +72,7 @@ module tb_lth_uop_queue;
     DIRECTED_STALE_END,
     DIRECTED_COUNTED_END,
     DIRECTED_CUT_END,
+    DIRECTED_EXTEND_ACROSS,
     DIRECTED_CACHE_WAITS,
     DIRECTED_CACHE_SQUASHED
   } directed_e;
@@ -887,6 +889,60 @@ module tb_lth_uop_queue;
     endcase
   endtask
 
+  // A block predicted to end at offset 8 holds a 32-bit and a compressed
+  // micro-op, and a 32-bit one at offset 6 across the predicted end. An
+  // extending correction continues the entry from offset 8 and moves its
+  // end to 10, and the micro-op at 6 then arrives as the block's last, with
+  // random traffic behind it.
+  lth_ftq_ptr_t extend_ptr;
+
+  task automatic drive_extend_across();
+    case (directed_step)
+      0: drive_idle();
+      1: begin
+        drive_idle();
+        ftq_table[gen_ptr.idx].start_va = random_va();
+        ftq_table[gen_ptr.idx].taken = 1'b0;
+        ftq_table[gen_ptr.idx].next_va = random_va();
+        ftq_table[gen_ptr.idx].addr_fault = 1'b0;
+        ftq_table[gen_ptr.idx].error = 1'b0;
+        ftq_table[gen_ptr.idx].end_offset = BLOCK_OFFSET_W'(8);
+        extend_ptr = gen_ptr;
+        for (int k = 0; k < 3; k++) begin
+          lth_uq_entry_t e;
+          e = random_uop();
+          e.rvc = (k == 1);
+          if (e.rvc) e.raw[INST_W-1:HALF_W] = '0;
+          e.pos.ptr = gen_ptr;
+          e.pos.offset = BLOCK_OFFSET_W'((k == 0) ? 0 : (k == 1) ? 4 : 6);
+          e.end_of_block = (k == 2);
+          source.push_back(e);
+        end
+        gen_ptr = gen_ptr + 1'b1;
+        gen_in_block = 0;
+        offer_decode_lanes(2);
+      end
+      2: begin
+        drive_idle();
+        squash_valid = 1;
+        squash_refetch = 1;
+        squash.pos.ptr = extend_ptr;
+        squash.pos.offset = BLOCK_OFFSET_W'(8);
+        ftq_table[squash.pos.ptr.idx].end_offset = BLOCK_OFFSET_W'(10);
+      end
+      3: begin
+        // The entry ends with the lane at 6, so the source goes on with the
+        // next block rather than from the point
+        drive_idle();
+        gen_ptr = extend_ptr + 1'b1;
+        gen_in_block = 0;
+        rename_ready = 1;
+        offer_decode_lanes(1);
+      end
+      default: drive_cycle();
+    endcase
+  endtask
+
   // Micro-op cache cases: blocks 0 and 1 of the model FTQ, with three and
   // two 32-bit micro-ops
   function automatic lth_uq_entry_t cache_case_uop(int block, int index);
@@ -945,6 +1001,7 @@ module tb_lth_uop_queue;
       DIRECTED_STALE_END: drive_stale_end();
       DIRECTED_COUNTED_END: drive_counted_end();
       DIRECTED_CUT_END: drive_cut_end();
+      DIRECTED_EXTEND_ACROSS: drive_extend_across();
       DIRECTED_CACHE_WAITS, DIRECTED_CACHE_SQUASHED: drive_cache_case();
       default: drive_cycle();
     endcase
@@ -1067,6 +1124,15 @@ module tb_lth_uop_queue;
              ));
       end
       if (directed_step == 2) cov[COV_CUT_END_MARKED]++;
+    end
+    if (directed == DIRECTED_EXTEND_ACROSS) begin
+      for (int k = 0; k < RENAME_WIDTH; k++) begin
+        if (rename_valid[k] && rename_ready && rename_uop[k].ftq_idx == extend_ptr.idx &&
+            rename_uop[k].offset == BLOCK_OFFSET_W'(6) && directed_step < 20) begin
+          if (!rename_uop[k].end_of_block) fail("extend across: the lane at 6 does not end its block");
+          cov[COV_EXTEND_ACROSS_END]++;
+        end
+      end
     end
   endtask
 
