@@ -43,6 +43,7 @@ Correctness and robustness
 - Nothing protects a line in an MSHR line buffer or the f2 registers, and parity finds only an odd number of flipped bits in a word.
 - The micro-op cache line's fixed-end bit has no parity, so a flip can make a guess miss or let a guess take a line whose end depends on a prediction.
 - PMP regions that govern instruction fetch must cover whole 4 KiB pages, because the ITLB keeps one PMP answer per page.
+- An FTQ read error in the fault block at the top of the legal range restarts prediction at its 48-bit continue address, which wraps to 0 in Bare mode and to the upper half under Sv48, because the FTQ keeps that address in 48 bits and an error at offset 0 gives recovery no block end to check the fall-through with.
 - A block that an override grows is fetched on from its old end, where predecode counts conditional branches from zero, so the block can pass its third conditional branch. This was seen (``uc_sweep_inv`` on loops_calls, seeds 1 to 3) only with a BTB that kept fall-through ends past taken branches, which makes such overrides common, and that BTB also fired ``a_write_in_ftq_order`` in ``uc_context`` seed 2 (not analysed).
 - Predecode keeps up to 8 squash points, a bound that an assertion checks (``a_cut_room``) but no proof shows, because the FTQ counts a cut entry as fetched once any of its bytes went to the I-cache, so a point can outlive the accesses it was kept for, and one block can hold more than one point (a p2 override that extends it and a p3 override that shortens it leave two before its refetch is issued, found by reading). The top-level runs of this revision held at most 5 (``STATS predecode squash points``).
 - A fetch that finds its line still waiting in an MSHR for the install marks it not installed, so that block is not built into the micro-op cache.
@@ -61,6 +62,8 @@ Prediction accuracy
 - BTB tag bits above 21 enter through an 8-bit hash, so blocks can alias at the cost of a misprediction.
 - A conditional branch enters the BTB only once it has been taken or mispredicted, because the update knows only the last instruction's target and a slot-0 branch already held.
 - Returns after a redirect to a call that only level 2 predicts were seen predicted to a wrong target in one program layout (not analysed).
+- Blocks that start in the last 64 bytes below the top of the legal range take no micro-BTB or main-predictor answer, so a taken branch there is mispredicted every time, while the predictor top still applies its own p2 answer to the history and return stack.
+- Predicted targets and return addresses are kept in 48 bits, so one past the top of the legal range is predicted as its wrapped address and costs a back-end mispredict.
 - A tight loop sees one back-end mispredict in its third iteration (``make top-bank_loop``), because its first commit-time update lands after several predicted iterations.
 - TAGE rows are written back from the copy read at prediction, so an update of the same row by another block in between is lost.
 - A failed TAGE allocation clears only the next table's usefulness bit, one update cleans only the lowest failing tagged row, and ITTAGE has no confidence counter, because the metadata holds one row image.
@@ -84,6 +87,7 @@ Timing and layout
 - The queue's rename lanes pass the squash compare on their end mark, direction and next PC as well as on their valid bits, because a lane that a cut ends is marked in place, and no synthesis run has seen that path.
 - The BTB uses 32 ``fakeram_256x128`` macros, one per way, bank and level, where about 12 of 256x256 were planned, so about 19% of each word is unused.
 - The I-cache tag word is 65 bits and takes two 256x34 macros a way, where one 256x64 macro a way was planned.
+- The top-of-range checks (the 42-bit line compare in the fag's p0 that gates the micro-BTB hit and cuts the window, the one in the I-cache's f1 ITLB request, and the fall-through compare on recovery's fix restart) have not been through synthesis.
 - The FTQ places 17 ``fakeregfile_32x46`` macros for slices below the macro threshold, whose area and placement have not been looked at.
 
 Verification gaps
@@ -110,4 +114,6 @@ Verification gaps
 - The gate-level test runs only ``seq_*`` tests, because the port-only testbench leaves out every check that reads the design's internals, and the macro models return random data rather than X after a cycle without a read.
 - Mutant M15 (reset value of the probe's compare-valid flop) survives and is waived: eqy reports it equivalent, but it also reports a control mutant equivalent that changes behaviour after reset, so it does not check reset values and proves nothing here.
 - The queue unit testbench's random squashes never cut an entry that has a lane in the output lanes, so a lane marked in place and a counted lane formed again are each covered by one directed case, and how often top-level runs reach them was not measured.
+- No committed top-level test runs a 32-bit instruction across the top of the legal range (the I-cache fault of the line past the top and the queue's end mark across an extending correction's point). It was run only with a program that is not in the repository, and the I-cache unit testbench cannot reach the top because its TLB model covers 64 pages from VPN 0x10.
+- The micro-op queue proofs were not run on the write stage's end-mark change for lanes across a continuation point.
 - The 16-entry queue proof takes 20 to 40 minutes and runs only in ``dv/formal/run.sh long``, so CI proves the queue at 8 entries, and it was not run on this revision.
