@@ -657,7 +657,10 @@ an entry empties it instead, and the FTQ gives that index to the next block,
 which must then be written first. A queue restart, a
 micro-op cache refetch and a correction that moves the end past the point
 let the entry continue, and its lanes from the point must then be written
-before the next entry.
+before the next entry. A lane that starts below the point and crosses it
+can only be the 32-bit instruction that an extending correction grew the
+block over, so it keeps its end mark, while lanes that end at or below the
+point lose theirs.
 
 The queue forms ``end_of_block`` and the predicted next PC at its output
 from the FTQ entry's end offset, not from the mark the lane was written
