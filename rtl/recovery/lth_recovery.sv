@@ -329,8 +329,8 @@ module lth_recovery
       end
       continue_q <= take_uq || ((take_fix || take_override) &&
           (correction_pred.end_offset > correction_pos.offset));
-      // No override comes from a block in the top line below the legal
-      // range, so only a fix can fall through past its top
+      // No override comes from a block in the last line below the top of
+      // the legal range, so only a fix can fall through past the top
       if (take_fix || take_override) begin
         cut_pred_q <= correction_pred;
         restart_va_q <= take_fix ? next_va_extend(predecode_recovery_fix_f4.pred, ctx_mode(ctx_q)) :
