@@ -356,17 +356,16 @@ must all be equal and under Sv48 bits 63:47, otherwise the micro-op carries
 ``pc`` is the full 64-bit address. Prediction stops after such a block until
 the next redirect.
 
-No instruction of a block starts at or past the top of the lower legal
-range, which is 0x0001_0000_0000_0000 in Bare mode, 0x0000_8000_0000_0000
-under Sv48 and 0x0000_0040_0000_0000 under Sv39. Sequential fetch ends a
-block there, so the first instruction at the top is fetched as the fault
-block above. For example, an M-mode redirect to 0x0000_FFFF_FFFF_FFF2
-followed by straight code gives a block that ends 14 bytes later and then a
-block with one micro-op at 0x0001_0000_0000_0000 that carries
-``EXC_ACCESS_FAULT``. A 32-bit
-instruction whose second half lies past the top carries the fault with
-``exc_second_half`` set, and fetch goes on at ``pc + 4``, which is again a
-fault block.
+A block that starts below the top of the lower legal range holds no
+instruction that starts at or past the top, which is 0x0001_0000_0000_0000 in
+Bare mode, 0x0000_8000_0000_0000 under Sv48 and 0x0000_0040_0000_0000 under
+Sv39. Sequential fetch ends a block there, so the first instruction at the top
+is fetched as the fault block above. For example, an M-mode redirect to
+0x0000_FFFF_FFFF_FFF2 followed by straight code gives a block that ends 14
+bytes later and then a block with one micro-op at 0x0001_0000_0000_0000 that
+carries ``EXC_ACCESS_FAULT``. A 32-bit instruction whose second half lies past
+the top carries the fault with ``exc_second_half`` set, and fetch goes on at
+``pc + 4``, which is again a fault block.
 
 Translation faults and PMP results come from the L2 TLB. A micro-op whose
 bytes lie in a page that the L2 TLB faults, or that the ITLB's own check
