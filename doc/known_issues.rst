@@ -115,5 +115,4 @@ Verification gaps
 - Mutant M15 (reset value of the probe's compare-valid flop) survives and is waived: eqy reports it equivalent, but it also reports a control mutant equivalent that changes behaviour after reset, so it does not check reset values and proves nothing here.
 - The queue unit testbench's random squashes never cut an entry that has a lane in the output lanes, so a lane marked in place and a counted lane formed again are each covered by one directed case, and how often top-level runs reach them was not measured.
 - No committed top-level test runs a 32-bit instruction across the top of the legal range (the I-cache fault of the line past the top and the queue's end mark across an extending correction's point). It was run only with a program that is not in the repository, and the I-cache unit testbench cannot reach the top because its TLB model covers 64 pages from VPN 0x10.
-- The micro-op queue proofs were not run on the write stage's end-mark change for lanes across a continuation point.
 - The 16-entry queue proof takes 20 to 40 minutes and runs only in ``dv/formal/run.sh long``, so CI proves the queue at 8 entries, and it was not run on this revision.
