@@ -43,6 +43,7 @@ Correctness and robustness
 - Nothing protects a line in an MSHR line buffer or the f2 registers, and parity finds only an odd number of flipped bits in a word.
 - The micro-op cache line's fixed-end bit has no parity, so a flip can make a guess miss or let a guess take a line whose end depends on a prediction.
 - PMP regions that govern instruction fetch must cover whole 4 KiB pages, because the ITLB keeps one PMP answer per page.
+- An FTQ prediction error found inside a block in the last line below the top of the legal range replaces its end with the window end, past the top, so the first instruction at the top comes as that block's last micro-op (with its fault and full PC) rather than as a block of its own.
 - An FTQ read error in the fault block at the top of the legal range restarts prediction at its 48-bit continue address, which wraps to 0 in Bare mode and to the upper half under Sv48, because the FTQ keeps that address in 48 bits and an error at offset 0 gives recovery no block end to check the fall-through with.
 - A block that an override grows is fetched on from its old end, where predecode counts conditional branches from zero, so the block can pass its third conditional branch. This was seen (``uc_sweep_inv`` on loops_calls, seeds 1 to 3) only with a BTB that kept fall-through ends past taken branches, which makes such overrides common, and that BTB also fired ``a_write_in_ftq_order`` in ``uc_context`` seed 2 (not analysed).
 - Predecode keeps up to 8 squash points, a bound that an assertion checks (``a_cut_room``) but no proof shows, because the FTQ counts a cut entry as fetched once any of its bytes went to the I-cache, so a point can outlive the accesses it was kept for, and one block can hold more than one point (a p2 override that extends it and a p3 override that shortens it leave two before its refetch is issued, found by reading). The top-level runs of this revision held at most 5 (``STATS predecode squash points``).
