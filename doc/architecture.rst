@@ -158,6 +158,20 @@ instruction, which only an aliased BTB entry gives, ends the block after
 that instruction. Conditional branches and indirect jumps are left to the
 back end.
 
+No block runs past the top of the lower legal range (2^48 in Bare mode,
+2^47 under Sv48, 2^38 under Sv39), because the 48-bit addresses the FTQ
+keeps would wrap there or change sign. A block that starts in the last
+64-byte line below the top ends at the top at p0, and its fall-through goes
+to the PC register in 64 bits, so the next block is the fault block at the
+top. The micro-BTB and the main predictors are not used for these blocks,
+because an entry written in another context, or an aliased BTB row, could
+move the end past the top. A 32-bit instruction across the top extends its
+block like any instruction across the predicted end. The I-cache faults the
+line past the top without a translation, so the instruction carries the
+fault in its second half, and recovery forms the restart address of a fix
+with a fall-through check that keeps such an address in 64 bits. The queue
+forms every PC as the extended block start plus the offset in 64 bits.
+
 Pipelines
 =========
 
@@ -643,7 +657,10 @@ an entry empties it instead, and the FTQ gives that index to the next block,
 which must then be written first. A queue restart, a
 micro-op cache refetch and a correction that moves the end past the point
 let the entry continue, and its lanes from the point must then be written
-before the next entry.
+before the next entry. A lane that starts below the point and crosses it
+can only be the 32-bit instruction that an extending correction grew the
+block over, so it keeps its end mark, while lanes that end at or below the
+point lose theirs.
 
 The queue forms ``end_of_block`` and the predicted next PC at its output
 from the FTQ entry's end offset, not from the mark the lane was written
