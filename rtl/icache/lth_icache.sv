@@ -47,6 +47,8 @@ module lth_icache
     output logic icache_predecode_valid_f2,
     output lth_fetch_line_t icache_predecode_line_f2,
     input logic predecode_icache_ready_f2,
+    output logic icache_predecode_oldest_valid,
+    output lth_ftq_ptr_t icache_predecode_oldest_ptr,
 
     output logic icache_l2_req_valid,
     output lth_l2_req_t icache_l2_req,
@@ -365,6 +367,12 @@ module lth_icache
       .icache_predecode_line_f2    (icache_predecode_line_f2),
       .predecode_icache_ready_f2   (predecode_icache_ready_f2)
   );
+
+  // Oldest access still held. An access in the output queue may belong to a
+  // block that has already left the fetch queue.
+  assign icache_predecode_oldest_valid = icache_predecode_valid_f2 || icache_ftq_oldest_valid;
+  assign icache_predecode_oldest_ptr = icache_predecode_valid_f2 ? icache_predecode_line_f2.ptr :
+      icache_ftq_oldest_ptr;
 
   lth_icache_mshr u_mshr (
       .clk                         (clk),

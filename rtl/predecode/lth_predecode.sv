@@ -22,6 +22,9 @@ module lth_predecode
     // Whole-block take of the micro-op cache, which ends the entry's cut points
     input logic uc_predecode_take_valid,
     input lth_ftq_ptr_t uc_predecode_take_ptr,
+    // Oldest line access the I-cache still holds, which bounds the cut points
+    input logic icache_predecode_oldest_valid,
+    input lth_ftq_ptr_t icache_predecode_oldest_ptr,
     input logic recovery_predecode_cut_fetched,
     input logic recovery_predecode_cut_valid,
     input lth_block_pred_t recovery_predecode_cut_pred,
@@ -292,6 +295,8 @@ module lth_predecode
       .recovery_cut_pred        (recovery_predecode_cut_pred),
       .uc_cut_take_valid        (uc_predecode_take_valid),
       .uc_cut_take_ptr          (uc_predecode_take_ptr),
+      .icache_cut_oldest_valid  (icache_predecode_oldest_valid),
+      .icache_cut_oldest_ptr    (icache_predecode_oldest_ptr),
       .bound_cut_take_f3        (line_take_f3),
       .bound_cut_first_f3       (line_first_f3),
       .cut_bound_keep_offset_f3 (cut_keep_offset_f3),

@@ -25,6 +25,8 @@ module lth_predecode_checker
     input logic cut_overflow,
     input logic uc_predecode_take_valid,
     input lth_ftq_ptr_t uc_predecode_take_ptr,
+    input logic icache_predecode_oldest_valid,
+    input lth_ftq_ptr_t icache_predecode_oldest_ptr,
     input logic [CUT_DEPTH-1:0] cut_valid,
     input lth_fetch_pos_t [CUT_DEPTH-1:0] cut_pos
 );
@@ -273,6 +275,29 @@ module lth_predecode_checker
     ))));
   end
 
+  // A point stays only while the I-cache holds an access of its block or an
+  // older one
+  logic oldest_valid_q;
+  lth_ftq_ptr_t oldest_ptr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_valid_q <= 1'b0;
+      oldest_ptr_q   <= '0;
+    end else begin
+      oldest_valid_q <= icache_predecode_oldest_valid;
+      oldest_ptr_q   <= icache_predecode_oldest_ptr;
+    end
+  end
+
+  for (genvar c = 0; c < CUT_DEPTH; c++) begin : g_cut_held
+    a_point_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cut_valid[c] |-> (oldest_valid_q && !ftq_younger(
+        oldest_ptr_q, cut_pos[c].ptr
+    )));
+  end
+
   a_held_in_block :
   assert property (@(posedge clk) disable iff (!rst_n) !held_valid || block_valid);
 
@@ -300,6 +325,8 @@ bind lth_predecode lth_predecode_checker u_lth_predecode_checker (
     .cut_overflow                   (cut_overflow),
     .uc_predecode_take_valid        (uc_predecode_take_valid),
     .uc_predecode_take_ptr          (uc_predecode_take_ptr),
+    .icache_predecode_oldest_valid  (icache_predecode_oldest_valid),
+    .icache_predecode_oldest_ptr    (icache_predecode_oldest_ptr),
     .cut_valid                      (u_cut.cut_valid_q),
     .cut_pos                        (u_cut.cut_pos_q)
 );

@@ -1,13 +1,12 @@
 // Squash points kept for line accesses already on their way. The I-cache
 // keeps an access whose first byte lies before a squash point, so its
 // instructions at and after that point must still be dropped when it
-// arrives, possibly many cycles later. A point is kept for as long as an
-// access of its block from before the squash can arrive: a later access of
-// the block from at or after the point, or an access of a younger block,
-// retires it because the I-cache answers in order, and so does a micro-op
-// cache take of the block, because the filter then drops its accesses. A
-// block can hold two points when it was fetched again from the first one and
-// squashed again. A squash at offset 0 leaves no access of its block behind.
+// arrives, possibly many cycles later. A point is recorded only while the
+// I-cache still holds an access of its block, and it is retired once the
+// I-cache's oldest access is younger than its block, by an access of the
+// block from at or after the point or of a younger block, by a micro-op
+// cache take of the block, or by a squash at or before it. A block can hold
+// two points when it was fetched again from the first one and squashed again.
 module lth_predecode_cut
   import lth_pkg::*;
   import lth_predecode_pkg::*;
@@ -22,6 +21,8 @@ module lth_predecode_cut
     input lth_block_pred_t recovery_cut_pred,
     input logic uc_cut_take_valid,
     input lth_ftq_ptr_t uc_cut_take_ptr,
+    input logic icache_cut_oldest_valid,
+    input lth_ftq_ptr_t icache_cut_oldest_ptr,
     input logic bound_cut_take_f3,
     input lth_fetch_pos_t bound_cut_first_f3,
     output logic [BLOCK_OFFSET_W:0] cut_bound_keep_offset_f3,
@@ -38,13 +39,31 @@ module lth_predecode_cut
   logic [CUT_DEPTH-1:0] cut_load;
   logic [CUT_DEPTH-1:0] cut_free;
   logic cut_record;
+  logic squash_in_flight;
+  logic [CUT_DEPTH-1:0] cut_passed;
   logic [CUT_DEPTH-1:0] cut_applies;
   logic [CUT_DEPTH-1:0] cut_earliest;
 
-  // A block the micro-op cache took, or one never handed to the I-cache,
-  // leaves no access behind
+  // Only an access handed to the I-cache before the squash needs the point,
+  // because every later one carries the cut entry, and a squash at offset 0
+  // removes them all. A block the micro-op cache took, or one never handed to
+  // the I-cache, leaves no access behind, and neither does one whose accesses
+  // have all left the I-cache's output queue.
+  assign squash_in_flight = icache_cut_oldest_valid && !ftq_younger(
+      icache_cut_oldest_ptr, recovery_cut_squash_pos.ptr
+  );
   assign cut_record = recovery_cut_squash_valid && (recovery_cut_squash_pos.offset != '0) &&
-      !recovery_cut_skip && recovery_cut_fetched;
+      !recovery_cut_skip && recovery_cut_fetched && squash_in_flight;
+
+  // The I-cache answers in order, so once its oldest access is younger than
+  // a point's block, or it holds none, no access of that block is left. This
+  // also keeps the pointer compares inside one FTQ lap.
+  always_comb begin
+    for (int c = 0; c < CUT_DEPTH; c++) begin
+      cut_passed[c] = !icache_cut_oldest_valid ||
+          ftq_younger(icache_cut_oldest_ptr, cut_pos_q[c].ptr);
+    end
+  end
 
   // Points that apply to the access. The earliest point is the latest cut,
   // and its prediction is the one the FTQ entry holds now. We compare every
@@ -92,6 +111,9 @@ module lth_predecode_cut
   always_comb begin
     cut_valid_next = cut_valid_q;
     for (int c = 0; c < CUT_DEPTH; c++) begin
+      if (cut_passed[c]) begin
+        cut_valid_next[c] = 1'b0;
+      end
       if (bound_cut_take_f3 && (ftq_younger(
               bound_cut_first_f3.ptr, cut_pos_q[c].ptr
           ) || ((bound_cut_first_f3.ptr == cut_pos_q[c].ptr) &&
@@ -103,8 +125,7 @@ module lth_predecode_cut
       end
 
       // A lookup that waited in u1 through the squash can take the block
-      // later, and then no access of it reaches predecode. Left in place, the
-      // point would stay until the pointer came round and cut a new block.
+      // later, and the filter then drops its accesses
       if (uc_cut_take_valid && (uc_cut_take_ptr == cut_pos_q[c].ptr)) begin
         cut_valid_next[c] = 1'b0;
       end

@@ -89,6 +89,8 @@ module lth_ifu
   // I-cache to predecode
   logic icache_predecode_valid_f2;
   lth_fetch_line_t icache_predecode_line_f2;
+  logic icache_predecode_oldest_valid;
+  lth_ftq_ptr_t icache_predecode_oldest_ptr;
   logic predecode_icache_ready_f2;
 
   // Predecode to recovery, FTQ and decode
@@ -535,6 +537,8 @@ module lth_ifu
       .icache_predecode_valid_f2   (icache_predecode_valid_f2),
       .icache_predecode_line_f2    (icache_predecode_line_f2),
       .predecode_icache_ready_f2   (filter_icache_ready_f2),
+      .icache_predecode_oldest_valid(icache_predecode_oldest_valid),
+      .icache_predecode_oldest_ptr (icache_predecode_oldest_ptr),
       .icache_l2_req_valid         (ifu_l2_req_valid),
       .icache_l2_req               (ifu_l2_req),
       .l2_icache_req_ready         (l2_ifu_req_ready),
@@ -574,6 +578,8 @@ module lth_ifu
       .uc_predecode_cut_skip          (filter_predecode_cut_skip),
       .uc_predecode_take_valid        (uc_icache_take_valid_u1),
       .uc_predecode_take_ptr          (uc_icache_take_ptr_u1),
+      .icache_predecode_oldest_valid  (icache_predecode_oldest_valid),
+      .icache_predecode_oldest_ptr    (icache_predecode_oldest_ptr),
       .icache_predecode_valid_f2      (filter_predecode_valid_f2),
       .icache_predecode_line_f2       (filter_predecode_line_f2),
       .recovery_predecode_cut_fetched (ftq_predecode_cut_fetched),

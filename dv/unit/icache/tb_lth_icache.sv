@@ -80,6 +80,8 @@ module tb_lth_icache;
   logic ftq_ready;
   logic ftq_oldest_valid;
   lth_ftq_ptr_t ftq_oldest_ptr;
+  logic predecode_oldest_valid;
+  lth_ftq_ptr_t predecode_oldest_ptr;
   logic prefetch_valid;
   logic [VA_W-1:0] prefetch_va;
   logic prefetch_ready;
@@ -139,6 +141,8 @@ module tb_lth_icache;
       .icache_predecode_valid_f2   (line_valid),
       .icache_predecode_line_f2    (line),
       .predecode_icache_ready_f2   (predecode_ready),
+      .icache_predecode_oldest_valid(predecode_oldest_valid),
+      .icache_predecode_oldest_ptr (predecode_oldest_ptr),
       .icache_l2_req_valid         (l2_req_valid),
       .icache_l2_req               (l2_req),
       .l2_icache_req_ready         (l2_req_ready),
@@ -738,6 +742,19 @@ module tb_lth_icache;
     end
   endtask
 
+  task automatic check_oldest();
+    foreach (expected[i]) begin
+      if (!expected[i].droppable) begin
+        if (!predecode_oldest_valid || ftq_younger(predecode_oldest_ptr, expected[i].ptr)) begin
+          tb_error($sformatf("access of block %0d still to come, oldest reported %0s%0d",
+                             expected[i].ptr, predecode_oldest_valid ? "" : "none, ",
+                             predecode_oldest_ptr));
+        end
+        break;
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------
   // Predecode model: check each line access against the expected one
   // ---------------------------------------------------------------------
@@ -911,6 +928,10 @@ module tb_lth_icache;
           (line.first_offset == bypass_pos.offset)) begin
         bypass_line_cycle = cycle;
       end
+
+      // Every access still to come must be at or after the oldest one the
+      // cache reports, because predecode keeps its squash points by it
+      check_oldest();
 
       // Take of this cycle, then line accesses unless squashed in this cycle
       if (uc_take_valid) mark_taken(take_id_driven);

@@ -66,6 +66,8 @@ module tb_lth_predecode;
   lth_block_prior_t rewind_prior;
   logic line_valid;
   lth_fetch_line_t line;
+  logic oldest_valid;
+  lth_ftq_ptr_t oldest_ptr;
   logic line_ready;
   logic fix_valid;
   lth_fetch_fix_t fix;
@@ -83,6 +85,8 @@ module tb_lth_predecode;
       .uc_predecode_cut_skip          (1'b0),
       .uc_predecode_take_valid        (1'b0),
       .uc_predecode_take_ptr          ('0),
+      .icache_predecode_oldest_valid  (oldest_valid),
+      .icache_predecode_oldest_ptr    (oldest_ptr),
       .recovery_predecode_cut_fetched (1'b1),
       .recovery_predecode_cut_valid   (1'b0),
       .recovery_predecode_cut_pred    ('0),
@@ -918,6 +922,8 @@ module tb_lth_predecode;
       line_valid <= 1'b0;
       line <= (icache_q.size() > 0) ? line_data(icache_q[0].line) : '0;
     end
+    oldest_valid <= icache_q.size() > 0;
+    oldest_ptr <= (icache_q.size() > 0) ? icache_q[0].line.ptr : '0;
 
     // Decode backpressure in phases
     if ((cycle % 2000) == 0) begin
@@ -951,6 +957,7 @@ module tb_lth_predecode;
     squash_valid <= 1'b0;
     rewind_valid <= 1'b0;
     line_valid <= 1'b0;
+    oldest_valid <= 1'b0;
     out_ready <= 1'b0;
     repeat (length) @(posedge clk);
     reset_models();
@@ -978,6 +985,8 @@ module tb_lth_predecode;
     no_rewind_record = $test$plusargs("no_rewind_record");
     line_valid = 1'b0;
     line = '0;
+    oldest_valid = 1'b0;
+    oldest_ptr = '0;
     out_ready = 1'b0;
     squash_event = '{kind: EV_FIX, pos: '0, due: 0, fix: '0};
     for (int k = 0; k < 3; k++)

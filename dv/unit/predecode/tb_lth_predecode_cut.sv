@@ -13,6 +13,8 @@ module tb_lth_predecode_cut;
   logic fetched;
   logic take_valid;
   lth_ftq_ptr_t take_ptr;
+  logic oldest_valid;
+  lth_ftq_ptr_t oldest_ptr;
   logic access_take;
   lth_fetch_pos_t access_first;
   logic [BLOCK_OFFSET_W:0] keep_offset;
@@ -33,6 +35,8 @@ module tb_lth_predecode_cut;
       .recovery_cut_pred        ('0),
       .uc_cut_take_valid        (take_valid),
       .uc_cut_take_ptr          (take_ptr),
+      .icache_cut_oldest_valid  (oldest_valid),
+      .icache_cut_oldest_ptr    (oldest_ptr),
       .bound_cut_take_f3        (access_take),
       .bound_cut_first_f3       (access_first),
       .cut_bound_keep_offset_f3 (keep_offset),
@@ -54,6 +58,17 @@ module tb_lth_predecode_cut;
   function automatic logic [BLOCK_OFFSET_W:0] keep(int unsigned offset);
     return (BLOCK_OFFSET_W + 1)'(offset);
   endfunction
+
+  // Oldest access the I-cache holds, which stays until a case changes it
+  task automatic icache_holds(int unsigned ptr);
+    oldest_valid = 1'b1;
+    oldest_ptr   = ptr_of(ptr);
+  endtask
+
+  task automatic icache_empty();
+    oldest_valid = 1'b0;
+    oldest_ptr   = '0;
+  endtask
 
   task automatic idle();
     squash_valid = 1'b0;
@@ -100,6 +115,18 @@ module tb_lth_predecode_cut;
     step();
   endtask
 
+  // The micro-op cache takes every block after the given one for two
+  // pointer laps, each held in the I-cache until its take drops it
+  task automatic lap_of_takes(int unsigned ptr);
+    for (int unsigned e = ptr + 1; e < ptr + 2 * FTQ_DEPTH; e++) begin
+      icache_holds(e);
+      step();
+      uc_take(e);
+    end
+    icache_holds(ptr + 2 * FTQ_DEPTH);
+    step();
+  endtask
+
   // A squash at offset 0 retires every point, so each case starts clean
   task automatic clear_points();
     squash_at(0, 0);
@@ -107,6 +134,7 @@ module tb_lth_predecode_cut;
 
   initial begin
     idle();
+    icache_empty();
     repeat (2) @(posedge clk);
     #1 rst_n = 1'b1;
     step();
@@ -114,6 +142,7 @@ module tb_lth_predecode_cut;
     // An access from before the squash is cut at the point, and a younger
     // block retires the point
     clear_points();
+    icache_holds(5);
     squash_at(5, 20);
     step();
     access_expect("access before the squash is cut", 5, 0, keep(20));
@@ -124,6 +153,7 @@ module tb_lth_predecode_cut;
     // arrives; the block at the same pointer one pointer range later must not
     // be cut
     clear_points();
+    icache_holds(9);
     squash_at(9, 12);
     step();
     uc_take(9);
@@ -132,6 +162,7 @@ module tb_lth_predecode_cut;
     // A take of another entry, or of the same index in the other lap, leaves
     // the point in place
     clear_points();
+    icache_holds(9);
     squash_at(9, 12);
     uc_take(10);
     uc_take(9 + FTQ_DEPTH);
@@ -139,12 +170,14 @@ module tb_lth_predecode_cut;
 
     // A take in the cycle of the squash with the skip raised records nothing
     clear_points();
+    icache_holds(11);
     skip = 1'b1;
     squash_at(11, 14);
     access_expect("skipped squash leaves no point", 11, 0, KEEP_ALL);
 
     // Points of blocks the micro-op cache took leave room for new ones
     clear_points();
+    icache_holds(1);
     room_errors = errors;
     for (int unsigned e = 1; e <= CUT_DEPTH + 2; e++) begin
       squash_valid = 1'b1;
@@ -158,6 +191,35 @@ module tb_lth_predecode_cut;
       uc_take(e);
     end
     if (errors == room_errors) $display("ok: points of taken blocks leave room");
+
+    // The squashed block's accesses have all left the I-cache, and the
+    // following blocks come from the micro-op cache for two pointer laps. The
+    // block that reuses the pointer misses and must keep all it fetches.
+    clear_points();
+    icache_empty();
+    squash_at(20, 12);
+    lap_of_takes(20);
+    access_expect("reused pointer after a fetched block, first access", 20 + 2 * FTQ_DEPTH, 0,
+                  KEEP_ALL);
+    access_expect("reused pointer after a fetched block, second access", 20 + 2 * FTQ_DEPTH, 6,
+                  KEEP_ALL);
+
+    // The same with an access still on its way at the squash. It is cut, and
+    // the point goes once the I-cache holds nothing of the block.
+    clear_points();
+    icache_holds(20);
+    squash_at(20, 12);
+    access_expect("access on its way at the squash is cut", 20, 0, keep(12));
+    lap_of_takes(20);
+    access_expect("reused pointer after a point, first access", 20 + 2 * FTQ_DEPTH, 0, KEEP_ALL);
+    access_expect("reused pointer after a point, second access", 20 + 2 * FTQ_DEPTH, 6, KEEP_ALL);
+
+    // A point stays while an older access holds up the I-cache
+    clear_points();
+    icache_holds(3);
+    squash_at(4, 10);
+    repeat (20) step();
+    access_expect("access behind an older miss is cut", 4, 0, keep(10));
 
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);
