@@ -738,16 +738,32 @@ the block that the I-cache has already started still carries the old
 prediction, so predecode keeps the corrected prediction with each squash
 point it records and puts it on that access, and on the fetch buffer
 entries of the block. The last kept instruction therefore ends the block.
-A point is recorded only when the FTQ says the entry has been handed to the
-I-cache (``ftq_predecode_cut_fetched``), because overrides also cut blocks
-that were never fetched, and predecode keeps up to 8 points. A point is
-retired by the first access predecode takes at or after it (of a younger
-block, or of the same block from the point on), by a squash at or before
-it, and by a micro-op cache take of its block, because the filter then
-drops every access of that block. The take matters for a squash that
-reaches the entry while its lookup waits in u1. Such a squash still records
-a point, and without the take nothing would retire it until the FTQ pointer
-came round and the point cut an unrelated block.
+Only an access handed to the I-cache before the cut needs the point,
+because every later one carries the corrected entry. A point is therefore
+recorded only when the FTQ says the entry has been handed to the I-cache
+(``ftq_predecode_cut_fetched``) and the I-cache still holds an access of
+that entry or an older one. The I-cache reports its oldest access
+(``icache_predecode_oldest_valid`` and ``icache_predecode_oldest_ptr``),
+taken from its output queue, or from its fetch queue's oldest block when
+the output queue is empty. Both come from flops. Predecode keeps up to 8
+points.
+
+A point is retired once the I-cache's oldest access is younger than the
+point's entry, or the I-cache holds no access, because the I-cache answers
+in order. It is also retired by the first access predecode takes at or
+after it (of a younger block, or of the same block from the point on), by
+a squash at or before it, and by a micro-op cache take of its block,
+because the filter then drops every access of that block. A point therefore
+lasts only as long as the accesses it was kept for. The FTQ gives no new
+block the pointer of a block the I-cache still holds, so a point is gone
+before its pointer can name another block, however many blocks come from
+the micro-op cache in the meantime.
+
+For example, an exception redirect at offset 12 of entry 20 whose accesses
+have all reached predecode records no point. If the last access of entry 20
+still waits for a fill, the point is recorded, that access keeps only the
+bytes below offset 12, and the point is retired in the cycle after the
+access leaves the I-cache's output queue.
 When the block grew, the old access no longer reaches the end, and the
 refetch from the old end continues the block. Predecode also selects in a
 squash cycle, from the head as the squash leaves it, so an override of the

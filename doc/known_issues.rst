@@ -44,7 +44,7 @@ Correctness and robustness
 - The micro-op cache line's fixed-end bit has no parity, so a flip can make a guess miss or let a guess take a line whose end depends on a prediction.
 - PMP regions that govern instruction fetch must cover whole 4 KiB pages, because the ITLB keeps one PMP answer per page.
 - A block that an override grows is fetched on from its old end, where predecode counts conditional branches from zero, so the block can pass its third conditional branch. This was seen (``uc_sweep_inv`` on loops_calls, seeds 1 to 3) only with a BTB that kept fall-through ends past taken branches, which makes such overrides common, and that BTB also fired ``a_write_in_ftq_order`` in ``uc_context`` seed 2 (not analysed).
-- Predecode keeps up to 8 squash points, a bound that an assertion checks (``a_cut_room``) but no proof shows, because the FTQ counts a cut entry as fetched once any of its bytes went to the I-cache, so a point can outlive the accesses it was kept for, and one block can hold more than one point (a p2 override that extends it and a p3 override that shortens it leave two before its refetch is issued, found by reading). The top-level runs of this revision held at most 5 (``STATS predecode squash points``).
+- Predecode keeps up to 8 squash points, a bound that an assertion checks (``a_cut_room``) but no proof shows. A point lasts only while the I-cache holds an access of its entry or an older one, which is at most 4 blocks in the fetch queue and 2 accesses in its output queue, and one block can hold more than one point (a p2 override that extends it and a p3 override that shortens it leave two before its refetch is issued, found by reading), so reading alone does not keep the count within 8. The seq_, redirect_ and uc_ top-level tests held at most 4 on seeds 1 to 3 (``STATS predecode squash points``).
 - A fetch that finds its line still waiting in an MSHR for the install marks it not installed, so that block is not built into the micro-op cache.
 - A micro-op cache touch reaches the I-cache pseudo-LRU two cycles after the hit, so a way refilled in between is made young instead.
 - An error reported while the previous record of its class is still valid keeps only ``OVERFLOW``, so its location is lost, as the register map specifies.
@@ -79,7 +79,7 @@ Prediction accuracy
 Timing and layout
 =================
 
-- The replacement logic of the micro-BTB, the I-cache's probe priority and touch inputs, the filter's same-cycle take in predecode's cut enable, the micro-op cache take that retires predecode's squash points, and the FTQ's and ITLB's parity checks have not been through synthesis.
+- The replacement logic of the micro-BTB, the I-cache's probe priority and touch inputs, the filter's same-cycle take in predecode's cut enable, the micro-op cache take and the I-cache's oldest access that retire predecode's squash points, and the FTQ's and ITLB's parity checks have not been through synthesis.
 - The override answers from ``lth_bpu`` through ``lth_fag``'s compare into recovery fail in the whole-design run (above), and their continuation through the announced cut into the FTQ's allocation ready flop has not been synthesized.
 - The queue's rename lanes pass the squash compare on their end mark, direction and next PC as well as on their valid bits, because a lane that a cut ends is marked in place, and no synthesis run has seen that path.
 - The BTB uses 32 ``fakeram_256x128`` macros, one per way, bank and level, where about 12 of 256x256 were planned, so about 19% of each word is unused.
