@@ -755,15 +755,19 @@ after it (of a younger block, or of the same block from the point on), by
 a squash at or before it, and by a micro-op cache take of its block,
 because the filter then drops every access of that block. A point therefore
 lasts only as long as the accesses it was kept for. The FTQ gives no new
-block the pointer of a block the I-cache still holds, so a point is gone
-before its pointer can name another block, however many blocks come from
-the micro-op cache in the meantime.
+block the pointer of a block still in the I-cache's fetch queue, and an
+entry with an access in the output queue cannot have been released, since
+it has not been delivered (the micro-op cache take covers the one that
+has). A point is therefore gone before its pointer
+can name another block, however many blocks come from the micro-op cache
+in the meantime.
 
 For example, an exception redirect at offset 12 of entry 20 whose accesses
 have all reached predecode records no point. If the last access of entry 20
 still waits for a fill, the point is recorded, that access keeps only the
 bytes below offset 12, and the point is retired in the cycle after the
 access leaves the I-cache's output queue.
+
 When the block grew, the old access no longer reaches the end, and the
 refetch from the old end continues the block. Predecode also selects in a
 squash cycle, from the head as the squash leaves it, so an override of the
