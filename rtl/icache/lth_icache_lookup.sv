@@ -5,7 +5,9 @@
 // line it takes in the cycle the fill completes. While f2 waits, the younger
 // access at f1 goes back to the fetch queue, and an access whose set a fill
 // wrote after its read is replayed. A two-entry output queue lets f0 issue
-// every cycle while predecode stalls.
+// every cycle while predecode stalls. An access that a purge of its way
+// meets on its way into the output queue or in the second entry leaves
+// marked not installed.
 module lth_icache_lookup
   import lth_pkg::*;
   import lth_icache_pkg::*;
@@ -150,6 +152,11 @@ module lth_icache_lookup
   lth_fetch_line_t out_line_d[IC_OUT_DEPTH];
   logic [IC_OUT_DEPTH-1:0] out_load;
 
+  // Purges that meet a held access
+  logic hit_lost;
+  logic second_lost;
+  lth_fetch_line_t second_line;
+
   // Squash, and drop of the accesses of a block the micro-op cache took
   assign r1_kill = (recovery_icache_squash_valid && pos_squashed(
       {r1_access_q.ptr, r1_access_q.first_offset}, recovery_icache_squash.pos
@@ -257,6 +264,12 @@ module lth_icache_lookup
       (mshr_all_install_valid && (mshr_all_install_set == r2_fill_set_q) &&
        (arrays_mshr_install_way == r2_fill_way_q));
 
+  // The valid bits that f2 compares are still set in the cycle a probe or
+  // parity check clears the way, so a hit of that cycle carries old bytes
+  assign hit_lost = recovery_icache_fencei_valid ||
+      (probe_all_clear_valid && (probe_all_clear_set == r2_set) &&
+       ((probe_all_clear_ways & way_hit) != '0));
+
   assign deliver = deliver_exc || deliver_hit || deliver_fill || deliver_filled || deliver_pending;
   assign r2_leave = r2_valid_q && (r2_kill || deliver || replay);
 
@@ -300,7 +313,7 @@ module lth_icache_lookup
     end else begin
       r2_line.data = r2_data_q[hit_way];
       r2_line.poison = '0;
-      r2_line.installed = deliver_hit;
+      r2_line.installed = deliver_hit && !hit_lost;
       r2_line.set = r2_set;
       r2_line.way = hit_way;
     end
@@ -397,6 +410,20 @@ module lth_icache_lookup
     end
   end
 
+  // The second entry loses its line to a clear, a fill into its way or
+  // fence.i. The presented entry is left as it is, because predecode may be
+  // holding it off, and the filter follows the purges that meet it.
+  assign second_lost = recovery_icache_fencei_valid ||
+      (probe_all_clear_valid && (probe_all_clear_set == out_line_q[1].set) &&
+       probe_all_clear_ways[out_line_q[1].way]) ||
+      (mshr_all_install_valid && (mshr_all_install_set == out_line_q[1].set) &&
+       (arrays_mshr_install_way == out_line_q[1].way));
+
+  always_comb begin
+    second_line = out_line_q[1];
+    second_line.installed = out_line_q[1].installed && !second_lost;
+  end
+
   // Output queue: drop squashed and departed entries, then append
   always_comb begin
     logic [IC_OUT_DEPTH-1:0] keep;
@@ -407,15 +434,20 @@ module lth_icache_lookup
     for (int i = 0; i < IC_OUT_DEPTH; i++) begin
       out_line_d[i] = out_line_q[i];
     end
-    if (keep[0]) begin
+    if (keep[0] && keep[1]) begin
       out_valid_d[0] = 1'b1;
-      out_valid_d[1] = keep[1] || deliver;
-      out_load[1] = !keep[1] && deliver;
+      out_valid_d[1] = 1'b1;
+      out_load[1] = second_lost;
+      out_line_d[1] = second_line;
+    end else if (keep[0]) begin
+      out_valid_d[0] = 1'b1;
+      out_valid_d[1] = deliver;
+      out_load[1] = deliver;
       out_line_d[1] = r2_line;
     end else if (keep[1]) begin
       out_valid_d[0] = 1'b1;
       out_load[0] = 1'b1;
-      out_line_d[0] = out_line_q[1];
+      out_line_d[0] = second_line;
       out_valid_d[1] = deliver;
       out_load[1] = deliver;
       out_line_d[1] = r2_line;

@@ -53,9 +53,6 @@ module lth_uop_cache_filter
   logic rollback;
   lth_ftq_ptr_t rollback_ptr;
 
-  logic [1:0] purge_last_valid_q;
-  logic [1:0][IC_SET_W-1:0] purge_last_set_q;
-  logic [1:0][IC_WAYS-1:0] purge_last_ways_q;
   logic purged_q;
   logic purge_now;
   logic line_leaves;
@@ -69,15 +66,13 @@ module lth_uop_cache_filter
   assign filter_predecode_line_f2 = icache_filter_line_f2;
   assign filter_icache_ready_f2 = decided && (owned || predecode_filter_ready_f2);
 
-  // Purges of the presented access. A purge in the cycle before it is
-  // presented may have met its array read, so that one counts as well.
+  // Purges of the presented access. The I-cache clears the installed flag
+  // of an access that a purge meets before it is presented.
   always_comb begin
     purge_now = 1'b0;
     for (int p = 0; p < 2; p++) begin
-      if ((icache_filter_purge_valid[p] && (icache_filter_purge_set[p] == icache_filter_line_f2.set) &&
-           icache_filter_purge_ways[p][icache_filter_line_f2.way]) ||
-          (purge_last_valid_q[p] && (purge_last_set_q[p] == icache_filter_line_f2.set) &&
-           purge_last_ways_q[p][icache_filter_line_f2.way])) begin
+      if (icache_filter_purge_valid[p] && (icache_filter_purge_set[p] == icache_filter_line_f2.set) &&
+          icache_filter_purge_ways[p][icache_filter_line_f2.way]) begin
         purge_now = 1'b1;
       end
     end
@@ -87,21 +82,14 @@ module lth_uop_cache_filter
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      purge_last_valid_q <= '0;
       purged_q <= 1'b0;
     end else begin
-      purge_last_valid_q <= icache_filter_purge_valid;
       if (line_leaves) begin
         purged_q <= 1'b0;
       end else if (icache_filter_valid_f2 && purge_now) begin
         purged_q <= 1'b1;
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    purge_last_set_q  <= icache_filter_purge_set;
-    purge_last_ways_q <= icache_filter_purge_ways;
   end
 
   // The build must not record a line that was lost while it was held
