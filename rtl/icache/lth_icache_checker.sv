@@ -82,7 +82,16 @@ module lth_icache_checker
     input logic [IC_SET_W-1:0] probe_clear_set,
     input logic [IC_WAYS-1:0] probe_clear_ways,
     input logic [1:0] parity_queue_overflow,
-    input logic parity_read_hold
+    input logic parity_read_hold,
+
+    // Installed flag of the accesses handed to the output queue
+    input logic recovery_icache_fencei_valid,
+    input logic lookup_deliver,
+    input logic lookup_deliver_fill,
+    // Only the position, installed flag, set and way are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lth_fetch_line_t lookup_line
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Shadow of the installed tags, to catch a line installed twice in a set
@@ -154,6 +163,62 @@ module lth_icache_checker
           lines_unique[m] = 1'b0;
         end
       end
+    end
+  end
+
+  // Every fill, clear or fence.i that changes a way moves its epoch on. An
+  // access keeps the epoch of its way from the cycle it enters the output
+  // queue, and is first presented as installed only if that epoch still
+  // holds. A fill that the access takes in its own install cycle counts
+  // that install.
+  localparam int unsigned ACCESS_ID_W = $bits(lth_ftq_ptr_t) + BLOCK_OFFSET_W;
+  typedef logic [ACCESS_ID_W-1:0] access_id_t;
+  logic [15:0] way_epoch[IC_SETS][IC_WAYS];
+  logic [15:0] fencei_epoch;
+  logic [31:0] access_epoch[2**ACCESS_ID_W];
+  access_id_t delivered_id;
+  access_id_t presented_id;
+  logic presented_held_q;
+  access_id_t presented_id_q;
+  logic presented_current;
+
+  assign delivered_id = {lookup_line.ptr, lookup_line.first_offset};
+  assign presented_id = {icache_predecode_line_f2.ptr, icache_predecode_line_f2.first_offset};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fencei_epoch <= '0;
+      presented_held_q <= 1'b0;
+    end else begin
+      fencei_epoch <= fencei_epoch + 16'(recovery_icache_fencei_valid);
+      presented_held_q <= icache_predecode_valid_f2 && !predecode_icache_ready_f2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    presented_id_q <= presented_id;
+    if (install_valid) begin
+      way_epoch[install_set][install_way] <= way_epoch[install_set][install_way] + 1'b1;
+    end
+    for (int w = 0; w < IC_WAYS; w++) begin
+      if (parity_clear_valid && parity_clear_ways[w]) begin
+        way_epoch[parity_clear_set][w] <= way_epoch[parity_clear_set][w] + 1'b1;
+      end
+    end
+    if (rst_n && lookup_deliver && lookup_line.installed) begin
+      access_epoch[delivered_id] <= {
+        fencei_epoch, way_epoch[lookup_line.set][lookup_line.way] + 16'(lookup_deliver_fill)
+      };
+    end
+  end
+
+  always_comb begin
+    presented_current = 1'b1;
+    if (icache_predecode_valid_f2 && icache_predecode_line_f2.installed &&
+        !(presented_held_q && (presented_id_q == presented_id))) begin
+      presented_current = (access_epoch[presented_id] == {
+        fencei_epoch, way_epoch[icache_predecode_line_f2.set][icache_predecode_line_f2.way]
+      });
     end
   end
 
@@ -343,6 +408,10 @@ module lth_icache_checker
     probe_clear_valid |-> parity_clear_valid && (parity_clear_set == probe_clear_set) &&
                           ((parity_clear_ways & probe_clear_ways) == probe_clear_ways));
 
+  // No access is first presented as installed after its way lost the line
+  a_presented_installed_current :
+  assert property (@(posedge clk) disable iff (!rst_n) presented_current);
+
   a_report_room :
   assert property (@(posedge clk) disable iff (!rst_n) parity_queue_overflow == '0);
 
@@ -417,5 +486,9 @@ bind lth_icache lth_icache_checker u_lth_icache_checker (
     .probe_clear_set(probe_parity_clear_set),
     .probe_clear_ways(probe_parity_clear_ways),
     .parity_queue_overflow(u_parity.queue_overflow),
-    .parity_read_hold(parity_arrays_read_hold)
+    .parity_read_hold(parity_arrays_read_hold),
+    .recovery_icache_fencei_valid(recovery_icache_fencei_valid),
+    .lookup_deliver(u_lookup.deliver),
+    .lookup_deliver_fill(u_lookup.deliver_fill),
+    .lookup_line(u_lookup.r2_line)
 );
