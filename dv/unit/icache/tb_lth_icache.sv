@@ -742,6 +742,12 @@ module tb_lth_icache;
   // Predecode model: check each line access against the expected one
   // ---------------------------------------------------------------------
 
+  // Floor of the presented access's line in the cycle it was first presented
+  bit present_held = 1'b0;
+  lth_ftq_ptr_t present_ptr;
+  logic [BLOCK_OFFSET_W-1:0] present_offset;
+  int unsigned present_floor = 0;
+
   task automatic check_line();
     expected_access_t exp;
     logic [VA_W-1:0] line_base;
@@ -750,6 +756,7 @@ module tb_lth_icache;
     int low;
     int top;
     bit found;
+    bit current;
     while ((expected.size() != 0) && expected[0].droppable && ((expected[0].ptr != line.ptr) ||
            (expected[0].first_offset != line.first_offset) || (expected[0].line_va != line.line_va))) begin
       void'(expected.pop_front());
@@ -828,7 +835,8 @@ module tb_lth_icache;
         end
         continue;
       end
-      found = 1'b0;
+      found   = 1'b0;
+      current = 1'b0;
       for (int v = int'(exp.min_version); v <= int'(memory_version[exp.pa_index]); v++) begin
         bit same;
         same = 1'b1;
@@ -836,6 +844,21 @@ module tb_lth_icache;
           if (line.data[8*k+:8] != memory_byte(exp.pa_index, v, k)) same = 1'b0;
         end
         if (same) found = 1'b1;
+        if (same && (v >= int'(present_floor))) current = 1'b1;
+      end
+      // An access first presented after the acknowledge of an invalidation
+      // of its line may still carry the old bytes, but not as installed
+      if (found && line.installed && !current) begin
+        tb_error($sformatf(
+                 {
+                   "installed access with data from before an acknowledged invalidation: ",
+                   "ptr %0d line %h beat %0d, floor %0d when presented"
+                 },
+                 line.ptr,
+                 line.line_va,
+                 b,
+                 present_floor
+                 ));
       end
       if (!found) begin
         tb_error($sformatf(
@@ -911,6 +934,16 @@ module tb_lth_icache;
           (line.first_offset == bypass_pos.offset)) begin
         bypass_line_cycle = cycle;
       end
+
+      if (line_valid && !(present_held && (line.ptr == present_ptr) &&
+                          (line.first_offset == present_offset))) begin
+        int index;
+        present_ptr = line.ptr;
+        present_offset = line.first_offset;
+        index = pa_index_of_va_line(line.line_va);
+        present_floor = (index >= 0) ? floor_version[index] : 0;
+      end
+      present_held = line_valid && !predecode_ready;
 
       // Take of this cycle, then line accesses unless squashed in this cycle
       if (uc_take_valid) mark_taken(take_id_driven);
@@ -1083,6 +1116,9 @@ module tb_lth_icache;
     COVER_TAKE_SKIPPED,
     COVER_TAKE_FILL_WAIT,
     COVER_TAKE_TRANSLATE,
+    COVER_PURGE_INTO_SECOND,
+    COVER_PURGE_SECOND_CLEAR,
+    COVER_PURGE_SECOND_FILL,
     COVER_COUNT
   } cover_e;
 
@@ -1117,7 +1153,10 @@ module tb_lth_icache;
       "issued second access of a taken block dropped",
       "taken block passed over at the issue pointer",
       "taken block dropped while waiting for a fill",
-      "walk of a taken block dropped, next at f1"
+      "walk of a taken block dropped, next at f1",
+      "hit queued second as its way clears",
+      "way of the second entry cleared",
+      "way of the second entry refilled"
   };
 
   always @(posedge clk) begin
@@ -1187,6 +1226,23 @@ module tb_lth_icache;
       if (dut.u_fetch_queue.issue_pending &&
           (dut.u_fetch_queue.issue_at != dut.u_fetch_queue.issue_q)) begin
         cover_count[COVER_TAKE_SKIPPED]++;
+      end
+      if (dut.u_lookup.deliver_hit && dut.u_lookup.out_load[1] && dut.parity_all_clear_valid &&
+          (dut.parity_all_clear_set == dut.u_lookup.r2_set) &&
+          ((dut.parity_all_clear_ways & dut.u_lookup.way_hit) != '0)) begin
+        cover_count[COVER_PURGE_INTO_SECOND]++;
+      end
+      if (dut.u_lookup.out_valid_q[1] && dut.u_lookup.out_line_q[1].installed) begin
+        if (dut.parity_all_clear_valid &&
+            (dut.parity_all_clear_set == dut.u_lookup.out_line_q[1].set) &&
+            dut.parity_all_clear_ways[dut.u_lookup.out_line_q[1].way]) begin
+          cover_count[COVER_PURGE_SECOND_CLEAR]++;
+        end
+        if (dut.mshr_all_install_valid &&
+            (dut.mshr_all_install_set == dut.u_lookup.out_line_q[1].set) &&
+            (dut.arrays_mshr_install_way == dut.u_lookup.out_line_q[1].way)) begin
+          cover_count[COVER_PURGE_SECOND_FILL]++;
+        end
       end
     end
   end
@@ -2048,6 +2104,118 @@ module tb_lth_icache;
     wait_quiet();
   endtask
 
+  // A hit waits in the second entry of the output queue behind a stalled
+  // head while an invalidation of its line is taken and acknowledged.
+  // Predecode sees it only after the acknowledge, so it must not be
+  // installed. The fetch is started from 7 cycles before the store to 3
+  // after it, so that the hit is queued in the cycle its way clears or waits
+  // there when the clear comes. Its set is the first that the probe reads.
+  task automatic test_purge_held_probe();
+    int unsigned saved_ready;
+    int unsigned set;
+    int way;
+    int index;
+    int unsigned acks;
+    logic [VA_W-1:0] head_va;
+    logic [VA_W-1:0] held_va;
+    int unsigned into_before;
+    int unsigned clear_before;
+    $display("test: invalidation of an access held behind the head");
+    into_before = cover_count[COVER_PURGE_INTO_SECOND];
+    clear_before = cover_count[COVER_PURGE_SECOND_CLEAR];
+    head_va = page_va(3, 2048);
+    held_va = page_va(4, 768);
+    index = pa_index_of_va_line(held_va[VA_W-1:6]);
+    saved_ready = ready_percent;
+    for (int lead = 7; lead >= -3; lead--) begin
+      warm_line(head_va, set, way);
+      warm_line(held_va, set, way);
+      ready_percent = 0;
+      wait_cycles(2);
+      fetch_block(head_va, 0, 32);
+      while (!line_valid) @(negedge clk);
+      acks = inv_acks;
+      if (lead >= 0) begin
+        fetch_block(held_va, 0, 32);
+        wait_cycles(lead);
+        store_line(index, 1'b1);
+      end else begin
+        store_line(index, 1'b1);
+        wait_cycles(-lead);
+        fetch_block(held_va, 0, 32);
+      end
+      while (inv_acks == acks) @(negedge clk);
+      wait_cycles(8);
+      ready_percent = 100;
+      wait_quiet();
+    end
+    ready_percent = saved_ready;
+    if ((cover_count[COVER_PURGE_INTO_SECOND] == into_before) ||
+        (cover_count[COVER_PURGE_SECOND_CLEAR] == clear_before)) begin
+      tb_error("the sweep missed a clear of the held access's way");
+    end
+  endtask
+
+  // The same with the held line's way refilled: prefetches of seven other
+  // lines of its set fill every way, then its line is invalidated, which
+  // finds no copy left to clear
+  task automatic test_purge_held_fill();
+    int unsigned saved_ready;
+    int unsigned set;
+    int way;
+    int index;
+    int fill_index;
+    int unsigned acks;
+    logic [VA_W-1:0] head_va;
+    logic [VA_W-1:0] held_va;
+    logic [VA_W-1:0] fill_va;
+    int unsigned fill_before;
+    $display("test: eviction of an access held behind the head");
+    fill_before = cover_count[COVER_PURGE_SECOND_FILL];
+    head_va = page_va(3, 2048);
+    held_va = page_va(16, 1536);
+    index = pa_index_of_va_line(held_va[VA_W-1:6]);
+    saved_ready = ready_percent;
+    warm_line(head_va, set, way);
+    warm_line(held_va, set, way);
+    ready_percent = 0;
+    wait_cycles(2);
+    fetch_block(head_va, 0, 32);
+    fetch_block(held_va, 0, 32);
+    wait_cycles(12);
+    for (int k = 1; k <= 7; k++) begin
+      int unsigned requests_before;
+      fill_va = page_va(16 + 4 * k, 1536);
+      fill_index = pa_index_of_va_line(fill_va[VA_W-1:6]);
+      acks = inv_acks;
+      store_line(fill_index, 1'b1);
+      while (inv_acks == acks) @(negedge clk);
+      requests_before = request_count[fill_index];
+      tlb_resident[16+4*k] = 1'b1;
+      prefetch_fixed_va = fill_va;
+      prefetch_fixed = 1'b1;
+      for (int t = 0; (t < 500) && (request_count[fill_index] == requests_before); t++) begin
+        @(negedge clk);
+      end
+      prefetch_fixed = 1'b0;
+      if (request_count[fill_index] == requests_before) begin
+        tb_error($sformatf("prefetch of line %h made no request", fill_va[VA_W-1:6]));
+      end
+      while (!l2_idle()) @(negedge clk);
+      wait_cycles(4);
+    end
+    acks = inv_acks;
+    store_line(index, 1'b1);
+    while (inv_acks == acks) @(negedge clk);
+    wait_cycles(8);
+    ready_percent = 100;
+    wait_quiet();
+    ready_percent = saved_ready;
+    if (cover_count[COVER_PURGE_SECOND_FILL] == fill_before) begin
+      tb_error("no fill took the held access's way");
+    end
+  endtask
+
   // Six lines of one set, twice round: every fill after the fourth evicts
   task automatic test_evictions();
     $display("test: evictions from one set");
@@ -2712,6 +2880,8 @@ module tb_lth_icache;
     test_evictions();
     test_plru_touches();
     test_fill_backpressure();
+    test_purge_held_probe();
+    test_purge_held_fill();
     test_fill_cycle_miss();
     test_mshr_full();
     test_injection();
