@@ -1099,6 +1099,22 @@ I-cache line purges the lines built from it, drops a build that used it,
 cancels a build write of it in the same cycle, and clears the installed flag
 of an access of that line that is still on its way to predecode.
 
+An access can pass a purge of its way at f2 or in either entry of the
+I-cache's output queue, and its build records the way only when the access
+leaves the head for predecode. The f2 valid bits still show a way in the
+cycle a probe clears it, so the lookup clears the flag of a hit whose way a
+clear names in its delivery cycle. The second entry drops its flag on a
+clear, a fill into its way or a fence.i, also in the cycle it moves to the
+head. The head itself is never changed while predecode holds it off, so the
+filter compares each purge with it instead, and remembers a match until the
+access leaves. For example, a hit of set 3 way 0 that is queued behind a
+stalled head in the cycle an invalidation probe clears that way reaches the
+head with the flag clear, and the build that records it is dropped. Each
+entry compares its own set and way with the purges of the cycle, so no RAM
+is searched. Such an access still hands its old bytes to predecode once,
+which the interface allows because its fetch started before the
+acknowledge.
+
 A block whose prediction is only p0's default carries a guess flag, so
 that the first block after a redirect can hit before p2 has answered. The
 FTQ keeps the flag, one bit an entry. It is set at allocation when the

@@ -800,9 +800,11 @@ wait in a queue of 4 from which a squash removes its blocks. When that queue
 is full the oldest facts are dropped.
 
 The I-cache's eviction and invalidation ports drive the purge ports. An
-access that is held at f2 when a purge names its line, or that is presented
-in the cycle after such a purge, reaches the UC with ``installed`` clear, so
-the build of that block is dropped. A fence.i or SFENCE.VMA redirect drives
+access whose line a purge names between its I-cache read and the cycle it
+leaves for predecode reaches the UC with ``installed`` clear, so the build
+of that block is dropped. The I-cache clears the flag while the access is
+at f2 or behind the head of its output queue, and the filter while the
+access is presented. A fence.i or SFENCE.VMA redirect drives
 ``recovery_uc_clear_valid``. Tag and data errors and the injection done are
 reported in the ``ARRAY_UC_TAG`` and ``ARRAY_UC_DATA`` slots of the RAS bank.
 
