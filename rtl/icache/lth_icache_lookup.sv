@@ -434,10 +434,12 @@ module lth_icache_lookup
     for (int i = 0; i < IC_OUT_DEPTH; i++) begin
       out_line_d[i] = out_line_q[i];
     end
+    // A waiting second entry is written back every cycle, so that the
+    // purge compare reaches only the installed flag and not the enables
     if (keep[0] && keep[1]) begin
       out_valid_d[0] = 1'b1;
       out_valid_d[1] = 1'b1;
-      out_load[1] = second_lost;
+      out_load[1] = 1'b1;
       out_line_d[1] = second_line;
     end else if (keep[0]) begin
       out_valid_d[0] = 1'b1;
