@@ -5,9 +5,9 @@
 // line it takes in the cycle the fill completes. While f2 waits, the younger
 // access at f1 goes back to the fetch queue, and an access whose set a fill
 // wrote after its read is replayed. A two-entry output queue lets f0 issue
-// every cycle while predecode stalls. An access that a purge of its way
-// meets on its way into the output queue or in the second entry leaves
-// marked not installed.
+// every cycle while predecode stalls. An access whose way is cleared or
+// refilled as it enters the output queue, or while it waits in the second
+// entry, is marked not installed.
 module lth_icache_lookup
   import lth_pkg::*;
   import lth_icache_pkg::*;
