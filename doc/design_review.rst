@@ -645,3 +645,22 @@ fix.
      - ``uc_eob_squash``, which drives squashes into that cycle from the
        micro-op cache path, and directed cases of the queue unit
        testbench.
+   * - C7
+     - An I-cache hit queued behind a stalled output queue head in the
+       cycle an invalidation probe cleared its way, or waiting there while
+       a probe or a fill took its way, reached the head still marked
+       installed, because the filter compares purges only with the access
+       it presents. Its build recorded the way after the purge had gone
+       by, and the line built from the old bytes was delivered to rename
+       after the acknowledge and a later redirect.
+     - High
+     - The lookup clears the installed flag of a hit whose way is cleared
+       in its delivery cycle and of the second entry when a clear, a fill
+       into its way or fence.i comes. The filter still covers the
+       presented access. The I-cache checker asserts that no access is
+       first presented as installed after its way changed
+       (``a_presented_installed_current``).
+     - Two directed cases of the I-cache unit testbench (a sweep of the
+       fetch across the probe, and seven prefetches that refill the held
+       access's way), whose check of installed bytes against the floor
+       also fails in the random phase without the fix.
