@@ -284,12 +284,38 @@ module lth_ifu_tb_checker
     bit rvc;
     bit [31:0] raw;
     lth_exc_e exc;
+    bit resumes;
+    resume_t resume;
   } delivered_t;
 
   delivered_t delivered[$];
   int unsigned trace_cursor;
   bit path_known;
   bit [63:0] path_next_pc;
+
+  // Trace step of the first micro-op after the latest redirect
+  bit resume_next;
+  resume_t resume_at;
+
+  // Only an exception into the loop may move the trace position
+  function automatic void resume_delivered(resume_t resume, bit [63:0] pc);
+    if (resume.step != trace_cursor && !resume.skip) begin
+      tb_error($sformatf(
+               "checker: committed pc %h resumes the trace at step %0d, expected step %0d",
+               pc,
+               resume.step,
+               trace_cursor
+               ));
+      return;
+    end
+    for (int unsigned index = trace_cursor; index < resume.step; index++) begin
+      if (trace_steps[index].kind == STEP_INST) checker_skipped_insts++;
+    end
+    for (int unsigned index = resume.step; index < trace_cursor; index++) begin
+      if (trace_steps[index].kind == STEP_INST) checker_skipped_insts--;
+    end
+    trace_cursor = resume.step;
+  endfunction
 
   function automatic void squash_delivered(lth_redirect_t redirect);
     bit after;
@@ -342,6 +368,7 @@ module lth_ifu_tb_checker
       head = delivered.pop_front();
       while (trace_cursor < trace_steps.size() && trace_steps[trace_cursor].kind == STEP_TRAP)
       trace_cursor++;
+      if (head.resumes) resume_delivered(head.resume, head.pc);
       if (trace_cursor >= trace_steps.size()) begin
         tb_error($sformatf("checker: committed pc %h past the end of the trace", head.pc));
       end else if (head.pc != trace_steps[trace_cursor].pc || head.exc != EXC_NONE
@@ -409,7 +436,10 @@ module lth_ifu_tb_checker
       delivered.delete();
       trace_cursor = 0;
       checker_committed_insts = 0;
+      checker_skipped_insts = 0;
       path_known = 1'b0;
+      resume_next = 1'b0;
+      redirect_resumes.delete();
     end else begin
       // Taken micro-ops first, then the redirect of the same cycle, then the commit
       if (rename_fire) begin
@@ -427,7 +457,9 @@ module lth_ifu_tb_checker
             path_known   = uop.exc == EXC_NONE;
             path_next_pc = uop.pred_next_pc;
             delivered.push_back('{pc: uop.pc, ftq_idx: uop.ftq_idx, offset: uop.offset,
-                                rvc: uop.rvc, raw: uop.raw, exc: uop.exc});
+                                rvc: uop.rvc, raw: uop.raw, exc: uop.exc, resumes: resume_next,
+                                resume: resume_at});
+            resume_next = 1'b0;
           end
         end
       end
@@ -435,6 +467,14 @@ module lth_ifu_tb_checker
         squash_delivered(be_ifu_redirect);
         path_known   = 1'b1;
         path_next_pc = be_ifu_redirect.target;
+        if (resume_checks) begin
+          if (redirect_resumes.size() == 0) begin
+            tb_error("checker: redirect taken with no resume step from the back end");
+          end else begin
+            resume_next = 1'b1;
+            resume_at   = redirect_resumes.pop_front();
+          end
+        end
       end
       if (commit_fire) commit_delivered(be_ifu_commit_ftq_idx);
     end

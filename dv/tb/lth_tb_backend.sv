@@ -88,6 +88,16 @@ module lth_tb_backend
   localparam int unsigned XMOD_STREAMING_WINDOW = 40;
   localparam int unsigned PAIR_ERROR_WINDOW = 40;
 
+  // Probe storm shape
+  localparam int unsigned PROBE_FILL_MIN = 22;
+  localparam int unsigned PROBE_FILL_MAX = 26;
+  localparam int unsigned PROBE_REFETCH_MIN = 8;
+  localparam int unsigned PROBE_REFETCH_MAX = 15;
+  localparam int unsigned PROBE_GAP_MIN = 40;
+  localparam int unsigned PROBE_GAP_MAX = 160;
+  localparam int unsigned PROBE_OUTSIDE_LINES = 16;
+  localparam int unsigned LOOP_WARM_PASS = 2;
+
   typedef struct packed {
     lth_redirect_t redirect;
     wait_e wait_for;
@@ -102,9 +112,22 @@ module lth_tb_backend
     bit initial_one;
     bit pair;
     bit storm;
+    bit resync;
+    bit probe_final;
     longint unsigned not_before;
     int unsigned resume_step;
   } pending_t;
+
+  // Probe storm: commits held until the queue of delivered instructions
+  // fills, an invalidation, refetches of older and older instructions, and
+  // an exception into the loop
+  typedef enum bit [2:0] {
+    PROBE_IDLE,
+    PROBE_FILL,
+    PROBE_INV,
+    PROBE_REFETCH,
+    PROBE_EXCEPTION
+  } probe_e;
 
   // Settings
   int unsigned start_delay_max;
@@ -138,6 +161,9 @@ module lth_tb_backend
   int unsigned redirect_storm_permille;
   int unsigned redirect_storm_cycles;
   int unsigned eob_redirect_pct;
+  int unsigned loop_exception_count;
+  int unsigned loop_exception_gap;
+  int unsigned probe_storms;
   bit verbose;
 
   initial begin
@@ -178,6 +204,10 @@ module lth_tb_backend
     redirect_storm_permille = arg_int("redirect_storm_permille", 0);
     redirect_storm_cycles = arg_int("redirect_storm_cycles", 200);
     eob_redirect_pct = arg_int("eob_redirect_pct", 0);
+    loop_exception_count = arg_int("loop_exceptions", 0);
+    loop_exception_gap = arg_int("loop_exception_gap", 120);
+    probe_storms = arg_int("probe_storms", 0);
+    resume_checks = loop_exception_count != 0 || probe_storms != 0;
   end
 
   // State
@@ -264,8 +294,36 @@ module lth_tb_backend
   longint unsigned xmod_probe_at;
   int unsigned xmod_stream_next;
 
+  // Exceptions into a straight loop. The path from any instruction start of
+  // the loop runs straight to its jal and on from the head, the same in
+  // every pass but the last, so the trace resumes at the target's step in
+  // a nearby pass.
+  bit loop_known;
+  bit [63:0] loop_starts[$];
+  int unsigned loop_offset[bit [63:0]];
+  int unsigned loop_head_steps[$];
+  int unsigned loop_warm_step;
+  bit [LINE_ADDR_W-1:0] loop_last_line;
+  longint unsigned loop_exception_at;
+  int unsigned loop_exceptions;
+
+  probe_e probe_state;
+  longint unsigned probe_next_at;
+  int unsigned probe_fill;
+  bit [LINE_ADDR_W-1:0] probe_line;
+  longint unsigned probe_refetch_from;
+  int unsigned probe_refetches_left;
+  int unsigned probe_position;
+  int unsigned probe_exception_gap;
+  int unsigned probe_sequences;
+  int unsigned probe_samples;
+  int unsigned probe_uc_samples;
+  int unsigned probe_max;
+  int unsigned probe_sum;
+
   // Latency measurement
   bit measure_armed;
+  bit measure_probe_final;
   bit measure_quiet;
   bit measure_busy;
   bit measure_probe;
@@ -428,6 +486,8 @@ module lth_tb_backend
               )
               ));
     end
+    if (resume_checks)
+      redirect_resumes.push_back('{step: request.resume_step, skip: request.resync});
     be_ifu_redirect_valid <= 1'b1;
     be_ifu_redirect <= request.redirect;
     driving = 1'b1;
@@ -461,6 +521,11 @@ module lth_tb_backend
     if (!driven.initial_one && eob_offered(driven.redirect.ftq_idx))
       cover_hit("eob_offered_in_redirect_cycle");
     if (driven.storm) storm_redirects++;
+    if (driven.resync) begin
+      loop_exceptions++;
+      loop_exception_at = tb_cycle + random_range(0, loop_exception_gap);
+      cover_hit("loop_exception");
+    end
     last_redirect_cycle = tb_cycle;
     last_redirect = driven.redirect;
     cursor = driven.resume_step;
@@ -472,6 +537,7 @@ module lth_tb_backend
     if (driven.initial_one) begin
       if (measure_delivery && !steady_known) find_steady_state();
       if (!overflow_known) find_overflow();
+      if (resume_checks && !loop_known) find_loop();
       started = 1'b1;
       next_idx_known = 1'b0;
       if (first_cycle_redirect && tb_cycle - redirect_presented_at > 3) begin
@@ -536,6 +602,7 @@ module lth_tb_backend
     end
 
     measure_armed = 1'b1;
+    measure_probe_final = driven.probe_final;
     measure_quiet = 1'b1;
     measure_busy = 1'b0;
     measure_probe = 1'b0;
@@ -665,6 +732,114 @@ module lth_tb_backend
     end
     if (seen <= steady_from_visit) return;
     steady_known = 1'b1;
+  endfunction
+
+  // The loop head is the first pc that comes back at least four times, and
+  // a pass runs from one visit of the head to the next. The caches count as
+  // warm from the third pass on.
+  function automatic void find_loop();
+    int unsigned visits[bit [63:0]];
+    bit [63:0] head;
+    bit found;
+    bit [PA_W-1:0] paddr;
+    bit ok;
+    loop_known = 1'b0;
+    loop_starts.delete();
+    loop_offset.delete();
+    loop_head_steps.delete();
+    foreach (trace_steps[index]) begin
+      if (trace_steps[index].kind == STEP_INST) begin
+        if (visits.exists(trace_steps[index].pc)) visits[trace_steps[index].pc]++;
+        else visits[trace_steps[index].pc] = 1;
+      end
+    end
+    found = 1'b0;
+    head  = '0;
+    foreach (trace_steps[index]) begin
+      if (!found && trace_steps[index].kind == STEP_INST && visits[trace_steps[index].pc] >= 4) begin
+        found = 1'b1;
+        head  = trace_steps[index].pc;
+      end
+    end
+    foreach (trace_steps[index]) begin
+      if (found && trace_steps[index].kind == STEP_INST && trace_steps[index].pc == head)
+        loop_head_steps.push_back(index);
+    end
+    if (loop_head_steps.size() < 5) begin
+      tb_error("back end: no loop of four passes in the trace for exceptions into it");
+      return;
+    end
+
+    // Every full pass is the same straight line
+    for (int unsigned index = loop_head_steps[0]; index < loop_head_steps[1]; index++) begin
+      if (trace_steps[index].kind != STEP_INST) begin
+        tb_error($sformatf("back end: trap in the loop at step %0d", index));
+        return;
+      end
+      loop_offset[trace_steps[index].pc] = index - loop_head_steps[0];
+      loop_starts.push_back(trace_steps[index].pc);
+    end
+    for (int unsigned pass = 0; pass + 1 < loop_head_steps.size(); pass++) begin
+      if (loop_head_steps[pass+1] - loop_head_steps[pass] != loop_starts.size()) begin
+        tb_error($sformatf(
+                 "back end: loop pass %0d has %0d steps, the first %0d",
+                 pass,
+                 loop_head_steps[pass+1] - loop_head_steps[pass],
+                 loop_starts.size()
+                 ));
+        return;
+      end
+    end
+    loop_warm_step = loop_head_steps[LOOP_WARM_PASS];
+    loop_last_line = '0;
+    foreach (loop_starts[index]) begin
+      paddr = fetch_paddr(loop_starts[index] + 64'd3, step_ctx(0), ok);
+      if (ok && paddr[PA_W-1:LINE_OFFSET_W] > loop_last_line)
+        loop_last_line = paddr[PA_W-1:LINE_OFFSET_W];
+    end
+    loop_known = 1'b1;
+  endfunction
+
+  // Step of pc in the pass before the one that holds step from, or in that
+  // pass when it is the first warm one, so the trace position stays put
+  // however many exceptions are sent. The last pass, whose head leaves the
+  // loop, is never resumed in.
+  function automatic int resync_step(int unsigned from, bit [63:0] pc);
+    int unsigned pass;
+    pass = 0;
+    while (pass + 1 < loop_head_steps.size() && loop_head_steps[pass+1] <= from) pass++;
+    if (pass < LOOP_WARM_PASS || pass + 1 >= loop_head_steps.size()) return -1;
+    if (pass > LOOP_WARM_PASS) pass--;
+    return int'(loop_head_steps[pass] + loop_offset[pc]);
+  endfunction
+
+  // The instruction's lines were filled clean and are still in the I-cache
+  function automatic bit loop_start_resident(int unsigned step);
+    bit [PA_W-1:0] paddr;
+    bit ok;
+    paddr = fetch_paddr(trace_steps[step].pc, step_ctx(step), ok);
+    if (!ok || !line_resident(paddr[PA_W-1:LINE_OFFSET_W], tb_cycle)) return 1'b0;
+    if (trace_steps[step].rvc || trace_steps[step].pc[LINE_OFFSET_W-1:0] != 6'd62) return 1'b1;
+    paddr = fetch_paddr(trace_steps[step].pc + 64'd2, step_ctx(step), ok);
+    return ok && line_resident(paddr[PA_W-1:LINE_OFFSET_W], tb_cycle);
+  endfunction
+
+  // Exception at the oldest delivered instruction into a random instruction
+  // start of the loop, or none when the trace has no pass left for it. With
+  // resident set the target's lines must be in the I-cache.
+  function automatic bit loop_exception(bit resident, output pending_t request);
+    int unsigned first;
+    int step;
+    first = $urandom % loop_starts.size();
+    for (int unsigned tried = 0; tried < loop_starts.size(); tried++) begin
+      step = resync_step(rob[0].step, loop_starts[(first+tried)%loop_starts.size()]);
+      if (step >= 0 && (!resident || loop_start_resident(step))) begin
+        request = make_pending(CAUSE_EXCEPTION, rob[0], trace_steps[step].pc, step, 1'b1);
+        request.resync = 1'b1;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit serializing(int unsigned index);
@@ -1318,6 +1493,10 @@ module lth_tb_backend
     uc_latency_samples++;
     uc_latency_sum += latency;
     if (latency > uc_latency_max) uc_latency_max = latency;
+    if (measure_probe_final) begin
+      probe_sample(latency);
+      probe_uc_samples++;
+    end
     cover_hit("latency_sample_uc_hit");
     if (measure_latency && latency > REDIRECT_LIMIT_UC_HIT) begin
       tb_error($sformatf("back end: redirect to %h took %0d cycles on a micro-op cache hit (limit %0d)",
@@ -1379,6 +1558,12 @@ module lth_tb_backend
     end
   endfunction
 
+  function automatic void probe_sample(int unsigned latency);
+    probe_samples++;
+    probe_sum += latency;
+    if (latency > probe_max) probe_max = latency;
+  endfunction
+
   // Redirect latency sample: the first micro-op after a quiet redirect
   function automatic void latency_sample(lth_uop_t uop);
     int unsigned latency;
@@ -1387,6 +1572,10 @@ module lth_tb_backend
     latency = int'(tb_cycle - measure_from);
     crosses = !uop.rvc && uop.pc[5:0] == 6'd62;
     limit   = crosses ? REDIRECT_BUDGET_CROSSING : REDIRECT_BUDGET;
+    if (measure_probe_final) begin
+      probe_sample(latency);
+      limit = REDIRECT_LIMIT_ICACHE_HIT;
+    end
     latency_samples++;
     latency_sum += latency;
     if (latency > latency_max) latency_max = latency;
@@ -1438,6 +1627,10 @@ module lth_tb_backend
       storm_holding = 1'b0;
       eob_taken_cycle = 0;
       eob_next_armed = 1'b0;
+      loop_exception_at = 0;
+      probe_state = PROBE_IDLE;
+      probe_next_at = 0;
+      measure_probe_final = 1'b0;
       l2tlb_hold = 1'b0;
       l2tlb_hold_lure = 1'b0;
       rename_ifu_ready <= 1'b0;
@@ -1473,6 +1666,8 @@ module lth_tb_backend
       if (ifu_l2_req_valid || l2_ifu_resp_valid || measure_probe) measure_busy = 1'b1;
       if ((!latency_traffic && measure_busy) || ifu_l2tlb_req_valid) measure_quiet = 1'b0;
       if (!rename_ifu_ready) measure_ready = 1'b0;
+      // A probe storm gives only the sample of its closing exception
+      if (probe_storms != 0 && !measure_probe_final) measure_armed = 1'b0;
       if (measure_armed && ifu_rename_valid[0]) begin
         bit sample;
         sample = measure_quiet && measure_ready && !pend_valid && !driving && !ending;
@@ -1561,7 +1756,7 @@ module lth_tb_backend
       end
 
       // Commit in order up to the first held micro-op
-      if (!chance(commit_stall_pct)) begin
+      if ((probe_state == PROBE_IDLE || ending) && !chance(commit_stall_pct)) begin
         int unsigned budget;
         budget = random_range(1, commit_max);
         while (budget != 0 && rob.size() != 0 && rob[0].hold == HOLD_NONE) begin
@@ -1737,6 +1932,88 @@ module lth_tb_backend
           present_redirect(request);
           storm_holding = 1'b1;
           storm_seq = rob[$].seq;
+        end
+      end
+
+      // Exception at the oldest delivered instruction into the loop
+      if (loop_exceptions < loop_exception_count && loop_known && started && !ending && !pend_valid && !driving &&
+          cursor >= loop_warm_step && tb_cycle >= loop_exception_at && rob.size() != 0 && rob[0].hold == HOLD_NONE) begin
+        pending_t request;
+        if (loop_exception(1'b0, request)) begin
+          rob[0].hold = HOLD_AT;
+          pend = request;
+          pend.need_head = 1'b1;
+          pend_valid = 1'b1;
+        end
+      end
+
+      // Probe storm
+      if (probe_sequences < probe_storms && loop_known && started && !ending) begin
+        case (probe_state)
+          PROBE_IDLE: begin
+            if (tb_cycle >= probe_next_at && rob.size() != 0 && rob[0].step >= loop_warm_step) begin
+              probe_state = PROBE_FILL;
+              probe_fill  = random_range(PROBE_FILL_MIN, PROBE_FILL_MAX);
+            end
+          end
+          PROBE_FILL: begin
+            // The last instruction's refetch waits for it to be the oldest
+            if (pend_valid && pend.need_head) begin
+              probe_state = PROBE_IDLE;
+            end else if (!pend_valid && !driving && rob.size() >= probe_fill) begin
+              probe_line = loop_last_line + LINE_ADDR_W'(random_range(1, PROBE_OUTSIDE_LINES));
+              store_inv_lines.push_back(probe_line);
+              probe_state = PROBE_INV;
+            end
+          end
+          // The first refetch is taken 1 to 3 cycles after the invalidation
+          PROBE_INV: begin
+            if (lth_tb_top.l2_ifu_inv_valid && ifu_l2_inv_ready && lth_tb_top.l2_ifu_inv_line == probe_line) begin
+              probe_refetch_from = tb_cycle + random_range(0, 2);
+              probe_refetches_left = random_range(PROBE_REFETCH_MIN, PROBE_REFETCH_MAX);
+              probe_position = rob.size();
+              probe_state = PROBE_REFETCH;
+              cover_hit("probe_storm");
+            end
+          end
+          default: ;
+        endcase
+
+        // Refetches taken every other cycle, and the closing exception one
+        // or two cycles after the last of them
+        if (probe_state == PROBE_REFETCH && tb_cycle >= probe_refetch_from && !pend_valid && !driving &&
+            tb_cycle > last_redirect_cycle) begin
+          int unsigned span;
+          span = probe_position - probe_refetches_left;
+          probe_position = probe_position - random_range(1, span < 3 ? span : 3);
+          present_redirect(make_pending(
+                           CAUSE_REFETCH,
+                           rob[probe_position],
+                           rob[probe_position].pc,
+                           rob[probe_position].step,
+                           1'b1
+                           ));
+          probe_refetches_left--;
+          if (probe_refetches_left == 0) begin
+            probe_state = PROBE_EXCEPTION;
+            probe_exception_gap = random_range(1, 2);
+          end
+        end else if (probe_state == PROBE_EXCEPTION && !pend_valid && !driving &&
+                     tb_cycle + 1 >= last_redirect_cycle + probe_exception_gap) begin
+          pending_t request;
+          bit found;
+          found = loop_exception(1'b1, request);
+          if (found) begin
+            request.probe_final = 1'b1;
+            cover_hit("probe_storm_exception");
+          end else begin
+            found = loop_exception(1'b0, request);
+          end
+          if (found) present_redirect(request);
+          else tb_error("back end: no pass of the loop left for the exception after a probe storm");
+          probe_sequences++;
+          probe_state   = PROBE_IDLE;
+          probe_next_at = tb_cycle + random_range(PROBE_GAP_MIN, PROBE_GAP_MAX);
         end
       end
 

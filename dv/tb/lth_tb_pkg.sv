@@ -837,5 +837,18 @@ package lth_tb_pkg;
 
   // Figures kept by the port checker
   int unsigned checker_committed_insts = 0;
+  // Trace instructions the committed path skipped, less those it ran again
+  int checker_skipped_insts = 0;
+
+  // Trace step at which the path after each redirect resumes, in the order
+  // the back end presented them, for the port checker. Kept only when the
+  // back end sends exceptions into a loop, whose path may resume anywhere
+  // in the trace.
+  typedef struct packed {
+    int unsigned step;
+    bit skip;
+  } resume_t;
+  bit resume_checks = 1'b0;
+  resume_t redirect_resumes[$];
 
 endpackage

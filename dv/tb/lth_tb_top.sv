@@ -80,6 +80,7 @@ module lth_tb_top;
   int unsigned min_final_uc_hits;
   int unsigned max_blocks_per_visit;
   int unsigned min_icache_latency_samples;
+  int unsigned min_probe_samples;
   bit delivery_check;
   int unsigned steady_update_holds = 0;
   int unsigned steady_update_drops = 0;
@@ -372,6 +373,11 @@ module lth_tb_top;
       $display("STATS redirect storms %0d, %0d redirects in them", u_backend.storms,
                u_backend.storm_redirects);
     end
+    if (resume_checks) begin
+      $display(
+          "STATS exceptions into the loop %0d (%0d after a probe storm), trace position moved by %0d instructions",
+          u_backend.loop_exceptions, u_backend.probe_sequences, checker_skipped_insts);
+    end
     names = "";
     foreach (cover_count[name]) names = {names, $sformatf(" %s=%0d", name, cover_count[name])};
     $display("COVER%s", names);
@@ -425,6 +431,21 @@ module lth_tb_top;
                  "%0d guess hits whose first branch a p3 override took, at least %0d needed",
                  u_backend.level2_samples,
                  min_level2_samples
+                 ));
+      end
+    end
+    if (u_backend.measure_latency && u_backend.probe_storms != 0) begin
+      if (u_backend.probe_samples != 0) begin
+        $display(
+            "MEASURE redirect_latency_probe_storm max %0d mean %0.2f samples %0d (%0d on a micro-op cache hit)",
+            u_backend.probe_max, real'(u_backend.probe_sum) / real'(u_backend.probe_samples),
+            u_backend.probe_samples, u_backend.probe_uc_samples);
+      end
+      if (u_backend.probe_samples < min_probe_samples) begin
+        tb_error($sformatf(
+                 "%0d redirect latency samples after probe storms, at least %0d needed",
+                 u_backend.probe_samples,
+                 min_probe_samples
                  ));
       end
     end
@@ -607,6 +628,7 @@ module lth_tb_top;
     min_final_uc_hits = arg_int("min_final_uc_hits", 0);
     max_blocks_per_visit = arg_int("max_blocks_per_visit", 0);
     min_icache_latency_samples = arg_int("min_icache_latency_samples", 1);
+    min_probe_samples = arg_int("min_probe_storm_samples", 1);
     delivery_check = arg_int("delivery_check", 1) != 0;
     override_check = arg_int("override_check", 0) != 0;
     pred_inject_permille = arg_int("pred_inject_permille", 0);
@@ -658,10 +680,11 @@ module lth_tb_top;
       @(posedge clk);
       if (error_count >= error_limit) finish_test(1'b0, "errors");
       if (backend_done && l2_idle) begin
-        if (checker_committed_insts != trace_inst_count) begin
+        if (int'(checker_committed_insts) + checker_skipped_insts != int'(trace_inst_count)) begin
           tb_error($sformatf(
-                   "checker saw %0d committed instructions, trace has %0d",
+                   "checker saw %0d committed and %0d skipped instructions, trace has %0d",
                    checker_committed_insts,
+                   checker_skipped_insts,
                    trace_inst_count
                    ));
         end
