@@ -29,7 +29,7 @@ Failing tests
 
 - ``uc_branch_flip`` runs a loop as three blocks an iteration at 4.0 micro-ops a cycle after its ``beq`` turns not taken, because the BTB stores a taken branch's end as the block's fall-through end. Keeping the fall-through end makes p2 overrides grow blocks past the micro-BTB's branch (see below), and splitting such blocks at the branch instead cost ``uc_spill_touch`` resident micro-op cache lines, so neither is in this revision.
 - ``uc_eob_squash_latency`` has two or three 6-cycle micro-op cache hits on each of seeds 1 to 3 without coverage (0x80000528 on seed 1), none at a block that starts with a conditional branch, so they are not the BTB refetch case that was fixed (cause not analysed). Seed 1 with coverage passes.
-- ``loop_exception_resync`` fails on seeds 1 to 3 after thousands of exceptions into a straight loop: the micro-op queue's ``a_write_in_ftq_order`` fires on seeds 1 and 2, and on seed 3 a micro-op in the middle of a block (0x800009b2) is lost. The cause has not been analysed. A squash point kept for an entry already fetched, which can cut a later block of the same FTQ index, is suspected.
+- ``loop_exception_resync`` fails on seeds 1 to 3 after thousands of exceptions into a straight loop: the micro-op queue's ``a_write_in_ftq_order`` fires on seeds 1 and 2, and on seed 3 the micro-ops at offsets 12 to 22 of a block (0x800009b2 on) are lost. In both logged cases the broken block reuses the FTQ index that an exception named about 100 cycles before, at an offset at or above the first one lost, so a predecode squash point kept for an entry already fetched is the likely cause.
 - ``probe_storm_latency`` fails on seeds 1 to 3 with exceptions that reach rename 10 or 11 cycles after the redirect on an I-cache hit, against the requirement's 9 (``make top-probe_storm_latency``, 4 to 12 of about 410 samples a seed). Every late one is taken 16 cycles after an invalidation, behind 8 refetches one every other cycle, where its first access meets the probe that has waited 14 cycles.
 - ``redirect_latency_traffic`` fails on seed 3, which CI does not run, with one I-cache hit at 9 cycles against 8. The FTQ wrote and presented the new block in the cut cycle and the fetch queue took it, with one older block still there, but its line reached f2 a cycle late, so the cycle is lost in the I-cache (not analysed further). Seeds 1, 2 and 4 to 6 pass.
 
