@@ -90,21 +90,32 @@ def is_store(bits, size):
 
 
 class Memory:
+    """Sparse 4 KiB pages: RAM and every page the image names."""
+
     def __init__(self):
-        self.data = bytearray(RAM_SIZE)
+        self.pages = {}
+        for page in range(RAM_BASE >> 12, (RAM_BASE + RAM_SIZE) >> 12):
+            self.pages[page] = bytearray(4096)
+
+    def add_page(self, paddr):
+        self.pages.setdefault(paddr >> 12, bytearray(4096))
 
     def check(self, paddr, size):
-        if paddr < RAM_BASE or paddr + size > RAM_BASE + RAM_SIZE:
-            raise CheckError(f"physical address {paddr:#x} is outside RAM")
-        return paddr - RAM_BASE
+        if paddr >> 12 not in self.pages or (paddr + size - 1) >> 12 != paddr >> 12:
+            raise CheckError(f"physical address {paddr:#x} is outside memory")
+        return (self.pages[paddr >> 12], paddr & 0xFFF)
 
     def read(self, paddr, size):
-        start = self.check(paddr, size)
-        return int.from_bytes(self.data[start : start + size], "little")
+        value = 0
+        for index in range(size):
+            (page, offset) = self.check(paddr + index, 1)
+            value |= page[offset] << (8 * index)
+        return value
 
     def write(self, paddr, size, value):
-        start = self.check(paddr, size)
-        self.data[start : start + size] = value.to_bytes(size, "little")
+        for index in range(size):
+            (page, offset) = self.check(paddr + index, 1)
+            page[offset] = (value >> (8 * index)) & 0xFF
 
 
 def fetch_address(memory, satp, priv, vaddr):
@@ -163,6 +174,7 @@ def load_memory(path):
         word = hex_field(parts[1], 16, "word")
         if paddr & 7 or word == 0:
             raise CheckError(f"{path}:{number}: misaligned or zero word")
+        memory.add_page(paddr)
         memory.write(paddr, 8, word)
     return memory
 

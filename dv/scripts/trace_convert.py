@@ -52,9 +52,9 @@ class ConvertError(Exception):
     pass
 
 
-def load_elf(path, cross):
+def load_elf(path, cross, extra):
     """Load the ELF's bytes through objcopy and find tohost through nm."""
-    memory = Memory()
+    memory = Memory(extra)
     with tempfile.NamedTemporaryFile(mode="r", suffix=".hex") as image:
         subprocess.run([cross + "objcopy", "-O", "verilog", path, image.name], check=True)
         address = 0
@@ -73,21 +73,40 @@ def load_elf(path, cross):
 
 
 class Memory:
-    def __init__(self):
-        self.data = bytearray(RAM_SIZE)
+    """RAM and the extra regions given with --memory, as Spike's -m has them."""
 
-    def offset(self, paddr, size):
-        if paddr < RAM_BASE or paddr + size > RAM_BASE + RAM_SIZE:
-            raise ConvertError(f"physical address {paddr:#x} is outside RAM")
-        return paddr - RAM_BASE
+    def __init__(self, extra=()):
+        self.regions = [(RAM_BASE, bytearray(RAM_SIZE))] + [(base, bytearray(size)) for (base, size) in extra]
+
+    def locate(self, paddr, size):
+        for (base, data) in self.regions:
+            if base <= paddr and paddr + size <= base + len(data):
+                return (data, paddr - base)
+        raise ConvertError(f"physical address {paddr:#x} is outside memory")
 
     def write(self, paddr, raw):
-        start = self.offset(paddr, len(raw))
-        self.data[start : start + len(raw)] = raw
+        (data, start) = self.locate(paddr, len(raw))
+        data[start : start + len(raw)] = raw
 
     def read64(self, paddr):
-        start = self.offset(paddr, 8)
-        return int.from_bytes(self.data[start : start + 8], "little")
+        (data, start) = self.locate(paddr, 8)
+        return int.from_bytes(data[start : start + 8], "little")
+
+    def words(self):
+        for (base, data) in sorted(self.regions, key=lambda region: region[0]):
+            for offset in range(0, len(data), 8):
+                word = int.from_bytes(data[offset : offset + 8], "little")
+                if word:
+                    yield (base + offset, word)
+
+
+def parse_regions(text):
+    """Spike's base:size,base:size list."""
+    regions = []
+    for item in filter(None, text.split(",")):
+        (base, size) = item.split(":")
+        regions.append((int(base, 0), int(size, 0)))
+    return regions
 
 
 def translate(memory, satp, vaddr):
@@ -293,17 +312,16 @@ def main():
     parser.add_argument("--trace", required=True, help="commit trace to write")
     parser.add_argument("--header", required=True, help="first line of both outputs")
     parser.add_argument("--cross", default="riscv64-unknown-elf-", help="binutils prefix")
+    parser.add_argument("--memory", default="", help="memory besides RAM, as base:size,base:size")
     args = parser.parse_args()
 
     try:
-        (memory, tohost) = load_elf(args.elf, args.cross)
+        (memory, tohost) = load_elf(args.elf, args.cross, parse_regions(args.memory))
 
         with open(args.mem, "w") as handle:
             handle.write(args.header + "\n")
-            for offset in range(0, RAM_SIZE, 8):
-                word = int.from_bytes(memory.data[offset : offset + 8], "little")
-                if word:
-                    handle.write(f"{RAM_BASE + offset:016x} {word:016x}\n")
+            for (paddr, word) in memory.words():
+                handle.write(f"{paddr:016x} {word:016x}\n")
 
         converter = Converter(memory, tohost)
         with open(args.log) as handle:
