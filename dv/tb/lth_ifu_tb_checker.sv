@@ -345,7 +345,10 @@ module lth_ifu_tb_checker
       if (trace_cursor >= trace_steps.size()) begin
         tb_error($sformatf("checker: committed pc %h past the end of the trace", head.pc));
       end else if (head.pc != trace_steps[trace_cursor].pc || head.exc != EXC_NONE
-                   || head.raw[15:0] != trace_steps[trace_cursor].insn[15:0]) begin
+                   || (head.raw[15:0] != trace_steps[trace_cursor].insn[15:0]
+                       && !rewrite_covers_inst(
+              head.pc, head.rvc, step_ctx(trace_cursor)
+          ))) begin
         tb_error($sformatf(
                  "checker: committed pc %h raw %h exc %0d, trace has pc %h insn %h",
                  head.pc,

@@ -116,6 +116,8 @@ module lth_tb_backend
   int unsigned mispredict_delay_max;
   int unsigned trap_delay_max;
   int unsigned interrupt_permille;
+  bit interrupt_at_pc;
+  bit [63:0] interrupt_pc;
   int unsigned refetch_permille;
   bit refetch_block_start;
   int unsigned spurious_pct;
@@ -154,6 +156,8 @@ module lth_tb_backend
     overflow_step = -1;
     trap_delay_max = arg_int("trap_delay_max", 3);
     interrupt_permille = arg_int("interrupt_permille", 0);
+    interrupt_at_pc = $test$plusargs("interrupt_pc=");
+    interrupt_pc = arg_hex("interrupt_pc", '0);
     refetch_permille = arg_int("refetch_permille", 0);
     refetch_block_start = arg_int("refetch_block_start", 0) != 0;
     spurious_pct = arg_int("spurious_pct", 0);
@@ -204,6 +208,10 @@ module lth_tb_backend
   longint unsigned hold_until;
   longint unsigned last_redirect_cycle;
   lth_redirect_t last_redirect;
+  // A fault at an illegal fetch address was taken, so nothing may follow
+  // until the next redirect
+  bit illegal_fault_taken;
+  bit [63:0] illegal_fault_pc;
   longint unsigned pair_taken_cycle;
   bit [FTQ_IDX_W-1:0] pair_idx;
 
@@ -463,6 +471,7 @@ module lth_tb_backend
     if (driven.storm) storm_redirects++;
     last_redirect_cycle = tb_cycle;
     last_redirect = driven.redirect;
+    illegal_fault_taken = 1'b0;
     cursor = driven.resume_step;
     if (!driven.initial_one) begin
       block_checker.squash(driven.redirect.ftq_idx,
@@ -969,6 +978,19 @@ module lth_tb_backend
           end
           if (uop.exc_second_half) cover_hit("fetch_fault_second_half");
           if (step.cause == 64'd1) cover_hit("fetch_access_fault");
+          if (!fetch_address_legal(uop.pc, ctx)) begin
+            if (uop.offset != 0 || !uop.end_of_block) begin
+              tb_error($sformatf(
+                       "back end: fault at illegal address %h has offset %0d end_of_block %0d, not a block of its own",
+                       uop.pc,
+                       uop.offset,
+                       uop.end_of_block
+                       ));
+            end
+            illegal_fault_pc = uop.pc;
+            illegal_fault_taken = 1'b1;
+            cover_hit(step.cause == 64'd1 ? "illegal_address_access_fault" : "illegal_address_page_fault");
+          end
           if (uop.raw != 0)
             tb_error($sformatf("back end: fetch fault at pc %h with raw %h", uop.pc, uop.raw));
         end
@@ -1028,7 +1050,21 @@ module lth_tb_backend
     if (uop.exc != EXC_NONE) begin
       tb_error($sformatf("back end: pc %h (step %0d) carries exc %0d", uop.pc, cursor, uop.exc));
     end
-    if (uop.rvc != step.rvc || uop.raw != (step.rvc ? {16'h0, step.insn[15:0]} : step.insn)) begin
+    if (rewrite_covers_inst(uop.pc, uop.rvc, ctx)) begin
+      if (uop.rvc != step.rvc || !rewrite_raw_allowed(uop.pc, uop.raw, uop.rvc, ctx, last_redirect_cycle)) begin
+        tb_error($sformatf(
+                 "back end: pc %h raw %h is no version of rewritten code that a fetch after the redirect at %0d may return (memory %h)",
+                 uop.pc,
+                 uop.raw,
+                 last_redirect_cycle,
+                 rewrite_raw_now(
+                     uop.pc, uop.rvc, ctx
+                 )
+                 ));
+      end else if (uop.raw != (step.rvc ? {16'h0, step.insn[15:0]} : step.insn)) begin
+        cover_hit("rewritten_code_taken");
+      end
+    end else if (uop.rvc != step.rvc || uop.raw != (step.rvc ? {16'h0, step.insn[15:0]} : step.insn)) begin
       tb_error($sformatf(
                "back end: pc %h expected raw %h rvc %0d, got raw %h rvc %0d",
                uop.pc,
@@ -1433,6 +1469,8 @@ module lth_tb_backend
       steady_blocks = 0;
       last_redirect_cycle = 0;
       last_redirect = '0;
+      illegal_fault_taken = 1'b0;
+      illegal_fault_pc = '0;
       pair_taken_cycle = 0;
       storm_until = 0;
       storm_holding = 1'b0;
@@ -1514,6 +1552,10 @@ module lth_tb_backend
             end
             if (pend_valid || driving || ending) begin
               wrong_path_uops++;
+              if (illegal_fault_taken) begin
+                tb_error($sformatf("back end: pc %h delivered after the fault at illegal address %h",
+                                   ifu_rename_uop[lane].pc, illegal_fault_pc));
+              end
               if (xmod_probe_checking) check_xmod_probe(ifu_rename_uop[lane]);
               if (lure_checking && ifu_rename_uop[lane].pc[63:PAGE_OFFSET_W] == lure_pc[63:PAGE_OFFSET_W])
                 check_lure_page(ifu_rename_uop[lane]);
@@ -1742,7 +1784,8 @@ module lth_tb_backend
 
       // Injected interrupts and refetches
       if (started && !ending && !pend_valid && !driving && rob.size() != 0) begin
-        if (chance_permille(interrupt_permille) && rob[0].hold == HOLD_NONE) begin
+        if (chance_permille(interrupt_permille) && rob[0].hold == HOLD_NONE
+            && (!interrupt_at_pc || rob[0].pc == interrupt_pc)) begin
           rob[0].hold = HOLD_AT;
           pend = make_pending(CAUSE_EXCEPTION, rob[0], rob[0].pc, rob[0].step, 1'b1);
           pend.need_head = 1'b1;

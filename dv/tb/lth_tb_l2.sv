@@ -54,8 +54,11 @@ module lth_tb_l2
   bit measure_inv_ack;
   int unsigned inv_ack_limit;
   int unsigned inv_ack_per_squash;
+  int unsigned rewrite_gap_min;
+  int unsigned rewrite_gap_max;
 
   initial begin
+    string text;
     latency = arg_int("l2_latency", 20);
     jitter = arg_int("l2_jitter", 0);
     req_ready_pct = arg_int("l2_req_ready_pct", 80);
@@ -74,6 +77,9 @@ module lth_tb_l2
     measure_inv_ack = arg_int("measure_inv_ack", 0) != 0;
     inv_ack_limit = arg_int("inv_ack_limit", 20);
     inv_ack_per_squash = arg_int("inv_ack_per_squash", 0);
+    rewrite_gap_min = arg_int("rewrite_gap_min", 10);
+    rewrite_gap_max = arg_int("rewrite_gap_max", 70);
+    if ($value$plusargs("rewrite_code=%s", text)) regions_parse(text, "rewrite_code", rewrite_regions);
   end
 
   // State
@@ -245,6 +251,146 @@ module lth_tb_l2
     xmod_stream_request = XMOD_STREAM_IDLE;
   endfunction
 
+  // Another agent rewrites the functions in +rewrite_code every
+  // +rewrite_gap_min to +rewrite_gap_max cycles. It gives some instructions
+  // of one function new random bits of the same size, none of them a branch
+  // or a memory access, so the commit trace still holds, and invalidates
+  // every line it touched in the next cycle.
+  typedef struct packed {
+    bit [PA_W-1:0] paddr;
+    bit rvc;
+    int unsigned group;
+  } rewrite_slot_t;
+  rewrite_slot_t rewrite_slots[$];
+  int unsigned rewrite_groups = 0;
+  bit rewrite_parsed = 1'b0;
+  longint unsigned rewrite_next_at = 0;
+
+  // Instruction boundaries from the image: a run of nonzero halfwords is a
+  // function and its branch or jump ends it
+  function automatic void rewrite_parse_slots();
+    bit [PA_W-1:0] paddr;
+    bit [31:0] raw;
+    bit rvc;
+    bit in_group;
+    lth_decoded_t decoded;
+    lth_exc_e exc;
+    rewrite_parsed = 1'b1;
+    foreach (rewrite_regions[region]) begin
+      paddr = rewrite_regions[region].low;
+      in_group = 1'b0;
+      while (paddr < rewrite_regions[region].high) begin
+        raw = {mem_read_byte(paddr + 3), mem_read_byte(paddr + 2), mem_read_byte(paddr + 1),
+               mem_read_byte(paddr)};
+        if (raw[15:0] == 0) begin
+          if (in_group) rewrite_groups++;
+          in_group = 1'b0;
+          paddr += 2;
+          continue;
+        end
+        rvc = raw[1:0] != 2'b11;
+        if (rvc) raw[31:16] = '0;
+        lth_ref_model_pkg::ref_decode(raw, rvc, decoded, exc);
+        if (br_type_of(raw, rvc) != BR_NONE || exc != EXC_NONE) begin
+          if (in_group) rewrite_groups++;
+          in_group = 1'b0;
+        end else begin
+          // An instruction across two lines keeps its bits, because the two
+          // lines are invalidated one after the other and a fetch between
+          // the acknowledges may join halves of two versions
+          if (rvc || paddr[LINE_OFFSET_W-1:1] != '1)
+            rewrite_slots.push_back('{paddr: paddr, rvc: rvc, group: rewrite_groups});
+          in_group = 1'b1;
+        end
+        paddr += rvc ? 2 : 4;
+      end
+      if (in_group) rewrite_groups++;
+    end
+    if (rewrite_slots.size() == 0) tb_error("L2: no instruction to rewrite in +rewrite_code");
+  endfunction
+
+  localparam bit [4:0] SCRATCH_REGS[7] = '{5'd5, 5'd6, 5'd7, 5'd28, 5'd29, 5'd30, 5'd31};
+
+  // Random register-only instruction that writes a temporary register
+  function automatic bit [31:0] rewrite_random_inst(bit rvc);
+    bit [31:0] raw;
+    bit [4:0] rd;
+    bit [4:0] rs1;
+    bit [4:0] rs2;
+    bit [5:0] imm;
+    bit [2:0] funct3;
+    lth_decoded_t decoded;
+    lth_exc_e exc;
+    do begin
+      rd = SCRATCH_REGS[$urandom%7];
+      rs1 = 5'($urandom);
+      rs2 = 5'($urandom % 31 + 1);
+      imm = 6'($urandom % 63 + 1);
+      raw = '0;
+      if (rvc) begin
+        case ($urandom % 6)
+          0: raw[15:0] = {3'b000, imm[5], rd, imm[4:0], 2'b01};
+          1: raw[15:0] = {3'b010, imm[5], rd, imm[4:0], 2'b01};
+          2: raw[15:0] = {4'b1000, rd, rs2, 2'b10};
+          3: raw[15:0] = {4'b1001, rd, rs2, 2'b10};
+          4: raw[15:0] = {3'b000, imm[5], rd, imm[4:0], 2'b10};
+          default: raw[15:0] = {3'b001, imm[5], rd, imm[4:0], 2'b01};
+        endcase
+      end else begin
+        funct3 = 3'($urandom);
+        case ($urandom % 4)
+          0: begin
+            if (funct3 inside {3'd1, 3'd5}) funct3 = 3'd0;
+            raw = {12'($urandom), rs1, funct3, rd, 7'b0010011};
+          end
+          1: begin
+            raw = {7'b0000000, rs2, rs1, funct3, rd, 7'b0110011};
+            if (funct3 inside {3'd0, 3'd5} && $urandom % 2 == 1) raw[30] = 1'b1;
+          end
+          2: raw = {20'($urandom), rd, 7'b0110111};
+          default: raw = {1'b0, 1'($urandom), 5'b00000, rs2, rs1, 3'b000, rd, 7'b0111011};
+        endcase
+      end
+      lth_ref_model_pkg::ref_decode(raw, rvc, decoded, exc);
+    end while (exc != EXC_NONE || br_type_of(raw, rvc) != BR_NONE);
+    return raw;
+  endfunction
+
+  function automatic void rewrite_code();
+    int unsigned group;
+    bit [31:0] raw;
+    bit [31:0] old;
+    bit [LINE_ADDR_W-1:0] lines[$];
+    bit [LINE_ADDR_W-1:0] line;
+    int unsigned written;
+    if (rewrite_regions.size() == 0 || tb_cycle < rewrite_next_at) return;
+    rewrite_next_at = tb_cycle + random_range(rewrite_gap_min, rewrite_gap_max);
+    if (!rewrite_parsed) begin
+      rewrite_parse_slots();
+      return;
+    end
+    if (rewrite_groups == 0) return;
+    group = $urandom % rewrite_groups;
+    written = 0;
+    while (written == 0) begin
+      foreach (rewrite_slots[i]) begin
+        if (rewrite_slots[i].group != group || $urandom % 2 == 0) continue;
+        old = {mem_read_byte(rewrite_slots[i].paddr + 3), mem_read_byte(rewrite_slots[i].paddr + 2),
+               mem_read_byte(rewrite_slots[i].paddr + 1), mem_read_byte(rewrite_slots[i].paddr)};
+        do raw = rewrite_random_inst(rewrite_slots[i].rvc);
+        while (raw[15:0] == old[15:0] && (rewrite_slots[i].rvc || raw[31:16] == old[31:16]));
+        for (int half = 0; half < (rewrite_slots[i].rvc ? 1 : 2); half++) begin
+          rewrite_parcel(rewrite_slots[i].paddr + PA_W'(2 * half), raw[16*half+:16]);
+          line = PA_W'(rewrite_slots[i].paddr + PA_W'(2 * half)) >> LINE_OFFSET_W;
+          if (!(line inside {lines})) lines.push_back(line);
+        end
+        written++;
+      end
+    end
+    foreach (lines[i]) inv_queue.push_back(lines[i]);
+    cover_hit("code_rewritten");
+  endfunction
+
   // A fill is installed unless poisoned, or marked by an invalidation of its
   // line or a fence.i taken while it was outstanding; a tie counts as marked
   function automatic bit fill_installs(fill_t fill);
@@ -411,6 +557,7 @@ module lth_tb_l2
       end
       cross_modify();
       cross_modify_stream();
+      rewrite_code();
       if (first_cycle_inv && !reset_seen_high) begin
         inv_queue.push_front(random_line());
         inv_first_pending = 1'b1;
@@ -449,8 +596,10 @@ module lth_tb_l2
       if (ifu_l2_inv_ack) begin
         if (inv_sent_at.size() == 0) tb_error("L2: invalidation acknowledge with none outstanding");
         else inv_ack_sample(inv_sent_at[0]);
-        if (inv_sent_at.size() != 0 && inv_sent_line.size() != 0)
+        if (inv_sent_at.size() != 0 && inv_sent_line.size() != 0) begin
+          rewrite_ack(inv_sent_line[0], inv_sent_at[0]);
           line_acked_at[inv_sent_line.pop_front()] = inv_sent_at.pop_front();
+        end
         latest_ack_at = tb_cycle;
       end
       if (inv_sent_at.size() != 0 && tb_cycle - inv_sent_at[0] > inv_ack_bound) begin

@@ -348,22 +348,23 @@ package lth_tb_pkg;
 
   region_t pmp_deny_regions[$];
 
-  function automatic void pmp_parse(string text);
+  // Physical ranges given as low-high,low-high (hex, high exclusive)
+  function automatic void regions_parse(string text, string plusarg, ref region_t regions[$]);
     string item;
     region_t region;
     bit [63:0] low;
     bit [63:0] high;
-    pmp_deny_regions.delete();
+    regions.delete();
     item = "";
     for (int i = 0; i <= text.len(); i++) begin
       if (i == text.len() || text[i] == ",") begin
         if (item.len() != 0) begin
           if ($sscanf(item, "%h-%h", low, high) != 2 || high <= low) begin
-            tb_error($sformatf("bad +pmp_deny region '%s'", item));
+            tb_error($sformatf("bad +%s region '%s'", plusarg, item));
           end else begin
             region.low  = PA_W'(low);
             region.high = PA_W'(high);
-            pmp_deny_regions.push_back(region);
+            regions.push_back(region);
           end
         end
         item = "";
@@ -371,6 +372,10 @@ package lth_tb_pkg;
         item = {item, text.substr(i, i)};
       end
     end
+  endfunction
+
+  function automatic void pmp_parse(string text);
+    regions_parse(text, "pmp_deny", pmp_deny_regions);
   endfunction
 
   function automatic bit pmp_page_denied(bit [PA_W-1:0] page_paddr, lth_priv_e priv);
@@ -719,6 +724,116 @@ package lth_tb_pkg;
       end
     end
     return found;
+  endfunction
+
+  // Code that another agent rewrites (+rewrite_code), kept as every version
+  // of each halfword: its bits, the cycle it was written at the L2, and the
+  // cycle in which the first invalidation of its line taken after that write
+  // was acknowledged (0 until then). The image's own bits are version 0.
+
+  region_t rewrite_regions[$];
+
+  typedef struct packed {
+    bit [15:0] value;
+    longint unsigned written_at;
+    longint unsigned acked_at;
+  } parcel_version_t;
+
+  parcel_version_t parcel_versions[bit [PA_W-2:0]][$];
+
+  function automatic bit rewrite_covers(bit [PA_W-1:0] paddr);
+    foreach (rewrite_regions[i]) begin
+      if (paddr >= rewrite_regions[i].low && paddr < rewrite_regions[i].high) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void rewrite_parcel(bit [PA_W-1:0] paddr, bit [15:0] value);
+    bit [PA_W-2:0] key;
+    key = paddr[PA_W-1:1];
+    if (!parcel_versions.exists(key)) begin
+      parcel_versions[key].push_back('{value: {mem_read_byte(paddr + 1), mem_read_byte(paddr)},
+                                       written_at: 0, acked_at: 0});
+    end
+    parcel_versions[key].push_back('{value: value, written_at: tb_cycle, acked_at: 0});
+    mem_write_byte(paddr, value[7:0]);
+    mem_write_byte(paddr + 1, value[15:8]);
+  endfunction
+
+  // The invalidation of a line taken at taken_at is acknowledged now
+  function automatic void rewrite_ack(bit [LINE_ADDR_W-1:0] line, longint unsigned taken_at);
+    bit [PA_W-2:0] key;
+    if (rewrite_regions.size() == 0) return;
+    for (int unsigned half = 0; half < LINE_HALFWORDS; half++) begin
+      key = {line, (LINE_OFFSET_W - 1)'(half)};
+      if (!parcel_versions.exists(key)) continue;
+      foreach (parcel_versions[key][i]) begin
+        if (parcel_versions[key][i].written_at != 0 && parcel_versions[key][i].written_at < taken_at
+            && parcel_versions[key][i].acked_at == 0)
+          parcel_versions[key][i].acked_at = tb_cycle;
+      end
+    end
+  endfunction
+
+  // A fetch that starts after the redirect of redirect_cycle may return a
+  // version only if no newer one was acknowledged before that redirect
+  function automatic bit rewrite_parcel_allowed(bit [PA_W-1:0] paddr, bit [15:0] value,
+                                                longint unsigned redirect_cycle);
+    bit [PA_W-2:0] key;
+    key = paddr[PA_W-1:1];
+    if (!parcel_versions.exists(key)) return value == {mem_read_byte(paddr + 1), mem_read_byte(paddr)};
+    for (int i = parcel_versions[key].size() - 1; i >= 0; i--) begin
+      if (parcel_versions[key][i].value == value) return 1'b1;
+      if (parcel_versions[key][i].acked_at != 0 && parcel_versions[key][i].acked_at < redirect_cycle)
+        return 1'b0;
+    end
+    return 1'b0;
+  endfunction
+
+  // Some byte of the instruction lies in rewritten code
+  function automatic bit rewrite_covers_inst(bit [63:0] pc, bit rvc, lth_ctx_t ctx);
+    bit [PA_W-1:0] paddr;
+    bit ok;
+    if (rewrite_regions.size() == 0) return 1'b0;
+    for (int half = 0; half < (rvc ? 1 : 2); half++) begin
+      paddr = fetch_paddr(pc + 64'(2 * half), ctx, ok);
+      if (ok && rewrite_covers(paddr)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit rewrite_raw_allowed(bit [63:0] pc, bit [31:0] raw, bit rvc, lth_ctx_t ctx,
+                                             longint unsigned redirect_cycle);
+    bit [PA_W-1:0] paddr;
+    bit ok;
+    for (int half = 0; half < (rvc ? 1 : 2); half++) begin
+      paddr = fetch_paddr(pc + 64'(2 * half), ctx, ok);
+      if (!ok || !rewrite_parcel_allowed(paddr, raw[16*half+:16], redirect_cycle)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Current bits of the instruction, for messages
+  function automatic bit [31:0] rewrite_raw_now(bit [63:0] pc, bit rvc, lth_ctx_t ctx);
+    bit [PA_W-1:0] paddr;
+    bit [31:0] raw;
+    bit ok;
+    raw = '0;
+    for (int half = 0; half < (rvc ? 1 : 2); half++) begin
+      paddr = fetch_paddr(pc + 64'(2 * half), ctx, ok);
+      raw[16*half+:16] = {mem_read_byte(paddr + 1), mem_read_byte(paddr)};
+    end
+    return raw;
+  endfunction
+
+  // Fetch addresses the front end must refuse: Bare (every M-mode fetch)
+  // needs bits 63:48 zero, Sv39 bits 63:38 equal and Sv48 bits 63:47 equal
+  function automatic bit fetch_address_legal(bit [63:0] vaddr, lth_ctx_t ctx);
+    case (ctx_mode(ctx))
+      SATP_SV39: return vaddr[63:38] == '0 || vaddr[63:38] == '1;
+      SATP_SV48: return vaddr[63:47] == '0 || vaddr[63:47] == '1;
+      default: return vaddr[63:48] == '0;
+    endcase
   endfunction
 
   // Coverage of directed cases, checked by name at the end of a test

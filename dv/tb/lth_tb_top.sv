@@ -585,6 +585,7 @@ module lth_tb_top;
     poison_next_fill.delete();
     line_written_at.delete();
     line_acked_at.delete();
+    parcel_versions.delete();
     walk_page.delete();
     sfence_clear_pending = 1'b0;
     mixed_fill_at.delete();

@@ -399,6 +399,39 @@ module lth_tb_uc_sweep
     end
   endfunction
 
+  // Installed accesses that reach predecode 2 to 16 cycles after a purge of
+  // their I-cache way. A build from such an access must still be dropped
+  // when the access read the way before the purge.
+  localparam int unsigned PURGE_PORTS = 2;
+  localparam int unsigned PURGE_WINDOW = 16;
+  longint unsigned way_purged_at[IC_SETS][IC_WAYS];
+  longint unsigned installed_after_purge = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (way_purged_at[set, way]) way_purged_at[set][way] = 0;
+    end else begin
+      if (lth_tb_top.u_dut.u_uop_cache.icache_uc_line_valid_f2
+          && lth_tb_top.u_dut.u_uop_cache.icache_uc_line_f2.installed) begin
+        longint unsigned purged_at;
+        purged_at = way_purged_at[lth_tb_top.u_dut.u_uop_cache.icache_uc_line_f2.set]
+                                 [lth_tb_top.u_dut.u_uop_cache.icache_uc_line_f2.way];
+        if (purged_at != 0 && tb_cycle >= purged_at + 2 && tb_cycle <= purged_at + PURGE_WINDOW) begin
+          installed_after_purge++;
+          cover_hit("uc_installed_access_after_purge");
+        end
+      end
+      for (int port = 0; port < PURGE_PORTS; port++) begin
+        if (lth_tb_top.u_dut.u_uop_cache.icache_uc_purge_valid[port]) begin
+          for (int way = 0; way < IC_WAYS; way++) begin
+            if (lth_tb_top.u_dut.u_uop_cache.icache_uc_purge_ways[port][way])
+              way_purged_at[lth_tb_top.u_dut.u_uop_cache.icache_uc_purge_set[port]][way] = tb_cycle;
+          end
+        end
+      end
+    end
+  end
+
   // Fills of other lines into the I-cache set of a resident line's spill line
   always @(posedge clk) begin
     if (lth_tb_top.u_dut.u_uop_cache.icache_uc_line_valid_f2) begin
