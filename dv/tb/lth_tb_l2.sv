@@ -56,6 +56,7 @@ module lth_tb_l2
   int unsigned inv_ack_per_squash;
   int unsigned rewrite_gap_min;
   int unsigned rewrite_gap_max;
+  bit rewrite_follow_fill;
 
   initial begin
     string text;
@@ -79,6 +80,7 @@ module lth_tb_l2
     inv_ack_per_squash = arg_int("inv_ack_per_squash", 0);
     rewrite_gap_min = arg_int("rewrite_gap_min", 10);
     rewrite_gap_max = arg_int("rewrite_gap_max", 70);
+    rewrite_follow_fill = arg_int("rewrite_follow_fill", 0) != 0;
     if ($value$plusargs("rewrite_code=%s", text)) regions_parse(text, "rewrite_code", rewrite_regions);
   end
 
@@ -252,8 +254,8 @@ module lth_tb_l2
   endfunction
 
   // Another agent rewrites the functions in +rewrite_code every
-  // +rewrite_gap_min to +rewrite_gap_max cycles. It gives some instructions
-  // of one function new random bits of the same size, none of them a branch
+  // +rewrite_gap_min to +rewrite_gap_max cycles. It gives a run of
+  // instructions of one function new random bits of the same size, none of them a branch
   // or a memory access, so the commit trace still holds, and invalidates
   // every line it touched in the next cycle.
   typedef struct packed {
@@ -265,6 +267,12 @@ module lth_tb_l2
   int unsigned rewrite_groups = 0;
   bit rewrite_parsed = 1'b0;
   longint unsigned rewrite_next_at = 0;
+  // Latest fill of a rewritten line, which +rewrite_follow_fill aims the
+  // next rewrite at while fetch may still be reading it
+  localparam int unsigned FOLLOW_WINDOW = 40;
+  bit rewrite_filled_valid = 1'b0;
+  bit [LINE_ADDR_W-1:0] rewrite_filled_line;
+  longint unsigned rewrite_filled_at;
 
   // Instruction boundaries from the image: a run of nonzero halfwords is a
   // function and its branch or jump ends it
@@ -362,7 +370,12 @@ module lth_tb_l2
     bit [31:0] old;
     bit [LINE_ADDR_W-1:0] lines[$];
     bit [LINE_ADDR_W-1:0] line;
-    int unsigned written;
+    int unsigned members[$];
+    int unsigned count;
+    int unsigned first;
+    int aim;
+    int unsigned aim_member;
+    rewrite_slot_t slot;
     if (rewrite_regions.size() == 0 || tb_cycle < rewrite_next_at) return;
     rewrite_next_at = tb_cycle + random_range(rewrite_gap_min, rewrite_gap_max);
     if (!rewrite_parsed) begin
@@ -370,21 +383,43 @@ module lth_tb_l2
       return;
     end
     if (rewrite_groups == 0) return;
-    group = $urandom % rewrite_groups;
-    written = 0;
-    while (written == 0) begin
+    // A run of 1 to all instructions of one function, with
+    // +rewrite_follow_fill one that touches the line filled last
+    aim = -1;
+    if (rewrite_follow_fill && rewrite_filled_valid && tb_cycle <= rewrite_filled_at + FOLLOW_WINDOW) begin
       foreach (rewrite_slots[i]) begin
-        if (rewrite_slots[i].group != group || $urandom % 2 == 0) continue;
-        old = {mem_read_byte(rewrite_slots[i].paddr + 3), mem_read_byte(rewrite_slots[i].paddr + 2),
-               mem_read_byte(rewrite_slots[i].paddr + 1), mem_read_byte(rewrite_slots[i].paddr)};
-        do raw = rewrite_random_inst(rewrite_slots[i].rvc);
-        while (raw[15:0] == old[15:0] && (rewrite_slots[i].rvc || raw[31:16] == old[31:16]));
-        for (int half = 0; half < (rewrite_slots[i].rvc ? 1 : 2); half++) begin
-          rewrite_parcel(rewrite_slots[i].paddr + PA_W'(2 * half), raw[16*half+:16]);
-          line = PA_W'(rewrite_slots[i].paddr + PA_W'(2 * half)) >> LINE_OFFSET_W;
-          if (!(line inside {lines})) lines.push_back(line);
-        end
-        written++;
+        if (rewrite_slots[i].paddr[PA_W-1:LINE_OFFSET_W] == rewrite_filled_line && (aim < 0 || $urandom % 2 == 0))
+          aim = i;
+      end
+    end
+    group = (aim >= 0) ? rewrite_slots[aim].group : $urandom % rewrite_groups;
+    members.delete();
+    foreach (rewrite_slots[i]) begin
+      if (rewrite_slots[i].group == group) begin
+        if (i == aim) aim_member = members.size();
+        members.push_back(i);
+      end
+    end
+    if (members.size() == 0) return;
+    count = random_range(1, members.size());
+    if (aim >= 0) begin
+      first = random_range(aim_member >= count ? aim_member - count + 1 : 0,
+                           aim_member < members.size() - count ? aim_member : members.size() - count);
+      rewrite_filled_valid = 1'b0;
+      cover_hit("code_rewritten_after_fill");
+    end else begin
+      first = $urandom % (members.size() - count + 1);
+    end
+    for (int member = first; member < first + count; member++) begin
+      slot = rewrite_slots[members[member]];
+      old = {mem_read_byte(slot.paddr + 3), mem_read_byte(slot.paddr + 2), mem_read_byte(slot.paddr + 1),
+             mem_read_byte(slot.paddr)};
+      do raw = rewrite_random_inst(slot.rvc);
+      while (raw[15:0] == old[15:0] && (slot.rvc || raw[31:16] == old[31:16]));
+      for (int half = 0; half < (slot.rvc ? 1 : 2); half++) begin
+        rewrite_parcel(slot.paddr + PA_W'(2 * half), raw[16*half+:16]);
+        line = PA_W'(slot.paddr + PA_W'(2 * half)) >> LINE_OFFSET_W;
+        if (!(line inside {lines})) lines.push_back(line);
       end
     end
     foreach (lines[i]) inv_queue.push_back(lines[i]);
@@ -536,6 +571,11 @@ module lth_tb_l2
           l2_ifu_resp <= beat;
           if (fills[chosen].beat0_sent) begin
             fills[chosen].busy = 1'b0;
+            if (rewrite_covers({fills[chosen].line, LINE_OFFSET_W'(0)})) begin
+              rewrite_filled_valid = 1'b1;
+              rewrite_filled_line = fills[chosen].line;
+              rewrite_filled_at = tb_cycle;
+            end
             if (fill_installs(fills[chosen])) line_filled_at[fills[chosen].line] = tb_cycle + 1;
           end
           if (!fills[chosen].beat0_sent) fills[chosen].due = tb_cycle + beat_gap;

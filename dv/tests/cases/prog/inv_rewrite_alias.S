@@ -58,9 +58,10 @@ back_in_m:
   // other pass through the second
   .balign 64
 supervisor_loop:
-  li s1, 1500
-  li s3, WINDOW_ONE
-  li s4, WINDOW_TWO
+  li s1, 2000
+  la s3, rewrite_page
+  li s4, WINDOW_ONE
+  li s5, WINDOW_TWO
   .globl loop_head
 loop_head:
   c.slli t1, 46
@@ -80,6 +81,16 @@ loop_head:
   sltiu t3, tp, 82
   .option pop
   c.mv t4, tp
+  addi t0, s4, 0xc8
+  jalr t0
+  andi s2, s1, 7
+  addi s2, s2, 1
+  slli s2, s2, 14
+  add t0, s3, s2
+  addi t0, t0, 0xc8
+  jalr t0
+  andi s2, s1, 1
+  beqz s2, 1f
   .option push
   .option norvc
   addi t1, s1, 1469
@@ -93,6 +104,41 @@ loop_head:
   slt t6, a5, t3
   .option pop
   c.li t6, 6
+  addi t0, s5, 0xc8
+  jalr t0
+  addi t0, s5, 0x1a6
+  jalr t0
+  j 2f
+1:
+  addi t0, s4, 0x1a6
+  jalr t0
+  andi s2, s1, 7
+  addi s2, s2, 1
+  slli s2, s2, 14
+  add t0, s3, s2
+  addi t0, t0, 0x1a6
+  jalr t0
+2:
+  addi s1, s1, -1
+  bnez s1, loop_head
+  la a0, back_in_m
+  li a7, SYS_TO_M
+  ecall
+
+  .data
+  .balign 8
+m_stack_pointer:
+  .dword 0
+
+  .section .text.rewrite, "ax", @progbits
+  .option push
+  .option norelax
+  .balign 4096
+  .globl rewrite_page
+rewrite_page:
+  .org 0xc8
+  .globl func_a
+func_a:
   .option push
   .option norvc
   slt t4, t0, zero
@@ -154,6 +200,10 @@ loop_head:
   .option norvc
   add t2, a5, a4
   .option pop
+  ret
+  .org 0x1a6
+  .globl func_b
+func_b:
   .option push
   .option norvc
   add t6, a4, t5
@@ -172,10 +222,6 @@ loop_head:
   .option norvc
   lui t1, 0xff6fd
   .option pop
-  addi t0, s3, 0xc8
-  jalr t0
-  andi s2, s1, 1
-  beqz s2, 1f
   .option push
   .option norvc
   lui t2, 0xbe4bf
@@ -223,6 +269,8 @@ loop_head:
   .option pop
   c.add t0, tp
   c.addiw t6, 21
+  ret
+  .org 0x40c8
   c.mv t5, t3
   .option push
   .option norvc
@@ -236,35 +284,6 @@ loop_head:
   .option norvc
   sltiu t0, s1, 1364
   .option pop
-  addi t0, s4, 0xc8
-  jalr t0
-  addi t0, s4, 0x1a6
-  jalr t0
-  j 2f
-1:
-  addi t0, s3, 0x1a6
-  jalr t0
-2:
-  addi s1, s1, -1
-  bnez s1, loop_head
-  la a0, back_in_m
-  li a7, SYS_TO_M
-  ecall
-
-  .data
-  .balign 8
-m_stack_pointer:
-  .dword 0
-
-  .section .text.rewrite, "ax", @progbits
-  .option push
-  .option norelax
-  .balign 4096
-  .globl rewrite_page
-rewrite_page:
-  .org 0xc8
-  .globl func_a
-func_a:
   c.mv t6, a2
   .option push
   .option norvc
@@ -281,6 +300,8 @@ func_a:
   add t1, t0, t4
   .option pop
   c.add t1, t5
+  ret
+  .org 0x41a6
   c.add t1, t5
   .option push
   .option norvc
@@ -318,12 +339,10 @@ func_a:
   .option norvc
   add t1, a1, t0
   .option pop
+  ret
+  .org 0x80c8
   c.slli t0, 18
   c.addi t2, -26
-  ret
-  .org 0x1a6
-  .globl func_b
-func_b:
   .option push
   .option norvc
   xori t1, t3, -1877
@@ -351,6 +370,8 @@ func_b:
   and t1, a5, t3
   .option pop
   c.addi t2, -32
+  ret
+  .org 0x81a6
   .option push
   .option norvc
   or t0, sp, a4
@@ -391,10 +412,393 @@ func_b:
   .option pop
   c.mv t6, sp
   c.addiw t2, -1
+  ret
+  .org 0xc0c8
   c.addi t0, 30
   c.li t2, -22
   c.addi t1, -23
   c.li t0, 16
+  c.slli t5, 37
+  .option push
+  .option norvc
+  subw t4, ra, t1
+  .option pop
+  .option push
+  .option norvc
+  sub t3, s1, t5
+  .option pop
+  .option push
+  .option norvc
+  subw t2, a4, t3
+  .option pop
+  .option push
+  .option norvc
+  sll t3, t2, a0
+  .option pop
+  .option push
+  .option norvc
+  lui t2, 0x97f38
+  .option pop
+  c.li t6, -8
   ret
-  .org 0x1000
+  .org 0xc1a6
+  c.addiw t2, 4
+  .option push
+  .option norvc
+  lui t3, 0x99766
+  .option pop
+  .option push
+  .option norvc
+  lui t0, 0x42397
+  .option pop
+  .option push
+  .option norvc
+  lui t3, 0x59f37
+  .option pop
+  .option push
+  .option norvc
+  sltu t6, gp, a4
+  .option pop
+  c.add t2, gp
+  .option push
+  .option norvc
+  xor t1, t1, t2
+  .option pop
+  c.addi t3, 1
+  .option push
+  .option norvc
+  addw t6, a3, t0
+  .option pop
+  .option push
+  .option norvc
+  sra t6, s0, a3
+  .option pop
+  c.slli t3, 23
+  c.addiw t1, 13
+  .option push
+  .option norvc
+  addw t4, t1, sp
+  .option pop
+  ret
+  .org 0x100c8
+  c.mv t4, t2
+  c.slli t0, 49
+  .option push
+  .option norvc
+  subw t5, a2, gp
+  .option pop
+  .option push
+  .option norvc
+  lui t5, 0x7c6d8
+  .option pop
+  .option push
+  .option norvc
+  lui t6, 0x3ff14
+  .option pop
+  c.add t6, ra
+  .option push
+  .option norvc
+  addw t1, a0, t2
+  .option pop
+  .option push
+  .option norvc
+  addw t3, a3, ra
+  .option pop
+  .option push
+  .option norvc
+  andi t0, tp, -317
+  .option pop
+  c.add t2, t1
+  c.li t3, 31
+  ret
+  .org 0x101a6
+  .option push
+  .option norvc
+  sub t3, t6, t1
+  .option pop
+  .option push
+  .option norvc
+  addi t5, t6, 797
+  .option pop
+  .option push
+  .option norvc
+  or t2, ra, a3
+  .option pop
+  .option push
+  .option norvc
+  add t1, ra, s0
+  .option pop
+  c.mv t0, s0
+  c.slli t6, 37
+  c.addiw t3, -17
+  .option push
+  .option norvc
+  slti t3, gp, -923
+  .option pop
+  .option push
+  .option norvc
+  addi t2, a1, -668
+  .option pop
+  c.li t0, -32
+  c.slli t5, 37
+  .option push
+  .option norvc
+  lui t3, 0xdac2c
+  .option pop
+  c.addi t2, 21
+  ret
+  .org 0x140c8
+  .option push
+  .option norvc
+  addw t1, zero, a1
+  .option pop
+  c.add t5, a3
+  c.mv t5, t6
+  .option push
+  .option norvc
+  addw t5, a1, gp
+  .option pop
+  .option push
+  .option norvc
+  andi t1, t2, 1273
+  .option pop
+  c.mv t2, t0
+  .option push
+  .option norvc
+  subw t1, t1, a0
+  .option pop
+  c.add t6, a1
+  c.slli t6, 42
+  .option push
+  .option norvc
+  lui t1, 0xbf947
+  .option pop
+  c.addiw t5, -21
+  ret
+  .org 0x141a6
+  .option push
+  .option norvc
+  lui t4, 0x7dd1e
+  .option pop
+  .option push
+  .option norvc
+  ori t5, t1, 826
+  .option pop
+  .option push
+  .option norvc
+  addw t2, tp, a1
+  .option pop
+  c.addi t1, 20
+  .option push
+  .option norvc
+  lui t4, 0xf235
+  .option pop
+  .option push
+  .option norvc
+  lui t4, 0xacc9a
+  .option pop
+  c.mv t4, s1
+  .option push
+  .option norvc
+  sltiu t4, t3, 1750
+  .option pop
+  c.slli t4, 21
+  c.add t2, s0
+  .option push
+  .option norvc
+  and t1, a4, t5
+  .option pop
+  c.slli t5, 16
+  .option push
+  .option norvc
+  or t4, ra, t6
+  .option pop
+  ret
+  .org 0x180c8
+  .option push
+  .option norvc
+  addw t0, t0, a0
+  .option pop
+  c.li t5, -21
+  c.li t4, -29
+  c.add t3, a1
+  c.add t5, gp
+  .option push
+  .option norvc
+  xori t3, sp, 1900
+  .option pop
+  .option push
+  .option norvc
+  srl t3, gp, zero
+  .option pop
+  c.mv t2, t5
+  .option push
+  .option norvc
+  addw t2, t2, tp
+  .option pop
+  c.mv t5, tp
+  c.li t3, 27
+  ret
+  .org 0x181a6
+  .option push
+  .option norvc
+  andi t1, t0, -593
+  .option pop
+  .option push
+  .option norvc
+  lui t0, 0x47050
+  .option pop
+  .option push
+  .option norvc
+  xori t2, s0, -1515
+  .option pop
+  c.li t4, -19
+  .option push
+  .option norvc
+  sltiu t3, a1, 1492
+  .option pop
+  c.add t4, t0
+  c.add t2, ra
+  c.li t1, 11
+  c.li t2, 5
+  .option push
+  .option norvc
+  subw t2, a1, a0
+  .option pop
+  c.mv t0, tp
+  .option push
+  .option norvc
+  ori t2, t0, 715
+  .option pop
+  .option push
+  .option norvc
+  srl t6, a1, t1
+  .option pop
+  ret
+  .org 0x1c0c8
+  c.li t3, 30
+  .option push
+  .option norvc
+  subw t3, a3, t6
+  .option pop
+  .option push
+  .option norvc
+  lui t5, 0x3d25e
+  .option pop
+  .option push
+  .option norvc
+  sra t6, t4, a2
+  .option pop
+  .option push
+  .option norvc
+  lui t4, 0xa7498
+  .option pop
+  c.addi t5, -21
+  c.addi t2, -22
+  c.mv t5, t0
+  .option push
+  .option norvc
+  lui t5, 0x78553
+  .option pop
+  .option push
+  .option norvc
+  lui t4, 0x246b3
+  .option pop
+  .option push
+  .option norvc
+  andi t2, a5, -77
+  .option pop
+  ret
+  .org 0x1c1a6
+  .option push
+  .option norvc
+  lui t2, 0x6a980
+  .option pop
+  c.addi t2, -24
+  .option push
+  .option norvc
+  addw t2, tp, a4
+  .option pop
+  .option push
+  .option norvc
+  addi t0, a1, 239
+  .option pop
+  c.add t4, a4
+  c.mv t5, a4
+  c.slli t4, 29
+  .option push
+  .option norvc
+  lui t1, 0xbc961
+  .option pop
+  c.mv t3, t2
+  c.addiw t2, 28
+  .option push
+  .option norvc
+  lui t5, 0x20272
+  .option pop
+  c.mv t6, a2
+  c.addiw t1, -23
+  ret
+  .org 0x200c8
+  c.li t4, 20
+  c.li t3, -9
+  c.slli t0, 24
+  .option push
+  .option norvc
+  addw t3, s1, t6
+  .option pop
+  .option push
+  .option norvc
+  subw t4, t2, a4
+  .option pop
+  .option push
+  .option norvc
+  xori t6, a1, -1047
+  .option pop
+  c.slli t0, 35
+  c.li t3, -1
+  c.slli t1, 21
+  .option push
+  .option norvc
+  add t1, a2, a4
+  .option pop
+  c.add t1, a5
+  ret
+  .org 0x201a6
+  .option push
+  .option norvc
+  add t6, t4, t5
+  .option pop
+  .option push
+  .option norvc
+  lui t0, 0x521d0
+  .option pop
+  c.mv t2, a3
+  c.add t4, t3
+  c.add t4, t6
+  .option push
+  .option norvc
+  lui t0, 0x8605b
+  .option pop
+  .option push
+  .option norvc
+  addw t0, t4, t5
+  .option pop
+  c.addi t1, 10
+  c.addiw t5, -19
+  .option push
+  .option norvc
+  xori t0, t2, 96
+  .option pop
+  .option push
+  .option norvc
+  slt t5, sp, ra
+  .option pop
+  .option push
+  .option norvc
+  lui t1, 0x850f1
+  .option pop
+  c.addi t1, 3
+  ret
+  .org 0x21000
   .option pop
