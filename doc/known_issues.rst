@@ -30,6 +30,8 @@ Failing tests
 - ``uc_branch_flip`` runs a loop as three blocks an iteration at 4.0 micro-ops a cycle after its ``beq`` turns not taken, because the BTB stores a taken branch's end as the block's fall-through end. Keeping the fall-through end makes p2 overrides grow blocks past the micro-BTB's branch (see below), and splitting such blocks at the branch instead cost ``uc_spill_touch`` resident micro-op cache lines, so neither is in this revision.
 - ``uc_eob_squash_latency`` has two or three 6-cycle micro-op cache hits on each of seeds 1 to 3 without coverage (0x80000528 on seed 1), none at a block that starts with a conditional branch, so they are not the BTB refetch case that was fixed (cause not analysed). Seed 1 with coverage passes.
 - ``redirect_latency_traffic`` fails on seed 3, which CI does not run, with one I-cache hit at 9 cycles against 8. The FTQ wrote and presented the new block in the cut cycle and the fetch queue took it, with one older block still there, but its line reached f2 a cycle late, so the cycle is lost in the I-cache (not analysed further). Seeds 1, 2 and 4 to 6 pass.
+- ``inv_rewrite_purge`` (seeds 1 to 3) and ``inv_rewrite_alias`` (seeds 1 and 3) find a valid micro-op cache line with a function's old bytes a few cycles after the acknowledge of the invalidation that replaced them, and when the run goes on, rename gets such bytes after a later redirect (seed 1, cycle 79,012). This fits an I-cache access held before predecode that passes the purge of its way and is built as installed, which was not checked against the RTL.
+- ``addr_top_bare``, ``addr_top_sv48`` and ``addr_top_sv39`` (seeds 1 to 3) see fetch run past the top of the legal range: in Bare mode it wraps to pc 0, under Sv48 it delivers the code mapped at 0xffff_8000_0000_0000, and under Sv39 the page fault comes inside a longer block with micro-ops after it. This fits block and next addresses formed in 48 bits with only a block's start checked, which was not checked against the RTL.
 
 Correctness and robustness
 ==========================
