@@ -405,7 +405,6 @@ module lth_tb_uc_sweep
   localparam int unsigned PURGE_PORTS = 2;
   localparam int unsigned PURGE_WINDOW = 16;
   longint unsigned way_purged_at[IC_SETS][IC_WAYS];
-  longint unsigned installed_after_purge = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -416,10 +415,8 @@ module lth_tb_uc_sweep
         longint unsigned purged_at;
         purged_at = way_purged_at[lth_tb_top.u_dut.u_uop_cache.icache_uc_line_f2.set]
                                  [lth_tb_top.u_dut.u_uop_cache.icache_uc_line_f2.way];
-        if (purged_at != 0 && tb_cycle >= purged_at + 2 && tb_cycle <= purged_at + PURGE_WINDOW) begin
-          installed_after_purge++;
+        if (purged_at != 0 && tb_cycle >= purged_at + 2 && tb_cycle <= purged_at + PURGE_WINDOW)
           cover_hit("uc_installed_access_after_purge");
-        end
       end
       for (int port = 0; port < PURGE_PORTS; port++) begin
         if (lth_tb_top.u_dut.u_uop_cache.icache_uc_purge_valid[port]) begin
