@@ -112,4 +112,7 @@ Verification gaps
 - The gate-level test runs only ``seq_*`` tests, because the port-only testbench leaves out every check that reads the design's internals, and the macro models return random data rather than X after a cycle without a read.
 - Mutant M15 (reset value of the probe's compare-valid flop) survives and is waived: eqy reports it equivalent, but it also reports a control mutant equivalent that changes behaviour after reset, so it does not check reset values and proves nothing here.
 - The queue unit testbench's random squashes never cut an entry that has a lane in the output lanes, so a lane marked in place and a counted lane formed again are each covered by one directed case, and how often top-level runs reach them was not measured.
+- The rewrite check of ``inv_rewrite_purge`` and ``inv_rewrite_alias`` accepts each halfword of a micro-op from any version still allowed, so a micro-op that joins two versions inside one line passes, and rename is checked only after a redirect, because the ports do not show when a block's fetch started. The sweep every 4 cycles is what finds the stale lines.
+- ``inv_rewrite_alias`` passes on seed 2 of the current design (seeds 1 and 3 fail), and both rewrite tests reach the case only with stubs that compete for the functions' I-cache sets and with rewrites aimed at the line filled last (``+rewrite_follow_fill``). Without those, seeds 1 to 3 passed.
+- The ``addr_top_*`` programs end their code exactly at the top of the range, so a 32-bit instruction whose second half lies past the top is not tested, and the Bare case has no code at physical address 0 to be fetched by a wrapped address.
 - The 16-entry queue proof takes 20 to 40 minutes and runs only in ``dv/formal/run.sh long``, so CI proves the queue at 8 entries, and it was not run on this revision.
