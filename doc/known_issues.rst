@@ -33,6 +33,8 @@ Failing tests
 - ``loop_exception_resync`` fails on seeds 1 to 3 after thousands of exceptions into a straight loop: the micro-op queue's ``a_write_in_ftq_order`` fires on seeds 1 and 2, and on seed 3 the micro-ops at offsets 12 to 22 of a block (0x800009b2 on) are lost. In both logged cases the broken block reuses the FTQ index that an exception named about 100 cycles before, at an offset at or above the first one lost, so a predecode squash point kept for an entry already fetched is the likely cause.
 - ``probe_storm_latency`` fails on seeds 1 to 3 with exceptions that reach rename 10 or 11 cycles after the redirect on an I-cache hit, against the requirement's 9 (``make top-probe_storm_latency``, 4 to 12 of about 410 samples a seed). Every late one is taken 16 cycles after an invalidation, behind 8 refetches one every other cycle, where its first access meets the probe that has waited 14 cycles.
 - ``redirect_latency_traffic`` fails on seed 3, which CI does not run, with one I-cache hit at 9 cycles against 8. The FTQ wrote and presented the new block in the cut cycle and the fetch queue took it, with one older block still there, but its line reached f2 a cycle late, so the cycle is lost in the I-cache (not analysed further). Seeds 1, 2 and 4 to 6 pass.
+- ``inv_rewrite_purge`` (seeds 1 to 3) and ``inv_rewrite_alias`` (seeds 1 and 3) find a valid micro-op cache line with a function's old bytes a few cycles after the acknowledge of the invalidation that replaced them, and when the run goes on, rename gets such bytes after a later redirect (seed 1, cycle 79,012). This fits an I-cache access held before predecode that passes the purge of its way and is built as installed, which was not checked against the RTL.
+- ``addr_top_bare``, ``addr_top_sv48`` and ``addr_top_sv39`` (seeds 1 to 3) see fetch run past the top of the legal range: in Bare mode it wraps to pc 0, under Sv48 it delivers the code mapped at 0xffff_8000_0000_0000, and under Sv39 the page fault comes inside a longer block with micro-ops after it. This fits block and next addresses formed in 48 bits with only a block's start checked, which was not checked against the RTL.
 
 Correctness and robustness
 ==========================
@@ -121,4 +123,7 @@ Verification gaps
 - ``inject_ubtb_apb`` and the forced injections of ``pred_parity`` flip only the first 48 bits of a micro-BTB word, which are next-address bits, so only ``ubtb_tag_flips`` flips micro-BTB tags. Drawing from the whole word left ``inject_ubtb_apb`` without ``ubtb_error_on_wrong_path`` on seed 3, because most flipped tags are never looked up.
 - A listed known failure is matched by the kind of its error, not by its figure, so a listed program can get worse (kernel_alu below 2.27 micro-ops a cycle in ``delivery_upc``) without failing CI.
 - No committed top-level test runs a 32-bit instruction across the top of the legal range (the I-cache fault of the line past the top and the queue's end mark across an extending correction's point). It was run only with a program that is not in the repository, and the I-cache unit testbench cannot reach the top because its TLB model covers 64 pages from VPN 0x10.
+- The rewrite check of ``inv_rewrite_purge`` and ``inv_rewrite_alias`` accepts each halfword of a micro-op from any version still allowed, so a micro-op that joins two versions inside one line passes, and rename is checked only after a redirect, because the ports do not show when a block's fetch started. The sweep every 4 cycles is what finds the stale lines.
+- ``inv_rewrite_alias`` passes on seed 2 of the current design (seeds 1 and 3 fail), and both rewrite tests reach the case only with stubs that compete for the functions' I-cache sets and with rewrites aimed at the line filled last (``+rewrite_follow_fill``). Without those, seeds 1 to 3 passed.
+- The ``addr_top_*`` programs end their code exactly at the top of the range, so a 32-bit instruction whose second half lies past the top is not tested, and the Bare case has no code at physical address 0 to be fetched by a wrapped address.
 - The 16-entry queue proof takes 20 to 40 minutes and runs only in ``dv/formal/run.sh long``, so CI proves the queue at 8 entries, and it was not run on this revision.
