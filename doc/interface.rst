@@ -928,16 +928,9 @@ Redirect latency, I-cache hit         at most 9 cycles  The same, with the targe
                                                         or 9 when the first
                                                         instruction crosses two
                                                         lines), whatever fills,
-                                                        prefetches and invalidations
-                                                        are in progress. The one
-                                                        exception is an invalidation
-                                                        whose tag reads have already
-                                                        waited 14 cycles for fills and
-                                                        for the first accesses of
-                                                        earlier squashes. Its
-                                                        remaining reads (at most four)
-                                                        go first, and the redirect is
-                                                        late by as many cycles.
+                                                        prefetches, invalidations and
+                                                        earlier redirects are in
+                                                        progress.
 Error recovery                        within one L2     With the L2 model at 20
                                       round trip plus   cycles: from the cycle a
                                       60 cycles         parity error is detected to

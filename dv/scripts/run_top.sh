@@ -95,7 +95,7 @@ known_run() {
   log="$3"
   [ -n "$(known_malformed)" ] && return 1
   grep -Eq "^FAIL $test: [0-9]+ errors\$" "$log" || return 1
-  grep -Eq '^STATS cycles [0-9]+ committed ([0-9]+) of \1 instructions' "$log" || return 1
+  grep -qx 'STATS end of run: trace done' "$log" || return 1
   grep '%Error' "$log" | grep -qv 'Verilog \$stop' && return 1
   grep -q '^ERROR ' "$log" || return 1
   known_patterns "$test" "$program" >"$log.known"

@@ -586,6 +586,7 @@ module lth_tb_top;
 
   function automatic void finish_test(bit passed, string reason);
     report();
+    $display("STATS end of run: %s", passed ? "trace done" : reason);
     if (passed && error_count == 0) begin
       $display("PASS %s", test_name);
       $finish;
