@@ -99,6 +99,7 @@ module lth_uop_queue
   lth_uq_entry_t out_entry_q[RENAME_WIDTH];
   logic [RENAME_WIDTH-1:0] out_gains_end;
   logic [RENAME_WIDTH-1:0] out_mark;
+  logic [RENAME_WIDTH-1:0] out_across;
   lth_uop_t out_uop_shown[RENAME_WIDTH];
   lth_uq_entry_t out_entry_shown[RENAME_WIDTH];
   logic [RENAME_WIDTH-1:0] out_visible;
@@ -232,7 +233,9 @@ module lth_uop_queue
   // entry's end, and the lane was formed from the old prediction. A lane
   // that ends where a cut now ends the entry (a p2 or p3 override of a block
   // loaded in the override cycle) was formed as a fall-through, so we mark
-  // it in place from the cut's direction and target. Any other lane whose
+  // it in place from the cut's direction and target. A lane that runs
+  // across the cut is marked as a fall-through, as the lane former shows
+  // such a lane. Any other lane whose
   // mark may be wrong is withdrawn but keeps its slot, so fill steps back,
   // the bank reads the slot again and the lane reaches rename two cycles
   // later with a PC formed from the new prediction. Everything behind it is
@@ -249,6 +252,7 @@ module lth_uop_queue
           !pos_squashed(out_entry_q[k].pos, recovery_uq_squash.pos);
       out_gains_end[k] = in_entry && !recovery_uq_continue && !out_entry_q[k].end_of_block &&
           (lane_end >= {1'b0, recovery_uq_squash.pos.offset});
+      out_across[k] = lane_end > {1'b0, recovery_uq_squash.pos.offset};
       out_mark[k] = out_gains_end[k] && recovery_uq_cut_pred_valid &&
           (out_entry_q[k].exc == EXC_NONE);
       out_reform[k] = in_entry && (out_entry_q[k].end_of_block || out_gains_end[k]) &&
@@ -263,9 +267,9 @@ module lth_uop_queue
       out_entry_shown[k] = out_entry_q[k];
       if (out_mark[k]) begin
         out_uop_shown[k].end_of_block = 1'b1;
-        out_uop_shown[k].pred_taken = recovery_uq_cut_taken;
+        out_uop_shown[k].pred_taken = recovery_uq_cut_taken && !out_across[k];
         out_entry_shown[k].end_of_block = 1'b1;
-        if (recovery_uq_cut_taken) begin
+        if (recovery_uq_cut_taken && !out_across[k]) begin
           out_uop_shown[k].pred_next_pc = va_extend(recovery_uq_cut_next_va, fetch_mode);
         end
       end

@@ -143,24 +143,24 @@ module lth_uop_queue_checker
   // the FTQ passes a cut's new prediction on only in the cut's own cycle. A
   // squash must therefore never leave an end-of-block micro-op of its own
   // block in the output lanes, except the one that ends where a cut ends the
-  // block, which the queue marks itself. Nor may it leave that micro-op
-  // without the mark. Lanes of a faulting block keep the mark of their
-  // delivery path.
+  // block or runs across the cut, which the queue marks itself. Nor may it
+  // leave that micro-op without the mark. Lanes of a faulting block keep the
+  // mark of their delivery path.
   always_comb begin
     stale_end = 1'b0;
     missing_end = 1'b0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
-      logic ends_at_cut;
-      ends_at_cut = !recovery_uq_continue &&
+      logic reaches_cut;
+      reaches_cut = !recovery_uq_continue &&
           (({1'b0, out_entry[k].pos.offset} + (out_entry[k].rvc ? (BLOCK_OFFSET_W + 1)'(2) :
-                                                (BLOCK_OFFSET_W + 1)'(4))) ==
+                                                (BLOCK_OFFSET_W + 1)'(4))) >=
            {1'b0, recovery_uq_squash_pos.offset});
       if (recovery_uq_squash_valid && uq_rename_valid[k] &&
           (out_entry[k].pos.ptr == recovery_uq_squash_pos.ptr)) begin
-        if (out_entry[k].end_of_block && !(ends_at_cut && out_mark[k])) begin
+        if (out_entry[k].end_of_block && !(reaches_cut && out_mark[k])) begin
           stale_end = 1'b1;
         end
-        if (!out_entry[k].end_of_block && ends_at_cut && (out_entry[k].exc == EXC_NONE)) begin
+        if (!out_entry[k].end_of_block && reaches_cut && (out_entry[k].exc == EXC_NONE)) begin
           missing_end = 1'b1;
         end
       end

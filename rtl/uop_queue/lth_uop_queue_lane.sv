@@ -25,6 +25,7 @@ module lth_uop_queue_lane
   logic [XLEN-1:0] next_block;
   logic taken;
   logic block_end;
+  logic across;
 
   assign size = entry.rvc ? (BLOCK_OFFSET_W + 1)'(2) : (BLOCK_OFFSET_W + 1)'(4);
   assign next_offset = {1'b0, entry.pos.offset} + size;
@@ -43,7 +44,13 @@ module lth_uop_queue_lane
   // keeps the mark from the delivery path.
   assign block_end = (addr.addr_fault || (entry.exc != EXC_NONE)) ? entry.end_of_block :
       (next_offset >= {1'b0, addr.end_offset});
-  assign taken = block_end && addr.taken;
+
+  // A micro-op that runs across the predicted end (an aliased end) ends the
+  // block and is shown not taken, because the predicted direction belongs to
+  // no instruction of the block
+  assign across = !addr.addr_fault && (entry.exc == EXC_NONE) &&
+      (next_offset > {1'b0, addr.end_offset});
+  assign taken = block_end && addr.taken && !across;
 
   // FTQ fields failed their check
   assign error = addr.error;

@@ -104,22 +104,26 @@ module lth_uop_queue_write
       write_entry[DECODE_WIDTH-1:0] = decode_uq_entry_d1;
     end
     for (int lane = 0; lane < UQ_WRITE_WIDTH; lane++) begin
+      logic [BLOCK_OFFSET_W:0] lane_end;
+      lane_end = {1'b0, write_entry[lane].pos.offset} +
+          (write_entry[lane].rvc ? (BLOCK_OFFSET_W + 1)'(2) : (BLOCK_OFFSET_W + 1)'(4));
       if (recovery_uq_squash_valid && pos_squashed(
               write_entry[lane].pos, recovery_uq_squash.pos
           )) begin
         write_valid[lane] = 1'b0;
       end
       // A path that delivered before the squash still marks the entry's
-      // old end. A lane below a continuation point drops the mark, and the
-      // lane that ends at a cut point takes it.
+      // old end. A lane that ends at or before a continuation point drops
+      // the mark. The lane that ends at a cut point, or runs across it,
+      // takes it, because a point inside an instruction ends the block
+      // after that instruction.
       if (mark_valid && (write_entry[lane].pos.ptr == mark_pos.ptr)) begin
         if (mark_continue) begin
-          if (write_entry[lane].pos.offset < mark_pos.offset) begin
+          if (lane_end <= {1'b0, mark_pos.offset}) begin
             write_entry[lane].end_of_block = 1'b0;
           end
-        end else if ((write_entry[lane].pos.offset +
-                       (write_entry[lane].rvc ? BLOCK_OFFSET_W'(2) : BLOCK_OFFSET_W'(4))) ==
-                      mark_pos.offset) begin
+        end else if ((write_entry[lane].pos.offset < mark_pos.offset) &&
+                     (lane_end >= {1'b0, mark_pos.offset})) begin
           write_entry[lane].end_of_block = 1'b1;
         end
       end

@@ -62,6 +62,9 @@ module tb_lth_uop_queue;
     COV_CUT_END_MARKED,
     COV_CACHE_BLOCK_WAITED,
     COV_CACHE_BLOCK_SQUASHED,
+    COV_EXTENDED_END_WRITTEN,
+    COV_CUT_ACROSS_WRITTEN,
+    COV_CUT_ACROSS_MARKED,
     COV_COUNT
   } cov_e;
 
@@ -72,7 +75,9 @@ module tb_lth_uop_queue;
     DIRECTED_COUNTED_END,
     DIRECTED_CUT_END,
     DIRECTED_CACHE_WAITS,
-    DIRECTED_CACHE_SQUASHED
+    DIRECTED_CACHE_SQUASHED,
+    DIRECTED_EXTENDED_END,
+    DIRECTED_CUT_ACROSS
   } directed_e;
 
   // Targets of the two cuts at one point
@@ -317,6 +322,7 @@ module tb_lth_uop_queue;
     lth_uop_t u;
     lth_ftq_addr_t a;
     lth_satp_mode_e mode;
+    bit across;
     a = ftq_table[e.pos.ptr.idx];
     mode = ctx_mode(ctx);
     u.pc = expected_pc(e, a, mode);
@@ -324,13 +330,16 @@ module tb_lth_uop_queue;
     u.offset = e.pos.offset;
     u.rvc = e.rvc;
     u.raw = e.raw;
-    // The end comes from the FTQ entry, except on a faulting micro-op
+    // The end comes from the FTQ entry, except on a faulting micro-op. One
+    // that runs across the predicted end ends the block, not taken.
+    across = 0;
     if (a.addr_fault || e.exc != EXC_NONE) begin
       u.end_of_block = e.end_of_block;
     end else begin
       u.end_of_block = (7'(e.pos.offset) + (e.rvc ? 7'd2 : 7'd4)) >= 7'(a.end_offset);
+      across = (7'(e.pos.offset) + (e.rvc ? 7'd2 : 7'd4)) > 7'(a.end_offset);
     end
-    u.pred_taken = u.end_of_block && a.taken;
+    u.pred_taken = u.end_of_block && a.taken && !across;
     u.pred_next_pc = u.pred_taken ? va_extend(a.next_va, mode) : (u.pc + (e.rvc ? 2 : 4));
     u.dec = e.dec;
     u.exc = e.exc;
@@ -941,6 +950,97 @@ module tb_lth_uop_queue;
     rename_ready = (directed_step >= 8);
   endtask
 
+  // Block 0 is predicted to end at offset 10, inside its 32-bit micro-op at
+  // 8. The decoder writes offsets 0 and 4, predecode's extension continues
+  // the entry from 10 and the decoder then writes offset 8 with the end mark.
+  // The micro-op cache's block 1 must follow at once.
+  task automatic drive_extended_end();
+    drive_idle();
+    if (directed_step == 1) begin
+      foreach (ftq_table[i]) ftq_table[i].error = 1'b0;
+      for (int block = 0; block < 2; block++) begin
+        ftq_table[block].start_va = random_va();
+        ftq_table[block].taken = 1'b0;
+        ftq_table[block].addr_fault = 1'b0;
+        ftq_table[block].end_offset = BLOCK_OFFSET_W'((block == 0) ? 10 : 8);
+      end
+      for (int k = 0; k < 2; k++) begin
+        decode_valid[k] = 1'b1;
+        decode_entry[k] = cache_case_uop(0, k);
+      end
+    end
+    if (directed_step == 2) begin
+      squash_valid = 1;
+      squash_refetch = 1;
+      squash.pos = cache_case_uop(0, 0).pos;
+      squash.pos.offset = BLOCK_OFFSET_W'(10);
+      ftq_table[0].end_offset = BLOCK_OFFSET_W'(12);
+      cut_pred_valid = 1;
+      cut_pred.end_offset = BLOCK_OFFSET_W'(12);
+      cut_pred.next_va = ftq_table[0].start_va + VA_W'(12);
+    end
+    if (directed_step == 3) begin
+      decode_valid[0] = 1'b1;
+      decode_entry[0] = cache_case_uop(0, 2);
+    end
+    if (directed_step == 4) offer_block(1, 1);
+    rename_ready = (directed_step >= 8);
+  endtask
+
+  // The micro-op cache writes block 0 (offsets 0, 4 and 8, all 32-bit) in
+  // the cycle an override cuts it at offset 6, inside the micro-op at 4,
+  // which now ends the block. Block 1 must follow at once. Then a cut at
+  // offset 2 of block 1 reaches its first micro-op in the output lanes,
+  // which is marked in place as a fall-through.
+  task automatic drive_cut_across();
+    drive_idle();
+    if (directed_step == 1) begin
+      foreach (ftq_table[i]) ftq_table[i].error = 1'b0;
+      for (int block = 0; block < 2; block++) begin
+        ftq_table[block].start_va = random_va();
+        ftq_table[block].taken = 1'b0;
+        ftq_table[block].addr_fault = 1'b0;
+        ftq_table[block].end_offset = BLOCK_OFFSET_W'((block == 0) ? 12 : 8);
+      end
+      offer_block(1, 0);
+    end
+    if (directed_step == 1 || directed_step == 3) begin
+      int block;
+      block = (directed_step == 1) ? 0 : 1;
+      squash_valid = 1;
+      squash.pos = cache_case_uop(block, 0).pos;
+      squash.pos.offset = BLOCK_OFFSET_W'((block == 0) ? 6 : 2);
+      ftq_table[block].end_offset = squash.pos.offset;
+      ftq_table[block].taken = 1'b1;
+      ftq_table[block].next_va = random_va();
+      predict_valid = 1;
+      predict_va = va_extend(ftq_table[block].next_va, ctx_mode(ctx));
+      set_cut_pred(squash.pos);
+    end
+    if (directed_step == 2) offer_block(1, 1);
+    rename_ready = (directed_step >= 6);
+  endtask
+
+  // The micro-op in rename lane k ends its block and falls through
+  task automatic check_falls_through(int step, int k);
+    lth_uop_t u;
+    if (directed_step != step) return;
+    u = rename_uop[k];
+    if (!rename_valid[k] || !u.end_of_block || u.pred_taken || u.pred_next_pc != u.pc + 4) begin
+      fail($sformatf(
+           "%s step %0d: lane %0d valid %b end %b taken %b pc %h next %h",
+           directed.name(),
+           step,
+           k,
+           rename_valid[k],
+           u.end_of_block,
+           u.pred_taken,
+           u.pc,
+           u.pred_next_pc
+           ));
+    end
+  endtask
+
   task automatic drive_directed();
     case (directed)
       DIRECTED_TWO_CUTS: drive_two_cuts();
@@ -948,6 +1048,8 @@ module tb_lth_uop_queue;
       DIRECTED_COUNTED_END: drive_counted_end();
       DIRECTED_CUT_END: drive_cut_end();
       DIRECTED_CACHE_WAITS, DIRECTED_CACHE_SQUASHED: drive_cache_case();
+      DIRECTED_EXTENDED_END: drive_extended_end();
+      DIRECTED_CUT_ACROSS: drive_cut_across();
       default: drive_cycle();
     endcase
   endtask
@@ -1012,6 +1114,35 @@ module tb_lth_uop_queue;
         check_cache_step(2, 0, 1, 0);
         check_cache_step(5, 0, 1, 0);
         if (directed_step == 5) cov[COV_CACHE_BLOCK_SQUASHED]++;
+      end
+      DIRECTED_EXTENDED_END: begin
+        check_cache_step(3, 0, 1, 2);
+        check_cache_step(4, 1, 0, 3);
+        check_cache_step(5, 0, 1, 5);
+        check_cache_step(7, 0, 1, 5);
+        if (directed_step == 5 && !rename_uop[2].end_of_block) begin
+          fail("extended end: offset 8 of block 0 not marked");
+        end
+        if (directed_step == 5) cov[COV_EXTENDED_END_WRITTEN]++;
+      end
+      DIRECTED_CUT_ACROSS: begin
+        check_cache_step(1, 1, 0, 0);
+        if (directed_step == 2) begin
+          if (uc_ready !== 1'b1) fail("cut across: block 1 not taken after the cut block 0");
+          if (rename_valid !== RENAME_WIDTH'(3)) begin
+            fail($sformatf("cut across: step 2 rename lanes %b", rename_valid));
+          end
+          cov[COV_CUT_ACROSS_WRITTEN]++;
+        end
+        check_falls_through(2, 1);
+        // Block 1's micro-op at 4 is withdrawn by the cut at 2
+        for (int step = 3; step <= 5; step++) begin
+          if (directed_step == step && rename_valid !== RENAME_WIDTH'(7)) begin
+            fail($sformatf("cut across: step %0d rename lanes %b", step, rename_valid));
+          end
+          check_falls_through(step, 2);
+        end
+        if (directed_step == 3) cov[COV_CUT_ACROSS_MARKED]++;
       end
       default: begin
       end
