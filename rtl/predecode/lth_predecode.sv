@@ -312,9 +312,13 @@ module lth_predecode
     held_squashed = 1'b0;
 
     // An access that reaches a kept squash point is the last one of its block
-    // from before the squash, so the next access of the block is a new fetch
+    // from before the squash, so the next access of the block is a new fetch.
+    // When an instruction runs across the point (an aliased end), that fetch
+    // starts at the point and must join the held half, because the block
+    // ends after that instruction.
     if (line_take_f3) begin
-      block_valid_next = (keep_offset_f3 > {1'b0, line_f3.last_offset});
+      block_valid_next = (keep_offset_f3 > {1'b0, line_f3.last_offset}) ||
+          (bound_hold_valid_f3 && (keep_offset_f3 == {1'b0, line_f3.last_offset}));
       block_ptr_next = line_f3.ptr;
       block_next_offset_next = line_f3.last_offset;
       held_valid_next = bound_hold_valid_f3 && block_valid_next;

@@ -84,6 +84,20 @@ cut_rc=$?
 [ ${cut_rc} -ne 0 ] && tail -n 20 "${build}/build_cut.log" "${build}/run_cut.log"
 note_result "squash point cases" ${cut_rc}
 
+# Directed cases of a predicted end inside an instruction
+verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
+  --x-initial unique --x-assign unique \
+  --build-jobs "${jobs}" -j "${jobs}" \
+  --top-module tb_lth_predecode_held --Mdir "${build}/obj_held" -o tb_lth_predecode_held \
+  "${rtl[@]}" "${sva[@]}" "${here}/tb_lth_predecode_held.sv" \
+  >"${build}/build_held.log" 2>&1 &&
+  timeout 60 "${build}/obj_held/tb_lth_predecode_held" +verilator+rand+reset+2 \
+    >"${build}/run_held.log" 2>&1 &&
+  grep -q "^PASS$" "${build}/run_held.log" && ! grep -q "ERROR\|%Error" "${build}/run_held.log"
+held_rc=$?
+[ ${held_rc} -ne 0 ] && tail -n 20 "${build}/build_held.log" "${build}/run_held.log"
+note_result "end inside an instruction cases" ${held_rc}
+
 # Runs
 for seed in "${seeds[@]}"; do
   log="${build}/run_seed${seed}.log"
