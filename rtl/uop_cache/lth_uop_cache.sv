@@ -180,6 +180,8 @@ module lth_uop_cache
   logic out_free;
   logic [UC_WIDTH-1:0] out_squashed;
   logic [UC_WIDTH-1:0] out_ends_at_point;
+  logic cut_fix_valid;
+  lth_fetch_fix_t cut_fix;
 
   // Build write
   logic write_valid;
@@ -494,11 +496,35 @@ module lth_uop_cache
     end
   end
 
-  // The correction goes out as the block enters the output register
-  assign uc_ftq_fix_valid = u2_valid_q && out_free && !data_error && !refuse && fix_valid &&
-      !u2_kill && !u2_cut;
-  assign uc_ftq_fix = fix;
-  assign uc_ftq_fix_yield = fix_yield;
+  // A squash that ends the entry inside an instruction the block keeps
+  lth_uop_cache_cut_fix u_cut_fix (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .squash_valid   (recovery_uc_squash_valid),
+      .squash_pos     (recovery_uc_squash.pos),
+      .squash_continue(recovery_uc_continue),
+      .load_valid     (load_out),
+      .load_ptr       (u2_ptr_q),
+      .load_start_va  (u2_start_va_q),
+      .load_cut       (u2_cut && !u2_cut_continue),
+      .load_cut_offset(u2_cut_offset),
+      .load_lane_valid(lane_valid),
+      .load_lane_entry(lane_entry),
+      .out_valid      (out_valid_q),
+      .out_kept       (~out_squashed),
+      .out_entry      (out_entry_q),
+      .out_taken      (uq_uc_ready_u2 && (out_valid_q != '0)),
+      .fix_valid      (cut_fix_valid),
+      .fix            (cut_fix)
+  );
+
+  // The correction goes out as the block enters the output register. A
+  // correction of a cut instruction is for an older block and goes first,
+  // and its squash removes the block being loaded.
+  assign uc_ftq_fix_valid = cut_fix_valid || (u2_valid_q && out_free && !data_error && !refuse &&
+                                              fix_valid && !u2_kill && !u2_cut);
+  assign uc_ftq_fix = cut_fix_valid ? cut_fix : fix;
+  assign uc_ftq_fix_yield = !cut_fix_valid && fix_yield;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

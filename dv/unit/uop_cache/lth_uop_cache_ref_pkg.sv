@@ -230,6 +230,19 @@ package lth_uop_cache_ref_pkg;
     int out_count;
     lth_uq_entry_t out_lane[UC_WIDTH];
     lth_ftq_ptr_t out_ptr;
+    logic [VA_W-1:0] out_start;
+    // Block the queue took in the last cycle, as its lanes were written
+    bit sent_valid;
+    int sent_count;
+    lth_uq_entry_t sent_lane[UC_WIDTH];
+    lth_ftq_ptr_t sent_ptr;
+    logic [VA_W-1:0] sent_start;
+    // Correction of a point inside a kept instruction, on uc_ftq_fix in this
+    // cycle, and the one found in this cycle for the next
+    bit cut_fix_valid;
+    lth_fetch_fix_t cut_fix;
+    bit cut_fix_next_valid;
+    lth_fetch_fix_t cut_fix_next;
     uc_late_t late;
     uc_event_t ev;
     bit take_valid;
@@ -260,6 +273,9 @@ package lth_uop_cache_ref_pkg;
       u2 = '{default: '0};
       out_valid = 1'b0;
       out_count = 0;
+      sent_valid = 1'b0;
+      cut_fix_valid = 1'b0;
+      cut_fix_next_valid = 1'b0;
       late = '{default: '0};
       take_valid = 1'b0;
       inject_taken = 1'b0;
@@ -352,6 +368,24 @@ package lth_uop_cache_ref_pkg;
       drop_way.push_back(way);
     endfunction
 
+    // A squash that ends the entry inside a 32-bit instruction of the block
+    // ends the entry after that instruction, not taken
+    function bit inside_kept(lth_uq_entry_t lanes[UC_WIDTH], int count, int point);
+      for (int k = 0; k < count; k++) begin
+        if (!lanes[k].rvc && (int'(lanes[k].pos.offset) + 2 == point)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void note_cut_fix(lth_ftq_ptr_t ptr, logic [VA_W-1:0] start, int point);
+      if (cut_fix_next_valid) return;
+      cut_fix_next_valid = 1'b1;
+      cut_fix_next = '{ptr: ptr, old_end_offset: BLOCK_OFFSET_W'(point),
+                       pred: '{end_offset: BLOCK_OFFSET_W'(point + 2), taken: 1'b0, br_type: BR_NONE,
+                               next_va: start + VA_W'(point + 2)},
+                       extend: 1'b0};
+    endfunction
+
     // Block leaving u2: parity, the cut-instruction rule, then the output register
     function void leave_u2(bit squashed_whole);
       int e;
@@ -409,6 +443,7 @@ package lth_uop_cache_ref_pkg;
       // Output register
       out_valid = 1'b1;
       out_ptr = u2.req.ptr;
+      out_start = u2.req.start_va;
       out_count = 0;
       for (int k = 0; k < count; k++) begin
         if ((u2.cut != NO_CUT) && (int'(u2.snap.slot[k].offset) >= u2.cut)) break;
@@ -430,6 +465,9 @@ package lth_uop_cache_ref_pkg;
       end
       if (continues) begin
         for (int k = 0; k < out_count; k++) out_lane[k].end_of_block = 1'b0;
+      end
+      if ((u2.cut != NO_CUT) && !continues && inside_kept(out_lane, out_count, u2.cut)) begin
+        note_cut_fix(u2.req.ptr, u2.req.start_va, u2.cut);
       end
 
       // Block check and facts, only for a block that no squash has cut
@@ -624,6 +662,20 @@ package lth_uop_cache_ref_pkg;
       take_valid = 1'b0;
       sq = in.squash_valid;
       sp = in.squash;
+      cut_fix_valid = cut_fix_next_valid;
+      cut_fix = cut_fix_next;
+      cut_fix_next_valid = 1'b0;
+
+      // Points inside a kept instruction, oldest block first
+      if (sq && !in.squash_continue && sent_valid && (sp.pos.ptr == sent_ptr) &&
+          inside_kept(sent_lane, sent_count, int'(sp.pos.offset))) begin
+        note_cut_fix(sent_ptr, sent_start, int'(sp.pos.offset));
+      end
+      if (sq && !in.squash_continue && out_valid && (sp.pos.ptr == out_ptr) &&
+          inside_kept(out_lane, out_count, int'(sp.pos.offset))) begin
+        note_cut_fix(out_ptr, out_start, int'(sp.pos.offset));
+      end
+      sent_valid = 1'b0;
 
       // Squash on the output register
       out_free = !out_valid || in.uq_ready;
@@ -648,6 +700,13 @@ package lth_uop_cache_ref_pkg;
         end
         out_count = kept;
         if (kept == 0) out_free = 1'b1;
+      end
+      if (out_valid && in.uq_ready && (out_count != 0)) begin
+        sent_valid = 1'b1;
+        sent_count = out_count;
+        sent_lane = out_lane;
+        sent_ptr = out_ptr;
+        sent_start = out_start;
       end
       if (out_free) out_valid = 1'b0;
 

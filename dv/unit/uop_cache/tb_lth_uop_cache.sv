@@ -133,6 +133,9 @@ module tb_lth_uop_cache;
     COV_GROWN_HELD,
     COV_GROWN_ENDS,
     COV_GROWN_TWICE,
+    COV_INSIDE_HELD,
+    COV_INSIDE_SENT,
+    COV_CUT_FIX,
     COV_COUNT
   } cov_e;
 
@@ -823,6 +826,39 @@ module tb_lth_uop_cache;
     return 1'b0;
   endfunction
 
+  // A squash that ends an entry inside one of its 32-bit instructions, as an
+  // override from an aliased BTB entry does, in a block that hit and is
+  // still held here or in the block the queue took in the last cycle
+  function automatic bit inside_squash(output lth_squash_t sq);
+    int points[$];
+    sq = '0;
+    if (model.sent_valid && ($urandom_range(0, 1) == 0)) begin
+      for (int k = 0; k < model.sent_count; k++) begin
+        if (!model.sent_lane[k].rvc) points.push_back(int'(model.sent_lane[k].pos.offset) + 2);
+      end
+      if (points.size() != 0) begin
+        sq.pos.ptr = model.sent_ptr;
+        sq.pos.offset = BLOCK_OFFSET_W'(points[$urandom_range(0, points.size() - 1)]);
+        cov[COV_INSIDE_SENT]++;
+        return 1'b1;
+      end
+    end
+    for (int i = 0; i < entries.size(); i++) begin
+      if (entries[i].state != ST_HIT) continue;
+      for (int k = 0; k < entries[i].n; k++) begin
+        if (!entries[i].uop[k].rvc && (int'(entries[i].uop[k].pos.offset) + 2 < entries[i].deliver_end)) begin
+          points.push_back(int'(entries[i].uop[k].pos.offset) + 2);
+        end
+      end
+      if (points.size() == 0) continue;
+      sq.pos.ptr = entries[i].ptr;
+      sq.pos.offset = BLOCK_OFFSET_W'(points[$urandom_range(0, points.size() - 1)]);
+      cov[COV_INSIDE_HELD]++;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // The first position nothing has been written at yet
   function automatic lth_squash_t first_undelivered();
     lth_squash_t sq;
@@ -895,6 +931,11 @@ module tb_lth_uop_cache;
     end else if ((($urandom_range(0, 999) < knob.squash) || ((phase == PHASE_ENDS) && model.ev.build_completed)) &&
                  end_squash(sq)) begin
       squash_now = 1'b1;
+      apply_squash(sq, 1'b0);
+      next_ptr = sq.pos.ptr + 1'b1;
+    end else if (($urandom_range(0, 999) < knob.squash / 2) && inside_squash(sq)) begin
+      squash_now = 1'b1;
+      goes_on = 1'b0;
       apply_squash(sq, 1'b0);
       next_ptr = sq.pos.ptr + 1'b1;
     end else if ((($urandom_range(0, 999) < knob.squash) && pick_squash(sq, cut_kind)) ||
@@ -1573,12 +1614,22 @@ module tb_lth_uop_cache;
       model.step(in_now);
       if (trace) trace_events();
       while (model.problems.size() != 0) fail(model.problems.pop_front());
-      // The FTQ gets the block check's correction in the cycle the block is loaded
-      if ((ftq_fix_valid !== model.late.fix_valid) || (model.late.fix_valid && (ftq_fix !== model.late.fix))) begin
-        fail($sformatf("uc_ftq_fix %0b %p, model %0b %p", ftq_fix_valid, ftq_fix, model.late.fix_valid,
-                       model.late.fix));
-      end else if (ftq_fix_valid && (ftq_fix_yield !== model.late.fix_yield)) begin
-        fail($sformatf("uc_ftq_fix_yield %0b, model %0b", ftq_fix_yield, model.late.fix_yield));
+      // The FTQ gets the block check's correction in the cycle the block is
+      // loaded. A correction of a point inside a kept instruction comes a
+      // cycle after its squash and goes first.
+      begin
+        bit want_valid;
+        lth_fetch_fix_t want;
+        bit want_yield;
+        want_valid = model.cut_fix_valid || model.late.fix_valid;
+        want = model.cut_fix_valid ? model.cut_fix : model.late.fix;
+        want_yield = !model.cut_fix_valid && model.late.fix_yield;
+        if (model.cut_fix_valid) cov[COV_CUT_FIX]++;
+        if ((ftq_fix_valid !== want_valid) || (want_valid && (ftq_fix !== want))) begin
+          fail($sformatf("uc_ftq_fix %0b %p, model %0b %p", ftq_fix_valid, ftq_fix, want_valid, want));
+        end else if (ftq_fix_valid && (ftq_fix_yield !== want_yield)) begin
+          fail($sformatf("uc_ftq_fix_yield %0b, model %0b", ftq_fix_yield, want_yield));
+        end
       end
       if ((decide_valid !== model.ev.decided) ||
           (model.ev.decided && ((decide_ptr !== model.ev.decided_ptr) || (decide_begin !== model.ev.decided_begin)))) begin
