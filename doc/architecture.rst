@@ -155,8 +155,15 @@ third conditional branch, or a 32-bit instruction across the predicted end)
 it sends a fetch-side correction that rewrites the entry, squashes
 everything younger and restarts prediction. A predicted end inside an
 instruction, which only an aliased BTB entry gives, ends the block after
-that instruction. Conditional branches and indirect jumps are left to the
-back end.
+that instruction. Predecode extends the block to that instruction's end
+when the access stops inside it, and corrects the end otherwise. When an
+override moves the end of a block that the micro-op cache has already
+decided into one of its instructions, the micro-op cache sends the same
+correction a cycle after the squash. The queue marks that instruction as
+the block's last and shows it not taken, with its own fall-through as the
+next PC. Such an end costs a correction, or a mispredict for a jump that
+the correction leaves not taken, and never a wrong micro-op. Conditional
+branches and indirect jumps are left to the back end.
 
 Pipelines
 =========
@@ -591,13 +598,15 @@ the new prediction on in the squash cycle, so lanes loaded in that cycle
 are formed from it. A micro-op that already sits in an output lane was
 formed from the old prediction, and its end mark is wrong in two cases.
 
-A micro-op that ends exactly at the point of a squash that cuts the entry
-there now ends the block. This happens when a p2 or p3 override shortens a
-block whose micro-ops were loaded in the override cycle. The lane was
-formed as a fall-through, so its next PC is right unless the cut is taken.
-The queue marks it in place in the squash cycle, with the cut's direction
-and target (``recovery_uq_cut_taken``, ``recovery_uq_cut_next_va``), and
-rename sees it marked in that same cycle. For example, an override that
+A micro-op that ends at the point of a squash that cuts the entry there,
+or runs across it, now ends the block. This happens when a p2 or p3
+override shortens a block whose micro-ops were loaded in the override
+cycle. The lane was formed as a fall-through, so its next PC is right
+unless the cut is taken. The queue marks it in place in the squash cycle,
+with the cut's direction and target (``recovery_uq_cut_taken``,
+``recovery_uq_cut_next_va``), and rename sees it marked in that same
+cycle. A lane that runs across the point is marked not taken and keeps its
+fall-through. For example, an override that
 ends block 5 at offset 8 with a taken branch to A finds lanes 0 to 2 holding
 offsets 0, 4 and 8 of block 5. In the squash cycle lane 2 is withdrawn as
 squashed, and lane 1 is offered with the end mark, ``pred_taken`` set and
@@ -637,20 +646,25 @@ cuts it or lets it continue, and recovery tells the queue which
 (``recovery_uq_continue``). A back-end redirect, a fetch-side correction
 that shortens the block and an override that shortens it cut the entry at
 the point. Lanes of a cut entry below the point that are still on their way
-carry the end mark on their last lane, so the next entry may start once
+carry the end mark on their last lane, which is the lane that ends at the
+point or runs across it, so the next entry may start once
 they are written, or at once when none are left. A point at the start of
 an entry empties it instead, and the FTQ gives that index to the next block,
 which must then be written first. A queue restart, a
 micro-op cache refetch and a correction that moves the end past the point
 let the entry continue, and its lanes from the point must then be written
-before the next entry.
+before the next entry. The write stage clears the end mark of a lane that
+ends at or before a continuation point, but not of one that runs across
+it, because predecode's extension makes that lane the block's last.
 
 The queue forms ``end_of_block`` and the predicted next PC at its output
 from the FTQ entry's end offset, not from the mark the lane was written
 with. An override at p2 or p3 can move the end of a block that the
 micro-op cache has already handed over, and the entry then still gets
-exactly one last micro-op. A faulting micro-op keeps the mark it was
-written with.
+exactly one last micro-op. A micro-op that runs across the end offset
+ends the block and is shown not taken, because the predicted direction
+belongs to no instruction of the block. A faulting micro-op keeps the
+mark it was written with.
 
 Prediction
 ==========
@@ -749,7 +763,10 @@ reaches the entry while its lookup waits in u1. Such a squash still records
 a point, and without the take nothing would retire it until the FTQ pointer
 came round and the point cut an unrelated block.
 When the block grew, the old access no longer reaches the end, and the
-refetch from the old end continues the block. Predecode also selects in a
+refetch from the old end continues the block. An access that stops at a
+kept point inside a 32-bit instruction keeps that instruction's first
+half, and the access from the point (the refetch or the extension)
+completes it. Predecode also selects in a
 squash cycle, from the head as the squash leaves it, so an override of the
 second block after a redirect does not cost the first one a cycle. A squash
 only removes the starts from its point on, so select ranks the lanes on the

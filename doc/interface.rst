@@ -318,9 +318,11 @@ It ends after the first instruction predicted taken, after its eighth
 instruction, after the last instruction that starts in the 32-byte window,
 or just before its third conditional branch, whatever was predicted, because
 a BTB entry has room for two. It may also end earlier, wherever the
-prediction says it ends. A 32-bit instruction at offset 30 ends at offset
-34, so the fall-through address is always an instruction boundary and no
-instruction belongs to two blocks.
+prediction says it ends. A prediction that ends inside an instruction,
+which only an aliased BTB entry gives, ends the block after that
+instruction. A 32-bit instruction at offset 30 ends at offset 34, so the
+fall-through address is always an instruction boundary and no instruction
+belongs to two blocks.
 
 For example, a block at 0x8000_0010 holding sixteen compressed instructions
 ends after the eighth, at 0x8000_0020. A block at 0x8000_0040 holding 32-bit

@@ -55,6 +55,7 @@ Prediction accuracy
 
 - After a change of working set, old micro-BTB entries stay protected for up to two epochs (1,024 refused installs), and a p2 hit in the cycle the victim is chosen can still lose its entry.
 - The micro-BTB tag leaves out the fetch context, so after a context change it may predict another address space's block until p2 overrides it.
+- A micro-op cache block that an override ends inside one of its 32-bit instructions is corrected to end after that instruction not taken, also when it is a direct jump, which then costs a back-end mispredict (found by reading), because the correction is formed from the lane's offset and size only.
 - A BTB update writes the place its metadata names without reading it again, so a row that changed since the lookup can lose a block or briefly hold it in two ways.
 - A level-2 hit that arrives while the BTB's own write waits is not promoted, so it is answered at p3 again.
 - Only the first failing way of a BTB lookup is reported, and errors found by the victim-row read are neither reported nor cleared.

@@ -15,7 +15,8 @@ which I-cache lines it was built from and is purged with them.
 choice of the build write. The line state flops sit in
 ``lth_uop_cache_lines``, and the tag register files, the data array and the
 error injection in ``lth_uop_cache_arrays``. Builds, the block check, the
-filter, the join and the order stage have modules of their own.
+correction of a cut inside an instruction, the filter, the join and the
+order stage have modules of their own.
 
 Organization
 ============
@@ -447,11 +448,37 @@ bit and target from the FTQ when the block's last micro-op reaches rename.
 A squash point in the block's entry while the block is in u1 or u2 cuts the
 block when it lies below the block end ``E``. A cut block delivers only its
 lanes before the point, the end check and its refusal do not apply, and it
-raises neither a correction nor block facts. A point at or past ``E``
-leaves the block whole. When the cutting squash ends the entry
+raises neither a block check correction nor block facts. A point at or
+past ``E`` leaves the block whole. When the cutting squash ends the entry
 (``recovery_uc_continue`` low), the last lane the block keeps carries
 ``end_of_block``, also when the cut lands while the lanes wait in the output
 register. The queue needs that mark before it lets the next entry in.
+
+Cut inside an instruction
+-------------------------
+
+An override from an aliased BTB entry can end the entry at a point inside
+a 32-bit instruction of a block that has already hit. The block keeps that
+instruction, since it starts before the point, and it becomes the block's
+last. The entry must then end after it, so ``lth_uop_cache_cut_fix`` sends
+a correction with ``end_offset`` the point plus 2, not taken, ``br_type``
+``BR_NONE`` and the fall-through as ``next_va``. It looks for such a point
+in three places, because a p3 override can reach the block as late as the
+cycle after the queue took it:
+
+* the block that u2 loads into the output register, with the point that cut
+  it in u1 or u2,
+* the block in the output register, with this cycle's squash,
+* the block the queue took in the cycle before, with this cycle's squash.
+
+Only a squash that ends the entry counts. The correction goes out on
+``uc_ftq_fix_valid`` in the next cycle, ahead of a block check correction
+in that cycle, which belongs to a younger block that the squash removes
+anyway. For example, block 7 at 0x8000_30B4 holds ``c.addi``, ``c.addi``
+and a 32-bit ``add`` at offsets 0, 2 and 4. A p3 override ends entry 7 at
+offset 6 in the cycle after the queue took the block, and a cycle later
+the correction ends entry 7 at offset 8, so the next block starts at
+0x8000_30BC.
 
 A squash that continues the entry (``recovery_uc_continue`` high) clears
 ``end_of_block`` on every lane of the block, wherever its point lies. This
@@ -789,6 +816,8 @@ Corrections and refetches go through ``lth_uop_cache_join`` to recovery:
 * A refetch is joined with the queue's parity restart, the older of the two
   is passed on, and recovery ranks it against a fetch-side correction by
   position. An older correction squashes the refetched block as well.
+* The correction of a cut inside an instruction uses the block check's
+  port and is ranked like it.
 * After a refetch, ``lth_uop_cache_order`` keeps younger UC blocks out of the
   queue until the decoder has written the refetched entry's last micro-op,
   a squash ends the entry, or the entry comes back through the UC. A
