@@ -747,7 +747,11 @@ cycle, only p3 overrides. An override that loses arbitration to an older
 redirect is dropped and costs nothing of its own.
 
 An override corrects the entry in place and squashes only what lies at or
-after the new end (or the old end, when the block grew). A line access of
+after the new end (or the old end, when the block grew). An override that
+would grow a micro-op cache block past an end that no prediction can move
+(a whole line of eight micro-ops, or a direct jump) is held to that end
+with the micro-op cache's prediction for it, as the micro-op cache document
+describes. A line access of
 the block that the I-cache has already started still carries the old
 prediction, so predecode keeps the corrected prediction with each squash
 point it records and puts it on that access, and on the fetch buffer

@@ -261,7 +261,8 @@ suffixes follow the lookup pipeline below.
      - out
      - 1, ``lth_fetch_fix_t``
      - The block check's correction, in the cycle the block is loaded into
-       the output register, for the FTQ entry's prediction
+       the output register, for the FTQ entry's prediction, or a cycle after
+       a squash the correction of a cut inside an instruction
    * - ``uc_ftq_fix_yield``
      - out
      - 1
@@ -288,13 +289,20 @@ suffixes follow the lookup pipeline below.
    * - ``uc_recovery_refetch_valid``
      - out
      - 1
-     - A hit was refused after its decision (data parity error or an end that
-       cuts an instruction). Delivery must restart at the position through
-       the I-cache path, with no new prediction.
+     - A hit was refused after its decision (data parity error, an end that
+       cuts an instruction, or a fixed end that a squash lets grow).
+       Delivery must restart at the position through the I-cache path, with
+       no new prediction.
    * - ``uc_recovery_refetch_pos``
      - out
      - ``lth_fetch_pos_t``
      - The block's pointer and begin offset 0
+   * - ``uc_recovery_fixed_valid``, ``uc_recovery_fixed_ptr``,
+       ``uc_recovery_fixed_pred``
+     - out
+     - 1, ``lth_ftq_ptr_t``, ``lth_block_pred_t``
+     - The block in u2 has a fixed end that no squash has cut, and the block
+       check's prediction for that end
    * - ``uc_ras_tag_err_valid``, ``uc_ras_tag_err``
      - out
      - 1, ``lth_err_report_t``
@@ -479,6 +487,25 @@ and a 32-bit ``add`` at offsets 0, 2 and 4. A p3 override ends entry 7 at
 offset 6 in the cycle after the queue took the block, and a cycle later
 the correction ends entry 7 at offset 8, so the next block starts at
 0x8000_30BC.
+
+Fixed ends
+----------
+
+No prediction can move the end of a block that is a whole line of eight
+micro-ops or that ends at a direct jump (the line's fixed-end bit, with
+the block end at the covered end). An override that moves such an end
+further comes from an aliased BTB entry, and the block rule still ends the
+block there. The block in u2 reports its fixed end and the block check's
+prediction for it on ``uc_recovery_fixed_valid``, and recovery holds an
+override of that entry whose end lies past it to the fixed end, with that
+prediction, in this cycle and the next (a p3 answer can come a cycle after
+the block left u2). An override that reached the block earlier, in u1 or
+u2, has already let the entry go on from its end, so the hit is refused
+when it leaves u2 and the block goes through the decode path. The line
+stays valid. For example, a line of eight micro-ops ends at offset 26, and
+an aliased level-1 entry says the block ends at 28. Without this the
+decode path would fetch on from 26 and add a ninth instruction to the
+block.
 
 A squash that continues the entry (``recovery_uc_continue`` high) clears
 ``end_of_block`` on every lane of the block, wherever its point lies. This

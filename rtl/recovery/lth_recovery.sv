@@ -38,6 +38,9 @@ module lth_recovery
     input logic predecode_recovery_fix_yield_f4,
     input logic fag_recovery_override_valid,
     input lth_fetch_fix_t fag_recovery_override,
+    input logic uc_recovery_fixed_valid,
+    input lth_ftq_ptr_t uc_recovery_fixed_ptr,
+    input lth_block_pred_t uc_recovery_fixed_pred,
     input logic ftq_recovery_read_error_valid,
     input lth_fetch_pos_t ftq_recovery_read_error_pos,
     input lth_block_pred_t ftq_recovery_read_error_pred,
@@ -118,6 +121,12 @@ module lth_recovery
   lth_block_pred_t be_pred;
   lth_fetch_pos_t fix_pos;
   lth_fetch_pos_t override_pos;
+  lth_block_pred_t override_pred;
+  logic fixed_prev_valid_q;
+  lth_ftq_ptr_t fixed_prev_ptr_q;
+  lth_block_pred_t fixed_prev_pred_q;
+  logic override_past_fixed;
+  logic override_past_fixed_prev;
 
   logic uq_covered;
   logic fix_covered;
@@ -179,7 +188,47 @@ module lth_recovery
   assign be_pred.next_va = be_ifu_redirect.target[VA_W-1:0];
 
   assign fix_pos = fix_point(predecode_recovery_fix_f4);
-  assign override_pos = fix_point(fag_recovery_override);
+
+  // An override that moves the end of a micro-op cache block past the end
+  // that no prediction can move (eight micro-ops, or a direct jump) comes
+  // from an aliased BTB entry. It is held to that end with the block's own
+  // prediction, because the block's micro-ops may already be on their way
+  // to rename. Its p3 answer can come a cycle after the block left u2, so
+  // the record of the cycle before counts too, unless a squash has reached
+  // that block since.
+  assign override_past_fixed = uc_recovery_fixed_valid &&
+      (uc_recovery_fixed_ptr == fag_recovery_override.ptr) &&
+      (fag_recovery_override.pred.end_offset > uc_recovery_fixed_pred.end_offset);
+  assign override_past_fixed_prev = fixed_prev_valid_q &&
+      (fixed_prev_ptr_q == fag_recovery_override.ptr) &&
+      (fag_recovery_override.pred.end_offset > fixed_prev_pred_q.end_offset);
+
+  always_comb begin
+    override_pred = fag_recovery_override.pred;
+    override_pos  = fix_point(fag_recovery_override);
+    if (override_past_fixed) begin
+      override_pred = uc_recovery_fixed_pred;
+    end else if (override_past_fixed_prev) begin
+      override_pred = fixed_prev_pred_q;
+    end
+    if (override_past_fixed || override_past_fixed_prev) begin
+      override_pos.offset = override_pred.end_offset;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fixed_prev_valid_q <= 1'b0;
+    end else begin
+      fixed_prev_valid_q <= uc_recovery_fixed_valid &&
+          !(squash_valid_q && !ftq_younger(squash_q.pos.ptr, uc_recovery_fixed_ptr));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fixed_prev_ptr_q  <= uc_recovery_fixed_ptr;
+    fixed_prev_pred_q <= uc_recovery_fixed_pred;
+  end
 
   // A p3 answer is compared with what p2 left, not with a fetch-side
   // correction that cut the same entry in the cycle before (only a micro-op
@@ -242,7 +291,7 @@ module lth_recovery
   assign take_ftq = !take_be && !take_uq && !take_uq_ftq_error && !take_fix && ftq_alive;
   assign take_override = !take_be && !take_fix && !take_uq_ftq_error && !take_ftq && override_valid;
 
-  assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : fag_recovery_override.pred;
+  assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : override_pred;
   assign correction_pos = take_fix ? fix_pos : override_pos;
 
   // Cut of the next cycle. The FTQ registers its allocation ready from it,

@@ -154,6 +154,9 @@ module lth_ifu
   // verilator lint_on UNUSEDSIGNAL
   logic uc_recovery_refetch_valid;
   lth_fetch_pos_t uc_recovery_refetch_pos;
+  logic uc_recovery_fixed_valid;
+  lth_ftq_ptr_t uc_recovery_fixed_ptr;
+  lth_block_pred_t uc_recovery_fixed_pred;
   logic join_recovery_fix_valid;
   lth_fetch_fix_t join_recovery_fix;
   logic join_recovery_fix_yield;
@@ -318,6 +321,9 @@ module lth_ifu
       .predecode_recovery_fix_yield_f4(join_recovery_fix_yield),
       .fag_recovery_override_valid    (fag_recovery_override_valid),
       .fag_recovery_override          (fag_recovery_override),
+      .uc_recovery_fixed_valid        (uc_recovery_fixed_valid),
+      .uc_recovery_fixed_ptr          (uc_recovery_fixed_ptr),
+      .uc_recovery_fixed_pred         (uc_recovery_fixed_pred),
       .ftq_recovery_read_error_valid  (ftq_recovery_read_error_valid),
       .ftq_recovery_read_error_pos    (ftq_recovery_read_error_pos),
       .ftq_recovery_read_error_pred   (ftq_recovery_read_error_pred),
@@ -669,6 +675,9 @@ module lth_ifu
       .uc_recovery_fix          (uc_recovery_fix),
       .uc_recovery_refetch_valid(uc_recovery_refetch_valid),
       .uc_recovery_refetch_pos  (uc_recovery_refetch_pos),
+      .uc_recovery_fixed_valid  (uc_recovery_fixed_valid),
+      .uc_recovery_fixed_ptr    (uc_recovery_fixed_ptr),
+      .uc_recovery_fixed_pred   (uc_recovery_fixed_pred),
       .uc_ras_tag_err_valid     (uc_ras_tag_err_valid),
       .uc_ras_tag_err           (uc_ras_tag_err),
       .uc_ras_data_err_valid    (uc_ras_data_err_valid),

@@ -72,6 +72,9 @@ module lth_uop_cache
     output lth_fetch_fix_t uc_recovery_fix,
     output logic uc_recovery_refetch_valid,
     output lth_fetch_pos_t uc_recovery_refetch_pos,
+    output logic uc_recovery_fixed_valid,
+    output lth_ftq_ptr_t uc_recovery_fixed_ptr,
+    output lth_block_pred_t uc_recovery_fixed_pred,
 
     // Parity reports and injection
     output logic uc_ras_tag_err_valid,
@@ -149,6 +152,8 @@ module lth_uop_cache
   logic [BLOCK_OFFSET_W-1:0] u2_cut_offset_q;
   logic u2_cut_continue_q;
   logic u2_cut_continue;
+  logic u2_fixed_q;
+  logic refuse_grown;
   lth_uq_entry_t [UC_WIDTH-1:0] load_entry;
   lth_uq_entry_t [UC_WIDTH-1:0] out_entry_d;
   logic u2_kill;
@@ -377,6 +382,8 @@ module lth_uop_cache
       u2_set_q <= u1_set;
       u2_way_q <= hit_way;
       u2_covered_q <= line_covered[hit_way];
+      u2_fixed_q <= line_fixed_end[hit_way] &&
+          (u1_guess_q || (u1_req_q.pred.end_offset == line_covered[hit_way]));
       u2_cut_valid_q <= u1_cut_valid;
       u2_cut_offset_q <= u1_cut_offset;
       u2_cut_continue_q <= u1_cut_continue;
@@ -438,10 +445,24 @@ module lth_uop_cache
       .info       (info)
   );
 
+  // A block whose end no prediction can move (a whole line of eight
+  // micro-ops or one that ends at a direct jump) cannot grow. A squash that
+  // lets it go on from its end comes from an aliased BTB entry, and the
+  // block goes through the decode path instead, whose block rule ends it
+  // there. The line itself is good and stays.
+  assign refuse_grown = u2_fixed_q && u2_cut_valid && u2_cut_continue &&
+      (u2_cut_offset >= u2_block_end);
+
   // A cut block never delivers its end, so only parity can refuse it
-  assign refuse_block = data_error || (refuse && !u2_cut);
+  assign refuse_block = data_error || (refuse && !u2_cut) || refuse_grown;
   assign load_out = u2_advance && !refuse_block;
-  assign u2_invalidate = (u2_leave && data_error) || (u2_advance && refuse_block);
+  assign u2_invalidate = (u2_leave && data_error) || (u2_advance && refuse && !u2_cut);
+
+  // The fixed end of the block in u2, for recovery to hold an override to it
+  assign uc_recovery_fixed_valid = u2_valid_q && u2_fixed_q && !data_error &&
+      !(u2_cut_valid_q && (u2_cut_offset_q < u2_block_end));
+  assign uc_recovery_fixed_ptr = u2_ptr_q;
+  assign uc_recovery_fixed_pred = fix.pred;
 
   // Output register toward the queue
   always_comb begin
@@ -522,7 +543,7 @@ module lth_uop_cache
   // correction of a cut instruction is for an older block and goes first,
   // and its squash removes the block being loaded.
   assign uc_ftq_fix_valid = cut_fix_valid || (u2_valid_q && out_free && !data_error && !refuse &&
-                                              fix_valid && !u2_kill && !u2_cut);
+                                              !refuse_grown && fix_valid && !u2_kill && !u2_cut);
   assign uc_ftq_fix = cut_fix_valid ? cut_fix : fix;
   assign uc_ftq_fix_yield = !cut_fix_valid && fix_yield;
 

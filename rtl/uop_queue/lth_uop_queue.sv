@@ -100,6 +100,11 @@ module lth_uop_queue
   logic [RENAME_WIDTH-1:0] out_gains_end;
   logic [RENAME_WIDTH-1:0] out_mark;
   logic [RENAME_WIDTH-1:0] out_across;
+  logic [RENAME_WIDTH-1:0] out_holds;
+  // Read only by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RENAME_WIDTH-1:0] out_shown_taken;
+  /* verilator lint_on UNUSEDSIGNAL */
   lth_uop_t out_uop_shown[RENAME_WIDTH];
   lth_uq_entry_t out_entry_shown[RENAME_WIDTH];
   logic [RENAME_WIDTH-1:0] out_visible;
@@ -235,7 +240,10 @@ module lth_uop_queue
   // loaded in the override cycle) was formed as a fall-through, so we mark
   // it in place from the cut's direction and target. A lane that runs
   // across the cut is marked as a fall-through, as the lane former shows
-  // such a lane. Any other lane whose
+  // such a lane. A lane already shown as the last one, falling through to
+  // the point of a cut that is not taken, stays as it is, because rename
+  // may hold it (the correction that ends an entry after an instruction an
+  // override cut). Any other lane whose
   // mark may be wrong is withdrawn but keeps its slot, so fill steps back,
   // the bank reads the slot again and the lane reaches rename two cycles
   // later with a PC formed from the new prediction. Everything behind it is
@@ -255,8 +263,11 @@ module lth_uop_queue
       out_across[k] = lane_end > {1'b0, recovery_uq_squash.pos.offset};
       out_mark[k] = out_gains_end[k] && recovery_uq_cut_pred_valid &&
           (out_entry_q[k].exc == EXC_NONE);
+      out_holds[k] = in_entry && !recovery_uq_continue && recovery_uq_cut_pred_valid &&
+          !recovery_uq_cut_taken && out_entry_q[k].end_of_block && !out_uop_q[k].pred_taken &&
+          (out_entry_q[k].exc == EXC_NONE) && (lane_end == {1'b0, recovery_uq_squash.pos.offset});
       out_reform[k] = in_entry && (out_entry_q[k].end_of_block || out_gains_end[k]) &&
-          !out_mark[k];
+          !out_mark[k] && !out_holds[k];
     end
   end
 
@@ -295,7 +306,8 @@ module lth_uop_queue
   assign uq_rename_valid = out_visible;
 
   for (genvar k = 0; k < RENAME_WIDTH; k++) begin : g_rename
-    assign uq_rename_uop[k] = out_uop_shown[k];
+    assign uq_rename_uop[k]   = out_uop_shown[k];
+    assign out_shown_taken[k] = out_uop_shown[k].pred_taken;
   end
 
   // Dequeue

@@ -34,6 +34,9 @@ module lth_uop_queue_checker
     input lth_fetch_pos_t slot_pos_q[DEPTH],
     input lth_uq_entry_t out_entry[RENAME_WIDTH],
     input logic [RENAME_WIDTH-1:0] out_mark,
+    input logic [RENAME_WIDTH-1:0] out_taken,
+    input logic recovery_uq_cut_pred_valid,
+    input logic recovery_uq_cut_taken,
     input logic [$clog2(UQ_WRITE_WIDTH+1)-1:0] write_count,
     input logic write_in_order
 );
@@ -143,21 +146,26 @@ module lth_uop_queue_checker
   // the FTQ passes a cut's new prediction on only in the cut's own cycle. A
   // squash must therefore never leave an end-of-block micro-op of its own
   // block in the output lanes, except the one that ends where a cut ends the
-  // block or runs across the cut, which the queue marks itself. Nor may it
-  // leave that micro-op without the mark. Lanes of a faulting block keep the
-  // mark of their delivery path.
+  // block or runs across the cut, which the queue marks itself, and one that
+  // already falls through to the point of a cut that is not taken. Nor may
+  // it leave that micro-op without the mark. Lanes of a faulting block keep
+  // the mark of their delivery path.
   always_comb begin
     stale_end = 1'b0;
     missing_end = 1'b0;
     for (int k = 0; k < RENAME_WIDTH; k++) begin
+      logic [BLOCK_OFFSET_W:0] lane_end;
       logic reaches_cut;
-      reaches_cut = !recovery_uq_continue &&
-          (({1'b0, out_entry[k].pos.offset} + (out_entry[k].rvc ? (BLOCK_OFFSET_W + 1)'(2) :
-                                                (BLOCK_OFFSET_W + 1)'(4))) >=
-           {1'b0, recovery_uq_squash_pos.offset});
+      logic falls_to_cut;
+      lane_end = {1'b0, out_entry[k].pos.offset} +
+          (out_entry[k].rvc ? (BLOCK_OFFSET_W + 1)'(2) : (BLOCK_OFFSET_W + 1)'(4));
+      reaches_cut = !recovery_uq_continue && (lane_end >= {1'b0, recovery_uq_squash_pos.offset});
+      falls_to_cut = !recovery_uq_continue && recovery_uq_cut_pred_valid &&
+          !recovery_uq_cut_taken && !out_taken[k] &&
+          (lane_end == {1'b0, recovery_uq_squash_pos.offset});
       if (recovery_uq_squash_valid && uq_rename_valid[k] &&
           (out_entry[k].pos.ptr == recovery_uq_squash_pos.ptr)) begin
-        if (out_entry[k].end_of_block && !(reaches_cut && out_mark[k])) begin
+        if (out_entry[k].end_of_block && !(reaches_cut && out_mark[k]) && !falls_to_cut) begin
           stale_end = 1'b1;
         end
         if (!out_entry[k].end_of_block && reaches_cut && (out_entry[k].exc == EXC_NONE)) begin
@@ -342,6 +350,9 @@ bind lth_uop_queue lth_uop_queue_checker #(
     .slot_pos_q                 (slot_pos_q),
     .out_entry                  (out_entry_shown),
     .out_mark                   (out_mark),
+    .out_taken                  (out_shown_taken),
+    .recovery_uq_cut_pred_valid (recovery_uq_cut_pred_valid),
+    .recovery_uq_cut_taken      (recovery_uq_cut_taken),
     .write_count                (write_count),
     .write_in_order             (write_in_order)
 );

@@ -176,6 +176,7 @@ package lth_uop_cache_ref_pkg;
     bit purged_spill;
     bit inject_done;
     bit held_for_order;
+    bit grown_refused;
     bit write_forwarded;
     // Guess lookup whose tag matched: the line's end kind, and whether it hit
     bit guess_matched;
@@ -386,6 +387,21 @@ package lth_uop_cache_ref_pkg;
                        extend: 1'b0};
     endfunction
 
+    // No prediction can move the end of a whole line of eight micro-ops or of
+    // one that ends at a direct jump, which guesses may take
+    function bit fixed_end(uc_stage_t st);
+      return (end_kind(st.snap) inside {END_EIGHT, END_JUMP}) && !early_branch(st.snap) &&
+          (block_end(st) == st.snap.covered_end);
+    endfunction
+
+    // The fixed end recovery holds overrides to, for the block in u2 that no
+    // squash has cut below its end
+    function bit fixed_record(output lth_ftq_ptr_t ptr, output int end_at);
+      ptr = u2.req.ptr;
+      end_at = block_end(u2);
+      return u2.valid && fixed_end(u2) && (u2.snap.data_bad == '0) && (u2.cut >= block_end(u2));
+    endfunction
+
     // Block leaving u2: parity, the cut-instruction rule, then the output register
     function void leave_u2(bit squashed_whole);
       int e;
@@ -417,6 +433,16 @@ package lth_uop_cache_ref_pkg;
       end
 
       e = block_end(u2);
+      // A block with a fixed end that a squash lets go on from its end is
+      // sent through the decode path, and its line stays
+      if ((u2.cut != NO_CUT) && u2.cut_continue && (u2.cut >= e) && fixed_end(u2)) begin
+        late.refetch_valid = 1'b1;
+        late.refetch_pos = '{ptr: u2.req.ptr, offset: '0};
+        ev.refused = 1'b1;
+        ev.grown_refused = 1'b1;
+        u2.valid = 1'b0;
+        return;
+      end
       // A continuing point keeps no end mark in the block, wherever it lies
       continues = (u2.cut != NO_CUT) && u2.cut_continue;
       // A point at or past the block end cuts nothing

@@ -136,6 +136,8 @@ module tb_lth_uop_cache;
     COV_INSIDE_HELD,
     COV_INSIDE_SENT,
     COV_CUT_FIX,
+    COV_FIXED_RECORD,
+    COV_GROWN_REFUSED,
     COV_COUNT
   } cov_e;
 
@@ -200,6 +202,9 @@ module tb_lth_uop_cache;
   logic ftq_fix_yield;
   logic refetch_valid;
   lth_fetch_pos_t refetch_pos;
+  logic fixed_valid;
+  lth_ftq_ptr_t fixed_ptr;
+  lth_block_pred_t fixed_pred;
   logic tag_err_valid;
   lth_err_report_t tag_err;
   logic data_err_valid;
@@ -248,6 +253,9 @@ module tb_lth_uop_cache;
       .uc_recovery_fix          (fix),
       .uc_recovery_refetch_valid(refetch_valid),
       .uc_recovery_refetch_pos  (refetch_pos),
+      .uc_recovery_fixed_valid  (fixed_valid),
+      .uc_recovery_fixed_ptr    (fixed_ptr),
+      .uc_recovery_fixed_pred   (fixed_pred),
       .uc_ras_tag_err_valid     (tag_err_valid),
       .uc_ras_tag_err           (tag_err),
       .uc_ras_data_err_valid    (data_err_valid),
@@ -1398,6 +1406,7 @@ module tb_lth_uop_cache;
     end
     if (ev.hit) cov[COV_HIT]++;
     if (ev.refused) cov[COV_REFUSED]++;
+    if (ev.grown_refused) cov[COV_GROWN_REFUSED]++;
     if (ev.build_duplicate) cov[COV_DUPLICATE]++;
     if (ev.build_full) cov[COV_SLOTS_FULL]++;
     if (ev.purged_lines != 0) cov[COV_PURGE_START]++;
@@ -1599,6 +1608,19 @@ module tb_lth_uop_cache;
       tag_writes.delete();
 
       check_outputs();
+      begin
+        lth_ftq_ptr_t want_ptr;
+        int want_end;
+        bit want;
+        want = model.fixed_record(want_ptr, want_end);
+        if ((fixed_valid !== want) ||
+            (want && ((fixed_ptr !== want_ptr) || (int'(fixed_pred.end_offset) != want_end)))) begin
+          fail($sformatf("fixed end %0b %0d.%0d end %0d, model %0b %0d.%0d end %0d", fixed_valid,
+                         fixed_ptr.wrap, fixed_ptr.idx, fixed_pred.end_offset, want, want_ptr.wrap,
+                         want_ptr.idx, want_end));
+        end
+        if (want) cov[COV_FIXED_RECORD]++;
+      end
       if (model.ev.wrote) begin
         check_line(model.ev.write_set, model.ev.write_way);
         check_line_memory(model.ev.write_set, model.ev.write_way);

@@ -17,6 +17,7 @@ module tb_lth_uop_queue;
     bit ftq_bad;
     bit in_lanes;
     bit formed_end;
+    bit formed_taken;
     bit counted;
     int slot;
   } ref_item_t;
@@ -65,6 +66,7 @@ module tb_lth_uop_queue;
     COV_EXTENDED_END_WRITTEN,
     COV_CUT_ACROSS_WRITTEN,
     COV_CUT_ACROSS_MARKED,
+    COV_CORRECTION_KEEPS_LANE,
     COV_COUNT
   } cov_e;
 
@@ -406,6 +408,16 @@ module tb_lth_uop_queue;
         item.entry.pos.ptr == squash.pos.ptr && lane_end == int'(squash.pos.offset);
   endfunction
 
+  // A lane formed as the entry's last, falling through to the point of a
+  // cut that is not taken, is already right and stays as it is
+  function automatic bit kept_in_place(ref_item_t item);
+    int lane_end;
+    lane_end = int'(item.entry.pos.offset) + (item.entry.rvc ? 2 : 4);
+    return squash_valid && !squash_refetch && cut_pred_valid && !cut_pred.taken &&
+        item.in_lanes && item.formed_end && !item.formed_taken && item.entry.exc == EXC_NONE &&
+        item.entry.pos.ptr == squash.pos.ptr && lane_end == int'(squash.pos.offset);
+  endfunction
+
   // First lane of the squashed entry with a surviving position that holds
   // the entry's end, or ends at a point where a cut now ends the entry.
   // The queue withdraws it and forms it again.
@@ -414,7 +426,7 @@ module tb_lth_uop_queue;
     for (int k = 0; k < lanes_shown(); k++) begin
       int lane_end;
       lane_end = int'(ref_queue[k].entry.pos.offset) + (ref_queue[k].entry.rvc ? 2 : 4);
-      if (ref_queue[k].in_lanes &&
+      if (ref_queue[k].in_lanes && !kept_in_place(ref_queue[k]) &&
           (ref_queue[k].formed_end || (!squash_refetch && lane_end >= int'(squash.pos.offset) &&
                                        !marked_in_place(ref_queue[k]))) &&
           ref_queue[k].entry.pos.ptr == squash.pos.ptr &&
@@ -991,7 +1003,8 @@ module tb_lth_uop_queue;
   // the cycle an override cuts it at offset 6, inside the micro-op at 4,
   // which now ends the block. Block 1 must follow at once. Then a cut at
   // offset 2 of block 1 reaches its first micro-op in the output lanes,
-  // which is marked in place as a fall-through.
+  // which is marked in place as a fall-through. The correction that then
+  // ends block 1 there, not taken, leaves the lane as rename holds it.
   task automatic drive_cut_across();
     drive_idle();
     if (directed_step == 1) begin
@@ -1018,7 +1031,19 @@ module tb_lth_uop_queue;
       set_cut_pred(squash.pos);
     end
     if (directed_step == 2) offer_block(1, 1);
-    rename_ready = (directed_step >= 6);
+    // The correction that ends block 1 after its first micro-op, not taken
+    if (directed_step == 5) begin
+      squash_valid = 1;
+      squash.pos = cache_case_uop(1, 0).pos;
+      squash.pos.offset = BLOCK_OFFSET_W'(4);
+      ftq_table[1].end_offset = BLOCK_OFFSET_W'(4);
+      ftq_table[1].taken = 1'b0;
+      ftq_table[1].next_va = ftq_table[1].start_va + VA_W'(4);
+      predict_valid = 1;
+      predict_va = va_extend(ftq_table[1].next_va, ctx_mode(ctx));
+      set_cut_pred(squash.pos);
+    end
+    rename_ready = (directed_step >= 8);
   endtask
 
   // The micro-op in rename lane k ends its block and falls through
@@ -1136,13 +1161,14 @@ module tb_lth_uop_queue;
         end
         check_falls_through(2, 1);
         // Block 1's micro-op at 4 is withdrawn by the cut at 2
-        for (int step = 3; step <= 5; step++) begin
+        for (int step = 3; step <= 7; step++) begin
           if (directed_step == step && rename_valid !== RENAME_WIDTH'(7)) begin
             fail($sformatf("cut across: step %0d rename lanes %b", step, rename_valid));
           end
           check_falls_through(step, 2);
         end
         if (directed_step == 3) cov[COV_CUT_ACROSS_MARKED]++;
+        if (directed_step == 5) cov[COV_CORRECTION_KEEPS_LANE]++;
       end
       default: begin
       end
@@ -1429,7 +1455,10 @@ module tb_lth_uop_queue;
     shown = lanes_shown();
     ref_lane_limit = RENAME_WIDTH;
     for (int k = 0; k < shown; k++) begin
-      if (marked_in_place(ref_queue[k])) ref_queue[k].formed_end = 1;
+      if (marked_in_place(ref_queue[k])) begin
+        ref_queue[k].formed_end = 1;
+        ref_queue[k].formed_taken = cut_pred.taken;
+      end
     end
 
     // Rename takes the lanes that survive the squash, up to a failing one or
@@ -1551,6 +1580,7 @@ module tb_lth_uop_queue;
       if (!ref_queue[k].in_lanes) begin
         ref_queue[k].in_lanes = 1;
         ref_queue[k].formed_end = expected_uop(ref_queue[k].entry).end_of_block;
+        ref_queue[k].formed_taken = expected_uop(ref_queue[k].entry).pred_taken;
         ref_queue[k].ftq_bad = ftq_table[ref_queue[k].entry.pos.ptr.idx].error;
       end
     end
