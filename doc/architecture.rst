@@ -751,13 +751,15 @@ after the new end (or the old end, when the block grew). An override that
 would grow a micro-op cache block past an end that no prediction can move
 (a whole line of eight micro-ops, or a direct jump) is held to that end
 with the micro-op cache's prediction for it, as the micro-op cache document
-describes. A line access of
-the block that the I-cache has already started still carries the old
-prediction, so predecode keeps the corrected prediction with each squash
-point it records and puts it on that access, and on the fetch buffer
-entries of the block. The last kept instruction therefore ends the block.
-A point is recorded only when the FTQ says the entry has been handed to the
-I-cache (``ftq_predecode_cut_fetched``), because overrides also cut blocks
+describes. A line access of the block that the I-cache has already started
+still carries the old prediction, so predecode keeps the corrected
+prediction with each squash point it records and puts it on that access,
+and on the fetch buffer entries of the block. The last kept instruction
+therefore ends the block. An access that reaches the cut's end becomes the
+block's last access, so a 32-bit instruction that the cut runs across is
+extended as at a predicted end, also when the access stops at a line
+boundary there. A point is recorded only when the FTQ says the entry has
+been handed to the I-cache (``ftq_predecode_cut_fetched``), because overrides also cut blocks
 that were never fetched, and predecode keeps up to 8 points. A point is
 retired by the first access predecode takes at or after it (of a younger
 block, or of the same block from the point on), by a squash at or before

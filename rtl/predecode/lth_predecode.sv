@@ -173,6 +173,8 @@ module lth_predecode
       line_f3.pred = line_pred_f3;
       if (line_pred_f3.end_offset > line_patch_offset_f3) begin
         line_f3.last_access = 1'b0;
+      end else if (line_f3.last_offset >= line_pred_f3.end_offset) begin
+        line_f3.last_access = 1'b1;
       end
     end
   end
@@ -328,13 +330,19 @@ module lth_predecode
     end
 
     // Squash. The held half survives only the squash at its own block's end
-    // (an extension), and then the next access continues the block.
+    // (an extension), and then the next access continues the block. A cut
+    // there makes the access the block's last, so the held instruction now
+    // ends the block and the extension will follow.
     if (squash_valid) begin
       held_squashed = pos_squashed(
           '{ptr: block_ptr_next, offset: block_next_offset_next - BLOCK_OFFSET_W'(2)}, squash_pos);
       if (held_squashed) begin
         held_valid_next  = 1'b0;
         held_at_end_next = 1'b0;
+      end else if (cut_valid && held_valid_next && (block_ptr_next == squash_pos.ptr) &&
+                   (squash_pos.offset == block_next_offset_next) &&
+                   (recovery_predecode_cut_pred.end_offset <= squash_pos.offset)) begin
+        held_at_end_next = 1'b1;
       end
       if (ftq_younger(
               block_ptr_next, squash_pos.ptr

@@ -66,7 +66,8 @@ package lth_predecode_pkg;
   } lth_predecode_last_t;
 
   // Line access or buffer entry of a block whose prediction a cut corrected.
-  // When the block grew past the cut, the access no longer reaches the end.
+  // When the block grew past the cut, the access no longer reaches the end,
+  // and an access that reaches the end of a cut is now the block's last.
   function automatic lth_predecode_entry_t lth_predecode_patch(
       lth_predecode_entry_t entry, lth_block_pred_t pred, logic [BLOCK_OFFSET_W-1:0] offset);
     lth_predecode_entry_t result;
@@ -74,6 +75,8 @@ package lth_predecode_pkg;
     result.pred = pred;
     if (pred.end_offset > offset) begin
       result.last_access = 1'b0;
+    end else if (entry.last_offset >= pred.end_offset) begin
+      result.last_access = 1'b1;
     end
     return result;
   endfunction

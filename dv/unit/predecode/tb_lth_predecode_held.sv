@@ -88,12 +88,18 @@ module tb_lth_predecode_held;
   endfunction
 
   // Block code: c.nop at 0 and 2, addi at 4, c.nop at 8, addi at 10 (across
-  // offset 12), c.nop from 14 on. The block start is line aligned.
-  function automatic logic [LINE_BITS-1:0] block_code();
+  // offset 12), c.nop from 14 on. Block offset p sits at line halfword
+  // (start / 2 + p) mod 32, so one image serves both lines of a block that
+  // crosses a line.
+  function automatic logic [LINE_BITS-1:0] block_code(logic [VA_W-1:0] start);
     logic [LINE_BITS-1:0] data;
+    int base;
+    base = int'(start[LINE_OFFSET_W-1:1]);
     for (int h = 0; h < LINE_BITS / HALF_W; h++) data[h*HALF_W+:HALF_W] = C_NOP;
-    data[2*HALF_W+:2*HALF_W] = ADDI;
-    data[5*HALF_W+:2*HALF_W] = ADDI;
+    data[((base+2)%32)*HALF_W+:HALF_W] = ADDI[HALF_W-1:0];
+    data[((base+3)%32)*HALF_W+:HALF_W] = ADDI[INST_W-1:HALF_W];
+    data[((base+5)%32)*HALF_W+:HALF_W] = ADDI[HALF_W-1:0];
+    data[((base+6)%32)*HALF_W+:HALF_W] = ADDI[INST_W-1:HALF_W];
     return data;
   endfunction
 
@@ -124,15 +130,15 @@ module tb_lth_predecode_held;
 
   // One line access, held until predecode takes it
   task automatic access(int unsigned ptr, logic [VA_W-1:0] start, int unsigned first,
-                        int unsigned last, lth_block_pred_t pred);
+                        int unsigned last, lth_block_pred_t pred, bit last_access = 1'b1);
     line.ptr = ptr_of(ptr);
     line.start_va = start;
     line.pred = pred;
-    line.line_va = start[VA_W-1:LINE_OFFSET_W];
+    line.line_va = (start + VA_W'(first)) >> LINE_OFFSET_W;
     line.first_offset = BLOCK_OFFSET_W'(first);
     line.last_offset = BLOCK_OFFSET_W'(last);
-    line.last_access = 1'b1;
-    line.data = block_code();
+    line.last_access = last_access;
+    line.data = block_code(start);
     line.exc = EXC_NONE;
     line.poison = '0;
     line.installed = 1'b1;
@@ -216,6 +222,28 @@ module tb_lth_predecode_held;
     access(7, start, 12, 32, fall_through(start, 32));
     run(8);
     expect_lanes("block grown from inside an instruction joins the held half", 0);
+    lanes.delete();
+    fixes.delete();
+
+    // Block 9 crosses a line at offset 12, inside the addi at 10, and an
+    // override cuts it there after its first access has arrived. That access
+    // is now the block's last, so predecode extends the block, and an access
+    // of a younger block in between is dropped until the addi is complete.
+    start = 48'h0000_8000_3034;
+    access(9, start, 0, 12, fall_through(start, 32), 1'b0);
+    squash_at(9, 12, fall_through(start, 12));
+    access(10, start + 48'h100, 0, 32, fall_through(start + 48'h100, 32));
+    run(6);
+    if (fixes.size() != 1 || !fixes[0].extend || fixes[0].old_end_offset != 12 ||
+        fixes[0].pred.end_offset != 14) begin
+      $display("ERROR extension after a cut at a line end: %0d corrections", fixes.size());
+      errors++;
+    end
+    squash_at(9, 12, fall_through(start, 14));
+    run(2);
+    access(9, start, 12, 14, fall_through(start, 14));
+    run(8);
+    expect_lanes("cut at a line end inside an instruction extends the block", 1);
 
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);
