@@ -96,15 +96,18 @@ module lth_uop_queue_order
     end
   end
 
-  // Written part of the expected block after a squash. A squash in an
-  // older block finds it written up to the squash point.
+  // Written part of the expected block after a squash. An older block was
+  // written whole, so a cut there leaves it complete, and a later cut of the
+  // same block further on (the correction that ends it after an instruction
+  // the first cut ran into) finds it complete as well. A squash that lets a
+  // block go on needs it written again from the point.
   always_comb begin
     squash_offset_next = expect_offset_q;
     if (squash_valid && squash_lapped) begin
       squash_offset_next = '0;
     end else if (squash_valid && (expect_base == squash_ptr) && (expect_base != expect_ptr_q)) begin
-      squash_offset_next = {1'b0, squash_offset};
-    end else if (squash_valid && (squash_ptr == expect_ptr_q) &&
+      squash_offset_next = squash_done ? '1 : {1'b0, squash_offset};
+    end else if (squash_valid && (squash_ptr == expect_ptr_q) && !squash_done &&
                  ({1'b0, squash_offset} < expect_offset_q)) begin
       squash_offset_next = {1'b0, squash_offset};
     end

@@ -1009,7 +1009,7 @@ module tb_lth_uop_queue;
     drive_idle();
     if (directed_step == 1) begin
       foreach (ftq_table[i]) ftq_table[i].error = 1'b0;
-      for (int block = 0; block < 2; block++) begin
+      for (int block = 0; block < 3; block++) begin
         ftq_table[block].start_va = random_va();
         ftq_table[block].taken = 1'b0;
         ftq_table[block].addr_fault = 1'b0;
@@ -1017,6 +1017,8 @@ module tb_lth_uop_queue;
       end
       offer_block(1, 0);
     end
+    // Block 2 follows block 1, which the two cuts left complete
+    if (directed_step == 9) offer_block(1, 2);
     if (directed_step == 1 || directed_step == 3) begin
       int block;
       block = (directed_step == 1) ? 0 : 1;
@@ -1169,6 +1171,9 @@ module tb_lth_uop_queue;
         end
         if (directed_step == 3) cov[COV_CUT_ACROSS_MARKED]++;
         if (directed_step == 5) cov[COV_CORRECTION_KEEPS_LANE]++;
+        if (directed_step == 9 && uc_ready !== 1'b1) begin
+          fail("cut across: block 2 not taken after the two cuts of block 1");
+        end
       end
       default: begin
       end
