@@ -647,10 +647,12 @@ cuts it or lets it continue, and recovery tells the queue which
 that shortens the block and an override that shortens it cut the entry at
 the point. Lanes of a cut entry below the point that are still on their way
 carry the end mark on their last lane, which is the lane that ends at the
-point or runs across it, so the next entry may start once
-they are written, or at once when none are left. A point at the start of
-an entry empties it instead, and the FTQ gives that index to the next block,
-which must then be written first. A queue restart, a
+point or runs across it, so the next entry may start once they are
+written, or at once when none are left. An entry that was written whole
+stays complete after a cut, also when a later cut ends it further on (the
+correction after a cut inside its last instruction). A point at the start
+of an entry empties it instead, and the FTQ gives that index to the next
+block, which must then be written first. A queue restart, a
 micro-op cache refetch and a correction that moves the end past the point
 let the entry continue, and its lanes from the point must then be written
 before the next entry. The write stage clears the end mark of a lane that
