@@ -1087,8 +1087,10 @@ second access still waiting in the fetch queue took it to 4.91.
      - The same take a cycle later. The fetch queue drops the block and the
        lookup its accesses in f1 and f2.
      - The take flop and the u2 pointer flops
-   * - ``uc_icache_decide_valid_u1``, ``_ptr_u1``, ``_begin_u1``
-     - The lookup left u1 by its decision, for the filter only
+   * - ``uc_icache_decide_valid_u1``, ``_ptr_u1``, ``_begin_u1``,
+       ``_end_u1``
+     - The lookup left u1 by its decision, for the filter only, and where
+       the micro-op cache's claim on its bytes ends
      - u1 logic, registered in the filter
    * - ``filter_icache_ready_f2``
      - The filter lets the f2 access go, to predecode or dropped

@@ -190,6 +190,13 @@ suffixes follow the lookup pipeline below.
      - out
      - ``lth_ftq_ptr_t``, 6
      - FTQ pointer and begin offset of that lookup
+   * - ``uc_icache_decide_end_u1``
+     - out
+     - 6
+     - The point of a squash that reached the lookup while it waited in u1,
+       or 63. The filter drops no access of the entry from that point on,
+       because a squash that lets the entry grow there refetches it through
+       the I-cache path.
    * - ``uc_icache_take_valid_u1``
      - out
      - 1

@@ -122,6 +122,7 @@ module lth_ifu
   logic uc_icache_decide_valid_u1;
   lth_ftq_ptr_t uc_icache_decide_ptr_u1;
   logic [BLOCK_OFFSET_W-1:0] uc_icache_decide_begin_u1;
+  logic [BLOCK_OFFSET_W-1:0] uc_icache_decide_end_u1;
   logic uc_icache_take_valid_u1;
   // The filter goes by the decision's pointer, and the fetch queue takes
   // the registered take
@@ -649,6 +650,7 @@ module lth_ifu
       .uc_icache_decide_valid_u1(uc_icache_decide_valid_u1),
       .uc_icache_decide_ptr_u1  (uc_icache_decide_ptr_u1),
       .uc_icache_decide_begin_u1(uc_icache_decide_begin_u1),
+      .uc_icache_decide_end_u1  (uc_icache_decide_end_u1),
       .uc_icache_take_valid_u1  (uc_icache_take_valid_u1),
       .uc_icache_take_ptr_u1    (uc_icache_take_ptr_u1),
       .uc_icache_take_valid_u2  (uc_icache_take_valid_u2),
@@ -694,6 +696,7 @@ module lth_ifu
       .uc_filter_decide_valid_u1   (uc_icache_decide_valid_u1),
       .uc_filter_decide_ptr_u1     (uc_icache_decide_ptr_u1),
       .uc_filter_decide_begin_u1   (uc_icache_decide_begin_u1),
+      .uc_filter_decide_end_u1     (uc_icache_decide_end_u1),
       .uc_filter_take_valid_u1     (uc_icache_take_valid_u1),
       .icache_filter_valid_f2      (icache_predecode_valid_f2),
       .icache_filter_line_f2       (icache_predecode_line_f2),

@@ -37,6 +37,7 @@ module lth_uop_cache
     output logic uc_icache_decide_valid_u1,
     output lth_ftq_ptr_t uc_icache_decide_ptr_u1,
     output logic [BLOCK_OFFSET_W-1:0] uc_icache_decide_begin_u1,
+    output logic [BLOCK_OFFSET_W-1:0] uc_icache_decide_end_u1,
     output logic uc_icache_take_valid_u1,
     output lth_ftq_ptr_t uc_icache_take_ptr_u1,
     output logic uc_icache_take_valid_u2,
@@ -348,6 +349,9 @@ module lth_uop_cache
   assign uc_icache_decide_valid_u1 = u1_advance;
   assign uc_icache_decide_ptr_u1 = u1_req_q.ptr;
   assign uc_icache_decide_begin_u1 = u1_req_q.begin_offset;
+  // A squash that reached the lookup while it waited in u1 already ended
+  // the micro-op cache's claim on the bytes from its point
+  assign uc_icache_decide_end_u1 = u1_cut_valid_q ? u1_cut_offset_q : '1;
   assign uc_icache_take_valid_u1 = take;
   assign uc_icache_take_ptr_u1 = u1_req_q.ptr;
 

@@ -19,6 +19,7 @@ module lth_uop_cache_filter
     input logic uc_filter_decide_valid_u1,
     input lth_ftq_ptr_t uc_filter_decide_ptr_u1,
     input logic [BLOCK_OFFSET_W-1:0] uc_filter_decide_begin_u1,
+    input logic [BLOCK_OFFSET_W-1:0] uc_filter_decide_end_u1,
     input logic uc_filter_take_valid_u1,
 
     input  logic            icache_filter_valid_f2,
@@ -37,9 +38,6 @@ module lth_uop_cache_filter
     input logic [1:0][IC_WAYS-1:0] icache_filter_purge_ways,
     output lth_fetch_line_t filter_uc_line_f2
 );
-
-  // Ownership by the micro-op cache ends at this offset of a taken entry
-  localparam logic [BLOCK_OFFSET_W-1:0] OWN_ALL = '1;
 
   logic decided_valid_q;
   lth_ftq_ptr_t decided_q;
@@ -149,14 +147,14 @@ module lth_uop_cache_filter
   end
 
   // A squash inside an entry ends its ownership there, also in the cycle the
-  // entry is decided
+  // entry is decided and before it, while the lookup waited in u1
   always_ff @(posedge clk) begin
     for (int e = 0; e < FTQ_DEPTH; e++) begin
       logic [BLOCK_OFFSET_W-1:0] take_end;
       take_end = take_end_q[e];
       if (uc_filter_decide_valid_u1 && (uc_filter_decide_begin_u1 == '0) &&
           (uc_filter_decide_ptr_u1.idx == FTQ_IDX_W'(e))) begin
-        take_end = OWN_ALL;
+        take_end = uc_filter_decide_end_u1;
       end
       if (recovery_filter_squash_valid && (recovery_filter_squash.pos.offset != '0) &&
           (recovery_filter_squash.pos.ptr.idx == FTQ_IDX_W'(e)) &&

@@ -158,6 +158,9 @@ package lth_uop_cache_ref_pkg;
     lth_ftq_ptr_t decided_ptr;
     int decided_set;
     logic [BLOCK_OFFSET_W-1:0] decided_begin;
+    // Where the claim on the decided block's bytes ends: the point of a
+    // squash that reached the lookup in u1 before this cycle
+    int decided_end;
     bit build_started;
     bit build_duplicate;
     bit build_full;
@@ -673,6 +676,7 @@ package lth_uop_cache_ref_pkg;
     // One clock cycle. Returns with take_valid and take_ptr set for this cycle and late set
     // for the next.
     function void step(uc_in_t in);
+      int u1_cut_before;
       bit sq;
       lth_squash_t sp;
       bit out_free;
@@ -688,6 +692,7 @@ package lth_uop_cache_ref_pkg;
       take_valid = 1'b0;
       sq = in.squash_valid;
       sp = in.squash;
+      u1_cut_before = u1.cut;
       cut_fix_valid = cut_fix_next_valid;
       cut_fix = cut_fix_next;
       cut_fix_next_valid = 1'b0;
@@ -782,6 +787,7 @@ package lth_uop_cache_ref_pkg;
         ev.decided_ptr = u1.req.ptr;
         ev.decided_set = u1.set;
         ev.decided_begin = u1.req.begin_offset;
+        ev.decided_end = (u1_cut_before == NO_CUT) ? 63 : u1_cut_before;
         if (eligible && !tag_fail && (match >= 0) && u1.guess) begin
           ev.guess_matched = 1'b1;
           ev.guess_kind = end_kind(line[u1.set][match]);

@@ -180,6 +180,7 @@ module tb_lth_uop_cache;
   logic decide_valid;
   lth_ftq_ptr_t decide_ptr;
   logic [BLOCK_OFFSET_W-1:0] decide_begin;
+  logic [BLOCK_OFFSET_W-1:0] decide_end;
   logic [1:0] touch_valid;
   logic [IC_SET_W-1:0] touch_set[2];
   logic [IC_WAY_W-1:0] touch_way[2];
@@ -227,6 +228,7 @@ module tb_lth_uop_cache;
       .uc_icache_decide_valid_u1(decide_valid),
       .uc_icache_decide_ptr_u1  (decide_ptr),
       .uc_icache_decide_begin_u1(decide_begin),
+      .uc_icache_decide_end_u1  (decide_end),
       .uc_icache_take_valid_u1  (take_valid),
       .uc_icache_take_ptr_u1    (take_ptr),
       .uc_icache_take_valid_u2  (take_valid_u2),
@@ -1654,7 +1656,8 @@ module tb_lth_uop_cache;
         end
       end
       if ((decide_valid !== model.ev.decided) ||
-          (model.ev.decided && ((decide_ptr !== model.ev.decided_ptr) || (decide_begin !== model.ev.decided_begin)))) begin
+          (model.ev.decided && ((decide_ptr !== model.ev.decided_ptr) || (decide_begin !== model.ev.decided_begin) ||
+                                (int'(decide_end) != model.ev.decided_end)))) begin
         fail($sformatf("decide %0b ptr %0d.%0d +%0d, model %0b ptr %0d.%0d +%0d", decide_valid, decide_ptr.wrap,
                        decide_ptr.idx, decide_begin, model.ev.decided, model.ev.decided_ptr.wrap,
                        model.ev.decided_ptr.idx, model.ev.decided_begin));
