@@ -620,9 +620,13 @@ the bank reads it again, and the micro-op reaches rename two cycles after
 the squash with its end mark and next PC formed from the new prediction.
 Everything behind it is younger than the squash point and is dropped. A
 lane counted into the restart point in a discard is withdrawn too and
-stays counted. The queue's checker asserts that no offered lane keeps an
-old end mark in a squash cycle (``a_no_stale_end`` and
-``a_no_missing_end``).
+stays counted. An end-of-block micro-op shown not taken that ends exactly
+at the point of a cut that is not taken is already right and stays as it
+is. This is the micro-op cache's correction of a cut inside an
+instruction, which lands after rename may have started holding that lane,
+and only a back-end redirect may withdraw a held lane. The queue's checker
+asserts that no offered lane keeps an old end mark in a squash cycle
+(``a_no_stale_end`` and ``a_no_missing_end``).
 
 Testbench access
 ----------------
