@@ -56,6 +56,7 @@ Prediction accuracy
 - After a change of working set, old micro-BTB entries stay protected for up to two epochs (1,024 refused installs), and a p2 hit in the cycle the victim is chosen can still lose its entry.
 - The micro-BTB tag leaves out the fetch context, so after a context change it may predict another address space's block until p2 overrides it.
 - A micro-op cache block that an override ends inside one of its 32-bit instructions is corrected to end after that instruction not taken, also when it is a direct jump, which then costs a back-end mispredict (found by reading), because the correction is formed from the lane's offset and size only.
+- A micro-op cache hit whose fixed end a squash lets grow while the block is in u1 or u2 is refused and delivered through the decode path, so it costs that block the I-cache path's latency. Only an aliased BTB entry grows such a block.
 - A BTB update writes the place its metadata names without reading it again, so a row that changed since the lookup can lose a block or briefly hold it in two ways.
 - A level-2 hit that arrives while the BTB's own write waits is not promoted, so it is answered at p3 again.
 - Only the first failing way of a BTB lookup is reported, and errors found by the victim-row read are neither reported nor cleared.
@@ -83,6 +84,7 @@ Timing and layout
 - The replacement logic of the micro-BTB, the I-cache's probe priority and touch inputs, the filter's same-cycle take in predecode's cut enable, the micro-op cache take that retires predecode's squash points, and the FTQ's and ITLB's parity checks have not been through synthesis.
 - The override answers from ``lth_bpu`` through ``lth_fag``'s compare into recovery fail in the whole-design run (above), and their continuation through the announced cut into the FTQ's allocation ready flop has not been synthesized.
 - The queue's rename lanes pass the squash compare on their end mark, direction and next PC as well as on their valid bits, because a lane that a cut ends is marked in place, and no synthesis run has seen that path.
+- Recovery compares every override with the micro-op cache's fixed-end record and selects the held prediction and point, which adds a compare and a mux to the path from the p3 answer through recovery's arbitration, the slowest path of the last whole-design run, and no synthesis run has seen it.
 - The BTB uses 32 ``fakeram_256x128`` macros, one per way, bank and level, where about 12 of 256x256 were planned, so about 19% of each word is unused.
 - The I-cache tag word is 65 bits and takes two 256x34 macros a way, where one 256x64 macro a way was planned.
 - The FTQ places 17 ``fakeregfile_32x46`` macros for slices below the macro threshold, whose area and placement have not been looked at.
