@@ -67,7 +67,7 @@ module tb_lth_predecode_held;
       for (int k = 0; k < DECODE_WIDTH; k++) begin
         if (lane_valid[k]) begin
           lanes.push_back('{int'(lane_inst[k].pos.offset), lane_inst[k].rvc, lane_inst[k].raw,
-                            lane_inst[k].end_of_block});
+                          lane_inst[k].end_of_block});
         end
       end
       if (fix_valid) fixes.push_back(fix);
@@ -129,8 +129,8 @@ module tb_lth_predecode_held;
   endtask
 
   // One line access, held until predecode takes it
-  task automatic access(int unsigned ptr, logic [VA_W-1:0] start, int unsigned first,
-                        int unsigned last, lth_block_pred_t pred, bit last_access = 1'b1);
+  task automatic present(int unsigned ptr, logic [VA_W-1:0] start, int unsigned first,
+                         int unsigned last, lth_block_pred_t pred, bit last_access = 1'b1);
     line.ptr = ptr_of(ptr);
     line.start_va = start;
     line.pred = pred;
@@ -196,7 +196,7 @@ module tb_lth_predecode_held;
     start = 48'h0000_8000_1000;
     squash_at(5, 12, fall_through(start, 12));
     run(2);
-    access(5, start, 0, 12, fall_through(start, 12));
+    present(5, start, 0, 12, fall_through(start, 12));
     run(6);
     if (fixes.size() != 1 || !fixes[0].extend || fixes[0].old_end_offset != 12 ||
         fixes[0].pred.end_offset != 14) begin
@@ -205,7 +205,7 @@ module tb_lth_predecode_held;
     end
     squash_at(5, 12, fall_through(start, 14));
     run(2);
-    access(5, start, 12, 14, fall_through(start, 14));
+    present(5, start, 12, 14, fall_through(start, 14));
     run(8);
     expect_lanes("extension at a kept point joins the held half", 1);
     lanes.delete();
@@ -217,9 +217,9 @@ module tb_lth_predecode_held;
     start = 48'h0000_8000_2000;
     squash_at(7, 12, fall_through(start, 32));
     run(2);
-    access(7, start, 0, 12, fall_through(start, 12));
+    present(7, start, 0, 12, fall_through(start, 12));
     run(4);
-    access(7, start, 12, 32, fall_through(start, 32));
+    present(7, start, 12, 32, fall_through(start, 32));
     run(8);
     expect_lanes("block grown from inside an instruction joins the held half", 0);
     lanes.delete();
@@ -230,9 +230,9 @@ module tb_lth_predecode_held;
     // is now the block's last, so predecode extends the block, and an access
     // of a younger block in between is dropped until the addi is complete.
     start = 48'h0000_8000_3034;
-    access(9, start, 0, 12, fall_through(start, 32), 1'b0);
+    present(9, start, 0, 12, fall_through(start, 32), 1'b0);
     squash_at(9, 12, fall_through(start, 12));
-    access(10, start + 48'h100, 0, 32, fall_through(start + 48'h100, 32));
+    present(10, start + 48'h100, 0, 32, fall_through(start + 48'h100, 32));
     run(6);
     if (fixes.size() != 1 || !fixes[0].extend || fixes[0].old_end_offset != 12 ||
         fixes[0].pred.end_offset != 14) begin
@@ -241,7 +241,7 @@ module tb_lth_predecode_held;
     end
     squash_at(9, 12, fall_through(start, 14));
     run(2);
-    access(9, start, 12, 14, fall_through(start, 14));
+    present(9, start, 12, 14, fall_through(start, 14));
     run(8);
     expect_lanes("cut at a line end inside an instruction extends the block", 1);
 
