@@ -155,8 +155,15 @@ third conditional branch, or a 32-bit instruction across the predicted end)
 it sends a fetch-side correction that rewrites the entry, squashes
 everything younger and restarts prediction. A predicted end inside an
 instruction, which only an aliased BTB entry gives, ends the block after
-that instruction. Conditional branches and indirect jumps are left to the
-back end.
+that instruction. Predecode extends the block to that instruction's end
+when the access stops inside it, and corrects the end otherwise. When an
+override moves the end of a block that the micro-op cache has already
+decided into one of its instructions, the micro-op cache sends the same
+correction a cycle after the squash. The queue marks that instruction as
+the block's last and shows it not taken, with its own fall-through as the
+next PC. Such an end costs a correction, or a mispredict for a jump that
+the correction leaves not taken, and never a wrong micro-op. Conditional
+branches and indirect jumps are left to the back end.
 
 No block runs past the top of the lower legal range (2^48 in Bare mode,
 2^47 under Sv48, 2^38 under Sv39), because the 48-bit addresses the FTQ
@@ -605,13 +612,15 @@ the new prediction on in the squash cycle, so lanes loaded in that cycle
 are formed from it. A micro-op that already sits in an output lane was
 formed from the old prediction, and its end mark is wrong in two cases.
 
-A micro-op that ends exactly at the point of a squash that cuts the entry
-there now ends the block. This happens when a p2 or p3 override shortens a
-block whose micro-ops were loaded in the override cycle. The lane was
-formed as a fall-through, so its next PC is right unless the cut is taken.
-The queue marks it in place in the squash cycle, with the cut's direction
-and target (``recovery_uq_cut_taken``, ``recovery_uq_cut_next_va``), and
-rename sees it marked in that same cycle. For example, an override that
+A micro-op that ends at the point of a squash that cuts the entry there,
+or runs across it, now ends the block. This happens when a p2 or p3
+override shortens a block whose micro-ops were loaded in the override
+cycle. The lane was formed as a fall-through, so its next PC is right
+unless the cut is taken. The queue marks it in place in the squash cycle,
+with the cut's direction and target (``recovery_uq_cut_taken``,
+``recovery_uq_cut_next_va``), and rename sees it marked in that same
+cycle. A lane that runs across the point is marked not taken and keeps its
+fall-through. For example, an override that
 ends block 5 at offset 8 with a taken branch to A finds lanes 0 to 2 holding
 offsets 0, 4 and 8 of block 5. In the squash cycle lane 2 is withdrawn as
 squashed, and lane 1 is offered with the end mark, ``pred_taken`` set and
@@ -625,9 +634,13 @@ the bank reads it again, and the micro-op reaches rename two cycles after
 the squash with its end mark and next PC formed from the new prediction.
 Everything behind it is younger than the squash point and is dropped. A
 lane counted into the restart point in a discard is withdrawn too and
-stays counted. The queue's checker asserts that no offered lane keeps an
-old end mark in a squash cycle (``a_no_stale_end`` and
-``a_no_missing_end``).
+stays counted. An end-of-block micro-op shown not taken that ends exactly
+at the point of a cut that is not taken is already right and stays as it
+is. This is the micro-op cache's correction of a cut inside an
+instruction, which lands after rename may have started holding that lane,
+and only a back-end redirect may withdraw a held lane. The queue's checker
+asserts that no offered lane keeps an old end mark in a squash cycle
+(``a_no_stale_end`` and ``a_no_missing_end``).
 
 Testbench access
 ----------------
@@ -651,23 +664,27 @@ cuts it or lets it continue, and recovery tells the queue which
 (``recovery_uq_continue``). A back-end redirect, a fetch-side correction
 that shortens the block and an override that shortens it cut the entry at
 the point. Lanes of a cut entry below the point that are still on their way
-carry the end mark on their last lane, so the next entry may start once
-they are written, or at once when none are left. A point at the start of
-an entry empties it instead, and the FTQ gives that index to the next block,
-which must then be written first. A queue restart, a
+carry the end mark on their last lane, which is the lane that ends at the
+point or runs across it, so the next entry may start once they are
+written, or at once when none are left. An entry that was written whole
+stays complete after a cut, also when a later cut ends it further on (the
+correction after a cut inside its last instruction). A point at the start
+of an entry empties it instead, and the FTQ gives that index to the next
+block, which must then be written first. A queue restart, a
 micro-op cache refetch and a correction that moves the end past the point
 let the entry continue, and its lanes from the point must then be written
-before the next entry. A lane that starts below the point and crosses it
-can only be the 32-bit instruction that an extending correction grew the
-block over, so it keeps its end mark, while lanes that end at or below the
-point lose theirs.
+before the next entry. The write stage clears the end mark of a lane that
+ends at or before a continuation point, but not of one that runs across
+it, because predecode's extension makes that lane the block's last.
 
 The queue forms ``end_of_block`` and the predicted next PC at its output
 from the FTQ entry's end offset, not from the mark the lane was written
 with. An override at p2 or p3 can move the end of a block that the
 micro-op cache has already handed over, and the entry then still gets
-exactly one last micro-op. A faulting micro-op keeps the mark it was
-written with.
+exactly one last micro-op. A micro-op that runs across the end offset
+ends the block and is shown not taken, because the predicted direction
+belongs to no instruction of the block. A faulting micro-op keeps the
+mark it was written with.
 
 Prediction
 ==========
@@ -752,16 +769,22 @@ cycle, only p3 overrides. An override that loses arbitration to an older
 redirect is dropped and costs nothing of its own.
 
 An override corrects the entry in place and squashes only what lies at or
-after the new end (or the old end, when the block grew). A line access of
-the block that the I-cache has already started still carries the old
-prediction, so predecode keeps the corrected prediction with each squash
-point it records and puts it on that access, and on the fetch buffer
-entries of the block. The last kept instruction therefore ends the block.
-Only an access handed to the I-cache before the cut needs the point,
-because every later one carries the corrected entry. A point is therefore
-recorded only when the FTQ says the entry has been handed to the I-cache
-(``ftq_predecode_cut_fetched``) and the I-cache still holds an access of
-that entry or an older one. The I-cache reports its oldest access
+after the new end (or the old end, when the block grew). An override that
+would grow a micro-op cache block past an end that no prediction can move
+(a whole line of eight micro-ops, or a direct jump) is held to that end
+with the micro-op cache's prediction for it, as the micro-op cache document
+describes. A line access of the block that the I-cache has already started
+still carries the old prediction, so predecode keeps the corrected
+prediction with each squash point it records and puts it on that access,
+and on the fetch buffer entries of the block. The last kept instruction
+therefore ends the block. An access that reaches the cut's end becomes the
+block's last access, so a 32-bit instruction that the cut runs across is
+extended as at a predicted end, also when the access stops at a line
+boundary there. Only an access handed to the I-cache before the cut needs
+the point, because every later one carries the corrected entry. A point is
+therefore recorded only when the FTQ says the entry has been handed to the
+I-cache (``ftq_predecode_cut_fetched``) and the I-cache still holds an
+access of that entry or an older one. The I-cache reports its oldest access
 (``icache_predecode_oldest_valid`` and ``icache_predecode_oldest_ptr``),
 taken from its output queue, or from its fetch queue's oldest block when
 the output queue is empty. Both come from flops. Predecode keeps up to 8
@@ -777,9 +800,8 @@ lasts only as long as the accesses it was kept for. The FTQ gives no new
 block the pointer of a block still in the I-cache's fetch queue, and an
 entry with an access in the output queue cannot have been released, since
 it has not been delivered (the micro-op cache take covers the one that
-has). A point is therefore gone before its pointer
-can name another block, however many blocks come from the micro-op cache
-in the meantime.
+has). A point is therefore gone before its pointer can name another block,
+however many blocks come from the micro-op cache in the meantime.
 
 For example, an exception redirect at offset 12 of entry 20 whose accesses
 have all reached predecode records no point. If the last access of entry 20
@@ -788,7 +810,10 @@ bytes below offset 12, and the point is retired in the cycle after the
 access leaves the I-cache's output queue.
 
 When the block grew, the old access no longer reaches the end, and the
-refetch from the old end continues the block. Predecode also selects in a
+refetch from the old end continues the block. An access that stops at a
+kept point inside a 32-bit instruction keeps that instruction's first
+half, and the access from the point (the refetch or the extension)
+completes it. Predecode also selects in a
 squash cycle, from the head as the squash leaves it, so an override of the
 second block after a redirect does not cost the first one a cycle. A squash
 only removes the starts from its point on, so select ranks the lanes on the
@@ -1101,8 +1126,10 @@ second access still waiting in the fetch queue took it to 4.91.
      - The same take a cycle later. The fetch queue drops the block and the
        lookup its accesses in f1 and f2.
      - The take flop and the u2 pointer flops
-   * - ``uc_icache_decide_valid_u1``, ``_ptr_u1``, ``_begin_u1``
-     - The lookup left u1 by its decision, for the filter only
+   * - ``uc_icache_decide_valid_u1``, ``_ptr_u1``, ``_begin_u1``,
+       ``_end_u1``
+     - The lookup left u1 by its decision, for the filter only, and where
+       the micro-op cache's claim on its bytes ends
      - u1 logic, registered in the filter
    * - ``filter_icache_ready_f2``
      - The filter lets the f2 access go, to predecode or dropped

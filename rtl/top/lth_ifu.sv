@@ -124,6 +124,7 @@ module lth_ifu
   logic uc_icache_decide_valid_u1;
   lth_ftq_ptr_t uc_icache_decide_ptr_u1;
   logic [BLOCK_OFFSET_W-1:0] uc_icache_decide_begin_u1;
+  logic [BLOCK_OFFSET_W-1:0] uc_icache_decide_end_u1;
   logic uc_icache_take_valid_u1;
   // The filter goes by the decision's pointer, and the fetch queue takes
   // the registered take
@@ -156,6 +157,9 @@ module lth_ifu
   // verilator lint_on UNUSEDSIGNAL
   logic uc_recovery_refetch_valid;
   lth_fetch_pos_t uc_recovery_refetch_pos;
+  logic uc_recovery_fixed_valid;
+  lth_ftq_ptr_t uc_recovery_fixed_ptr;
+  lth_block_pred_t uc_recovery_fixed_pred;
   logic join_recovery_fix_valid;
   lth_fetch_fix_t join_recovery_fix;
   logic join_recovery_fix_yield;
@@ -320,6 +324,9 @@ module lth_ifu
       .predecode_recovery_fix_yield_f4(join_recovery_fix_yield),
       .fag_recovery_override_valid    (fag_recovery_override_valid),
       .fag_recovery_override          (fag_recovery_override),
+      .uc_recovery_fixed_valid        (uc_recovery_fixed_valid),
+      .uc_recovery_fixed_ptr          (uc_recovery_fixed_ptr),
+      .uc_recovery_fixed_pred         (uc_recovery_fixed_pred),
       .ftq_recovery_read_error_valid  (ftq_recovery_read_error_valid),
       .ftq_recovery_read_error_pos    (ftq_recovery_read_error_pos),
       .ftq_recovery_read_error_pred   (ftq_recovery_read_error_pred),
@@ -649,6 +656,7 @@ module lth_ifu
       .uc_icache_decide_valid_u1(uc_icache_decide_valid_u1),
       .uc_icache_decide_ptr_u1  (uc_icache_decide_ptr_u1),
       .uc_icache_decide_begin_u1(uc_icache_decide_begin_u1),
+      .uc_icache_decide_end_u1  (uc_icache_decide_end_u1),
       .uc_icache_take_valid_u1  (uc_icache_take_valid_u1),
       .uc_icache_take_ptr_u1    (uc_icache_take_ptr_u1),
       .uc_icache_take_valid_u2  (uc_icache_take_valid_u2),
@@ -675,6 +683,9 @@ module lth_ifu
       .uc_recovery_fix          (uc_recovery_fix),
       .uc_recovery_refetch_valid(uc_recovery_refetch_valid),
       .uc_recovery_refetch_pos  (uc_recovery_refetch_pos),
+      .uc_recovery_fixed_valid  (uc_recovery_fixed_valid),
+      .uc_recovery_fixed_ptr    (uc_recovery_fixed_ptr),
+      .uc_recovery_fixed_pred   (uc_recovery_fixed_pred),
       .uc_ras_tag_err_valid     (uc_ras_tag_err_valid),
       .uc_ras_tag_err           (uc_ras_tag_err),
       .uc_ras_data_err_valid    (uc_ras_data_err_valid),
@@ -691,6 +702,7 @@ module lth_ifu
       .uc_filter_decide_valid_u1   (uc_icache_decide_valid_u1),
       .uc_filter_decide_ptr_u1     (uc_icache_decide_ptr_u1),
       .uc_filter_decide_begin_u1   (uc_icache_decide_begin_u1),
+      .uc_filter_decide_end_u1     (uc_icache_decide_end_u1),
       .uc_filter_take_valid_u1     (uc_icache_take_valid_u1),
       .icache_filter_valid_f2      (icache_predecode_valid_f2),
       .icache_filter_line_f2       (icache_predecode_line_f2),

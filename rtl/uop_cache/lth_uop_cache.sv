@@ -37,6 +37,7 @@ module lth_uop_cache
     output logic uc_icache_decide_valid_u1,
     output lth_ftq_ptr_t uc_icache_decide_ptr_u1,
     output logic [BLOCK_OFFSET_W-1:0] uc_icache_decide_begin_u1,
+    output logic [BLOCK_OFFSET_W-1:0] uc_icache_decide_end_u1,
     output logic uc_icache_take_valid_u1,
     output lth_ftq_ptr_t uc_icache_take_ptr_u1,
     output logic uc_icache_take_valid_u2,
@@ -72,6 +73,9 @@ module lth_uop_cache
     output lth_fetch_fix_t uc_recovery_fix,
     output logic uc_recovery_refetch_valid,
     output lth_fetch_pos_t uc_recovery_refetch_pos,
+    output logic uc_recovery_fixed_valid,
+    output lth_ftq_ptr_t uc_recovery_fixed_ptr,
+    output lth_block_pred_t uc_recovery_fixed_pred,
 
     // Parity reports and injection
     output logic uc_ras_tag_err_valid,
@@ -149,6 +153,8 @@ module lth_uop_cache
   logic [BLOCK_OFFSET_W-1:0] u2_cut_offset_q;
   logic u2_cut_continue_q;
   logic u2_cut_continue;
+  logic u2_fixed_q;
+  logic refuse_grown;
   lth_uq_entry_t [UC_WIDTH-1:0] load_entry;
   lth_uq_entry_t [UC_WIDTH-1:0] out_entry_d;
   logic u2_kill;
@@ -180,6 +186,8 @@ module lth_uop_cache
   logic out_free;
   logic [UC_WIDTH-1:0] out_squashed;
   logic [UC_WIDTH-1:0] out_ends_at_point;
+  logic cut_fix_valid;
+  lth_fetch_fix_t cut_fix;
 
   // Build write
   logic write_valid;
@@ -341,6 +349,9 @@ module lth_uop_cache
   assign uc_icache_decide_valid_u1 = u1_advance;
   assign uc_icache_decide_ptr_u1 = u1_req_q.ptr;
   assign uc_icache_decide_begin_u1 = u1_req_q.begin_offset;
+  // A squash that reached the lookup while it waited in u1 already ended
+  // the micro-op cache's claim on the bytes from its point
+  assign uc_icache_decide_end_u1 = u1_cut_valid_q ? u1_cut_offset_q : '1;
   assign uc_icache_take_valid_u1 = take;
   assign uc_icache_take_ptr_u1 = u1_req_q.ptr;
 
@@ -375,6 +386,8 @@ module lth_uop_cache
       u2_set_q <= u1_set;
       u2_way_q <= hit_way;
       u2_covered_q <= line_covered[hit_way];
+      u2_fixed_q <= line_fixed_end[hit_way] &&
+          (u1_guess_q || (u1_req_q.pred.end_offset == line_covered[hit_way]));
       u2_cut_valid_q <= u1_cut_valid;
       u2_cut_offset_q <= u1_cut_offset;
       u2_cut_continue_q <= u1_cut_continue;
@@ -436,10 +449,24 @@ module lth_uop_cache
       .info       (info)
   );
 
+  // A block whose end no prediction can move (a whole line of eight
+  // micro-ops or one that ends at a direct jump) cannot grow. A squash that
+  // lets it go on from its end comes from an aliased BTB entry, and the
+  // block goes through the decode path instead, whose block rule ends it
+  // there. The line itself is good and stays.
+  assign refuse_grown = u2_fixed_q && u2_cut_valid && u2_cut_continue &&
+      (u2_cut_offset >= u2_block_end);
+
   // A cut block never delivers its end, so only parity can refuse it
-  assign refuse_block = data_error || (refuse && !u2_cut);
+  assign refuse_block = data_error || (refuse && !u2_cut) || refuse_grown;
   assign load_out = u2_advance && !refuse_block;
-  assign u2_invalidate = (u2_leave && data_error) || (u2_advance && refuse_block);
+  assign u2_invalidate = (u2_leave && data_error) || (u2_advance && refuse && !u2_cut);
+
+  // The fixed end of the block in u2, for recovery to hold an override to it
+  assign uc_recovery_fixed_valid = u2_valid_q && u2_fixed_q && !data_error &&
+      !(u2_cut_valid_q && (u2_cut_offset_q < u2_block_end));
+  assign uc_recovery_fixed_ptr = u2_ptr_q;
+  assign uc_recovery_fixed_pred = fix.pred;
 
   // Output register toward the queue
   always_comb begin
@@ -494,11 +521,35 @@ module lth_uop_cache
     end
   end
 
-  // The correction goes out as the block enters the output register
-  assign uc_ftq_fix_valid = u2_valid_q && out_free && !data_error && !refuse && fix_valid &&
-      !u2_kill && !u2_cut;
-  assign uc_ftq_fix = fix;
-  assign uc_ftq_fix_yield = fix_yield;
+  // A squash that ends the entry inside an instruction the block keeps
+  lth_uop_cache_cut_fix u_cut_fix (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .squash_valid   (recovery_uc_squash_valid),
+      .squash_pos     (recovery_uc_squash.pos),
+      .squash_continue(recovery_uc_continue),
+      .load_valid     (load_out),
+      .load_ptr       (u2_ptr_q),
+      .load_start_va  (u2_start_va_q),
+      .load_cut       (u2_cut && !u2_cut_continue),
+      .load_cut_offset(u2_cut_offset),
+      .load_lane_valid(lane_valid),
+      .load_lane_entry(lane_entry),
+      .out_valid      (out_valid_q),
+      .out_kept       (~out_squashed),
+      .out_entry      (out_entry_q),
+      .out_taken      (uq_uc_ready_u2 && (out_valid_q != '0)),
+      .fix_valid      (cut_fix_valid),
+      .fix            (cut_fix)
+  );
+
+  // The correction goes out as the block enters the output register. A
+  // correction of a cut instruction is for an older block and goes first,
+  // and its squash removes the block being loaded.
+  assign uc_ftq_fix_valid = cut_fix_valid || (u2_valid_q && out_free && !data_error && !refuse &&
+                                              !refuse_grown && fix_valid && !u2_kill && !u2_cut);
+  assign uc_ftq_fix = cut_fix_valid ? cut_fix : fix;
+  assign uc_ftq_fix_yield = !cut_fix_valid && fix_yield;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

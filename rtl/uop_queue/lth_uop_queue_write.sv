@@ -113,16 +113,17 @@ module lth_uop_queue_write
         write_valid[lane] = 1'b0;
       end
       // A path that delivered before the squash still marks the entry's
-      // old end. A lane that ends at or below a continuation point drops
-      // the mark, and the lane that ends at a cut point takes it. A 32-bit
-      // lane across the point of an extending correction is the one that
-      // grew the block, so it keeps its own mark.
+      // old end. A lane that ends at or before a continuation point drops
+      // the mark. The lane that ends at a cut point, or runs across it,
+      // takes it, because a point inside an instruction ends the block
+      // after that instruction.
       if (mark_valid && (write_entry[lane].pos.ptr == mark_pos.ptr)) begin
         if (mark_continue) begin
           if (lane_end <= {1'b0, mark_pos.offset}) begin
             write_entry[lane].end_of_block = 1'b0;
           end
-        end else if (lane_end == {1'b0, mark_pos.offset}) begin
+        end else if ((write_entry[lane].pos.offset < mark_pos.offset) &&
+                     (lane_end >= {1'b0, mark_pos.offset})) begin
           write_entry[lane].end_of_block = 1'b1;
         end
       end

@@ -158,6 +158,9 @@ package lth_uop_cache_ref_pkg;
     lth_ftq_ptr_t decided_ptr;
     int decided_set;
     logic [BLOCK_OFFSET_W-1:0] decided_begin;
+    // Where the claim on the decided block's bytes ends: the point of a
+    // squash that reached the lookup in u1 before this cycle
+    int decided_end;
     bit build_started;
     bit build_duplicate;
     bit build_full;
@@ -176,6 +179,7 @@ package lth_uop_cache_ref_pkg;
     bit purged_spill;
     bit inject_done;
     bit held_for_order;
+    bit grown_refused;
     bit write_forwarded;
     // Guess lookup whose tag matched: the line's end kind, and whether it hit
     bit guess_matched;
@@ -230,6 +234,19 @@ package lth_uop_cache_ref_pkg;
     int out_count;
     lth_uq_entry_t out_lane[UC_WIDTH];
     lth_ftq_ptr_t out_ptr;
+    logic [VA_W-1:0] out_start;
+    // Block the queue took in the last cycle, as its lanes were written
+    bit sent_valid;
+    int sent_count;
+    lth_uq_entry_t sent_lane[UC_WIDTH];
+    lth_ftq_ptr_t sent_ptr;
+    logic [VA_W-1:0] sent_start;
+    // Correction of a point inside a kept instruction, on uc_ftq_fix in this
+    // cycle, and the one found in this cycle for the next
+    bit cut_fix_valid;
+    lth_fetch_fix_t cut_fix;
+    bit cut_fix_next_valid;
+    lth_fetch_fix_t cut_fix_next;
     uc_late_t late;
     uc_event_t ev;
     bit take_valid;
@@ -260,6 +277,9 @@ package lth_uop_cache_ref_pkg;
       u2 = '{default: '0};
       out_valid = 1'b0;
       out_count = 0;
+      sent_valid = 1'b0;
+      cut_fix_valid = 1'b0;
+      cut_fix_next_valid = 1'b0;
       late = '{default: '0};
       take_valid = 1'b0;
       inject_taken = 1'b0;
@@ -352,6 +372,39 @@ package lth_uop_cache_ref_pkg;
       drop_way.push_back(way);
     endfunction
 
+    // A squash that ends the entry inside a 32-bit instruction of the block
+    // ends the entry after that instruction, not taken
+    function bit inside_kept(lth_uq_entry_t lanes[UC_WIDTH], int count, int point);
+      for (int k = 0; k < count; k++) begin
+        if (!lanes[k].rvc && (int'(lanes[k].pos.offset) + 2 == point)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void note_cut_fix(lth_ftq_ptr_t ptr, logic [VA_W-1:0] start, int point);
+      if (cut_fix_next_valid) return;
+      cut_fix_next_valid = 1'b1;
+      cut_fix_next = '{ptr: ptr, old_end_offset: BLOCK_OFFSET_W'(point),
+                       pred: '{end_offset: BLOCK_OFFSET_W'(point + 2), taken: 1'b0, br_type: BR_NONE,
+                               next_va: start + VA_W'(point + 2)},
+                       extend: 1'b0};
+    endfunction
+
+    // No prediction can move the end of a whole line of eight micro-ops or of
+    // one that ends at a direct jump, which guesses may take
+    function bit fixed_end(uc_stage_t st);
+      return (end_kind(st.snap) inside {END_EIGHT, END_JUMP}) && !early_branch(st.snap) &&
+          (block_end(st) == st.snap.covered_end);
+    endfunction
+
+    // The fixed end recovery holds overrides to, for the block in u2 that no
+    // squash has cut below its end
+    function bit fixed_record(output lth_ftq_ptr_t ptr, output int end_at);
+      ptr = u2.req.ptr;
+      end_at = block_end(u2);
+      return u2.valid && fixed_end(u2) && (u2.snap.data_bad == '0) && (u2.cut >= block_end(u2));
+    endfunction
+
     // Block leaving u2: parity, the cut-instruction rule, then the output register
     function void leave_u2(bit squashed_whole);
       int e;
@@ -383,6 +436,16 @@ package lth_uop_cache_ref_pkg;
       end
 
       e = block_end(u2);
+      // A block with a fixed end that a squash lets go on from its end is
+      // sent through the decode path, and its line stays
+      if ((u2.cut != NO_CUT) && u2.cut_continue && (u2.cut >= e) && fixed_end(u2)) begin
+        late.refetch_valid = 1'b1;
+        late.refetch_pos = '{ptr: u2.req.ptr, offset: '0};
+        ev.refused = 1'b1;
+        ev.grown_refused = 1'b1;
+        u2.valid = 1'b0;
+        return;
+      end
       // A continuing point keeps no end mark in the block, wherever it lies
       continues = (u2.cut != NO_CUT) && u2.cut_continue;
       // A point at or past the block end cuts nothing
@@ -409,6 +472,7 @@ package lth_uop_cache_ref_pkg;
       // Output register
       out_valid = 1'b1;
       out_ptr = u2.req.ptr;
+      out_start = u2.req.start_va;
       out_count = 0;
       for (int k = 0; k < count; k++) begin
         if ((u2.cut != NO_CUT) && (int'(u2.snap.slot[k].offset) >= u2.cut)) break;
@@ -430,6 +494,9 @@ package lth_uop_cache_ref_pkg;
       end
       if (continues) begin
         for (int k = 0; k < out_count; k++) out_lane[k].end_of_block = 1'b0;
+      end
+      if ((u2.cut != NO_CUT) && !continues && inside_kept(out_lane, out_count, u2.cut)) begin
+        note_cut_fix(u2.req.ptr, u2.req.start_va, u2.cut);
       end
 
       // Block check and facts, only for a block that no squash has cut
@@ -609,6 +676,7 @@ package lth_uop_cache_ref_pkg;
     // One clock cycle. Returns with take_valid and take_ptr set for this cycle and late set
     // for the next.
     function void step(uc_in_t in);
+      int u1_cut_before;
       bit sq;
       lth_squash_t sp;
       bit out_free;
@@ -624,6 +692,21 @@ package lth_uop_cache_ref_pkg;
       take_valid = 1'b0;
       sq = in.squash_valid;
       sp = in.squash;
+      u1_cut_before = u1.cut;
+      cut_fix_valid = cut_fix_next_valid;
+      cut_fix = cut_fix_next;
+      cut_fix_next_valid = 1'b0;
+
+      // Points inside a kept instruction, oldest block first
+      if (sq && !in.squash_continue && sent_valid && (sp.pos.ptr == sent_ptr) &&
+          inside_kept(sent_lane, sent_count, int'(sp.pos.offset))) begin
+        note_cut_fix(sent_ptr, sent_start, int'(sp.pos.offset));
+      end
+      if (sq && !in.squash_continue && out_valid && (sp.pos.ptr == out_ptr) &&
+          inside_kept(out_lane, out_count, int'(sp.pos.offset))) begin
+        note_cut_fix(out_ptr, out_start, int'(sp.pos.offset));
+      end
+      sent_valid = 1'b0;
 
       // Squash on the output register
       out_free = !out_valid || in.uq_ready;
@@ -648,6 +731,13 @@ package lth_uop_cache_ref_pkg;
         end
         out_count = kept;
         if (kept == 0) out_free = 1'b1;
+      end
+      if (out_valid && in.uq_ready && (out_count != 0)) begin
+        sent_valid = 1'b1;
+        sent_count = out_count;
+        sent_lane = out_lane;
+        sent_ptr = out_ptr;
+        sent_start = out_start;
       end
       if (out_free) out_valid = 1'b0;
 
@@ -697,6 +787,7 @@ package lth_uop_cache_ref_pkg;
         ev.decided_ptr = u1.req.ptr;
         ev.decided_set = u1.set;
         ev.decided_begin = u1.req.begin_offset;
+        ev.decided_end = (u1_cut_before == NO_CUT) ? 63 : u1_cut_before;
         if (eligible && !tag_fail && (match >= 0) && u1.guess) begin
           ev.guess_matched = 1'b1;
           ev.guess_kind = end_kind(line[u1.set][match]);

@@ -133,6 +133,11 @@ module tb_lth_uop_cache;
     COV_GROWN_HELD,
     COV_GROWN_ENDS,
     COV_GROWN_TWICE,
+    COV_INSIDE_HELD,
+    COV_INSIDE_SENT,
+    COV_CUT_FIX,
+    COV_FIXED_RECORD,
+    COV_GROWN_REFUSED,
     COV_COUNT
   } cov_e;
 
@@ -175,6 +180,7 @@ module tb_lth_uop_cache;
   logic decide_valid;
   lth_ftq_ptr_t decide_ptr;
   logic [BLOCK_OFFSET_W-1:0] decide_begin;
+  logic [BLOCK_OFFSET_W-1:0] decide_end;
   logic [1:0] touch_valid;
   logic [IC_SET_W-1:0] touch_set[2];
   logic [IC_WAY_W-1:0] touch_way[2];
@@ -197,6 +203,9 @@ module tb_lth_uop_cache;
   logic ftq_fix_yield;
   logic refetch_valid;
   lth_fetch_pos_t refetch_pos;
+  logic fixed_valid;
+  lth_ftq_ptr_t fixed_ptr;
+  lth_block_pred_t fixed_pred;
   logic tag_err_valid;
   lth_err_report_t tag_err;
   logic data_err_valid;
@@ -219,6 +228,7 @@ module tb_lth_uop_cache;
       .uc_icache_decide_valid_u1(decide_valid),
       .uc_icache_decide_ptr_u1  (decide_ptr),
       .uc_icache_decide_begin_u1(decide_begin),
+      .uc_icache_decide_end_u1  (decide_end),
       .uc_icache_take_valid_u1  (take_valid),
       .uc_icache_take_ptr_u1    (take_ptr),
       .uc_icache_take_valid_u2  (take_valid_u2),
@@ -245,6 +255,9 @@ module tb_lth_uop_cache;
       .uc_recovery_fix          (fix),
       .uc_recovery_refetch_valid(refetch_valid),
       .uc_recovery_refetch_pos  (refetch_pos),
+      .uc_recovery_fixed_valid  (fixed_valid),
+      .uc_recovery_fixed_ptr    (fixed_ptr),
+      .uc_recovery_fixed_pred   (fixed_pred),
       .uc_ras_tag_err_valid     (tag_err_valid),
       .uc_ras_tag_err           (tag_err),
       .uc_ras_data_err_valid    (data_err_valid),
@@ -823,6 +836,39 @@ module tb_lth_uop_cache;
     return 1'b0;
   endfunction
 
+  // A squash that ends an entry inside one of its 32-bit instructions, as an
+  // override from an aliased BTB entry does, in a block that hit and is
+  // still held here or in the block the queue took in the last cycle
+  function automatic bit inside_squash(output lth_squash_t sq);
+    int points[$];
+    sq = '0;
+    if (model.sent_valid && ($urandom_range(0, 1) == 0)) begin
+      for (int k = 0; k < model.sent_count; k++) begin
+        if (!model.sent_lane[k].rvc) points.push_back(int'(model.sent_lane[k].pos.offset) + 2);
+      end
+      if (points.size() != 0) begin
+        sq.pos.ptr = model.sent_ptr;
+        sq.pos.offset = BLOCK_OFFSET_W'(points[$urandom_range(0, points.size() - 1)]);
+        cov[COV_INSIDE_SENT]++;
+        return 1'b1;
+      end
+    end
+    for (int i = 0; i < entries.size(); i++) begin
+      if (entries[i].state != ST_HIT) continue;
+      for (int k = 0; k < entries[i].n; k++) begin
+        if (!entries[i].uop[k].rvc && (int'(entries[i].uop[k].pos.offset) + 2 < entries[i].deliver_end)) begin
+          points.push_back(int'(entries[i].uop[k].pos.offset) + 2);
+        end
+      end
+      if (points.size() == 0) continue;
+      sq.pos.ptr = entries[i].ptr;
+      sq.pos.offset = BLOCK_OFFSET_W'(points[$urandom_range(0, points.size() - 1)]);
+      cov[COV_INSIDE_HELD]++;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // The first position nothing has been written at yet
   function automatic lth_squash_t first_undelivered();
     lth_squash_t sq;
@@ -895,6 +941,11 @@ module tb_lth_uop_cache;
     end else if ((($urandom_range(0, 999) < knob.squash) || ((phase == PHASE_ENDS) && model.ev.build_completed)) &&
                  end_squash(sq)) begin
       squash_now = 1'b1;
+      apply_squash(sq, 1'b0);
+      next_ptr = sq.pos.ptr + 1'b1;
+    end else if (($urandom_range(0, 999) < knob.squash / 2) && inside_squash(sq)) begin
+      squash_now = 1'b1;
+      goes_on = 1'b0;
       apply_squash(sq, 1'b0);
       next_ptr = sq.pos.ptr + 1'b1;
     end else if ((($urandom_range(0, 999) < knob.squash) && pick_squash(sq, cut_kind)) ||
@@ -1357,6 +1408,7 @@ module tb_lth_uop_cache;
     end
     if (ev.hit) cov[COV_HIT]++;
     if (ev.refused) cov[COV_REFUSED]++;
+    if (ev.grown_refused) cov[COV_GROWN_REFUSED]++;
     if (ev.build_duplicate) cov[COV_DUPLICATE]++;
     if (ev.build_full) cov[COV_SLOTS_FULL]++;
     if (ev.purged_lines != 0) cov[COV_PURGE_START]++;
@@ -1558,6 +1610,19 @@ module tb_lth_uop_cache;
       tag_writes.delete();
 
       check_outputs();
+      begin
+        lth_ftq_ptr_t want_ptr;
+        int want_end;
+        bit want;
+        want = model.fixed_record(want_ptr, want_end);
+        if ((fixed_valid !== want) ||
+            (want && ((fixed_ptr !== want_ptr) || (int'(fixed_pred.end_offset) != want_end)))) begin
+          fail($sformatf("fixed end %0b %0d.%0d end %0d, model %0b %0d.%0d end %0d", fixed_valid,
+                         fixed_ptr.wrap, fixed_ptr.idx, fixed_pred.end_offset, want, want_ptr.wrap,
+                         want_ptr.idx, want_end));
+        end
+        if (want) cov[COV_FIXED_RECORD]++;
+      end
       if (model.ev.wrote) begin
         check_line(model.ev.write_set, model.ev.write_way);
         check_line_memory(model.ev.write_set, model.ev.write_way);
@@ -1573,15 +1638,26 @@ module tb_lth_uop_cache;
       model.step(in_now);
       if (trace) trace_events();
       while (model.problems.size() != 0) fail(model.problems.pop_front());
-      // The FTQ gets the block check's correction in the cycle the block is loaded
-      if ((ftq_fix_valid !== model.late.fix_valid) || (model.late.fix_valid && (ftq_fix !== model.late.fix))) begin
-        fail($sformatf("uc_ftq_fix %0b %p, model %0b %p", ftq_fix_valid, ftq_fix, model.late.fix_valid,
-                       model.late.fix));
-      end else if (ftq_fix_valid && (ftq_fix_yield !== model.late.fix_yield)) begin
-        fail($sformatf("uc_ftq_fix_yield %0b, model %0b", ftq_fix_yield, model.late.fix_yield));
+      // The FTQ gets the block check's correction in the cycle the block is
+      // loaded. A correction of a point inside a kept instruction comes a
+      // cycle after its squash and goes first.
+      begin
+        bit want_valid;
+        lth_fetch_fix_t want;
+        bit want_yield;
+        want_valid = model.cut_fix_valid || model.late.fix_valid;
+        want = model.cut_fix_valid ? model.cut_fix : model.late.fix;
+        want_yield = !model.cut_fix_valid && model.late.fix_yield;
+        if (model.cut_fix_valid) cov[COV_CUT_FIX]++;
+        if ((ftq_fix_valid !== want_valid) || (want_valid && (ftq_fix !== want))) begin
+          fail($sformatf("uc_ftq_fix %0b %p, model %0b %p", ftq_fix_valid, ftq_fix, want_valid, want));
+        end else if (ftq_fix_valid && (ftq_fix_yield !== want_yield)) begin
+          fail($sformatf("uc_ftq_fix_yield %0b, model %0b", ftq_fix_yield, want_yield));
+        end
       end
       if ((decide_valid !== model.ev.decided) ||
-          (model.ev.decided && ((decide_ptr !== model.ev.decided_ptr) || (decide_begin !== model.ev.decided_begin)))) begin
+          (model.ev.decided && ((decide_ptr !== model.ev.decided_ptr) || (decide_begin !== model.ev.decided_begin) ||
+                                (int'(decide_end) != model.ev.decided_end)))) begin
         fail($sformatf("decide %0b ptr %0d.%0d +%0d, model %0b ptr %0d.%0d +%0d", decide_valid, decide_ptr.wrap,
                        decide_ptr.idx, decide_begin, model.ev.decided, model.ev.decided_ptr.wrap,
                        model.ev.decided_ptr.idx, model.ev.decided_begin));

@@ -17,6 +17,7 @@ module tb_lth_uop_queue;
     bit ftq_bad;
     bit in_lanes;
     bit formed_end;
+    bit formed_taken;
     bit counted;
     int slot;
   } ref_item_t;
@@ -63,6 +64,10 @@ module tb_lth_uop_queue;
     COV_EXTEND_ACROSS_END,
     COV_CACHE_BLOCK_WAITED,
     COV_CACHE_BLOCK_SQUASHED,
+    COV_EXTENDED_END_WRITTEN,
+    COV_CUT_ACROSS_WRITTEN,
+    COV_CUT_ACROSS_MARKED,
+    COV_CORRECTION_KEEPS_LANE,
     COV_COUNT
   } cov_e;
 
@@ -74,7 +79,9 @@ module tb_lth_uop_queue;
     DIRECTED_CUT_END,
     DIRECTED_EXTEND_ACROSS,
     DIRECTED_CACHE_WAITS,
-    DIRECTED_CACHE_SQUASHED
+    DIRECTED_CACHE_SQUASHED,
+    DIRECTED_EXTENDED_END,
+    DIRECTED_CUT_ACROSS
   } directed_e;
 
   // Targets of the two cuts at one point
@@ -317,6 +324,7 @@ module tb_lth_uop_queue;
     lth_uop_t u;
     lth_ftq_addr_t a;
     lth_satp_mode_e mode;
+    bit across;
     a = ftq_table[e.pos.ptr.idx];
     mode = ctx_mode(ctx);
     u.pc = expected_pc(e, a, mode);
@@ -324,13 +332,16 @@ module tb_lth_uop_queue;
     u.offset = e.pos.offset;
     u.rvc = e.rvc;
     u.raw = e.raw;
-    // The end comes from the FTQ entry, except on a faulting micro-op
+    // The end comes from the FTQ entry, except on a faulting micro-op. One
+    // that runs across the predicted end ends the block, not taken.
+    across = 0;
     if (a.addr_fault || e.exc != EXC_NONE) begin
       u.end_of_block = e.end_of_block;
     end else begin
       u.end_of_block = (7'(e.pos.offset) + (e.rvc ? 7'd2 : 7'd4)) >= 7'(a.end_offset);
+      across = (7'(e.pos.offset) + (e.rvc ? 7'd2 : 7'd4)) > 7'(a.end_offset);
     end
-    u.pred_taken = u.end_of_block && a.taken;
+    u.pred_taken = u.end_of_block && a.taken && !across;
     u.pred_next_pc = u.pred_taken ? va_extend(a.next_va, mode) : (u.pc + (e.rvc ? 2 : 4));
     u.dec = e.dec;
     u.exc = e.exc;
@@ -397,6 +408,16 @@ module tb_lth_uop_queue;
         item.entry.pos.ptr == squash.pos.ptr && lane_end == int'(squash.pos.offset);
   endfunction
 
+  // A lane formed as the entry's last, falling through to the point of a
+  // cut that is not taken, is already right and stays as it is
+  function automatic bit kept_in_place(ref_item_t item);
+    int lane_end;
+    lane_end = int'(item.entry.pos.offset) + (item.entry.rvc ? 2 : 4);
+    return squash_valid && !squash_refetch && cut_pred_valid && !cut_pred.taken &&
+        item.in_lanes && item.formed_end && !item.formed_taken && item.entry.exc == EXC_NONE &&
+        item.entry.pos.ptr == squash.pos.ptr && lane_end == int'(squash.pos.offset);
+  endfunction
+
   // First lane of the squashed entry with a surviving position that holds
   // the entry's end, or ends at a point where a cut now ends the entry.
   // The queue withdraws it and forms it again.
@@ -405,7 +426,7 @@ module tb_lth_uop_queue;
     for (int k = 0; k < lanes_shown(); k++) begin
       int lane_end;
       lane_end = int'(ref_queue[k].entry.pos.offset) + (ref_queue[k].entry.rvc ? 2 : 4);
-      if (ref_queue[k].in_lanes &&
+      if (ref_queue[k].in_lanes && !kept_in_place(ref_queue[k]) &&
           (ref_queue[k].formed_end || (!squash_refetch && lane_end >= int'(squash.pos.offset) &&
                                        !marked_in_place(ref_queue[k]))) &&
           ref_queue[k].entry.pos.ptr == squash.pos.ptr &&
@@ -995,6 +1016,112 @@ module tb_lth_uop_queue;
     rename_ready = (directed_step >= 8);
   endtask
 
+  // Block 0 is predicted to end at offset 10, inside its 32-bit micro-op at
+  // 8. The decoder writes offsets 0 and 4, predecode's extension continues
+  // the entry from 10 and the decoder then writes offset 8 with the end mark.
+  // The micro-op cache's block 1 must follow at once.
+  task automatic drive_extended_end();
+    drive_idle();
+    if (directed_step == 1) begin
+      foreach (ftq_table[i]) ftq_table[i].error = 1'b0;
+      for (int block = 0; block < 2; block++) begin
+        ftq_table[block].start_va = random_va();
+        ftq_table[block].taken = 1'b0;
+        ftq_table[block].addr_fault = 1'b0;
+        ftq_table[block].end_offset = BLOCK_OFFSET_W'((block == 0) ? 10 : 8);
+      end
+      for (int k = 0; k < 2; k++) begin
+        decode_valid[k] = 1'b1;
+        decode_entry[k] = cache_case_uop(0, k);
+      end
+    end
+    if (directed_step == 2) begin
+      squash_valid = 1;
+      squash_refetch = 1;
+      squash.pos = cache_case_uop(0, 0).pos;
+      squash.pos.offset = BLOCK_OFFSET_W'(10);
+      ftq_table[0].end_offset = BLOCK_OFFSET_W'(12);
+      cut_pred_valid = 1;
+      cut_pred.end_offset = BLOCK_OFFSET_W'(12);
+      cut_pred.next_va = ftq_table[0].start_va + VA_W'(12);
+    end
+    if (directed_step == 3) begin
+      decode_valid[0] = 1'b1;
+      decode_entry[0] = cache_case_uop(0, 2);
+    end
+    if (directed_step == 4) offer_block(1, 1);
+    rename_ready = (directed_step >= 8);
+  endtask
+
+  // The micro-op cache writes block 0 (offsets 0, 4 and 8, all 32-bit) in
+  // the cycle an override cuts it at offset 6, inside the micro-op at 4,
+  // which now ends the block. Block 1 must follow at once. Then a cut at
+  // offset 2 of block 1 reaches its first micro-op in the output lanes,
+  // which is marked in place as a fall-through. The correction that then
+  // ends block 1 there, not taken, leaves the lane as rename holds it.
+  task automatic drive_cut_across();
+    drive_idle();
+    if (directed_step == 1) begin
+      foreach (ftq_table[i]) ftq_table[i].error = 1'b0;
+      for (int block = 0; block < 3; block++) begin
+        ftq_table[block].start_va = random_va();
+        ftq_table[block].taken = 1'b0;
+        ftq_table[block].addr_fault = 1'b0;
+        ftq_table[block].end_offset = BLOCK_OFFSET_W'((block == 0) ? 12 : 8);
+      end
+      offer_block(1, 0);
+    end
+    // Block 2 follows block 1, which the two cuts left complete
+    if (directed_step == 9) offer_block(1, 2);
+    if (directed_step == 1 || directed_step == 3) begin
+      int block;
+      block = (directed_step == 1) ? 0 : 1;
+      squash_valid = 1;
+      squash.pos = cache_case_uop(block, 0).pos;
+      squash.pos.offset = BLOCK_OFFSET_W'((block == 0) ? 6 : 2);
+      ftq_table[block].end_offset = squash.pos.offset;
+      ftq_table[block].taken = 1'b1;
+      ftq_table[block].next_va = random_va();
+      predict_valid = 1;
+      predict_va = va_extend(ftq_table[block].next_va, ctx_mode(ctx));
+      set_cut_pred(squash.pos);
+    end
+    if (directed_step == 2) offer_block(1, 1);
+    // The correction that ends block 1 after its first micro-op, not taken
+    if (directed_step == 5) begin
+      squash_valid = 1;
+      squash.pos = cache_case_uop(1, 0).pos;
+      squash.pos.offset = BLOCK_OFFSET_W'(4);
+      ftq_table[1].end_offset = BLOCK_OFFSET_W'(4);
+      ftq_table[1].taken = 1'b0;
+      ftq_table[1].next_va = ftq_table[1].start_va + VA_W'(4);
+      predict_valid = 1;
+      predict_va = va_extend(ftq_table[1].next_va, ctx_mode(ctx));
+      set_cut_pred(squash.pos);
+    end
+    rename_ready = (directed_step >= 8);
+  endtask
+
+  // The micro-op in rename lane k ends its block and falls through
+  task automatic check_falls_through(int step, int k);
+    lth_uop_t u;
+    if (directed_step != step) return;
+    u = rename_uop[k];
+    if (!rename_valid[k] || !u.end_of_block || u.pred_taken || u.pred_next_pc != u.pc + 4) begin
+      fail($sformatf(
+           "%s step %0d: lane %0d valid %b end %b taken %b pc %h next %h",
+           directed.name(),
+           step,
+           k,
+           rename_valid[k],
+           u.end_of_block,
+           u.pred_taken,
+           u.pc,
+           u.pred_next_pc
+           ));
+    end
+  endtask
+
   task automatic drive_directed();
     case (directed)
       DIRECTED_TWO_CUTS: drive_two_cuts();
@@ -1003,6 +1130,8 @@ module tb_lth_uop_queue;
       DIRECTED_CUT_END: drive_cut_end();
       DIRECTED_EXTEND_ACROSS: drive_extend_across();
       DIRECTED_CACHE_WAITS, DIRECTED_CACHE_SQUASHED: drive_cache_case();
+      DIRECTED_EXTENDED_END: drive_extended_end();
+      DIRECTED_CUT_ACROSS: drive_cut_across();
       default: drive_cycle();
     endcase
   endtask
@@ -1067,6 +1196,39 @@ module tb_lth_uop_queue;
         check_cache_step(2, 0, 1, 0);
         check_cache_step(5, 0, 1, 0);
         if (directed_step == 5) cov[COV_CACHE_BLOCK_SQUASHED]++;
+      end
+      DIRECTED_EXTENDED_END: begin
+        check_cache_step(3, 0, 1, 2);
+        check_cache_step(4, 1, 0, 3);
+        check_cache_step(5, 0, 1, 5);
+        check_cache_step(7, 0, 1, 5);
+        if (directed_step == 5 && !rename_uop[2].end_of_block) begin
+          fail("extended end: offset 8 of block 0 not marked");
+        end
+        if (directed_step == 5) cov[COV_EXTENDED_END_WRITTEN]++;
+      end
+      DIRECTED_CUT_ACROSS: begin
+        check_cache_step(1, 1, 0, 0);
+        if (directed_step == 2) begin
+          if (uc_ready !== 1'b1) fail("cut across: block 1 not taken after the cut block 0");
+          if (rename_valid !== RENAME_WIDTH'(3)) begin
+            fail($sformatf("cut across: step 2 rename lanes %b", rename_valid));
+          end
+          cov[COV_CUT_ACROSS_WRITTEN]++;
+        end
+        check_falls_through(2, 1);
+        // Block 1's micro-op at 4 is withdrawn by the cut at 2
+        for (int step = 3; step <= 7; step++) begin
+          if (directed_step == step && rename_valid !== RENAME_WIDTH'(7)) begin
+            fail($sformatf("cut across: step %0d rename lanes %b", step, rename_valid));
+          end
+          check_falls_through(step, 2);
+        end
+        if (directed_step == 3) cov[COV_CUT_ACROSS_MARKED]++;
+        if (directed_step == 5) cov[COV_CORRECTION_KEEPS_LANE]++;
+        if (directed_step == 9 && uc_ready !== 1'b1) begin
+          fail("cut across: block 2 not taken after the two cuts of block 1");
+        end
       end
       default: begin
       end
@@ -1362,7 +1524,10 @@ module tb_lth_uop_queue;
     shown = lanes_shown();
     ref_lane_limit = RENAME_WIDTH;
     for (int k = 0; k < shown; k++) begin
-      if (marked_in_place(ref_queue[k])) ref_queue[k].formed_end = 1;
+      if (marked_in_place(ref_queue[k])) begin
+        ref_queue[k].formed_end = 1;
+        ref_queue[k].formed_taken = cut_pred.taken;
+      end
     end
 
     // Rename takes the lanes that survive the squash, up to a failing one or
@@ -1484,6 +1649,7 @@ module tb_lth_uop_queue;
       if (!ref_queue[k].in_lanes) begin
         ref_queue[k].in_lanes = 1;
         ref_queue[k].formed_end = expected_uop(ref_queue[k].entry).end_of_block;
+        ref_queue[k].formed_taken = expected_uop(ref_queue[k].entry).pred_taken;
         ref_queue[k].ftq_bad = ftq_table[ref_queue[k].entry.pos.ptr.idx].error;
       end
     end
