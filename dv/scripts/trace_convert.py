@@ -10,6 +10,7 @@ import tempfile
 RAM_BASE = 0x8000_0000
 RAM_SIZE = 0x20_0000
 RESET_PC = RAM_BASE
+RAM_DEFAULT = f"{RAM_BASE:#x}:{RAM_SIZE:#x}"
 
 CAUSES = {
     "trap_instruction_address_misaligned": 0x0,
@@ -52,9 +53,18 @@ class ConvertError(Exception):
     pass
 
 
-def load_elf(path, cross):
+def parse_ranges(text):
+    """Memory ranges in Spike's -m form, base:size[,base:size]."""
+    ranges = []
+    for part in text.split(","):
+        (base, size) = (int(value, 0) for value in part.split(":"))
+        ranges.append((base, size))
+    return ranges
+
+
+def load_elf(path, cross, ranges):
     """Load the ELF's bytes through objcopy and find tohost through nm."""
-    memory = Memory()
+    memory = Memory(ranges)
     with tempfile.NamedTemporaryFile(mode="r", suffix=".hex") as image:
         subprocess.run([cross + "objcopy", "-O", "verilog", path, image.name], check=True)
         address = 0
@@ -73,21 +83,22 @@ def load_elf(path, cross):
 
 
 class Memory:
-    def __init__(self):
-        self.data = bytearray(RAM_SIZE)
+    def __init__(self, ranges):
+        self.ranges = [(base, bytearray(size)) for (base, size) in ranges]
 
-    def offset(self, paddr, size):
-        if paddr < RAM_BASE or paddr + size > RAM_BASE + RAM_SIZE:
-            raise ConvertError(f"physical address {paddr:#x} is outside RAM")
-        return paddr - RAM_BASE
+    def locate(self, paddr, size):
+        for (base, data) in self.ranges:
+            if base <= paddr and paddr + size <= base + len(data):
+                return data, paddr - base
+        raise ConvertError(f"physical address {paddr:#x} is outside RAM")
 
     def write(self, paddr, raw):
-        start = self.offset(paddr, len(raw))
-        self.data[start : start + len(raw)] = raw
+        (data, start) = self.locate(paddr, len(raw))
+        data[start : start + len(raw)] = raw
 
     def read64(self, paddr):
-        start = self.offset(paddr, 8)
-        return int.from_bytes(self.data[start : start + 8], "little")
+        (data, start) = self.locate(paddr, 8)
+        return int.from_bytes(data[start : start + 8], "little")
 
 
 def translate(memory, satp, vaddr):
@@ -293,17 +304,19 @@ def main():
     parser.add_argument("--trace", required=True, help="commit trace to write")
     parser.add_argument("--header", required=True, help="first line of both outputs")
     parser.add_argument("--cross", default="riscv64-unknown-elf-", help="binutils prefix")
+    parser.add_argument("--ram", default=RAM_DEFAULT, help="memory ranges as given to spike -m")
     args = parser.parse_args()
 
     try:
-        (memory, tohost) = load_elf(args.elf, args.cross)
+        (memory, tohost) = load_elf(args.elf, args.cross, parse_ranges(args.ram))
 
         with open(args.mem, "w") as handle:
             handle.write(args.header + "\n")
-            for offset in range(0, RAM_SIZE, 8):
-                word = int.from_bytes(memory.data[offset : offset + 8], "little")
-                if word:
-                    handle.write(f"{RAM_BASE + offset:016x} {word:016x}\n")
+            for (base, data) in memory.ranges:
+                for offset in range(0, len(data), 8):
+                    word = int.from_bytes(data[offset : offset + 8], "little")
+                    if word:
+                        handle.write(f"{base + offset:016x} {word:016x}\n")
 
         converter = Converter(memory, tohost)
         with open(args.log) as handle:
