@@ -499,7 +499,119 @@ module lth_tb_uc_sweep
     if (acked) last_ack_swept = latest_ack_at;
   end
 
+  // Predicted ends inside an instruction, below the window end. Only an
+  // aliased BTB entry gives one, and the block must then end after that
+  // instruction. The block's bytes are read from memory at its start, and
+  // an override that loses to a back-end redirect or a predecode correction
+  // is not counted.
+  bit [VA_W-1:0] block_start[FTQ_DEPTH];
+  bit [BLOCK_HALFWORDS:0] uc_inside[FTQ_DEPTH];
+  bit [BLOCK_OFFSET_W-1:0] override_end[FTQ_DEPTH];
+  bit override_pending[FTQ_DEPTH];
+  longint unsigned guess_ends_inside = 0;
+  longint unsigned override_ends_inside = 0;
+  longint unsigned uc_override_ends_inside = 0;
+  longint unsigned uc_override_ends_inside_now = 0;
+
+  function automatic bit end_inside(bit [VA_W-1:0] start, int unsigned end_offset);
+    int unsigned offset;
+    if (end_offset >= BLOCK_WINDOW_BYTES) return 1'b0;
+    offset = 0;
+    while (offset < end_offset) begin
+      bit [15:0] half;
+      bit ok;
+      half = built_half(va_extend(start + VA_W'(offset), ctx_mode(lth_tb_top.u_dut.u_uop_cache.recovery_uc_ctx)),
+                        lth_tb_top.u_dut.u_uop_cache.recovery_uc_ctx, ok);
+      if (!ok) return 1'b0;
+      offset += (half[1:0] == 2'b11) ? 4 : 2;
+    end
+    return offset != end_offset;
+  endfunction
+
+  // A micro-op cache lane of a 32-bit instruction covers the halfword after
+  // its start. The cut is also counted apart when the override comes in the
+  // cycle that lane is written.
+  function automatic void uc_cut_seen(int unsigned index, bit [BLOCK_HALFWORDS:0] inside_now);
+    if (!override_pending[index] || !uc_inside[index][override_end[index]/2]) return;
+    override_pending[index] = 1'b0;
+    uc_override_ends_inside++;
+    cover_hit("uc_override_end_inside_insn");
+    if (inside_now[override_end[index]/2]) begin
+      uc_override_ends_inside_now++;
+      cover_hit("uc_override_end_inside_insn_written");
+    end
+    if (uc_override_ends_inside <= 4) begin
+      tb_info($sformatf("the override of ftq %0d (start %h) ends at offset %0d inside a micro-op cache lane",
+                        index, block_start[index], override_end[index]));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    bit [BLOCK_HALFWORDS:0] inside_now[FTQ_DEPTH];
+    if (!rst_n) begin
+      for (int i = 0; i < FTQ_DEPTH; i++) begin
+        uc_inside[i] = '0;
+        override_pending[i] = 1'b0;
+      end
+    end else begin
+      if (lth_tb_top.u_dut.u_ftq.fag_ftq_alloc_valid_p0 && lth_tb_top.u_dut.u_ftq.ftq_fag_alloc_ready) begin
+        int unsigned index;
+        index = lth_tb_top.u_dut.u_ftq.ftq_fag_alloc_ptr.idx;
+        block_start[index] = lth_tb_top.u_dut.u_ftq.fag_ftq_alloc_p0.start_va;
+        uc_inside[index] = '0;
+        override_pending[index] = 1'b0;
+        if (end_inside(block_start[index], lth_tb_top.u_dut.u_ftq.fag_ftq_alloc_p0.pred.end_offset)) begin
+          guess_ends_inside++;
+          cover_hit("guess_end_inside_insn");
+          if (guess_ends_inside <= 4) begin
+            tb_info($sformatf("micro-BTB guess for ftq %0d (start %h) ends at offset %0d inside an instruction",
+                              index, block_start[index], lth_tb_top.u_dut.u_ftq.fag_ftq_alloc_p0.pred.end_offset));
+          end
+        end
+      end
+
+      // Queue writes
+      inside_now = '{default: '0};
+      if (lth_tb_top.u_dut.u_uop_cache.uq_uc_ready_u2) begin
+        for (int lane = 0; lane < UC_WIDTH; lane++) begin
+          lth_uq_entry_t entry;
+          entry = lth_tb_top.u_dut.u_uop_cache.uc_uq_entry_u2[lane];
+          if (!lth_tb_top.u_dut.u_uop_cache.uc_uq_valid_u2[lane]) continue;
+          if (lth_tb_top.u_dut.u_uop_cache.recovery_uc_squash_valid &&
+              pos_squashed(entry.pos, lth_tb_top.u_dut.u_uop_cache.recovery_uc_squash.pos))
+            continue;
+          if (!entry.rvc) begin
+            uc_inside[entry.pos.ptr.idx][entry.pos.offset/2+1] = 1'b1;
+            inside_now[entry.pos.ptr.idx][entry.pos.offset/2+1] = 1'b1;
+          end
+          uc_cut_seen(entry.pos.ptr.idx, '0);
+        end
+      end
+
+      if (lth_tb_top.u_dut.fag_recovery_override_valid &&
+          !(lth_tb_top.u_dut.be_ifu_redirect_valid && lth_tb_top.u_dut.ifu_be_redirect_ready) &&
+          !lth_tb_top.u_dut.predecode_recovery_fix_valid_f4) begin
+        int unsigned index;
+        index = lth_tb_top.u_dut.fag_recovery_override.ptr.idx;
+        if (end_inside(block_start[index], lth_tb_top.u_dut.fag_recovery_override.pred.end_offset)) begin
+          override_ends_inside++;
+          cover_hit("override_end_inside_insn");
+          if (override_ends_inside <= 4) begin
+            tb_info($sformatf("%s override of ftq %0d (start %h) ends at offset %0d inside an instruction",
+                              lth_tb_top.u_dut.fag_pred_override_p3 ? "p3" : "p2", index, block_start[index],
+                              lth_tb_top.u_dut.fag_recovery_override.pred.end_offset));
+          end
+          override_end[index] = lth_tb_top.u_dut.fag_recovery_override.pred.end_offset;
+          override_pending[index] = 1'b1;
+          uc_cut_seen(index, inside_now[index]);
+        end
+      end
+    end
+  end
+
   function automatic void report();
+    $display("STATS predicted ends inside an instruction: %0d micro-BTB guesses, %0d overrides, %0d of them in micro-op cache lanes (%0d as the lane is written)",
+             guess_ends_inside, override_ends_inside, uc_override_ends_inside, uc_override_ends_inside_now);
     $display("STATS micro-op cache: %0d lookups, %0d hits, %0d blocks written to the queue, %0d misses beside a line of another context",
              uc_lookups, uc_hits, uc_blocks_written, other_context_misses);
     $display("STATS micro-op cache: %0d eligible misses, %0d of them beside a line of the same start that ends before the prediction",
