@@ -31,6 +31,9 @@ Failing tests
 - ``uc_eob_squash_latency`` has two or three 6-cycle micro-op cache hits on each of seeds 1 to 3 without coverage (0x80000528 on seed 1), none at a block that starts with a conditional branch, so they are not the BTB refetch case that was fixed (cause not analysed). Seed 1 with coverage passes.
 - ``redirect_latency_traffic`` fails on seed 3, which CI does not run, with one I-cache hit at 9 cycles against 8. The FTQ wrote and presented the new block in the cut cycle and the fetch queue took it, with one older block still there, but its line reached f2 a cycle late, so the cycle is lost in the I-cache (not analysed further). Seeds 1, 2 and 4 to 6 pass.
 
+- ``btb_alias_copies`` fails on seeds 1 to 3 at the first block of copy b whose micro-BTB guess, learned from an aliased BTB entry, ends inside its 32-bit ``jal`` (start 0xC041_045E, end 18, ``jal`` at 16). The ``jal`` never reaches rename and its second half is delivered as a compressed instruction with the end mark, because a predicted end inside an instruction is not handled as the architecture states.
+- ``uc_alias_override_cut`` stops on seeds 1 to 3 at the queue's ``a_write_in_ftq_order`` in copy b's second pass, after blocks whose guess or override ends inside a 32-bit branch, for the same reason.
+
 Correctness and robustness
 ==========================
 
