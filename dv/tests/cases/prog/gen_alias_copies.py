@@ -18,7 +18,6 @@ COMPRESSED_CHANCE = 0.5
 C_BRANCH_REACH = 240
 C_JUMP_REACH = 2000
 
-
 TRANSFERS = ("c.beqz", "c.bnez", "c.j", "c.jr", "c.jalr")
 
 
@@ -137,7 +136,7 @@ class Program:
             skip = self.label("skip")
             self.emit(random_bit(rng), self.branch("beqz", "a5", skip), alu_run(rng, 1, 6), Label(skip))
         elif kind == 3:
-            self.emit(alu_run(rng, 0, 3), Insn(None, f"jal ra, %", label=rng.choice(functions)))
+            self.emit(alu_run(rng, 0, 3), Insn(None, "jal ra, %", label=rng.choice(functions)))
         elif kind == 4:
             self.emit(Insn(None, "lla a5, %", label=rng.choice(functions), size_long=8))
             self.emit(Insn("c.jalr a5", "jalr ra, 0(a5)"))
