@@ -30,7 +30,6 @@ Failing tests
 - ``uc_branch_flip`` runs a loop as three blocks an iteration at 4.0 micro-ops a cycle after its ``beq`` turns not taken, because the BTB stores a taken branch's end as the block's fall-through end. Keeping the fall-through end makes p2 overrides grow blocks past the micro-BTB's branch (see below), and splitting such blocks at the branch instead cost ``uc_spill_touch`` resident micro-op cache lines, so neither is in this revision.
 - ``uc_eob_squash_latency`` has two or three 6-cycle micro-op cache hits on each of seeds 1 to 3 without coverage (0x80000528 on seed 1), none at a block that starts with a conditional branch, so they are not the BTB refetch case that was fixed (cause not analysed). Seed 1 with coverage passes.
 - ``redirect_latency_traffic`` fails on seed 3, which CI does not run, with one I-cache hit at 9 cycles against 8. The FTQ wrote and presented the new block in the cut cycle and the fetch queue took it, with one older block still there, but its line reached f2 a cycle late, so the cycle is lost in the I-cache (not analysed further). Seeds 1, 2 and 4 to 6 pass.
-
 - ``btb_alias_copies`` fails on seeds 1 to 3 at the first block of copy b whose micro-BTB guess, learned from an aliased BTB entry, ends inside its 32-bit ``jal`` (start 0xC041_045E, end 18, ``jal`` at 16). The ``jal`` never reaches rename and its second half is delivered as a compressed instruction with the end mark, because a predicted end inside an instruction is not handled as the architecture states.
 - ``uc_alias_override_cut`` stops on seeds 1 to 3 at the queue's ``a_write_in_ftq_order`` in copy b's second pass, after blocks whose guess or override ends inside a 32-bit branch, for the same reason.
 
