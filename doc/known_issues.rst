@@ -33,8 +33,6 @@ Failing tests
 - ``loop_exception_resync`` fails on seeds 1 to 3 after thousands of exceptions into a straight loop: the micro-op queue's ``a_write_in_ftq_order`` fires on seeds 1 and 2, and on seed 3 the micro-ops at offsets 12 to 22 of a block (0x800009b2 on) are lost. In both logged cases the broken block reuses the FTQ index that an exception named about 100 cycles before, at an offset at or above the first one lost, so a predecode squash point kept for an entry already fetched is the likely cause.
 - ``probe_storm_latency`` fails on seeds 1 to 3 with exceptions that reach rename 10 or 11 cycles after the redirect on an I-cache hit, against the requirement's 9 (``make top-probe_storm_latency``, 4 to 12 of about 410 samples a seed). Every late one is taken 16 cycles after an invalidation, behind 8 refetches one every other cycle, where its first access meets the probe that has waited 14 cycles.
 - ``redirect_latency_traffic`` fails on seed 3, which CI does not run, with one I-cache hit at 9 cycles against 8. The FTQ wrote and presented the new block in the cut cycle and the fetch queue took it, with one older block still there, but its line reached f2 a cycle late, so the cycle is lost in the I-cache (not analysed further). Seeds 1, 2 and 4 to 6 pass.
-- ``inv_rewrite_purge`` (seeds 1 to 3) and ``inv_rewrite_alias`` (seeds 1 and 3) find a valid micro-op cache line with a function's old bytes a few cycles after the acknowledge of the invalidation that replaced them, and when the run goes on, rename gets such bytes after a later redirect (seed 1, cycle 79,012). This fits an I-cache access held before predecode that passes the purge of its way and is built as installed, which was not checked against the RTL.
-- ``addr_top_bare``, ``addr_top_sv48`` and ``addr_top_sv39`` (seeds 1 to 3) see fetch run past the top of the legal range: in Bare mode it wraps to pc 0, under Sv48 it delivers the code mapped at 0xffff_8000_0000_0000, and under Sv39 the page fault comes inside a longer block with micro-ops after it. This fits block and next addresses formed in 48 bits with only a block's start checked, which was not checked against the RTL.
 
 Correctness and robustness
 ==========================
