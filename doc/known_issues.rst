@@ -13,7 +13,7 @@ Targets missed
 
 - Delivery on kernel_alu and kernel_mixed is 2.27 and 2.37 micro-ops a cycle against 5.5 (``make top-delivery_upc``), because a pass needs 320 and 256 micro-BTB entries and the 64 entries hold at most 64 of those blocks, so the rest pay a p2 override. The kernels that fit the micro-BTB reach 5.76 and 5.82.
 - The overrides cost 3.37 (kernel_alu) and 3.12 (kernel_mixed) cycles per taken branch against 0.18 (``make top-override_budget``), for the same reason.
-- The whole design misses the clock by 1,521.8 ps at the slow corner before placement (``make synth``, 678,830 cells), on the path from the BTB's p3 answer through the override compare and recovery's arbitration into the queue's output lanes, and the p3 answer also fails into the predictor repair (-945.7 ps), the FTQ (-805.7 ps) and recovery (-358.8 ps). The run is of the revision before this one's registered FTQ ready, removed queue hold and registered take, which have not been synthesized.
+- The whole design misses the clock by 1,364.7 ps at the slow corner before placement (``make synth``, 682,989 cells), on the path from the micro-op cache's output register through the queue's take into the micro-op cache's line valid bits. The worst paths into the other units are the p3 answer into the predictor repair (-965.9 ps) and the FTQ's allocation ready (-961.4 ps), the micro-op cache's output into the I-cache data address (-927.9 ps), the filter (-552.4 ps), the queue (-301.6 ps) and recovery (-299.7 ps). The run is of the revision this one started from, so this revision's changes have not been synthesized.
 - The micro-op cache's request ready still depends on recovery's squash and the queue's path choice in one cycle and reaches the FTQ's fetch pointer and the I-cache's fetch queue (review row F2), because a registered ready cost the 5-cycle redirect.
 - The micro-op queue's readies depend on the micro-op cache's offered block through the order compare, because a flop-only ready needs skid registers that take blocks out of FTQ order, while the micro-op cache's output register drops its block on ``uq_uc_ready_u2`` whatever the order stage shows the queue, and its build gives up an unfinished block once a younger one is reported written.
 - The fetch queue's ready ``icache_ftq_req_ready_f0`` still counts only the blocks that survive the squash of its own cycle (review row F4), because a ready from the fetch queue's pointers alone gave 6-cycle micro-op cache redirects (``make top-redirect_latency_uc``).
@@ -22,7 +22,9 @@ Targets missed
 - Only the decoder has been placed and routed (``make pnr-decode``), because no other unit was run and the top and the FTQ need more memory than this machine has.
 - ``make gate-reset`` and ``make gate-test`` have not run on a synthesized netlist, because ``make synth`` produced none, and the whole netlist is probably too large for Verilator in 6 GiB (the RTL stand-in's C++ build alone took 5.0 GB).
 - A micro-op cache hit whose block has a return in its first 4 bytes takes 6 cycles from the redirect when a p3 override at that return comes in the cycle the hit is written to the queue (``make top-seq_indirect_jumps`` and ``make top-redirect_causes_loops``, seed 2 of the plain build), because the override holds the first micro-op and the hit rule keeps only conditional branches out of guess hits. No test that checks the 5-cycle limit runs code with calls and returns, so only the STATS lines of other tests show it.
-- A redirect whose first I-cache access meets an invalidation probe that has already waited 14 cycles is late by up to 4 cycles, because the probe then goes first to bound the acknowledge.
+- An I-cache-hit redirect that follows a storm of refetches while an invalidation waits reaches rename in up to 11 cycles against 9 (``make top-probe_storm_latency``, 11 on seed 1 and 10 on seeds 2 and 3), because the probe's tag reads go first once they have waited 14 cycles, to keep the 20-cycle acknowledge. Letting only a redirect's first access go ahead of the probe met 9 cycles, but ``inv_ack_redirect_storm`` then no longer reached its acknowledge inside a storm, and the change was not kept.
+- With redirect storms added to ``redirect_latency_traffic`` (``+redirect_storm_permille=5 +redirect_storm_cycles=40``, not a listed test) I-cache hits took up to 16 cycles against 9 (not analysed).
+- ``uc_parity_backend_apb_data_busy`` on seed 1 of the plain build times a micro-op cache recovery at 87 cycles against 80, and gives no sample on seed 2 (not analysed). CI runs seed 1 of the coverage build, where it passes.
 - ``.ci/run`` has not been measured on a 2-core host.
 
 Failing tests
@@ -30,8 +32,7 @@ Failing tests
 
 - ``uc_branch_flip`` runs a loop as three blocks an iteration at 4.0 micro-ops a cycle after its ``beq`` turns not taken, because the BTB stores a taken branch's end as the block's fall-through end. Keeping the fall-through end makes p2 overrides grow blocks past the micro-BTB's branch (see below), and splitting such blocks at the branch instead cost ``uc_spill_touch`` resident micro-op cache lines, so neither is in this revision.
 - ``uc_eob_squash_latency`` has two or three 6-cycle micro-op cache hits on each of seeds 1 to 3 without coverage (0x80000528 on seed 1), none at a block that starts with a conditional branch, so they are not the BTB refetch case that was fixed (cause not analysed). Seed 1 with coverage passes.
-- ``loop_exception_resync`` fails on seeds 1 to 3 after thousands of exceptions into a straight loop: the micro-op queue's ``a_write_in_ftq_order`` fires on seeds 1 and 2, and on seed 3 the micro-ops at offsets 12 to 22 of a block (0x800009b2 on) are lost. In both logged cases the broken block reuses the FTQ index that an exception named about 100 cycles before, at an offset at or above the first one lost, so a predecode squash point kept for an entry already fetched is the likely cause.
-- ``probe_storm_latency`` fails on seeds 1 to 3 with exceptions that reach rename 10 or 11 cycles after the redirect on an I-cache hit, against the requirement's 9 (``make top-probe_storm_latency``, 4 to 12 of about 410 samples a seed). Every late one is taken 16 cycles after an invalidation, behind 8 refetches one every other cycle, where its first access meets the probe that has waited 14 cycles.
+- ``probe_storm_latency`` fails on seeds 1 to 3 with I-cache-hit redirects at 10 or 11 cycles, the miss listed above. Its entry in ``dv/tests/known_failures.txt`` excuses only those two figures.
 - ``redirect_latency_traffic`` fails on seed 3, which CI does not run, with one I-cache hit at 9 cycles against 8. The FTQ wrote and presented the new block in the cut cycle and the fetch queue took it, with one older block still there, but its line reached f2 a cycle late, so the cycle is lost in the I-cache (not analysed further). Seeds 1, 2 and 4 to 6 pass.
 
 Correctness and robustness
@@ -50,6 +51,8 @@ Correctness and robustness
 - An FTQ read error in the fault block at the top of the legal range restarts prediction at its 48-bit continue address, which wraps to 0 in Bare mode and to the upper half under Sv48, because the FTQ keeps that address in 48 bits and an error at offset 0 gives recovery no block end to check the fall-through with.
 - A block that an override grows is fetched on from its old end, where predecode counts conditional branches from zero, so the block can pass its third conditional branch. This was seen (``uc_sweep_inv`` on loops_calls, seeds 1 to 3) only with a BTB that kept fall-through ends past taken branches, which makes such overrides common, and that BTB also fired ``a_write_in_ftq_order`` in ``uc_context`` seed 2 (not analysed).
 - Predecode keeps up to 8 squash points, a bound that an assertion checks (``a_cut_room``) but no proof shows. A point lasts only while the I-cache holds an access of its entry or an older one, which is at most 4 blocks in the fetch queue and 2 accesses in its output queue, and one block can hold more than one point (a p2 override that extends it and a p3 override that shortens it leave two before its refetch is issued, found by reading), so reading alone does not keep the count within 8. The seq_, redirect_ and uc_ top-level tests held at most 4 on seeds 1 to 3 (``STATS predecode squash points``).
+- The filter's purge mark for the access it presents survives a squash that removes that access, so the next access presented is counted as purged and its block is not built. This costs a build, never a wrong line, and was found by reading.
+- An extending cut whose offset lies past the fetch pointer's begin offset in the same entry could let the refetch carry that entry's own squash point, be cut there and leave predecode waiting for an access that never comes. This was found by reading and has not been run.
 - A fetch that finds its line still waiting in an MSHR for the install marks it not installed, so that block is not built into the micro-op cache.
 - A micro-op cache touch reaches the I-cache pseudo-LRU two cycles after the hit, so a way refilled in between is made young instead.
 - An error reported while the previous record of its class is still valid keeps only ``OVERFLOW``, so its location is lost, as the register map specifies.
@@ -122,9 +125,10 @@ Verification gaps
 - Mutant M15 (reset value of the probe's compare-valid flop) survives and is waived: eqy reports it equivalent, but it also reports a control mutant equivalent that changes behaviour after reset, so it does not check reset values and proves nothing here.
 - The queue unit testbench's random squashes never cut an entry that has a lane in the output lanes, so a lane marked in place and a counted lane formed again are each covered by one directed case, and how often top-level runs reach them was not measured.
 - ``inject_ubtb_apb`` and the forced injections of ``pred_parity`` flip only the first 48 bits of a micro-BTB word, which are next-address bits, so only ``ubtb_tag_flips`` flips micro-BTB tags. Drawing from the whole word left ``inject_ubtb_apb`` without ``ubtb_error_on_wrong_path`` on seed 3, because most flipped tags are never looked up.
-- A listed known failure is matched by the kind of its error, not by its figure, so a listed program can get worse (kernel_alu below 2.27 micro-ops a cycle in ``delivery_upc``) without failing CI.
+- A listed known failure is held only to the bound its pattern states (for example at least 2.20 micro-ops a cycle for kernel_alu in ``delivery_upc``, where 2.27 is measured), so a smaller loss does not fail CI.
+- ``dv/scripts/run_unit_tests.sh`` excuses a unit listed in ``dv/tests/known_failures.txt`` whatever fails in it, because it matches the unit's name only. No unit is listed.
 - No committed top-level test runs a 32-bit instruction across the top of the legal range (the I-cache fault of the line past the top and the queue's end mark across an extending correction's point). It was run only with a program that is not in the repository, and the I-cache unit testbench cannot reach the top because its TLB model covers 64 pages from VPN 0x10.
 - The rewrite check of ``inv_rewrite_purge`` and ``inv_rewrite_alias`` accepts each halfword of a micro-op from any version still allowed, so a micro-op that joins two versions inside one line passes, and rename is checked only after a redirect, because the ports do not show when a block's fetch started. The sweep every 4 cycles is what finds the stale lines.
-- ``inv_rewrite_alias`` passes on seed 2 of the current design (seeds 1 and 3 fail), and both rewrite tests reach the case only with stubs that compete for the functions' I-cache sets and with rewrites aimed at the line filled last (``+rewrite_follow_fill``). Without those, seeds 1 to 3 passed.
+- Both rewrite tests reach a held access that passes a purge only with stubs that compete for the functions' I-cache sets and with rewrites aimed at the line filled last (``+rewrite_follow_fill``). Without those, seeds 1 to 3 passed on the design without the fix, and with them ``inv_rewrite_alias`` still passed on seed 2.
 - The ``addr_top_*`` programs end their code exactly at the top of the range, so a 32-bit instruction whose second half lies past the top is not tested, and the Bare case has no code at physical address 0 to be fetched by a wrapped address.
 - The 16-entry queue proof takes 20 to 40 minutes and runs only in ``dv/formal/run.sh long``, so CI proves the queue at 8 entries, and it was not run on this revision.

@@ -383,7 +383,7 @@ module lth_recovery
       if (take_fix || take_override) begin
         cut_pred_q <= correction_pred;
         restart_va_q <= take_fix ? next_va_extend(predecode_recovery_fix_f4.pred, ctx_mode(ctx_q)) :
-            va_extend(fag_recovery_override.pred.next_va, ctx_mode(ctx_q));
+            va_extend(override_pred.next_va, ctx_mode(ctx_q));
       end
     end
     if (cut_next_valid) begin
