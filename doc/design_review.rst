@@ -663,4 +663,60 @@ fix.
      - Two directed cases of the I-cache unit testbench (a sweep of the
        fetch across the probe, and seven prefetches that refill the held
        access's way), whose check of installed bytes against the floor
-       also fails in the random phase without the fix.
+       also fails in the random phase without the fix, and
+       ``inv_rewrite_purge`` and ``inv_rewrite_alias``, where another
+       agent rewrites code a loop calls.
+   * - C8
+     - An aliased BTB entry ends a block inside a 32-bit instruction. The
+       queue cleared the end mark of the lane that runs across an
+       extending correction's point, predecode could drop that instruction
+       and decode its second half as a compressed one, and an override
+       that cut a micro-op cache block inside its last instruction was
+       never corrected, so entries lost their end-of-block or grew past
+       eight micro-ops.
+     - High
+     - A lane that runs across a cut or continuation point keeps or takes
+       the end mark and is shown not taken. Predecode keeps the held first
+       half at a kept point. The micro-op cache checks every cut against
+       its lanes and corrects the entry to end after the instruction the
+       cut runs across, and recovery holds an override of a block with a
+       fixed end to that end.
+     - ``btb_alias_copies`` and ``uc_alias_override_cut``, on two copies
+       of one program that alias in the BTB, and directed cases of the
+       queue, predecode and micro-op cache unit testbenches.
+   * - C9
+     - An exception redirect inside an entry that had already been fully
+       fetched left a predecode squash point behind. After the following
+       blocks came from the micro-op cache for two FTQ laps, the point cut
+       a new block that reused the pointer, and the queue waited for the
+       rest of that block forever.
+     - High
+     - A point is recorded and kept only while the I-cache still holds an
+       access of its entry or an older one (``a_point_in_flight``), and
+       the FTQ never gives a new block the pointer of a block still in the
+       I-cache's fetch queue.
+     - ``loop_exception_resync`` and directed cases of the predecode
+       squash point testbench with two FTQ laps of micro-op cache takes.
+   * - C10
+     - Code that runs off the top of the legal range was fetched from a
+       wrapped address (0 in Bare mode, the upper half under Sv48), and
+       under Sv39 the page fault came inside a longer block, because
+       legality was checked only at a block's start and PCs were formed in
+       48 bits.
+     - High
+     - A block ends at the top of the legal range, the address after it
+       is kept in 64 bits, the next block is the one-instruction fault
+       block, and the queue forms every PC in 64 bits.
+     - ``addr_top_bare``, ``addr_top_sv48`` and ``addr_top_sv39``, and
+       directed cases of the fetch address generation, queue lane, FTQ and
+       recovery unit testbenches.
+   * - C11
+     - A flip in a micro-BTB tag can make it equal another valid entry's
+       block start. The design uses only matches that pass parity, but the
+       checker asserted that at most one tag matched and stopped legal
+       runs.
+     - Low
+     - The assertion counts only matches that pass parity. The other
+       checkers that read stored words already did.
+     - ``ubtb_tag_flips`` and a tag flip case of the fetch address
+       generation unit testbench.

@@ -50,7 +50,7 @@ Correctness and robustness
 - An FTQ prediction error found inside a block in the last line below the top of the legal range replaces its end with the window end, past the top, so the first instruction at the top comes as that block's last micro-op (with its fault and full PC) rather than as a block of its own.
 - An FTQ read error in the fault block at the top of the legal range restarts prediction at its 48-bit continue address, which wraps to 0 in Bare mode and to the upper half under Sv48, because the FTQ keeps that address in 48 bits and an error at offset 0 gives recovery no block end to check the fall-through with.
 - A block that an override grows is fetched on from its old end, where predecode counts conditional branches from zero, so the block can pass its third conditional branch. This was seen (``uc_sweep_inv`` on loops_calls, seeds 1 to 3) only with a BTB that kept fall-through ends past taken branches, which makes such overrides common, and that BTB also fired ``a_write_in_ftq_order`` in ``uc_context`` seed 2 (not analysed).
-- Predecode keeps up to 8 squash points, a bound that an assertion checks (``a_cut_room``) but no proof shows. A point lasts only while the I-cache holds an access of its entry or an older one, which is at most 4 blocks in the fetch queue and 2 accesses in its output queue, and one block can hold more than one point (a p2 override that extends it and a p3 override that shortens it leave two before its refetch is issued, found by reading), so reading alone does not keep the count within 8. The seq_, redirect_ and uc_ top-level tests held at most 4 on seeds 1 to 3 (``STATS predecode squash points``).
+- Predecode keeps up to 8 squash points, a bound that an assertion checks (``a_cut_room``) but no proof shows. A point lasts only while the I-cache holds an access of its entry or an older one, which is at most 4 blocks in the fetch queue and 2 accesses in its output queue, and one block can hold more than one point (a p2 override that extends it and a p3 override that shortens it leave two before its refetch is issued, found by reading), so reading alone does not keep the count within 8. The ``seq_``, ``redirect_`` and ``uc_`` top-level tests held at most 4 on seeds 1 to 3 (``STATS predecode squash points``).
 - The filter's purge mark for the access it presents survives a squash that removes that access, so the next access presented is counted as purged and its block is not built. This costs a build, never a wrong line, and was found by reading.
 - An extending cut whose offset lies past the fetch pointer's begin offset in the same entry could let the refetch carry that entry's own squash point, be cut there and leave predecode waiting for an access that never comes. This was found by reading and has not been run.
 - A fetch that finds its line still waiting in an MSHR for the install marks it not installed, so that block is not built into the micro-op cache.
