@@ -31,9 +31,7 @@ Failing tests
 =============
 
 - ``uc_branch_flip`` runs a loop as three blocks an iteration at 4.0 micro-ops a cycle after its ``beq`` turns not taken, because the BTB stores a taken branch's end as the block's fall-through end. Keeping the fall-through end makes p2 overrides grow blocks past the micro-BTB's branch (see below), and splitting such blocks at the branch instead cost ``uc_spill_touch`` resident micro-op cache lines, so neither is in this revision.
-- ``uc_eob_squash_latency`` has two or three 6-cycle micro-op cache hits on each of seeds 1 to 3 without coverage (0x80000528 on seed 1), none at a block that starts with a conditional branch, so they are not the BTB refetch case that was fixed (cause not analysed). Seed 1 with coverage passes.
 - ``probe_storm_latency`` fails on seeds 1 to 3 with I-cache-hit redirects at 10 or 11 cycles, the miss listed above. Its entry in ``dv/tests/known_failures.txt`` excuses only those two figures.
-- ``redirect_latency_traffic`` fails on seed 3, which CI does not run, with one I-cache hit at 9 cycles against 8. The FTQ wrote and presented the new block in the cut cycle and the fetch queue took it, with one older block still there, but its line reached f2 a cycle late, so the cycle is lost in the I-cache (not analysed further). Seeds 1, 2 and 4 to 6 pass.
 
 Correctness and robustness
 ==========================
@@ -125,7 +123,7 @@ Verification gaps
 - Mutant M15 (reset value of the probe's compare-valid flop) survives and is waived: eqy reports it equivalent, but it also reports a control mutant equivalent that changes behaviour after reset, so it does not check reset values and proves nothing here.
 - The queue unit testbench's random squashes never cut an entry that has a lane in the output lanes, so a lane marked in place and a counted lane formed again are each covered by one directed case, and how often top-level runs reach them was not measured.
 - ``inject_ubtb_apb`` and the forced injections of ``pred_parity`` flip only the first 48 bits of a micro-BTB word, which are next-address bits, so only ``ubtb_tag_flips`` flips micro-BTB tags. Drawing from the whole word left ``inject_ubtb_apb`` without ``ubtb_error_on_wrong_path`` on seed 3, because most flipped tags are never looked up.
-- A listed known failure is held only to the bound its pattern states (for example at least 2.20 micro-ops a cycle for kernel_alu in ``delivery_upc``, where 2.27 is measured), so a smaller loss does not fail CI.
+- A listed known failure is held only to the bound its pattern states (at least 2.20 and 2.30 micro-ops a cycle for kernel_alu and kernel_mixed in ``delivery_upc``, at most 3.499 and 3.299 cycles per taken branch in ``override_budget``, 10 or 11 cycles in ``probe_storm_latency``), so a smaller loss does not fail CI, and ``uc_branch_flip`` is held to its error's kind only.
 - ``dv/scripts/run_unit_tests.sh`` excuses a unit listed in ``dv/tests/known_failures.txt`` whatever fails in it, because it matches the unit's name only. No unit is listed.
 - No committed top-level test runs a 32-bit instruction across the top of the legal range (the I-cache fault of the line past the top and the queue's end mark across an extending correction's point). It was run only with a program that is not in the repository, and the I-cache unit testbench cannot reach the top because its TLB model covers 64 pages from VPN 0x10.
 - The rewrite check of ``inv_rewrite_purge`` and ``inv_rewrite_alias`` accepts each halfword of a micro-op from any version still allowed, so a micro-op that joins two versions inside one line passes, and rename is checked only after a redirect, because the ports do not show when a block's fetch started. The sweep every 4 cycles is what finds the stale lines.
