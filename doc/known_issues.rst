@@ -129,4 +129,5 @@ Verification gaps
 - The rewrite check of ``inv_rewrite_purge`` and ``inv_rewrite_alias`` accepts each halfword of a micro-op from any version still allowed, so a micro-op that joins two versions inside one line passes, and rename is checked only after a redirect, because the ports do not show when a block's fetch started. The sweep every 4 cycles is what finds the stale lines.
 - Both rewrite tests reach a held access that passes a purge only with stubs that compete for the functions' I-cache sets and with rewrites aimed at the line filled last (``+rewrite_follow_fill``). Without those, seeds 1 to 3 passed on the design without the fix, and with them ``inv_rewrite_alias`` still passed on seed 2.
 - The ``addr_top_*`` programs end their code exactly at the top of the range, so a 32-bit instruction whose second half lies past the top is not tested, and the Bare case has no code at physical address 0 to be fetched by a wrapped address.
+- ``uc_alias_override_cut`` reaches an override that ends a micro-op cache block inside a lane in the cycle that lane is written only 1 to 4 times a run (``uc_override_end_inside_insn_written``), so the test does not require it.
 - The 16-entry queue proof takes 20 to 40 minutes and runs only in ``dv/formal/run.sh long``, so CI proves the queue at 8 entries, and it was not run on this revision.
