@@ -130,4 +130,6 @@ Verification gaps
 - Both rewrite tests reach a held access that passes a purge only with stubs that compete for the functions' I-cache sets and with rewrites aimed at the line filled last (``+rewrite_follow_fill``). Without those, seeds 1 to 3 passed on the design without the fix, and with them ``inv_rewrite_alias`` still passed on seed 2.
 - The ``addr_top_*`` programs end their code exactly at the top of the range, so a 32-bit instruction whose second half lies past the top is not tested, and the Bare case has no code at physical address 0 to be fetched by a wrapped address.
 - ``uc_alias_override_cut`` reaches an override that ends a micro-op cache block inside a lane in the cycle that lane is written only 1 to 4 times a run (``uc_override_end_inside_insn_written``), so the test does not require it.
+- ``loop_exception_resync`` reached the lost block only after 5,000 to 6,200 exceptions on seeds 1 to 3 of the design without the fix, so another seed or program could pass a faulty design, and ``probe_storm_latency`` finds its late redirects in only 4 to 12 of about 410 samples a seed, because only storms of 8 refetches with a 1-cycle gap before the exception land in the probe's window.
+- The exceptions into a loop rewind the trace to an earlier pass, so no check that depends on architectural register values can run beside them.
 - The 16-entry queue proof takes 20 to 40 minutes and runs only in ``dv/formal/run.sh long``, so CI proves the queue at 8 entries, and it was not run on this revision.
