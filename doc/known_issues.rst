@@ -36,7 +36,7 @@ Correctness and robustness
 
 - If both an FTQ start and its copy fail and fetch goes back into the entry without a queue PC, fetch waits there, because two flips in one entry are outside the single-bit model.
 - An APB injection never reaches the FTQ start copy, so only the FTQ unit testbench's backdoor flips it.
-- Fill writes have no bound under squashes every other cycle, because first accesses go ahead of a fill for 2 cycles after each squash.
+- Fill writes have no bound under squashes in every cycle, or every other cycle to the last halfword of a line, because the accesses a redirect needs go ahead of a fill for up to 2 cycles after each squash.
 - The FTQ presents one error report a cycle, so when two entries fail in one cycle the second is reported only if a later read finds it again.
 - An ITLB flip that changes an entry's tag is never found until the entry is replaced or removed, because only a lookup that matches the stored tag checks parity.
 - An I-cache read that finds two or more failing ways of one class holds the array reads for up to 7 cycles, because failing ways are reported one a cycle.
