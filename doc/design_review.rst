@@ -720,3 +720,17 @@ fix.
        checkers that read stored words already did.
      - ``ubtb_tag_flips`` and a tag flip case of the fetch address
        generation unit testbench.
+   * - C12
+     - A redirect that follows a storm of refetches, one every other
+       cycle, while an invalidation waits reached rename in 10 or 11
+       cycles on an I-cache hit, because both accesses of every squashed
+       block went ahead of the probe, so the probe turned overdue and took
+       the port as the closing redirect's first access issued.
+     - Medium
+     - After a squash only the access that holds the first instruction
+       goes ahead of fills and probes, and the second access only when
+       the first holds just its line's last halfword. Storms that send a
+       redirect every cycle still drive the probe to its overdue rule, so
+       the 20-cycle acknowledge is tested there.
+     - ``probe_storm_latency``, and ``inv_ack_redirect_storm`` with dense
+       storms.
