@@ -457,20 +457,16 @@ next-line on a demand miss plus FTQ-directed.
 
 The tag and data RAMs have one port. A fill write goes first, then an
 invalidation probe's tag read, then fetch, then a prefetch tag probe. The
-exception is the line access that holds a redirect's first instruction,
-which goes ahead of fills and probe reads so that background traffic does
-not delay the redirect. When that access holds only the last halfword of its
-line, the instruction may continue into the next line, so the block's second
-access goes ahead as well. Every other access waits its turn. The accesses
-that go ahead can hold a fill or probe read back for at most two cycles
-after each squash. Back-to-back squashes, or squashes every other cycle to
-the last halfword of a line, would then keep a probe waiting for as long as
-they last, so we count the cycles in which the probe's reads wait for fills
-and first accesses, over the whole invalidation. Once that count reaches 14
-the remaining reads take the port ahead of both. The four reads, 14 waiting
-cycles, the last compare and the acknowledge pulse make the 20-cycle bound.
-A first access that meets such an overdue probe waits for its remaining
-reads, at most four cycles. A completed fill keeps its line
+exception is the first two line accesses after a squash, which go ahead of
+fills and probe reads so that background traffic does not delay a redirect.
+They can hold a fill or probe read back for at most two cycles after each
+squash. Squashes every other cycle would then keep a probe waiting for as
+long as they last, so we count the cycles in which the probe's reads wait
+for fills and first accesses, over the whole invalidation. Once that count
+reaches 14 the remaining reads take the port ahead of both. The four reads,
+14 waiting cycles, the last compare and the acknowledge pulse make the
+20-cycle bound. A first access that meets such an overdue probe waits for
+its remaining reads, at most four cycles. A completed fill keeps its line
 in the MSHR until the write is granted. A fetch that misses on the line meanwhile, in the same set, takes
 it from the MSHR, so the line never gets a second copy in that set.
 

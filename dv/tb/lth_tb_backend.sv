@@ -162,7 +162,6 @@ module lth_tb_backend
   int unsigned redirect_pair_pct;
   int unsigned redirect_storm_permille;
   int unsigned redirect_storm_cycles;
-  int unsigned redirect_storm_dense_pct;
   int unsigned eob_redirect_pct;
   int unsigned loop_exception_count;
   int unsigned loop_exception_gap;
@@ -208,7 +207,6 @@ module lth_tb_backend
     redirect_pair_pct = arg_int("redirect_pair_pct", 0);
     redirect_storm_permille = arg_int("redirect_storm_permille", 0);
     redirect_storm_cycles = arg_int("redirect_storm_cycles", 200);
-    redirect_storm_dense_pct = arg_int("redirect_storm_dense_pct", 0);
     eob_redirect_pct = arg_int("eob_redirect_pct", 0);
     loop_exception_count = arg_int("loop_exceptions", 0);
     loop_exception_gap = arg_int("loop_exception_gap", 120);
@@ -248,11 +246,9 @@ module lth_tb_backend
   bit [FTQ_IDX_W-1:0] pair_idx;
 
   // Redirect storm: the youngest delivered instruction is sent the wrong way
-  // and back, one redirect every other cycle (every cycle in a dense
-  // storm), and held back from commit meanwhile so that every redirect still
-  // names a live instruction
+  // and back, one redirect every other cycle, and held back from commit
+  // meanwhile so that every redirect still names a live instruction
   longint unsigned storm_until;
-  bit storm_dense;
   bit storm_holding;
   int unsigned storm_seq;
   int unsigned storms;
@@ -632,9 +628,9 @@ module lth_tb_backend
       pend.redirect.br_taken = driven.true_target != driven.fall_through;
       pend.not_before = tb_cycle + random_range(0, mispredict_delay_max);
       // A pair's correction is presented at once, so it is taken in the next
-      // cycle, and a storm's one cycle later unless the storm is dense
+      // cycle, and a storm's one cycle later
       if (driven.pair) pend.not_before = tb_cycle;
-      if (driven.storm) pend.not_before = storm_dense ? tb_cycle : tb_cycle + 1;
+      if (driven.storm) pend.not_before = tb_cycle + 1;
       pend.pair = 1'b0;
       pend_valid = 1'b1;
     end
@@ -1666,7 +1662,6 @@ module lth_tb_backend
       illegal_fault_pc = '0;
       pair_taken_cycle = 0;
       storm_until = 0;
-      storm_dense = 1'b0;
       storm_holding = 1'b0;
       eob_taken_cycle = 0;
       eob_next_armed = 1'b0;
@@ -1947,10 +1942,8 @@ module lth_tb_backend
       if (started && !ending && redirect_storm_permille != 0) begin
         if (tb_cycle >= storm_until && chance_permille(redirect_storm_permille)) begin
           storm_until = tb_cycle + redirect_storm_cycles;
-          storm_dense = redirect_storm_dense_pct != 0 && chance(redirect_storm_dense_pct);
           storms++;
           cover_hit("redirect_storm");
-          if (storm_dense) cover_hit("redirect_storm_dense");
         end
         if (storm_holding && (tb_cycle >= storm_until || rob.size() == 0 || rob[$].seq != storm_seq)) begin
           int position;
@@ -1962,7 +1955,7 @@ module lth_tb_backend
             storm_holding = 1'b0;
           end
         end
-        if (tb_cycle < storm_until && !pend_valid && !driving && (storm_dense || tb_cycle > last_redirect_cycle) &&
+        if (tb_cycle < storm_until && !pend_valid && !driving && tb_cycle > last_redirect_cycle &&
             rob.size() != 0 && (rob[$].hold == HOLD_NONE || (storm_holding && rob[$].seq == storm_seq))) begin
           pending_t request;
           step_t step;

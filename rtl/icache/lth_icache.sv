@@ -106,7 +106,6 @@ module lth_icache
   logic [IC_PROBE_WAIT_W-1:0] probe_wait_q;
   logic probe_overdue;
   logic first_access_f0;
-  logic first_short_f0;
   logic first_priority_f0;
   logic background_request;
   logic mshr_arrays_install_request;
@@ -243,22 +242,13 @@ module lth_icache
   assign arrays_prefetch_read_grant = prefetch_read_request && !background_request &&
       !lookup_read_request_f0;
 
-  // A first access that holds only the last halfword of its line may end in
-  // the first half of a 32-bit instruction, so its second access is needed
-  // for the first micro-op as well. Any other second access waits its turn.
-  assign first_short_f0 = !queue_lookup_access_f0.last_access &&
-      ((queue_lookup_access_f0.last_offset - queue_lookup_access_f0.first_offset) <=
-       BLOCK_OFFSET_W'(2));
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_left_q <= '0;
       held_q <= '0;
     end else begin
       if (recovery_icache_squash_valid) begin
-        first_left_q <= !arrays_lookup_grant_f0 ? 2'd2 : (first_short_f0 ? 2'd1 : 2'd0);
-      end else if (arrays_lookup_grant_f0 && (first_left_q == 2'd2)) begin
-        first_left_q <= first_short_f0 ? 2'd1 : 2'd0;
+        first_left_q <= arrays_lookup_grant_f0 ? 2'd1 : 2'd2;
       end else if (arrays_lookup_grant_f0 && (first_left_q != '0)) begin
         first_left_q <= first_left_q - 1'b1;
       end
