@@ -727,10 +727,8 @@ fix.
        block went ahead of the probe, so the probe turned overdue and took
        the port as the closing redirect's first access issued.
      - Medium
-     - After a squash only the access that holds the first instruction
-       goes ahead of fills and probes, and the second access only when
-       the first holds just its line's last halfword. Storms that send a
-       redirect every cycle still drive the probe to its overdue rule, so
-       the 20-cycle acknowledge is tested there.
-     - ``probe_storm_latency``, and ``inv_ack_redirect_storm`` with dense
-       storms.
+     - None in this revision. Letting only the access that holds the first
+       instruction go ahead of the probe met 9 cycles, but it changed the
+       timing that two micro-op cache parity campaigns rely on to reach
+       their cases, so the miss is listed in the known issues.
+     - ``probe_storm_latency`` (listed as failing).

@@ -22,7 +22,7 @@ Targets missed
 - Only the decoder has been placed and routed (``make pnr-decode``), because no other unit was run and the top and the FTQ need more memory than this machine has.
 - ``make gate-reset`` and ``make gate-test`` have not run on a synthesized netlist, because ``make synth`` produced none, and the whole netlist is probably too large for Verilator in 6 GiB (the RTL stand-in's C++ build alone took 5.0 GB).
 - A micro-op cache hit whose block has a return in its first 4 bytes takes 6 cycles from the redirect when a p3 override at that return comes in the cycle the hit is written to the queue (``make top-seq_indirect_jumps`` and ``make top-redirect_causes_loops``, seed 2 of the plain build), because the override holds the first micro-op and the hit rule keeps only conditional branches out of guess hits. No test that checks the 5-cycle limit runs code with calls and returns, so only the STATS lines of other tests show it.
-- An I-cache-hit redirect that follows a storm of refetches while an invalidation waits reaches rename in up to 11 cycles against 9 (``make top-probe_storm_latency``, 11 on seed 1 and 10 on seeds 2 and 3), because the probe's tag reads go first once they have waited 14 cycles, to keep the 20-cycle acknowledge. Letting only a redirect's first access go ahead of the probe met 9 cycles, but ``inv_ack_redirect_storm`` then no longer reached its acknowledge inside a storm, and the change was not kept.
+- An I-cache-hit redirect that follows a storm of refetches while an invalidation waits reaches rename in up to 11 cycles against 9 (``make top-probe_storm_latency``, 10 in CI's seed 1, and 11 on seed 1 and 10 on seeds 2 and 3 of the plain build), because the probe's tag reads go first once they have waited 14 cycles, to keep the 20-cycle acknowledge. Two attempts let only a redirect's first access go ahead of the probe. Both met 9 cycles, but the first left ``inv_ack_redirect_storm`` without an acknowledge inside a storm, and the second, with denser storms in that test, left ``uc_parity_backend_apb`` and ``uc_parity_backend_apb_data_busy`` without their cover point and recovery sample on CI's seed, so neither was kept.
 - With redirect storms added to ``redirect_latency_traffic`` (``+redirect_storm_permille=5 +redirect_storm_cycles=40``, not a listed test) I-cache hits took up to 16 cycles against 9 (not analysed).
 - ``uc_parity_backend_apb_data_busy`` on seed 1 of the plain build times a micro-op cache recovery at 87 cycles against 80, and gives no sample on seed 2 (not analysed). CI runs seed 1 of the coverage build, where it passes.
 - ``.ci/run`` has not been measured on a 2-core host.

@@ -100,7 +100,7 @@ each recovery figure is the worst sample of the test's programs.
 | Redirect to first micro-op, I-cache hit | at most 9 cycles | 9 cycles (mean 8.04) | `make top-redirect_latency` |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles in all 1,758 samples of `redirect_latency`, `redirect_latency_uc`, `uc_guess_redirect` (306 guess hits), `uc_level2_guess` and `uc_eob_squash_latency` | `make top-redirect_latency_uc`, `make top-uc_guess_redirect`, `make top-uc_level2_guess`, `make top-uc_eob_squash_latency` |
 | The same while fills, prefetches and invalidations run, redirects apart | at most 9 / 5 cycles | 9 / 5 cycles | `make top-redirect_latency_traffic` |
-| The same after a storm of refetches while an invalidation waits | at most 9 / 5 cycles | 9 / 5 cycles | `make top-probe_storm_latency` |
+| The same after a storm of refetches while an invalidation waits | at most 9 / 5 cycles | 10 / 5 cycles (11 on seed 1 of the plain build); missed, listed | `make top-probe_storm_latency` |
 | Invalidation acknowledge under back-to-back redirects | 20 cycles (specification) | 20 cycles | `make top-inv_ack_redirect_storm` |
 | Micro-op delivery, kernels that fit the micro-BTB | at least 5.5 a cycle | 5.76 (kernel_norvc), 5.76 (kernel_mixed_small), 5.82 (kernel_norvc_small) | `make top-delivery_upc` |
 | Micro-op delivery, kernels past the micro-BTB's 64 entries | at least 5.5 a cycle | 2.27 (kernel_alu), 2.37 (kernel_mixed) | `make top-delivery_upc` |
@@ -116,7 +116,7 @@ each recovery figure is the worst sample of the test's programs.
 | Error recovery, FTQ | 80 cycles | 60 (APB), 16 (backdoor), 9 (start flipped while its micro-ops wait in the queue), 35, 11, 13 and 12 (start flipped as fetch moves back into any, an old, the oldest held and a first entry) | `make top-inject_ftq_apb`, `_backdoor`, `make top-ftq_queued_start`, `make top-ftq_move_start_any` (and `_old`, `_released`, `_first`) |
 | Error recovery, micro-op queue | 80 cycles | 12 (APB), 12 (backdoor) | `make top-inject_uq_apb`, `_backdoor` |
 | Predictor-array errors (micro-BTB, BTB, TAGE, ITTAGE, return stack) | committed stream unchanged | unchanged | `make top-pred_parity`, `make top-inject_btb_apb` (and the other predictor classes) |
-| Top-level tests | all pass | 105 of 108 pass; `delivery_upc` and `override_budget` on kernel_alu and kernel_mixed, and `uc_branch_flip` fail (listed) | `make test-top` |
+| Top-level tests | all pass | 104 of 108 pass; `delivery_upc` and `override_budget` on kernel_alu and kernel_mixed, `uc_branch_flip` and `probe_storm_latency` fail (listed) | `make test-top` |
 | RTL line and branch coverage of the top-level tests | 90% | 94.6% of lines, 91.7% of branches (147 runs) | `make coverage` |
 | Mutants | all killed or proved equivalent | 28 of 30 killed; M15 and M20 survive and are waived with their reasons (eqy proves neither) | `make mutants` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | all proved: queue at 8 entries (744 s), FTQ at 4 (62 s), every cover reached, 5 seeded faults caught | `make formal` |
