@@ -124,7 +124,6 @@ Verification gaps
 - The queue unit testbench's random squashes never cut an entry that has a lane in the output lanes, so a lane marked in place and a counted lane formed again are each covered by one directed case, and how often top-level runs reach them was not measured.
 - ``inject_ubtb_apb`` and the forced injections of ``pred_parity`` flip only the first 48 bits of a micro-BTB word, which are next-address bits, so only ``ubtb_tag_flips`` flips micro-BTB tags. Drawing from the whole word left ``inject_ubtb_apb`` without ``ubtb_error_on_wrong_path`` on seed 3, because most flipped tags are never looked up.
 - A listed known failure is held only to the bound its pattern states (at least 2.20 and 2.30 micro-ops a cycle for kernel_alu and kernel_mixed in ``delivery_upc``, at most 3.499 and 3.299 cycles per taken branch in ``override_budget``, 10 or 11 cycles in ``probe_storm_latency``), so a smaller loss does not fail CI, and ``uc_branch_flip`` is held to its error's kind only.
-- ``dv/scripts/run_unit_tests.sh`` excuses a unit listed in ``dv/tests/known_failures.txt`` whatever fails in it, because it matches the unit's name only. No unit is listed.
 - No committed top-level test runs a 32-bit instruction across the top of the legal range (the I-cache fault of the line past the top and the queue's end mark across an extending correction's point). It was run only with a program that is not in the repository, and the I-cache unit testbench cannot reach the top because its TLB model covers 64 pages from VPN 0x10.
 - The rewrite check of ``inv_rewrite_purge`` and ``inv_rewrite_alias`` accepts each halfword of a micro-op from any version still allowed, so a micro-op that joins two versions inside one line passes, and rename is checked only after a redirect, because the ports do not show when a block's fetch started. The sweep every 4 cycles is what finds the stale lines.
 - Both rewrite tests reach a held access that passes a purge only with stubs that compete for the functions' I-cache sets and with rewrites aimed at the line filled last (``+rewrite_follow_fill``). Without those, seeds 1 to 3 passed on the design without the fix, and with them ``inv_rewrite_alias`` still passed on seed 2.

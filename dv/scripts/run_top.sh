@@ -65,11 +65,11 @@ build() {
 }
 
 # Lines of the known-failures list that are neither a top-level entry
-# (top TEST PROGRAM /ERE/ REASON) nor a unit or coverage entry (unit NAME:
-# REASON, coverage: REASON)
+# (top TEST PROGRAM /ERE/ REASON) nor a unit or coverage entry (unit NAME
+# /ERE/ REASON, coverage: REASON)
 known_malformed() {
   [ -f "$KNOWN" ] || return 0
-  awk '!/^#/ && NF && !/^top [^ ]+ [^ ]+ \/[^\/]+\/ [^ ]/ && !/^unit [^ :]+: [^ ]/ &&
+  awk '!/^#/ && NF && !/^top [^ ]+ [^ ]+ \/[^\/]+\/ [^ ]/ && !/^unit [^ ]+ \/[^\/]+\/ [^ ]/ &&
     !/^coverage: [^ ]/ {
     print FILENAME ":" NR ": " $0
   }' "$KNOWN"
