@@ -67,7 +67,8 @@ module lth_tb_apb
     DO_RECORD_CLEAR,
     DO_COUNT,
     DO_IRQ_CLEAR,
-    DO_EXPECT
+    DO_EXPECT,
+    DO_FINAL
   } purpose_e;
 
   typedef struct {
@@ -169,6 +170,7 @@ module lth_tb_apb
     recovery_limit = arg_int("l2_latency", 20) + 60;
     uc_recovery_limit = recovery_limit;
     checks = arg_int("apb_checks", 0) != 0;
+    final_drop_check = arg_int("final_drop_count", 0) != 0;
     // The register checks use backdoor flips only as a source of reports
     campaign = !checks &&
         (inject_permille != 0 || backdoor_permille != 0 || arg_int("ftq_queued_flips", 0) != 0 ||
@@ -344,6 +346,29 @@ module lth_tb_apb
       tb_error($sformatf("APB: %s reads %h, between %h and %h expected", name, data, low, high));
     end
     if (data == EVENT_MAX) cover_hit($sformatf("%s_saturated", name));
+  endfunction
+
+  // DROP_COUNT read once the run is over, against the dropped updates since
+  // its last full write. Random accesses then only read it.
+  bit final_drop_check;
+  bit final_drop_done;
+  logic [31:0] final_drop_count;
+  int unsigned final_drops_seen;
+
+  function automatic void read_drop_count();
+    final_drop_done = 1'b0;
+    queue_op(1'b0, DROP_COUNT, '0, DO_FINAL);
+  endfunction
+
+  function automatic void final_drop_read(logic [31:0] data);
+    final_drop_count = data;
+    final_drops_seen = 0;
+    foreach (drop_cycles[i]) if (drop_cycles[i] > drop_base_at) final_drops_seen++;
+`ifndef LTH_TB_PORTS_ONLY
+    if (!checks && drop_base_known)
+      check_event_counter("drop_count", data, drop_base, drop_base_at, drop_cycles, drop_cycles);
+`endif
+    final_drop_done = 1'b1;
   endfunction
 
   // Read value against the register map, and the exact model in the checks
@@ -1946,6 +1971,7 @@ module lth_tb_apb
           tb_error($sformatf("APB: %h reads %h, %h expected", op.addr, data, op.expect_value));
         end
       end
+      DO_FINAL: final_drop_read(data);
       DO_CANCEL: begin
         injections_cancelled++;
         cover_hit($sformatf("%s_inject_cancelled", label));
@@ -1983,6 +2009,7 @@ module lth_tb_apb
       if (inject_armed) op.write = 0;
     end
     if (campaign && r >= 0 && r <= 1) op.write = 0;
+    if (final_drop_check && r == 4) op.write = 0;
     if (campaign && (r == 16 + int'(inject_class) || r == 32 + int'(inject_class))) op.write = 0;
     // The checks keep the poison interrupt off, since poisoned fills reach
     // the bank at a cycle the ports do not show, and often write counters

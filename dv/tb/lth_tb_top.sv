@@ -82,6 +82,7 @@ module lth_tb_top;
   int unsigned min_icache_latency_samples;
   int unsigned min_probe_samples;
   bit delivery_check;
+  bit final_drop_count;
   int unsigned steady_update_holds = 0;
   int unsigned steady_update_drops = 0;
 
@@ -584,6 +585,25 @@ module lth_tb_top;
              trace_steps.size());
   endfunction
 
+  // DROP_COUNT over APB, after the last dropped update has reached the bank
+  task automatic read_drop_count();
+    repeat (2 * u_apb.EVENT_SETTLE) @(posedge clk);
+    u_apb.read_drop_count();
+    for (int i = 0; i < 100 && !u_apb.final_drop_done; i++) @(posedge clk);
+    if (!u_apb.final_drop_done) tb_error("APB: the DROP_COUNT read at the end did not complete");
+    else if (u_apb.drop_base_known)
+      $display(
+          "STATS DROP_COUNT reads %0d at the end, %0d dropped updates seen since it was set to %0d",
+          u_apb.final_drop_count,
+          u_apb.final_drops_seen,
+          u_apb.drop_base
+      );
+    else
+      $display(
+          "STATS DROP_COUNT reads %0d at the end, after a partial write", u_apb.final_drop_count
+      );
+  endtask
+
   function automatic void finish_test(bit passed, string reason);
     report();
     $display("STATS end of run: %s", passed ? "trace done" : reason);
@@ -647,6 +667,7 @@ module lth_tb_top;
     min_probe_samples = arg_int("min_probe_storm_samples", 1);
     delivery_check = arg_int("delivery_check", 1) != 0;
     override_check = arg_int("override_check", 0) != 0;
+    final_drop_count = arg_int("final_drop_count", 0) != 0;
     pred_inject_permille = arg_int("pred_inject_permille", 0);
 `ifndef LTH_TB_PORTS_ONLY
     if (pred_inject_permille > 0) force u_dut.ras_all_inject = pred_inject;
@@ -704,6 +725,7 @@ module lth_tb_top;
                    trace_inst_count
                    ));
         end
+        if (final_drop_count) read_drop_count();
         check_cover();
         finish_test(1'b1, "");
       end
