@@ -34,9 +34,11 @@ module lth_bpu_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     !(enqueue && (count == (PTR_W + 1)'(DEPTH))));
 
-  // A mispredict allocation or a level-2 promotion is never dropped
-  a_keep_never_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) !(update_drop && record_keep));
+  // The commit port has no ready, so a mispredict allocation or a level-2
+  // promotion can still meet a full queue. It must find room otherwise.
+  a_keep_dropped_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(update_drop && record_keep) || (count == (PTR_W + 1)'(DEPTH)));
 
   a_hold_past_half :
   assert property (@(posedge clk) disable iff (!rst_n)

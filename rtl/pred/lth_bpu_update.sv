@@ -6,7 +6,8 @@
 // queued. Each queued record waits until p0 is not reading its bank and the
 // units are ready. Prediction gives up p0 while the queue is past half full,
 // and once it is half full a droppable record that meets a p0 read of its
-// bank is dropped and counted.
+// bank is dropped and counted. The commit port has no ready, so a full queue
+// drops and counts any record.
 module lth_bpu_update
   import lth_pkg::*;
   import lth_bpu_pkg::*;
