@@ -1013,13 +1013,18 @@ and on a later micro-op cache guess hit the p3 override to that end would
 hold the block's first micro-op back a cycle.
 
 The records wait in an 8-entry queue until p0 is not reading their bank
-(bit 5 of the block start) and each unit is ready. Prediction gives up p0
-while more than 4 records wait, in a restart cycle as well, so that a
-record that must not be dropped always finds room. Once 4 records wait, a
+(bit 5 of the block start) and each unit is ready. Once 4 records wait, a
 record without a mispredict or a level-2 promotion that meets a p0 read of
-its bank is dropped, and ``bpu_ras_update_drop`` pulses. A record is also
-dropped, and counted, when the queue is full. In a loop whose blocks all
-read one bank the queue thus stays at 4 and prediction never stops.
+its bank is dropped. In a loop whose blocks all read one bank the queue
+thus stays at 4 and prediction never stops. Prediction gives up p0 while
+more than 4 records wait, in a restart cycle as well, so that the queue
+can drain.
+
+The commit port has no ready, so a record of either kind is dropped when 8
+records wait. Commits that each need a BTB write fill the queue when they
+arrive faster than the BTB takes them. The hold on p0 stops new lookups,
+but an own write of the BTB that is waiting, or that a lookup still in
+flight starts, keeps the BTB's ready low for a few more cycles.
 
 Initialization
 --------------

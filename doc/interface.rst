@@ -802,9 +802,10 @@ set, and holds at 0xFFFF. For classes 7 to 11 a failing word is reported by
 each lookup that reads it until it is written again, so ``CE_COUNT`` counts
 reports, not flips. ``POISON_COUNT`` counts fills of which either beat
 came back poisoned, whether or not a fetch used the data, and
-``DROP_COUNT`` counts the predictor updates that were dropped. Both hold at
-0xFFFF_FFFF. Software clears a counter by writing zero, and can preset it to
-any value.
+``DROP_COUNT`` counts the commit-time predictor updates that were dropped,
+for the reasons the architecture's "Commit-time update" section gives. Both
+hold at 0xFFFF_FFFF. Software clears a counter by writing zero, and can
+preset it to any value.
 
 Access rules
 ------------

@@ -77,7 +77,7 @@ Prediction accuracy
 - A predictor update that meets a p0 read of its own bank is ruled out by the predictor top and caught only by an assertion in TAGE.
 - The history slice that the predictor top keeps in the FTQ is handed back but not read by TAGE or ITTAGE, so those FTQ bits are spent for nothing.
 - The return-stack checkpoint holds the top pointer and top entry only, so entries below the top that a wrong path overwrote are not repaired.
-- An update record that must not be dropped is still dropped, and counted, when the 8-record queue is full, which only a unit holding its ready low for more than 3 cycles can cause.
+- A predictor update that must be kept (a mispredict allocation or a level-2 promotion) is still dropped when the 8-record update queue is full, because the commit port has no ready. Commits that each need a BTB write fill the queue when they arrive faster than the BTB takes them, for example one a cycle while the BTB's own writes let it take one every other cycle, and the cost is a repeated misprediction.
 - A redirect that arrives while more than 4 update records wait loses a cycle.
 - The per-entry update note has parity but no error report, so a failing note silently skips that block's update.
 - After a fetch-side correction and a taken p3 override of the same entry, the correction's checkpoint repair wins over p3's history bit.
