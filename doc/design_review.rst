@@ -63,8 +63,9 @@ Plan review
      - Two banks by a low index bit, an update buffer, and prediction gives
        up a cycle when the buffer passes half full.
      - ``predict_kernel_*`` top-level tests (no back-end mispredict after
-       the second pass, so mispredict updates are taken). No test measures
-       the drop count.
+       the second pass, so mispredict updates are taken).
+       ``btb_set_commit_burst`` checks ``DROP_COUNT`` against the drops
+       seen when commits that each need a BTB write fill the buffer.
    * - R5
      - A cold one-block loop builds about eight copies of one block into one
        set before the first build is written, and two ways then hit at
@@ -267,8 +268,9 @@ Second reading
        prediction rate on a steady loop, giving 3.0 micro-ops a cycle.
      - Medium
      - Updates that leave the arrays unchanged are not queued. Prediction
-       stalls only for updates that must not be dropped, and other updates
-       are dropped on a collision when the buffer is half full.
+       stalls while the buffer is past half full, and other updates are
+       dropped on a collision when it is half full. A full buffer drops
+       any update.
      - ``make top-bank_loop``: a 12-instruction loop with both blocks in
        one bank gives up no prediction cycle to updates.
 
