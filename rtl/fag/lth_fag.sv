@@ -206,8 +206,8 @@ module lth_fag
     seq_pc_p0[XLEN-1:WINDOW_BIT], clip_p0 ? WINDOW_BIT'(0) : seq_pc_p0[WINDOW_BIT-1:0]
   };
 
-  // The predictor top's hold delays a restart too, so that updates still
-  // drain while a redirect restarts prediction
+  // The predictor top's hold delays a restart too, so that a run of
+  // redirects cannot keep the update queue past half full
   assign active_p0 = recovery_fag_restart_valid || running_q;
   assign fire_p0   = active_p0 && pred_fag_init_done && ftq_fag_alloc_ready && !pred_fag_hold_p0;
 
