@@ -119,6 +119,11 @@ module lth_predecode
   logic [1:0] select_cond_count_next_f4;
   logic done_f4;
   logic [BLOCK_HALFWORDS-1:0] cond_mask_f4;
+  logic ended_valid_q;
+  lth_ftq_ptr_t ended_ptr_q;
+  logic [BLOCK_OFFSET_W-1:0] ended_offset_q;
+  logic ended_head_f4;
+  logic ended_squashed;
 
   logic output_load_f4;
   logic select_f4;
@@ -129,6 +134,7 @@ module lth_predecode
   logic [FRAME_HALFWORDS-1:0] select_remaining_f4;
   logic select_pop_f4;
   logic select_end_f4;
+  logic select_end_fault_f4;
   lth_predecode_last_t select_last_f4;
   logic select_fix_valid_f4;
   lth_fetch_fix_t select_fix_f4;
@@ -431,9 +437,13 @@ module lth_predecode
     end
   end
 
-  // A restarted fetch begins the block count with the instructions before it
+  // A restarted fetch begins the block count with the instructions before it.
+  // A block that ended in a correction or a fault stays ended for a restarted
+  // fetch too, until a squash reaches its end, because the access made by an
+  // override's growth can already wait in the buffer behind that end.
+  assign ended_head_f4 = ended_valid_q && (buffer_entry_f4.ptr == ended_ptr_q);
   assign count_f4 = head_f4.restart ? BLOCK_COUNT_W'(head_f4.prior_count) : count_q;
-  assign done_f4 = head_f4.restart ? 1'b0 : done_q;
+  assign done_f4 = head_f4.restart ? ended_head_f4 : done_q;
   assign cond_mask_f4 = head_f4.restart ? head_f4.prior_cond_mask : cond_mask_q;
   assign cond_count_f4 = head_f4.restart ? head_f4.prior_cond_count : cond_count_q;
 
@@ -462,6 +472,7 @@ module lth_predecode
       .select_remaining_f4        (select_remaining_f4),
       .select_pop_f4              (select_pop_f4),
       .select_end_f4              (select_end_f4),
+      .select_end_fault_f4        (select_end_fault_f4),
       .select_last_f4             (select_last_f4),
       .select_fix_valid_f4        (select_fix_valid_f4),
       .select_fix_f4              (select_fix_f4)
@@ -478,6 +489,31 @@ module lth_predecode
       cond_count_q <= select_cond_count_next_f4;
       done_q <= done_f4 || select_end_f4;
       cond_mask_q <= cond_mask_f4 | select_cond_hits_f4;
+    end
+  end
+
+  // Ended block. The record is dropped when a squash reaches the block's end,
+  // or once the head holds another block, since accesses arrive in order. The
+  // squash of the correction, or of the fault's exception, comes before the
+  // entry can be freed, so the pointer compare stays inside one FTQ lap.
+  assign ended_squashed = squash_valid && pos_squashed(
+      '{ptr: ended_ptr_q, offset: ended_offset_q}, squash_pos
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_valid_q <= 1'b0;
+    end else if (select_f4 && select_end_f4) begin
+      ended_valid_q <= select_fix_valid_f4 || select_end_fault_f4;
+    end else if (ended_squashed || (buffer_valid_f4 && !ended_head_f4)) begin
+      ended_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_f4 && select_end_f4) begin
+      ended_ptr_q <= head_f4.ptr;
+      ended_offset_q <= select_last_f4.end_offset;
     end
   end
 

@@ -30,6 +30,7 @@ module lth_predecode_select
     output logic [FRAME_HALFWORDS-1:0] select_remaining_f4,
     output logic select_pop_f4,
     output logic select_end_f4,
+    output logic select_end_fault_f4,
     output lth_predecode_last_t select_last_f4,
     output logic select_fix_valid_f4,
     output lth_fetch_fix_t select_fix_f4
@@ -107,7 +108,7 @@ module lth_predecode_select
   logic end_differs;
   logic extend;
 
-  assign entry   = buffer_select_entry_f4;
+  assign entry = buffer_select_entry_f4;
   assign waiting = (buffer_select_valid_f4 && !select_done_f4) ? entry.start : '0;
   assign squashed = buffer_select_squashed_f4;
 
@@ -389,6 +390,7 @@ module lth_predecode_select
   end
 
   assign select_fix_valid_f4 = extend || (select_end_f4 && !end_fault && end_differs);
+  assign select_end_fault_f4 = end_fault;
 
   // Block summary for the FTQ, finished one cycle later
   always_comb begin
