@@ -98,6 +98,20 @@ held_rc=$?
 [ ${held_rc} -ne 0 ] && tail -n 20 "${build}/build_held.log" "${build}/run_held.log"
 note_result "end inside an instruction cases" ${held_rc}
 
+# Directed cases of a grown block that the block rule ends early
+verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
+  --x-initial unique --x-assign unique \
+  --build-jobs "${jobs}" -j "${jobs}" \
+  --top-module tb_lth_predecode_grow --Mdir "${build}/obj_grow" -o tb_lth_predecode_grow \
+  "${rtl[@]}" "${sva[@]}" "${here}/tb_lth_predecode_grow.sv" \
+  >"${build}/build_grow.log" 2>&1 &&
+  timeout 60 "${build}/obj_grow/tb_lth_predecode_grow" +verilator+rand+reset+2 \
+    >"${build}/run_grow.log" 2>&1 &&
+  grep -q "^PASS$" "${build}/run_grow.log" && ! grep -q "ERROR\|%Error" "${build}/run_grow.log"
+grow_rc=$?
+[ ${grow_rc} -ne 0 ] && tail -n 30 "${build}/build_grow.log" "${build}/run_grow.log"
+note_result "grown block ended early cases" ${grow_rc}
+
 # Runs
 for seed in "${seeds[@]}"; do
   log="${build}/run_seed${seed}.log"
