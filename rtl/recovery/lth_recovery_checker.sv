@@ -125,6 +125,13 @@ module lth_recovery_checker
       override_pos, fix_pos
   ));
 
+  // A correction that the squash in effect covers is never taken
+  a_covered_fix_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(take_fix && recovery_all_squash_valid && pos_squashed(
+      fix_pos, recovery_all_squash.pos
+  )));
+
   a_yielding_fix_loses_tie :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(take_fix && fag_recovery_override_valid && fix_yield) ||
