@@ -813,12 +813,19 @@ When the block grew, the old access no longer reaches the end, and the
 refetch from the old end continues the block. An access that stops at a
 kept point inside a 32-bit instruction keeps that instruction's first
 half, and the access from the point (the refetch or the extension)
-completes it. Predecode also selects in a
-squash cycle, from the head as the squash leaves it, so an override of the
-second block after a redirect does not cost the first one a cycle. A squash
-only removes the starts from its point on, so select ranks the lanes on the
-head as it was and then drops the squashed lanes. The squash input arrives
-late in the cycle and would otherwise pass through the lane ranking.
+completes it. When the block rule ends the block before the old end (an
+eighth instruction, a jump, or a third conditional branch), the refetch can
+already wait in the fetch buffer. Predecode therefore keeps a block that it
+ended with a correction, or at a fetch fault, ended for a refetch as well,
+until a squash reaches the block's end or the buffer head holds another
+block. The refetch then gives neither a lane nor a second correction.
+
+Predecode also selects in a squash cycle, from the head as the squash leaves
+it, so an override of the second block after a redirect does not cost the
+first one a cycle. A squash only removes the starts from its point on, so
+select ranks the lanes on the head as it was and then drops the squashed
+lanes. The squash input arrives late in the cycle and would otherwise pass
+through the lane ranking.
 
 Speculative history and return stack
 ------------------------------------
