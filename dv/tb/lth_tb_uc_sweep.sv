@@ -538,7 +538,9 @@ module lth_tb_uc_sweep
   bit [BLOCK_HALFWORDS:0] uc_inside[FTQ_DEPTH];
   bit [BLOCK_OFFSET_W-1:0] override_end[FTQ_DEPTH];
   bit override_pending[FTQ_DEPTH];
+  bit [BLOCK_OFFSET_W-1:0] block_end[FTQ_DEPTH];
   longint unsigned guess_ends_inside = 0;
+  longint unsigned grown_past_eighth = 0;
   longint unsigned override_ends_inside = 0;
   longint unsigned uc_override_ends_inside = 0;
   longint unsigned uc_override_ends_inside_now = 0;
@@ -556,6 +558,23 @@ module lth_tb_uc_sweep
       offset += (half[1:0] == 2'b11) ? 4 : 2;
     end
     return offset != end_offset;
+  endfunction
+
+  // End of the block's eighth instruction, or past the window when fewer
+  // than eight start in it
+  function automatic int unsigned eighth_end(bit [VA_W-1:0] start);
+    int unsigned offset;
+    offset = 0;
+    for (int count = 0; count < 8; count++) begin
+      bit [15:0] half;
+      bit ok;
+      if (offset >= BLOCK_WINDOW_BYTES) return BLOCK_WINDOW_BYTES + 4;
+      half = built_half(va_extend(start + VA_W'(offset), ctx_mode(lth_tb_top.u_dut.u_uop_cache.recovery_uc_ctx)),
+                        lth_tb_top.u_dut.u_uop_cache.recovery_uc_ctx, ok);
+      if (!ok) return BLOCK_WINDOW_BYTES + 4;
+      offset += (half[1:0] == 2'b11) ? 4 : 2;
+    end
+    return offset;
   endfunction
 
   // A micro-op cache lane of a 32-bit instruction covers the halfword after
@@ -588,6 +607,7 @@ module lth_tb_uc_sweep
         int unsigned index;
         index = lth_tb_top.u_dut.u_ftq.ftq_fag_alloc_ptr.idx;
         block_start[index] = lth_tb_top.u_dut.u_ftq.fag_ftq_alloc_p0.start_va;
+        block_end[index] = lth_tb_top.u_dut.u_ftq.fag_ftq_alloc_p0.pred.end_offset;
         uc_inside[index] = '0;
         override_pending[index] = 1'b0;
         if (end_inside(block_start[index], lth_tb_top.u_dut.u_ftq.fag_ftq_alloc_p0.pred.end_offset)) begin
@@ -622,7 +642,24 @@ module lth_tb_uc_sweep
           !(lth_tb_top.u_dut.be_ifu_redirect_valid && lth_tb_top.u_dut.ifu_be_redirect_ready) &&
           !lth_tb_top.u_dut.predecode_recovery_fix_valid_f4) begin
         int unsigned index;
+        int unsigned new_end;
+        int unsigned eighth;
         index = lth_tb_top.u_dut.fag_recovery_override.ptr.idx;
+        new_end = lth_tb_top.u_dut.fag_recovery_override.pred.end_offset;
+
+        // Growth past the eighth instruction
+        eighth = eighth_end(block_start[index]);
+        if (new_end > block_end[index] && eighth < new_end) begin
+          grown_past_eighth++;
+          cover_hit("override_grows_past_eighth");
+          if (grown_past_eighth <= 4) begin
+            tb_info($sformatf("%s override of ftq %0d (start %h) grows it from %0d to %0d, eighth instruction ends at %0d",
+                              lth_tb_top.u_dut.fag_pred_override_p3 ? "p3" : "p2", index, block_start[index],
+                              block_end[index], new_end, eighth));
+          end
+        end
+        block_end[index] = new_end;
+
         if (end_inside(block_start[index], lth_tb_top.u_dut.fag_recovery_override.pred.end_offset)) begin
           override_ends_inside++;
           cover_hit("override_end_inside_insn");
@@ -642,6 +679,7 @@ module lth_tb_uc_sweep
   function automatic void report();
     $display("STATS predicted ends inside an instruction: %0d micro-BTB guesses, %0d overrides, %0d of them in micro-op cache lanes (%0d as the lane is written)",
              guess_ends_inside, override_ends_inside, uc_override_ends_inside, uc_override_ends_inside_now);
+    $display("STATS overrides that grow a block past its eighth instruction: %0d", grown_past_eighth);
     $display("STATS micro-op cache: %0d lookups, %0d hits, %0d blocks written to the queue, %0d misses beside a line of another context",
              uc_lookups, uc_hits, uc_blocks_written, other_context_misses);
     $display("STATS micro-op cache: %0d eligible misses, %0d of them beside a line of the same start that ends before the prediction",
