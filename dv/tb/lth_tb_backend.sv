@@ -98,6 +98,20 @@ module lth_tb_backend
   localparam int unsigned PROBE_OUTSIDE_LINES = 16;
   localparam int unsigned LOOP_WARM_PASS = 2;
 
+  // Fill storm shape
+  localparam int unsigned FILL_HELD_MIN = 3;
+  localparam int unsigned FILL_HELD_MAX = 8;
+  localparam int unsigned FILL_STORM_MIN = 16;
+  localparam int unsigned FILL_STORM_MAX = 40;
+  localparam int unsigned FILL_GAP_MIN = 1;
+  localparam int unsigned FILL_GAP_MAX = 12;
+  localparam int unsigned FILL_BEAT_BEFORE = 4;
+
+  localparam int unsigned FILL_DUE_WITHIN = 6;
+
+  // The I-cache has 256 sets of 64-byte lines
+  localparam int unsigned ICACHE_SET_W = 8;
+
   typedef struct packed {
     lth_redirect_t redirect;
     wait_e wait_for;
@@ -114,6 +128,9 @@ module lth_tb_backend
     bit storm;
     bit resync;
     bit probe_final;
+    bit fill_storm;
+    bit fill_final;
+    bit fill_aimed;
     longint unsigned not_before;
     int unsigned resume_step;
   } pending_t;
@@ -166,9 +183,14 @@ module lth_tb_backend
   int unsigned loop_exception_count;
   int unsigned loop_exception_gap;
   int unsigned probe_storms;
+  int unsigned probe_after_min;
+  int unsigned probe_after_max;
+  int unsigned fill_storms;
+  region_t cold_regions[$];
   bit verbose;
 
   initial begin
+    string text;
     verbose = arg_int("backend_verbose", 0) != 0;
     start_delay_max = arg_int("start_delay_max", 8);
     first_cycle_redirect = arg_int("first_cycle_access", 0) != 0;
@@ -211,7 +233,13 @@ module lth_tb_backend
     loop_exception_count = arg_int("loop_exceptions", 0);
     loop_exception_gap = arg_int("loop_exception_gap", 120);
     probe_storms = arg_int("probe_storms", 0);
-    resume_checks = loop_exception_count != 0 || probe_storms != 0;
+    probe_after_min = arg_int("probe_exception_after_min", 0);
+    probe_after_max = arg_int("probe_exception_after_max", probe_after_min);
+    fill_storms = arg_int("fill_storms", 0);
+    if ($value$plusargs("cold_code=%s", text)) regions_parse(text, "cold_code", cold_regions);
+    if (fill_storms != 0 && cold_regions.size() == 0)
+      tb_error("back end: +fill_storms needs +cold_code");
+    resume_checks = loop_exception_count != 0 || probe_storms != 0 || fill_storms != 0;
   end
 
   // State
@@ -311,6 +339,7 @@ module lth_tb_backend
   int unsigned loop_offset[bit [63:0]];
   int unsigned loop_head_steps[$];
   int unsigned loop_warm_step;
+  bit [LINE_ADDR_W-1:0] loop_first_line;
   bit [LINE_ADDR_W-1:0] loop_last_line;
   longint unsigned loop_exception_at;
   int unsigned loop_exceptions;
@@ -328,10 +357,43 @@ module lth_tb_backend
   int unsigned probe_uc_samples;
   int unsigned probe_max;
   int unsigned probe_sum;
+  int unsigned probe_crossing_max;
+  longint unsigned probe_inv_cycle;
+  longint unsigned probe_exception_at;
+  int unsigned probe_after_samples[int unsigned];
+  int unsigned probe_after_worst[int unsigned];
+
+  // Fill storm: commits held until a few loop instructions are delivered,
+  // mispredicts of the oldest one into the cold code, and an exception into
+  // the loop
+  typedef enum bit [1:0] {
+    FILL_IDLE,
+    FILL_HOLD,
+    FILL_STORM
+  } fill_e;
+
+  fill_e fill_state;
+  longint unsigned fill_next_at;
+  longint unsigned fill_until;
+  int unsigned fill_held;
+  bit fill_wrong_path;
+  int unsigned fill_sequences;
+  int unsigned fill_redirects;
+  int unsigned fill_samples;
+  int unsigned fill_beat_samples;
+  int unsigned fill_aimed_samples;
+  int unsigned fill_uc_samples;
+  int unsigned fill_max;
+  int unsigned fill_crossing_max;
+  int unsigned fill_sum;
+  longint unsigned last_beat_cycle;
 
   // Latency measurement
   bit measure_armed;
   bit measure_probe_final;
+  bit measure_fill_final;
+  bit measure_fill_aimed;
+  int unsigned measure_probe_after;
   bit measure_quiet;
   bit measure_busy;
   bit measure_probe;
@@ -529,6 +591,8 @@ module lth_tb_backend
     if (!driven.initial_one && eob_offered(driven.redirect.ftq_idx))
       cover_hit("eob_offered_in_redirect_cycle");
     if (driven.storm) storm_redirects++;
+    if (driven.fill_storm) fill_redirects++;
+    fill_wrong_path = driven.fill_storm;
     if (driven.resync) begin
       loop_exceptions++;
       loop_exception_at = tb_cycle + random_range(0, loop_exception_gap);
@@ -612,6 +676,9 @@ module lth_tb_backend
 
     measure_armed = 1'b1;
     measure_probe_final = driven.probe_final;
+    measure_fill_final = driven.fill_final;
+    measure_fill_aimed = driven.fill_aimed;
+    measure_probe_after = int'(tb_cycle - probe_inv_cycle);
     measure_quiet = 1'b1;
     measure_busy = 1'b0;
     measure_probe = 1'b0;
@@ -801,6 +868,8 @@ module lth_tb_backend
     end
     loop_warm_step = loop_head_steps[LOOP_WARM_PASS];
     loop_last_line = '0;
+    paddr = fetch_paddr(loop_starts[0], step_ctx(0), ok);
+    loop_first_line = paddr[PA_W-1:LINE_OFFSET_W];
     foreach (loop_starts[index]) begin
       paddr = fetch_paddr(loop_starts[index] + 64'd3, step_ctx(0), ok);
       if (ok && paddr[PA_W-1:LINE_OFFSET_W] > loop_last_line)
@@ -847,6 +916,87 @@ module lth_tb_backend
         request.resync = 1'b1;
         return 1'b1;
       end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned icache_set(bit [63:0] address);
+    return int'(address[LINE_OFFSET_W+ICACHE_SET_W-1:LINE_OFFSET_W]);
+  endfunction
+
+  // A random instruction of the cold code, half the time in an I-cache set
+  // of the loop, so that wrong-path fills meet the sets the exception goes to
+  function automatic bit [63:0] cold_target();
+    region_t region;
+    bit [63:0] target;
+    int unsigned first_set;
+    int unsigned loop_sets;
+    int unsigned distance;
+    bit loop_set;
+    first_set = int'(loop_first_line) % (1 << ICACHE_SET_W);
+    loop_sets = int'(loop_last_line - loop_first_line) + 1;
+    loop_set = chance(50);
+    region = cold_regions[$urandom%cold_regions.size()];
+    for (int attempt = 0; attempt < 64; attempt++) begin
+      target = 64'(region.low) + 64'(4 * ($urandom % int'((region.high - region.low) / 4)));
+      distance = (icache_set(target) + (1 << ICACHE_SET_W) - first_set) % (1 << ICACHE_SET_W);
+      if (!loop_set || distance < loop_sets) return target;
+    end
+    return target;
+  endfunction
+
+  // The line is valid in the I-cache arrays, read through the backdoor. A
+  // fill can evict a loop line that the ports still show as resident.
+  function automatic bit icache_holds(bit [63:0] pc, lth_ctx_t ctx);
+`ifndef LTH_TB_PORTS_ONLY
+    bit [PA_W-1:0] paddr;
+    bit ok;
+    int unsigned set;
+    logic [64:0] word;
+    paddr = fetch_paddr(pc, ctx, ok);
+    if (!ok) return 1'b0;
+    set = icache_set(pc);
+    for (int way = 0; way < 4; way++) begin
+      case (way)
+        0: word = lth_tb_top.u_dut.u_icache.u_arrays.g_way[0].u_tag_ram.backdoor_read(set);
+        1: word = lth_tb_top.u_dut.u_icache.u_arrays.g_way[1].u_tag_ram.backdoor_read(set);
+        2: word = lth_tb_top.u_dut.u_icache.u_arrays.g_way[2].u_tag_ram.backdoor_read(set);
+        default: word = lth_tb_top.u_dut.u_icache.u_arrays.g_way[3].u_tag_ram.backdoor_read(set);
+      endcase
+      if (lth_tb_top.u_dut.u_icache.u_arrays.valid_q[set][way] && word[63:28] == paddr[47:12])
+        return 1'b1;
+    end
+    return 1'b0;
+`else
+    return 1'b1;
+`endif
+  endfunction
+
+  // Exception at the oldest delivered instruction into a loop instruction in
+  // the I-cache, with aim set one whose set an outstanding fill is due to be
+  // written to within a few cycles, or none
+  function automatic bit fill_storm_exception(bit aim, output pending_t request);
+    bit due_sets[int unsigned];
+    int unsigned first;
+    int step;
+    bit [63:0] pc;
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      if (lth_tb_top.u_l2.fills[m].busy && lth_tb_top.u_l2.fills[m].due <= tb_cycle + FILL_DUE_WITHIN)
+        due_sets[int'(lth_tb_top.u_l2.fills[m].line)%(1<<ICACHE_SET_W)] = 1'b1;
+    end
+    if (aim && due_sets.size() == 0) return 1'b0;
+    first = $urandom % loop_starts.size();
+    for (int unsigned tried = 0; tried < loop_starts.size(); tried++) begin
+      pc = loop_starts[(first+tried)%loop_starts.size()];
+      if (aim && !due_sets.exists(icache_set(pc))) continue;
+      step = resync_step(rob[0].step, pc);
+      if (step < 0 || !loop_start_resident(step) || !icache_holds(pc, step_ctx(step))) continue;
+      if (!trace_steps[step].rvc && pc[LINE_OFFSET_W-1:0] == 6'd62 &&
+          !icache_holds(pc + 64'd2, step_ctx(step)))
+        continue;
+      request = make_pending(CAUSE_EXCEPTION, rob[0], pc, step, 1'b1);
+      request.resync = 1'b1;
+      return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -1533,6 +1683,7 @@ module lth_tb_backend
       probe_sample(latency);
       probe_uc_samples++;
     end
+    if (measure_fill_final) fill_uc_samples++;
     cover_hit("latency_sample_uc_hit");
     if (measure_latency && latency > REDIRECT_LIMIT_UC_HIT) begin
       tb_error($sformatf("back end: redirect to %h took %0d cycles on a micro-op cache hit (limit %0d)",
@@ -1600,6 +1751,20 @@ module lth_tb_backend
     if (latency > probe_max) probe_max = latency;
   endfunction
 
+  // The closing exception of a fill storm counts when a fill beat arrived
+  // shortly before it or while it waited, so that fill writes were due
+  function automatic void fill_sample(int unsigned latency, bit crosses);
+    fill_samples++;
+    fill_sum += latency;
+    if (latency > fill_max) fill_max = latency;
+    if (crosses && latency > fill_crossing_max) fill_crossing_max = latency;
+    if (measure_fill_aimed) fill_aimed_samples++;
+    if (last_beat_cycle != 0 && last_beat_cycle + FILL_BEAT_BEFORE >= measure_from) begin
+      fill_beat_samples++;
+      cover_hit("fill_storm_sample_near_fill");
+    end
+  endfunction
+
   // Redirect latency sample: the first micro-op after a quiet redirect
   function automatic void latency_sample(lth_uop_t uop);
     int unsigned latency;
@@ -1610,15 +1775,33 @@ module lth_tb_backend
     limit   = crosses ? REDIRECT_BUDGET_CROSSING : REDIRECT_BUDGET;
     if (measure_probe_final) begin
       probe_sample(latency);
+      if (crosses && latency > probe_crossing_max) probe_crossing_max = latency;
+      if (probe_after_max != 0) begin
+        if (!probe_after_samples.exists(measure_probe_after)) begin
+          probe_after_samples[measure_probe_after] = 0;
+          probe_after_worst[measure_probe_after]   = 0;
+        end
+        probe_after_samples[measure_probe_after]++;
+        if (latency > probe_after_worst[measure_probe_after])
+          probe_after_worst[measure_probe_after] = latency;
+      end
       limit = REDIRECT_LIMIT_ICACHE_HIT;
     end
+    if (measure_fill_final) fill_sample(latency, crosses);
     latency_samples++;
     latency_sum += latency;
     if (latency > latency_max) latency_max = latency;
     if (measure_latency && latency > limit) begin
-      tb_error(
-          $sformatf(
-          "back end: redirect to %h took %0d cycles on a hit (limit %0d)", uop.pc, latency, limit));
+      string where;
+      where = "";
+      if (crosses) where = " across two lines";
+      tb_error($sformatf(
+               "back end: redirect to %h took %0d cycles on a hit%s (limit %0d)",
+               uop.pc,
+               latency,
+               where,
+               limit
+               ));
     end
   endfunction
 
@@ -1668,7 +1851,13 @@ module lth_tb_backend
       loop_exception_at = 0;
       probe_state = PROBE_IDLE;
       probe_next_at = 0;
+      probe_inv_cycle = 0;
       measure_probe_final = 1'b0;
+      fill_state = FILL_IDLE;
+      fill_next_at = 0;
+      fill_wrong_path = 1'b0;
+      last_beat_cycle = 0;
+      measure_fill_final = 1'b0;
       l2tlb_hold = 1'b0;
       l2tlb_hold_lure = 1'b0;
       rename_ifu_ready <= 1'b0;
@@ -1681,6 +1870,7 @@ module lth_tb_backend
     end else begin
       bit redirect_handshake;
       bit commit_handshake;
+      bit commits_held;
       if (!reset_released) begin
         reset_released = 1'b1;
         start_at = tb_cycle + (first_cycle_redirect ? 0 : random_range(0, start_delay_max));
@@ -1701,11 +1891,15 @@ module lth_tb_backend
       // With latency_traffic, L2 requests, fills and invalidations may run
       // meanwhile. A sample still needs the target in the I-cache and ITLB.
       if (!ifu_l2_inv_ready) measure_probe = 1'b1;
+      if (l2_ifu_resp_valid) last_beat_cycle = tb_cycle;
       if (ifu_l2_req_valid || l2_ifu_resp_valid || measure_probe) measure_busy = 1'b1;
       if ((!latency_traffic && measure_busy) || ifu_l2tlb_req_valid) measure_quiet = 1'b0;
+      // A walk of a cold page may still be answered after the closing exception
+      if (fill_storms != 0 && l2tlb_outstanding) measure_quiet = 1'b0;
       if (!rename_ifu_ready) measure_ready = 1'b0;
       // A probe storm gives only the sample of its closing exception
       if (probe_storms != 0 && !measure_probe_final) measure_armed = 1'b0;
+      if (fill_storms != 0 && !measure_fill_final) measure_armed = 1'b0;
       if (measure_armed && ifu_rename_valid[0]) begin
         bit sample;
         sample = measure_quiet && measure_ready && !pend_valid && !driving && !ending;
@@ -1735,7 +1929,7 @@ module lth_tb_backend
             if (verbose) begin
               tb_info($sformatf(
                       "back end: %s pc %h ftq %0d offset %0d raw %h exc %0d eob %0d next %h",
-                      (pend_valid || driving || ending) ? "drop" : "take",
+                      (pend_valid || driving || ending || fill_wrong_path) ? "drop" : "take",
                       ifu_rename_uop[lane].pc,
                       ifu_rename_uop[lane].ftq_idx,
                       ifu_rename_uop[lane].offset,
@@ -1745,7 +1939,7 @@ module lth_tb_backend
                       ifu_rename_uop[lane].pred_next_pc
                       ));
             end
-            if (pend_valid || driving || ending) begin
+            if (pend_valid || driving || ending || fill_wrong_path) begin
               wrong_path_uops++;
               if (illegal_fault_taken) begin
                 tb_error($sformatf("back end: pc %h delivered after the fault at illegal address %h",
@@ -1798,7 +1992,8 @@ module lth_tb_backend
       end
 
       // Commit in order up to the first held micro-op
-      if ((probe_state == PROBE_IDLE || ending) && !chance(commit_stall_pct)) begin
+      commits_held = (probe_state != PROBE_IDLE || fill_state != FILL_IDLE) && !ending;
+      if (!commits_held && !chance(commit_stall_pct)) begin
         int unsigned budget;
         budget = random_range(1, commit_max);
         while (budget != 0 && rob.size() != 0 && rob[0].hold == HOLD_NONE) begin
@@ -2011,8 +2206,17 @@ module lth_tb_backend
           // The first refetch is taken 1 to 3 cycles after the invalidation
           PROBE_INV: begin
             if (lth_tb_top.l2_ifu_inv_valid && ifu_l2_inv_ready && lth_tb_top.l2_ifu_inv_line == probe_line) begin
+              probe_inv_cycle = tb_cycle;
               probe_refetch_from = tb_cycle + random_range(0, 2);
               probe_refetches_left = random_range(PROBE_REFETCH_MIN, PROBE_REFETCH_MAX);
+              // With a window the exception is taken a set number of cycles
+              // after the invalidation, behind as many refetches as fit
+              if (probe_after_max != 0) begin
+                probe_exception_at   = tb_cycle + random_range(probe_after_min, probe_after_max);
+                probe_refetch_from   = tb_cycle;
+                probe_refetches_left = int'(probe_exception_at - tb_cycle) / 2;
+                if (probe_refetches_left == 0) probe_refetches_left = 1;
+              end
               probe_position = rob.size();
               probe_state = PROBE_REFETCH;
               cover_hit("probe_storm");
@@ -2036,12 +2240,14 @@ module lth_tb_backend
                            1'b1
                            ));
           probe_refetches_left--;
+          if (probe_after_max != 0 && tb_cycle + 4 > probe_exception_at) probe_refetches_left = 0;
           if (probe_refetches_left == 0) begin
             probe_state = PROBE_EXCEPTION;
             probe_exception_gap = random_range(1, 2);
           end
         end else if (probe_state == PROBE_EXCEPTION && !pend_valid && !driving &&
-                     tb_cycle + 1 >= last_redirect_cycle + probe_exception_gap) begin
+                     tb_cycle + 1 >= (probe_after_max != 0 ? probe_exception_at :
+                                      last_redirect_cycle + probe_exception_gap)) begin
           pending_t request;
           bit found;
           found = loop_exception(1'b1, request);
@@ -2056,6 +2262,67 @@ module lth_tb_backend
           probe_sequences++;
           probe_state   = PROBE_IDLE;
           probe_next_at = tb_cycle + random_range(PROBE_GAP_MIN, PROBE_GAP_MAX);
+        end
+      end
+
+      // Fill storm
+      if (fill_sequences < fill_storms && loop_known && started && !ending) begin
+        case (fill_state)
+          FILL_IDLE: begin
+            if (tb_cycle >= fill_next_at && rob.size() != 0 && rob[0].step >= loop_warm_step) begin
+              fill_state = FILL_HOLD;
+              fill_held  = random_range(FILL_HELD_MIN, FILL_HELD_MAX);
+            end
+          end
+          FILL_HOLD: begin
+            if (pend_valid && pend.need_head) begin
+              fill_state = FILL_IDLE;
+            end else if (!pend_valid && !driving && rob.size() >= fill_held) begin
+              fill_state   = FILL_STORM;
+              fill_until   = tb_cycle + random_range(FILL_STORM_MIN, FILL_STORM_MAX);
+              fill_next_at = tb_cycle;
+              cover_hit("fill_storm");
+            end
+          end
+          default: ;
+        endcase
+
+        // Mispredicts of the oldest delivered instruction into the cold code,
+        // then the exception at it into a loop line in the I-cache
+        if (fill_state == FILL_STORM && !pend_valid && !driving && tb_cycle >= fill_next_at) begin
+          pending_t request;
+          step_t step;
+          bit found;
+          if (tb_cycle < fill_until) begin
+            step = trace_steps[rob[0].step];
+            request = make_pending(CAUSE_MISPREDICT, rob[0], cold_target(), rob[0].step + 1, 1'b0);
+            request.redirect.br_type =
+                br_type_of(step.rvc ? {16'h0, step.insn[15:0]} : step.insn, step.rvc);
+            request.redirect.br_taken = 1'b1;
+            request.fill_storm = 1'b1;
+            present_redirect(request);
+            fill_next_at = tb_cycle + random_range(FILL_GAP_MIN, FILL_GAP_MAX);
+          end else begin
+            found = fill_storm_exception(1'b1, request);
+            if (found) begin
+              request.fill_aimed = 1'b1;
+              cover_hit("fill_storm_exception_aimed");
+            end else begin
+              found = fill_storm_exception(1'b0, request);
+            end
+            if (found) begin
+              request.fill_final = 1'b1;
+              cover_hit("fill_storm_exception");
+            end else begin
+              found = loop_exception(1'b0, request);
+            end
+            if (found) present_redirect(request);
+            else
+              tb_error("back end: no pass of the loop left for the exception after a fill storm");
+            fill_sequences++;
+            fill_state   = FILL_IDLE;
+            fill_next_at = tb_cycle + random_range(PROBE_GAP_MIN, PROBE_GAP_MAX);
+          end
         end
       end
 

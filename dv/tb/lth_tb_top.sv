@@ -81,6 +81,7 @@ module lth_tb_top;
   int unsigned max_blocks_per_visit;
   int unsigned min_icache_latency_samples;
   int unsigned min_probe_samples;
+  int unsigned min_fill_samples;
   bit delivery_check;
   int unsigned steady_update_holds = 0;
   int unsigned steady_update_drops = 0;
@@ -378,8 +379,9 @@ module lth_tb_top;
     end
     if (resume_checks) begin
       $display(
-          "STATS exceptions into the loop %0d (%0d after a probe storm), trace position moved by %0d instructions",
-          u_backend.loop_exceptions, u_backend.probe_sequences, checker_skipped_insts);
+          "STATS exceptions into the loop %0d (%0d after a probe storm, %0d after a fill storm), trace position moved by %0d instructions",
+          u_backend.loop_exceptions, u_backend.probe_sequences, u_backend.fill_sequences,
+          checker_skipped_insts);
     end
     names = "";
     foreach (cover_count[name]) names = {names, $sformatf(" %s=%0d", name, cover_count[name])};
@@ -444,11 +446,38 @@ module lth_tb_top;
             u_backend.probe_max, real'(u_backend.probe_sum) / real'(u_backend.probe_samples),
             u_backend.probe_samples, u_backend.probe_uc_samples);
       end
+      if (u_backend.probe_crossing_max != 0)
+        $display(
+            "STATS probe storm samples across two lines: max %0d", u_backend.probe_crossing_max
+        );
+      foreach (u_backend.probe_after_samples[after]) begin
+        $display(
+            "STATS probe storm exceptions taken %0d cycles after the invalidation: %0d on an I-cache hit, max %0d",
+            after, u_backend.probe_after_samples[after], u_backend.probe_after_worst[after]);
+      end
       if (u_backend.probe_samples < min_probe_samples) begin
         tb_error($sformatf(
                  "%0d redirect latency samples after probe storms, at least %0d needed",
                  u_backend.probe_samples,
                  min_probe_samples
+                 ));
+      end
+    end
+    if (u_backend.measure_latency && u_backend.fill_storms != 0) begin
+      $display("STATS fill storms %0d, %0d mispredicts into the cold code",
+               u_backend.fill_sequences, u_backend.fill_redirects);
+      if (u_backend.fill_samples != 0) begin
+        $display(
+            "MEASURE redirect_latency_fill_storm max %0d mean %0.2f samples %0d (%0d into the set of a fill due, %0d with a fill beat near the redirect, %0d more on a micro-op cache hit, max %0d across two lines)",
+            u_backend.fill_max, real'(u_backend.fill_sum) / real'(u_backend.fill_samples),
+            u_backend.fill_samples, u_backend.fill_aimed_samples, u_backend.fill_beat_samples,
+            u_backend.fill_uc_samples, u_backend.fill_crossing_max);
+      end
+      if (u_backend.fill_aimed_samples < min_fill_samples) begin
+        tb_error($sformatf(
+                 "%0d I-cache hit samples after fill storms into the set of a fill due, at least %0d needed",
+                 u_backend.fill_aimed_samples,
+                 min_fill_samples
                  ));
       end
     end
@@ -645,6 +674,7 @@ module lth_tb_top;
     max_blocks_per_visit = arg_int("max_blocks_per_visit", 0);
     min_icache_latency_samples = arg_int("min_icache_latency_samples", 1);
     min_probe_samples = arg_int("min_probe_storm_samples", 1);
+    min_fill_samples = arg_int("min_fill_storm_samples", 1);
     delivery_check = arg_int("delivery_check", 1) != 0;
     override_check = arg_int("override_check", 0) != 0;
     pred_inject_permille = arg_int("pred_inject_permille", 0);

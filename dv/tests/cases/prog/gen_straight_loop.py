@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Writes straight_loop.S: one loop of random 32-bit ALU instructions with a
-compressed nop every eight to twelve of them, closed by a single jal."""
+compressed nop every eight to twelve of them, closed by a single jal. With
+--cold-kib the program also holds that much straight 32-bit code in section
+.cold_code, which it never runs."""
 
 import argparse
 import random
@@ -41,10 +43,30 @@ def instruction(rng):
     return f"{rng.choice(UPPER_OPS)} {rd}, {rng.randint(0, 0xFFFFF)}"
 
 
+# Straight code that only wrong paths reach. Every word is a distinct lui,
+# so no two lines hold the same bytes.
+def cold_code(kib):
+    return [
+        '  .section .cold_code, "ax", @progbits',
+        "  .option push",
+        "  .option norvc",
+        "  .globl cold_code",
+        "cold_code:",
+        "  .set cold_index, 0",
+        f"  .rept {kib * 1024 // 4}",
+        "  lui a0, (cold_index * 40503) & 0xfffff",
+        "  .set cold_index, cold_index + 1",
+        "  .endr",
+        "  .option pop",
+        "",
+    ]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="straight_loop.S")
     parser.add_argument("--seed", type=int, default=SEED)
+    parser.add_argument("--cold-kib", type=int, default=0)
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
@@ -82,7 +104,11 @@ def main():
         "  ret",
         "",
     ]
+    if args.cold_kib:
+        lines += cold_code(args.cold_kib)
     lines[1] = f"// {ITERATIONS} passes of {count} random 32-bit instructions and {nops} compressed nops, closed by one jal"
+    if args.cold_kib:
+        lines[1] += f", and {args.cold_kib} KiB of code never run"
     with open(args.out, "w", encoding="ascii") as out:
         out.write("\n".join(lines))
 
