@@ -51,7 +51,6 @@ module lth_icache_checker
     input logic [IC_SETS-1:0][IC_WAYS-1:0] valid_bits,
     input logic [IC_WAYS-1:0] lookup_way_hit,
     input logic lookup_compare,
-    input logic lookup_stale,
     input logic [IC_OUT_DEPTH-1:0] out_valid,
     input logic rewind_valid,
     input lth_icache_bq_ptr_t rewind_slot,
@@ -371,13 +370,9 @@ module lth_icache_checker
   a_no_duplicate_install :
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate_install);
 
-  // A fill into the set after the read can make an old tag look valid, and
-  // that access is replayed instead of compared
+  // A way that a fill wrote after the read is left out of the compare
   a_one_hit_way :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (lookup_compare && !lookup_stale) |-> $onehot0(
-      lookup_way_hit
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_compare |-> $onehot0(lookup_way_hit));
 
   // Invalidations: one in progress, one acknowledge each
   a_inv_ack_order :
@@ -460,7 +455,6 @@ bind lth_icache lth_icache_checker u_lth_icache_checker (
     .lookup_way_hit(u_lookup.way_hit),
     .lookup_compare              (u_lookup.r2_valid_q && (u_lookup.r2_state_q == F2_LOOKUP) &&
                                   (u_lookup.r2_exc_q == EXC_NONE)),
-    .lookup_stale(u_lookup.stale_now),
     .out_valid(u_lookup.out_valid_q),
     .rewind_valid(lookup_queue_rewind_valid),
     .rewind_slot(lookup_queue_rewind_slot),

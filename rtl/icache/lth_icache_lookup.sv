@@ -3,8 +3,9 @@
 // An access issued at f0 registers its tags, data and ITLB answer at f1, and
 // at f2 either hands on the hit way or waits for the ITLB or an MSHR, whose
 // line it takes in the cycle the fill completes. While f2 waits, the younger
-// access at f1 goes back to the fetch queue, and an access whose set a fill
-// wrote after its read is replayed. A two-entry output queue lets f0 issue
+// access at f1 goes back to the fetch queue. A way that a fill wrote after
+// the read is left out of the compare, and an access that then misses is
+// replayed. A two-entry output queue lets f0 issue
 // every cycle while predecode stalls. An access whose way is cleared or
 // refilled as it enters the output queue, or while it waits in the second
 // entry, is marked not installed.
@@ -90,7 +91,7 @@ module lth_icache_lookup
   lth_icache_f2_e r2_state_q;
   lth_exc_e r2_exc_q;
   logic [PPN_W-1:0] r2_ppn_q;
-  logic r2_stale_q;
+  logic [IC_WAYS-1:0] r2_stale_q;
   logic [IC_WAYS-1:0][IC_TAG_W-1:0] r2_tag_q;
   logic [IC_WAYS-1:0][LINE_BITS-1:0] r2_data_q;
 
@@ -115,6 +116,8 @@ module lth_icache_lookup
   logic [IC_WAYS-1:0] way_hit;
   logic hit;
   logic [IC_WAY_W-1:0] hit_way;
+  logic [IC_WAYS-1:0] install_ways;
+  logic [IC_WAYS-1:0] stale_ways;
   logic stale_now;
   logic out_depart;
   logic out_room;
@@ -180,10 +183,15 @@ module lth_icache_lookup
   assign lookup_arrays_set_f2 = r2_set;
   assign lookup_mshr_line_f2 = {r2_ppn_q, r2_access_q.line_va[PAGE_OFFSET_W-LINE_OFFSET_W-1:0]};
 
+  // Ways written since the read
+  assign install_ways = mshr_all_install_valid ? IC_WAYS'(1) << arrays_mshr_install_way : '0;
+  assign stale_ways = r2_stale_q | ((mshr_all_install_set == r2_set) ? install_ways : '0);
+  assign stale_now = stale_ways != '0;
+
   always_comb begin
     hit_way = '0;
     for (int w = 0; w < IC_WAYS; w++) begin
-      way_hit[w] = arrays_lookup_valid_f2[w] && (r2_tag_q[w] == r2_ppn_q);
+      way_hit[w] = arrays_lookup_valid_f2[w] && !stale_ways[w] && (r2_tag_q[w] == r2_ppn_q);
     end
     for (int w = IC_WAYS - 1; w >= 0; w--) begin
       if (way_hit[w]) begin
@@ -193,13 +201,14 @@ module lth_icache_lookup
   end
 
   assign hit = |way_hit;
-  assign stale_now = r2_stale_q || (mshr_all_install_valid && (mshr_all_install_set == r2_set));
 
   // Output room: entry 1 is only valid behind a valid entry 0
   assign out_depart = out_valid_q[0] && predecode_icache_ready_f2;
   assign out_room = !out_valid_q[1] || out_depart;
 
-  // f2 decision
+  // f2 decision. A fill into the set after the read replays only an access
+  // that misses, and a line whose install is granted in this cycle is still
+  // read from its MSHR, so that fills do not delay a redirect's hit.
   assign r2_live = r2_valid_q && !r2_kill;
 
   always_comb begin
@@ -216,21 +225,21 @@ module lth_icache_lookup
         F2_LOOKUP: begin
           if (r2_exc_q != EXC_NONE) begin
             deliver_exc = out_room;
-          end else if (stale_now) begin
-            replay = 1'b1;
           end else if (hit) begin
             deliver_hit = out_room;
           end else if (mshr_lookup_pending_f2) begin
             deliver_pending = out_room;
+          end else if (stale_now) begin
+            replay = 1'b1;
           end else begin
             want_mshr = 1'b1;
           end
         end
         F2_ALLOCATE: begin
-          if (stale_now) begin
-            replay = 1'b1;
-          end else if (mshr_lookup_pending_f2) begin
+          if (mshr_lookup_pending_f2) begin
             deliver_pending = out_room;
+          end else if (stale_now) begin
+            replay = 1'b1;
           end else begin
             want_mshr = 1'b1;
           end
@@ -487,7 +496,7 @@ module lth_icache_lookup
       r2_valid_q <= 1'b0;
       r2_state_q <= F2_LOOKUP;
       r2_exc_q <= EXC_NONE;
-      r2_stale_q <= 1'b0;
+      r2_stale_q <= '0;
       r2_fill_installed_q <= 1'b0;
       out_valid_q <= '0;
     end else begin
@@ -496,10 +505,9 @@ module lth_icache_lookup
       r2_state_q <= r2_state_d;
       r2_exc_q   <= r2_exc_d;
       if (r2_load) begin
-        r2_stale_q <= mshr_all_install_valid &&
-            (mshr_all_install_set == line_set(r1_access_q.line_va));
+        r2_stale_q <= (mshr_all_install_set == line_set(r1_access_q.line_va)) ? install_ways : '0;
       end else begin
-        r2_stale_q <= stale_now;
+        r2_stale_q <= stale_ways;
       end
       out_valid_q <= out_valid_d;
       if (fill_capture) begin
