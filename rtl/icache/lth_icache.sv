@@ -4,10 +4,10 @@
 // at f0, translate at f1 and compare physical tags at f2. Misses go to four
 // MSHRs that fill from the L2 and hand the line to the waiting fetch.
 // Invalidation probes, fills and prefetch tag probes share the one RAM port
-// with fetch: a fill wins, then a probe, then fetch, then prefetch. The two
-// line accesses of the first block after a squash go ahead of fills and
-// probes, so background traffic does not add to the redirect latency, until
-// a probe has waited long enough that its reads go first. Every read is
+// with fetch: a fill wins, then a probe, then fetch, then prefetch. The line
+// accesses of the block a redirect fetches go ahead of fills and probes, so
+// background traffic does not add to the redirect latency, until a probe has
+// waited long enough that its reads go first. Every read is
 // checked for parity in the next cycle, and a failing way is cleared before
 // f2 can hit on it, so the fetch refetches the line from the L2.
 module lth_icache
@@ -90,6 +90,7 @@ module lth_icache
   // Fetch queue to lookup
   logic queue_lookup_valid_f0;
   lth_icache_access_t queue_lookup_access_f0;
+  logic queue_lookup_first_f0;
   logic lookup_queue_issue_f0;
   logic [IC_BQ_DEPTH-1:0] queue_lookup_drop;
   logic lookup_queue_rewind_valid;
@@ -100,12 +101,10 @@ module lth_icache
   logic lookup_queue_done_second;
 
   // RAM port arbitration
-  logic [1:0] first_left_q;
-  logic [1:0] held_q;
-  logic [1:0] held_base;
+  logic [IC_FIRST_HOLD_W-1:0] first_holds_q;
   logic [IC_PROBE_WAIT_W-1:0] probe_wait_q;
   logic probe_overdue;
-  logic first_access_f0;
+  logic first_room_f0;
   logic first_priority_f0;
   logic background_request;
   logic mshr_arrays_install_request;
@@ -200,6 +199,7 @@ module lth_icache
       .icache_ftq_oldest_ptr       (icache_ftq_oldest_ptr),
       .queue_lookup_valid_f0       (queue_lookup_valid_f0),
       .queue_lookup_access_f0      (queue_lookup_access_f0),
+      .queue_lookup_first_f0       (queue_lookup_first_f0),
       .lookup_queue_issue_f0       (lookup_queue_issue_f0),
       .queue_lookup_drop           (queue_lookup_drop),
       .lookup_queue_rewind_valid   (lookup_queue_rewind_valid),
@@ -219,11 +219,10 @@ module lth_icache
   assign probe_read_request = probe_arrays_read_request && !parity_arrays_read_hold;
   assign prefetch_read_request = prefetch_arrays_read_request && !parity_arrays_read_hold;
 
-  // RAM port: fill, then invalidation probe, then fetch, then prefetch. A
-  // first access goes ahead of a waiting fill or probe read for at most two
-  // cycles after each squash.
-  assign first_access_f0 = recovery_icache_squash_valid || (first_left_q != '0);
-  assign held_base = recovery_icache_squash_valid ? '0 : held_q;
+  // RAM port: fill, then invalidation probe, then fetch, then prefetch. An
+  // access of the redirect's block goes ahead of a waiting fill or probe
+  // read, in at most IC_FIRST_HOLDS cycles after each squash.
+  assign first_room_f0 = recovery_icache_squash_valid || (first_holds_q != '0);
   assign background_request = mshr_arrays_install_request || probe_read_request;
 
   // Squashes every other cycle would otherwise hold a probe back for as long
@@ -231,7 +230,7 @@ module lth_icache
   // give them the port ahead of fills and first accesses, which bounds the
   // acknowledge whatever the squash rate.
   assign probe_overdue = probe_read_request && (probe_wait_q == IC_PROBE_WAIT_W'(IC_PROBE_WAIT_CYCLES));
-  assign first_priority_f0 = lookup_read_request_f0 && first_access_f0 && (held_base != 2'd2) &&
+  assign first_priority_f0 = lookup_read_request_f0 && queue_lookup_first_f0 && first_room_f0 &&
       !probe_overdue;
 
   assign arrays_mshr_install_grant = !first_priority_f0 && !probe_overdue;
@@ -242,17 +241,15 @@ module lth_icache
   assign arrays_prefetch_read_grant = prefetch_read_request && !background_request &&
       !lookup_read_request_f0;
 
+  // Only grants that hold a fill or probe read back count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_left_q <= '0;
-      held_q <= '0;
-    end else begin
-      if (recovery_icache_squash_valid) begin
-        first_left_q <= arrays_lookup_grant_f0 ? 2'd1 : 2'd2;
-      end else if (arrays_lookup_grant_f0 && (first_left_q != '0)) begin
-        first_left_q <= first_left_q - 1'b1;
-      end
-      held_q <= (first_priority_f0 && background_request) ? held_base + 1'b1 : '0;
+      first_holds_q <= '0;
+    end else if (recovery_icache_squash_valid) begin
+      first_holds_q <= IC_FIRST_HOLD_W'(IC_FIRST_HOLDS) -
+          IC_FIRST_HOLD_W'(first_priority_f0 && background_request);
+    end else if (first_priority_f0 && background_request) begin
+      first_holds_q <= first_holds_q - 1'b1;
     end
   end
 

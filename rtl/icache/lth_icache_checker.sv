@@ -83,6 +83,12 @@ module lth_icache_checker
     input logic [1:0] parity_queue_overflow,
     input logic parity_read_hold,
 
+    // RAM port
+    input logic lookup_grant,
+    input logic lookup_first,
+    input logic fill_waiting,
+    input logic probe_read_waiting,
+
     // Installed flag of the accesses handed to the output queue
     input logic recovery_icache_fencei_valid,
     input logic lookup_deliver,
@@ -242,6 +248,22 @@ module lth_icache_checker
     end
   end
 
+  // Lookup grants that hold a fill or probe read back, since the last squash
+  logic port_hold;
+  logic [3:0] port_holds;
+  logic [3:0] port_holds_q;
+
+  assign port_hold  = lookup_grant && (fill_waiting || probe_read_waiting);
+  assign port_holds = (recovery_icache_squash_valid ? 4'd0 : port_holds_q) + 4'(port_hold);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_holds_q <= '0;
+    end else if (port_holds <= 4'(IC_FIRST_HOLDS)) begin
+      port_holds_q <= port_holds;
+    end
+  end
+
   // Assertions sample the asynchronous reset as a disable condition
   /* verilator lint_off SYNCASYNCNET */
 
@@ -374,6 +396,14 @@ module lth_icache_checker
   a_one_hit_way :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_compare |-> $onehot0(lookup_way_hit));
 
+  // Only the redirect's accesses go ahead of a waiting fill or probe read,
+  // and in at most IC_FIRST_HOLDS cycles after each squash
+  a_hold_for_redirect :
+  assert property (@(posedge clk) disable iff (!rst_n) port_hold |-> lookup_first);
+
+  a_holds_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) port_holds <= 4'(IC_FIRST_HOLDS));
+
   // Invalidations: one in progress, one acknowledge each
   a_inv_ack_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -481,6 +511,10 @@ bind lth_icache lth_icache_checker u_lth_icache_checker (
     .probe_clear_ways(probe_parity_clear_ways),
     .parity_queue_overflow(u_parity.queue_overflow),
     .parity_read_hold(parity_arrays_read_hold),
+    .lookup_grant(arrays_lookup_grant_f0),
+    .lookup_first(queue_lookup_first_f0),
+    .fill_waiting(mshr_arrays_install_request),
+    .probe_read_waiting(probe_read_request),
     .recovery_icache_fencei_valid(recovery_icache_fencei_valid),
     .lookup_deliver(u_lookup.deliver),
     .lookup_deliver_fill(u_lookup.deliver_fill),

@@ -7,7 +7,9 @@
 // request is issued at f0 in the cycle it is taken. A squash never applies to
 // the FTQ request, because in a squash cycle it is already the first block
 // after the squash point. A block that the micro-op cache took is dropped a
-// cycle after its decision, with its accesses in f1 and f2.
+// cycle after its decision, with its accesses in f1 and f2. The first block
+// taken in or after a squash cycle is the one the redirect fetches, and its
+// accesses are flagged at f0 for the RAM port arbitration.
 module lth_icache_fetch_queue
   import lth_pkg::*;
   import lth_icache_pkg::*;
@@ -29,6 +31,7 @@ module lth_icache_fetch_queue
 
     output logic queue_lookup_valid_f0,
     output lth_icache_access_t queue_lookup_access_f0,
+    output logic queue_lookup_first_f0,
     input logic lookup_queue_issue_f0,
     output logic [IC_BQ_DEPTH-1:0] queue_lookup_drop,
 
@@ -97,6 +100,11 @@ module lth_icache_fetch_queue
   logic [BLOCK_OFFSET_W-1:0] block_boundary_q[IC_BQ_DEPTH];
   logic [IC_BQ_DEPTH-1:0] block_second_q;
   logic [IC_BQ_DEPTH-1:0][IC_HALVES-1:0] block_done_q;
+  logic [IC_BQ_DEPTH-1:0] block_first_q;
+
+  // Redirect block still to be taken
+  logic first_pending_q;
+  logic first_arm;
 
   // Pointers
   lth_icache_bq_ptr_t head_q;
@@ -216,6 +224,11 @@ module lth_icache_fetch_queue
 
   assign queue_lookup_valid_f0 = issue_pending || (ftq_icache_req_valid_f0 && incoming_ready);
 
+  // Redirect block. A surviving block keeps its flag through a younger
+  // squash, because its accesses still come before the new block's.
+  assign first_arm = recovery_icache_squash_valid || first_pending_q;
+  assign queue_lookup_first_f0 = issue_pending ? block_first_q[issue_at_index] : first_arm;
+
   // Squash: the killed blocks are always the youngest ones
   always_comb begin
     for (int i = 0; i < IC_BQ_DEPTH; i++) begin
@@ -315,12 +328,19 @@ module lth_icache_fetch_queue
       block_second_q <= '0;
       block_done_q <= '0;
       block_taken_q <= '0;
+      block_first_q <= '0;
+      first_pending_q <= 1'b0;
     end else begin
       head_q <= head_q + IC_BQ_PTR_W'(retire);
       tail_q <= tail_survivors + IC_BQ_PTR_W'(incoming_accept);
       issue_q <= issue_d;
       issue_second_q <= issue_second_d;
       block_taken_q <= block_taken_q | entry_taken;
+      if (incoming_accept) begin
+        first_pending_q <= 1'b0;
+      end else if (recovery_icache_squash_valid) begin
+        first_pending_q <= 1'b1;
+      end
       for (int i = 0; i < IC_BQ_DEPTH; i++) begin
         if (entry_kill_second[i]) begin
           block_second_q[i] <= 1'b0;
@@ -334,6 +354,7 @@ module lth_icache_fetch_queue
         block_second_q[incoming_index] <= incoming_geometry.crosses;
         block_done_q[incoming_index]   <= '0;
         block_taken_q[incoming_index]  <= 1'b0;
+        block_first_q[incoming_index]  <= first_arm;
       end
     end
   end

@@ -23,6 +23,11 @@ package lth_icache_pkg;
   // The demand miss always finds this MSHR unless a demand fill holds it
   localparam int unsigned IC_DEMAND_MSHR = 0;
 
+  // Cycles after a squash in which the redirect's accesses may hold a fill
+  // or probe read back: both line accesses and one replay
+  localparam int unsigned IC_FIRST_HOLDS = 3;
+  localparam int unsigned IC_FIRST_HOLD_W = $clog2(IC_FIRST_HOLDS + 1);
+
   // Cycles an invalidation probe's reads give way before they go first
   localparam int unsigned IC_PROBE_WAIT_CYCLES = 14;
   localparam int unsigned IC_PROBE_WAIT_W = $clog2(IC_PROBE_WAIT_CYCLES + 1);
