@@ -1726,6 +1726,97 @@ module tb_lth_icache;
     bypass_case("address fault", 1'b0, 1'b1, 2, 0, 1'b0, next);
   endtask
 
+  // Wrong-path misses whose fills complete around a redirect to a warm line.
+  // The last miss is in the redirect line's set, and its install can land
+  // while the redirect's access is in f1 or f2. The redirect's block is taken
+  // in the squash cycle, and its line must still come out 3 cycles later.
+  logic [IC_SET_W-1:0] watch_set = '0;
+  int unsigned watch_install_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.mshr_all_install_valid && (dut.mshr_all_install_set == watch_set)) begin
+      watch_install_cycle = cycle;
+    end
+  end
+
+  task automatic test_redirect_fills();
+    int unsigned saved_ready;
+    int unsigned start;
+    int unsigned reached;
+    int index;
+    logic [VA_W-1:0] target_va;
+    logic [VA_W-1:0] wrong_va[3];
+    block_spec_t next;
+    lth_fetch_pos_t pos;
+    $display("test: redirect to a hit as wrong-path fills complete");
+    saved_ready = ready_percent;
+    ready_percent = 100;
+    reached = 0;
+    for (int round = 0; round < 12; round++) begin
+      // Pages 42 and 46 share their set bits
+      target_va   = page_va(42, 128 * round);
+      wrong_va[0] = page_va(43, 2048 + 128 * round);
+      wrong_va[1] = page_va(44, 2048 + 128 * round);
+      wrong_va[2] = page_va(46, 128 * round);
+      fetch_block(target_va, 0, 32);
+      wait_quiet();
+
+      // Each miss is held at the L2 and squashed once it is sent
+      for (int k = 0; k < 3; k++) begin
+        index = pa_index_of_va_line(wrong_va[k][VA_W-1:6]);
+        l2_hold_index = index;
+        fetch_block(wrong_va[k], 0, 32);
+        start = cycle;
+        while ((l2_hold_index >= 0) && (cycle - start < 200)) @(negedge clk);
+        if (l2_hold_index >= 0) begin
+          tb_error($sformatf("redirect fills round %0d: miss %0d never sent", round, k));
+          l2_hold_index = -1;
+        end
+        squash_all(1'b0);
+      end
+      wait_cycles(l2_latency + 20);
+
+      // Release the beats, then redirect a few cycles later
+      watch_set = lth_icache_pkg::line_set(target_va[VA_W-1:6]);
+      watch_install_cycle = 0;
+      l2_release = 1'b1;
+      wait_cycles(round % 6);
+      pos.ptr = ftq_valid ? ftq_req.ptr : next_ptr;
+      pos.offset = '0;
+      next.start_va = target_va;
+      next.begin_offset = '0;
+      next.end_offset = BLOCK_OFFSET_W'(32);
+      next.addr_exc = EXC_NONE;
+      bypass_taken = 1'b0;
+      command_pos = pos;
+      command_delivery_only = 1'b0;
+      command_block = next;
+      command_block_valid = 1'b1;
+      command_squash = 1'b1;
+      command_fencei = 1'b0;
+      @(negedge clk);
+      @(negedge clk);
+      wait_quiet();
+
+      if ((watch_install_cycle > bypass_accept_cycle) &&
+          (watch_install_cycle - bypass_accept_cycle <= 2)) begin
+        reached++;
+      end
+      if (!bypass_taken || (bypass_line_cycle == 0)) begin
+        tb_error($sformatf("redirect fills round %0d: the redirect's block never came out", round));
+      end else if (bypass_line_cycle - bypass_accept_cycle != 3) begin
+        tb_error($sformatf(
+                 "redirect fills round %0d: first line access %0d cycles after the squash, not 3",
+                 round,
+                 bypass_line_cycle - bypass_accept_cycle
+                 ));
+      end
+    end
+    ready_percent = saved_ready;
+    $display("stats: %0d of 12 redirects met an install into their set in f1 or f2", reached);
+    if (reached == 0) tb_error("no redirect met an install into its set in f1 or f2");
+  endtask
+
   // A squash every other cycle while invalidations keep arriving. Each
   // squash's first accesses go ahead of the probe's tag reads, but the
   // acknowledge must still come within the specification's bound.
@@ -2890,6 +2981,7 @@ module tb_lth_icache;
     test_pipeline();
     test_crossing();
     test_squash_bypass();
+    test_redirect_fills();
     test_probe_squash_storm();
     test_invalidation_race();
     test_alias_invalidation();
