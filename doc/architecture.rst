@@ -457,18 +457,26 @@ next-line on a demand miss plus FTQ-directed.
 
 The tag and data RAMs have one port. A fill write goes first, then an
 invalidation probe's tag read, then fetch, then a prefetch tag probe. The
-exception is the first two line accesses after a squash, which go ahead of
-fills and probe reads so that background traffic does not delay a redirect.
-They can hold a fill or probe read back for at most two cycles after each
-squash. Squashes every other cycle would then keep a probe waiting for as
-long as they last, so we count the cycles in which the probe's reads wait
-for fills and first accesses, over the whole invalidation. Once that count
-reaches 14 the remaining reads take the port ahead of both. The four reads,
-14 waiting cycles, the last compare and the acknowledge pulse make the
-20-cycle bound. A first access that meets such an overdue probe waits for
-its remaining reads, at most four cycles. A completed fill keeps its line
-in the MSHR until the write is granted. A fetch that misses on the line meanwhile, in the same set, takes
-it from the MSHR, so the line never gets a second copy in that set.
+exception is the block a redirect fetches, which is the first block the
+I-cache takes in or after the squash cycle. Its line accesses, a reissue
+included, go ahead of fills and probe reads so that background traffic
+does not delay the redirect. They can hold a fill or probe read back in at
+most three cycles after each squash, which covers both accesses of a block
+that crosses a line and one replay. Squashes every other cycle would then
+keep a probe waiting for as long as they last, so we count the cycles in
+which the probe's reads wait for fills and redirect accesses, over the
+whole invalidation. Once that count reaches 14 the remaining reads take the
+port ahead of both. The four reads, 14 waiting cycles, the last compare and
+the acknowledge pulse make the 20-cycle bound. A redirect access that meets
+such an overdue probe waits for its remaining reads, at most four cycles.
+
+A completed fill keeps its line in the MSHR until the write is granted. A
+fetch that misses on the line meanwhile, in the same set, takes it from the
+MSHR, so the line never gets a second copy in that set. This includes a
+fetch at f2 in the cycle the write is granted. A fill into the set between
+a fetch's read and its tag compare makes only the way it wrote stale, so
+the compare leaves that way out and the fetch still hits on the others. A
+fetch that then misses is replayed from the fetch queue.
 
 The ITLB is a 48-entry CAM of 4 KiB to 512 GiB pages tagged with ASID, global
 bit and mode. Bare mode uses identity entries fetched from the L2 TLB, tagged
