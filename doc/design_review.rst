@@ -731,4 +731,5 @@ fix.
        instruction go ahead of the probe met 9 cycles, but it changed the
        timing that two micro-op cache parity campaigns rely on to reach
        their cases, so the miss is listed in the known issues.
-     - ``probe_storm_latency`` (listed as failing).
+     - ``probe_storm_latency`` and ``probe_window_latency`` (listed as
+       failing).

@@ -22,7 +22,7 @@ Targets missed
 - Only the decoder has been placed and routed (``make pnr-decode``), because no other unit was run and the top and the FTQ need more memory than this machine has.
 - ``make gate-reset`` and ``make gate-test`` have not run on a synthesized netlist, because ``make synth`` produced none, and the whole netlist is probably too large for Verilator in 6 GiB (the RTL stand-in's C++ build alone took 5.0 GB).
 - A micro-op cache hit whose block has a return in its first 4 bytes takes 6 cycles from the redirect when a p3 override at that return comes in the cycle the hit is written to the queue (``make top-seq_indirect_jumps`` and ``make top-redirect_causes_loops``, seed 2 of the plain build), because the override holds the first micro-op and the hit rule keeps only conditional branches out of guess hits. No test that checks the 5-cycle limit runs code with calls and returns, so only the STATS lines of other tests show it.
-- An I-cache-hit redirect that follows a storm of refetches while an invalidation waits reaches rename in up to 11 cycles against 9 (``make top-probe_storm_latency``, 10 in CI's seed 1, and 11 on seed 1 and 10 on seeds 2 and 3 of the plain build), because the probe's tag reads go first once they have waited 14 cycles, to keep the 20-cycle acknowledge. Two attempts let only a redirect's first access go ahead of the probe. Both met 9 cycles, but the first left ``inv_ack_redirect_storm`` without an acknowledge inside a storm, and the second, with denser storms in that test, left ``uc_parity_backend_apb`` and ``uc_parity_backend_apb_data_busy`` without their cover point and recovery sample on CI's seed, so neither was kept.
+- An I-cache-hit redirect taken 13 to 17 cycles after an invalidation, behind refetches one every other cycle, reaches rename in up to 12 cycles against 9 (``make top-probe_window_latency``, 11 across two lines in CI's seed 1, and 11, 12 and 10 on seeds 1 to 3 of the plain build), because the probe's tag reads go first once they have waited 14 cycles, to keep the 20-cycle acknowledge. The architecture's bound for this case is 12 cycles, 13 when the first instruction crosses two lines. ``make top-probe_storm_latency``, whose exceptions seldom land there, gives 10 cycles in CI's seed 1 and 9 on seeds 1 to 3 of the plain build. Two attempts let only a redirect's first access go ahead of the probe. Both met 9 cycles, but the first left ``inv_ack_redirect_storm`` without an acknowledge inside a storm, and the second, with denser storms in that test, left ``uc_parity_backend_apb`` and ``uc_parity_backend_apb_data_busy`` without their cover point and recovery sample on CI's seed, so neither was kept.
 - With redirect storms added to ``redirect_latency_traffic`` (``+redirect_storm_permille=5 +redirect_storm_cycles=40``, not a listed test) I-cache hits took up to 16 cycles against 9 (not analysed).
 - ``uc_parity_backend_apb_data_busy`` on seed 1 of the plain build times a micro-op cache recovery at 87 cycles against 80, and gives no sample on seed 2 (not analysed). CI runs seed 1 of the coverage build, where it passes.
 - ``.ci/run`` has not been measured on a 2-core host.
@@ -31,7 +31,7 @@ Failing tests
 =============
 
 - ``uc_branch_flip`` runs a loop as three blocks an iteration at 4.0 micro-ops a cycle after its ``beq`` turns not taken, because the BTB stores a taken branch's end as the block's fall-through end. Keeping the fall-through end makes p2 overrides grow blocks past the micro-BTB's branch (see below), and splitting such blocks at the branch instead cost ``uc_spill_touch`` resident micro-op cache lines, so neither is in this revision.
-- ``probe_storm_latency`` fails on seeds 1 to 3 with I-cache-hit redirects at 10 or 11 cycles, the miss listed above. Its entry in ``dv/tests/known_failures.txt`` excuses only those two figures.
+- ``probe_window_latency`` fails on seeds 1 to 3 with I-cache-hit redirects at 10 to 12 cycles, and ``probe_storm_latency`` fails in CI's seed 1 at 10 cycles, the miss listed above. Their entries in ``dv/tests/known_failures.txt`` excuse only 10 to 12 cycles (13 across two lines) and 10 cycles.
 
 Correctness and robustness
 ==========================
@@ -123,13 +123,14 @@ Verification gaps
 - Mutant M15 (reset value of the probe's compare-valid flop) survives and is waived: eqy reports it equivalent, but it also reports a control mutant equivalent that changes behaviour after reset, so it does not check reset values and proves nothing here.
 - The queue unit testbench's random squashes never cut an entry that has a lane in the output lanes, so a lane marked in place and a counted lane formed again are each covered by one directed case, and how often top-level runs reach them was not measured.
 - ``inject_ubtb_apb`` and the forced injections of ``pred_parity`` flip only the first 48 bits of a micro-BTB word, which are next-address bits, so only ``ubtb_tag_flips`` flips micro-BTB tags. Drawing from the whole word left ``inject_ubtb_apb`` without ``ubtb_error_on_wrong_path`` on seed 3, because most flipped tags are never looked up.
-- A listed known failure is held only to the bound its pattern states (at least 2.20 and 2.30 micro-ops a cycle for kernel_alu and kernel_mixed in ``delivery_upc``, at most 3.499 and 3.299 cycles per taken branch in ``override_budget``, 10 or 11 cycles in ``probe_storm_latency``), so a smaller loss does not fail CI, and ``uc_branch_flip`` is held to its error's kind only.
+- A listed known failure is held only to the bound its pattern states (at least 2.20 and 2.30 micro-ops a cycle for kernel_alu and kernel_mixed in ``delivery_upc``, at most 3.499 and 3.299 cycles per taken branch in ``override_budget``, 10 cycles in ``probe_storm_latency`` and 12 (13 across two lines) in ``probe_window_latency``), so a smaller loss does not fail CI, and ``uc_branch_flip`` is held to its error's kind only.
 - ``dv/scripts/run_unit_tests.sh`` excuses a unit listed in ``dv/tests/known_failures.txt`` whatever fails in it, because it matches the unit's name only. No unit is listed.
 - No committed top-level test runs a 32-bit instruction across the top of the legal range (the I-cache fault of the line past the top and the queue's end mark across an extending correction's point). It was run only with a program that is not in the repository, and the I-cache unit testbench cannot reach the top because its TLB model covers 64 pages from VPN 0x10.
 - The rewrite check of ``inv_rewrite_purge`` and ``inv_rewrite_alias`` accepts each halfword of a micro-op from any version still allowed, so a micro-op that joins two versions inside one line passes, and rename is checked only after a redirect, because the ports do not show when a block's fetch started. The sweep every 4 cycles is what finds the stale lines.
 - Both rewrite tests reach a held access that passes a purge only with stubs that compete for the functions' I-cache sets and with rewrites aimed at the line filled last (``+rewrite_follow_fill``). Without those, seeds 1 to 3 passed on the design without the fix, and with them ``inv_rewrite_alias`` still passed on seed 2.
 - The ``addr_top_*`` programs end their code exactly at the top of the range, so a 32-bit instruction whose second half lies past the top is not tested, and the Bare case has no code at physical address 0 to be fetched by a wrapped address.
 - ``uc_alias_override_cut`` reaches an override that ends a micro-op cache block inside a lane in the cycle that lane is written only 1 to 4 times a run (``uc_override_end_inside_insn_written``), so the test does not require it.
-- ``loop_exception_resync`` reached the lost block only after 5,000 to 6,200 exceptions on seeds 1 to 3 of the design without the fix, so another seed or program could pass a faulty design, and ``probe_storm_latency`` finds its late redirects in only 4 to 12 of about 410 samples a seed, because only storms of 8 refetches with a 1-cycle gap before the exception land in the probe's window.
+- ``loop_exception_resync`` reached the lost block only after 5,000 to 6,200 exceptions on seeds 1 to 3 of the design without the fix, so another seed or program could pass a faulty design, and ``probe_window_latency`` finds a redirect above 9 cycles in only 1 to 5 of about 420 I-cache samples a seed (seeds 1 to 3 of the plain build), so a seed can pass without reaching the worst case.
+- ``fill_storm_latency`` aims its closing exceptions at the set of a fill whose beats the L2 model will send within 6 cycles, and reads the I-cache tags through the backdoor so that a target evicted by a wrong-path fill gives no sample. Only 121 to 141 of its 307 to 326 I-cache samples a seed are aimed (seeds 1 to 3 of the plain build), and a sample with a walk outstanding is dropped.
 - The exceptions into a loop rewind the trace to an earlier pass, so no check that depends on architectural register values can run beside them.
 - The 16-entry queue proof takes 20 to 40 minutes and runs only in ``dv/formal/run.sh long``, so CI proves the queue at 8 entries, and it was not run on this revision.

@@ -100,7 +100,9 @@ each recovery figure is the worst sample of the test's programs.
 | Redirect to first micro-op, I-cache hit | at most 9 cycles | 9 cycles (mean 8.04) | `make top-redirect_latency` |
 | Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles in all 1,758 samples of `redirect_latency`, `redirect_latency_uc`, `uc_guess_redirect` (306 guess hits), `uc_level2_guess` and `uc_eob_squash_latency` | `make top-redirect_latency_uc`, `make top-uc_guess_redirect`, `make top-uc_level2_guess`, `make top-uc_eob_squash_latency` |
 | The same while fills, prefetches and invalidations run, redirects apart | at most 9 / 5 cycles | 9 / 5 cycles | `make top-redirect_latency_traffic` |
-| The same after a storm of refetches while an invalidation waits | at most 9 / 5 cycles | 10 / 5 cycles (11 on seed 1 of the plain build); missed, listed | `make top-probe_storm_latency` |
+| The same after a storm of refetches while an invalidation waits | at most 9 / 5 cycles | 10 / 5 cycles (9 on seeds 1 to 3 of the plain build); missed, listed | `make top-probe_storm_latency` |
+| The same with the redirect taken 13 to 17 cycles after the invalidation | at most 9 / 5 cycles | 11 / 5 cycles (11, 12 and 10 on seeds 1 to 3 of the plain build); missed, listed | `make top-probe_window_latency` |
+| The same while wrong-path fills of the target's set complete | at most 9 / 5 cycles | 9 / 5 cycles | `make top-fill_storm_latency` |
 | Invalidation acknowledge under back-to-back redirects | 20 cycles (specification) | 20 cycles | `make top-inv_ack_redirect_storm` |
 | Micro-op delivery, kernels that fit the micro-BTB | at least 5.5 a cycle | 5.76 (kernel_norvc), 5.76 (kernel_mixed_small), 5.82 (kernel_norvc_small) | `make top-delivery_upc` |
 | Micro-op delivery, kernels past the micro-BTB's 64 entries | at least 5.5 a cycle | 2.27 (kernel_alu), 2.37 (kernel_mixed) | `make top-delivery_upc` |
