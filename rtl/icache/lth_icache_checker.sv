@@ -51,7 +51,6 @@ module lth_icache_checker
     input logic [IC_SETS-1:0][IC_WAYS-1:0] valid_bits,
     input logic [IC_WAYS-1:0] lookup_way_hit,
     input logic lookup_compare,
-    input logic lookup_stale,
     input logic [IC_OUT_DEPTH-1:0] out_valid,
     input logic rewind_valid,
     input lth_icache_bq_ptr_t rewind_slot,
@@ -83,6 +82,12 @@ module lth_icache_checker
     input logic [IC_WAYS-1:0] probe_clear_ways,
     input logic [1:0] parity_queue_overflow,
     input logic parity_read_hold,
+
+    // RAM port
+    input logic lookup_grant,
+    input logic lookup_first,
+    input logic fill_waiting,
+    input logic probe_read_waiting,
 
     // Installed flag of the accesses handed to the output queue
     input logic recovery_icache_fencei_valid,
@@ -243,6 +248,22 @@ module lth_icache_checker
     end
   end
 
+  // Lookup grants that hold a fill or probe read back, since the last squash
+  logic port_hold;
+  logic [3:0] port_holds;
+  logic [3:0] port_holds_q;
+
+  assign port_hold  = lookup_grant && (fill_waiting || probe_read_waiting);
+  assign port_holds = (recovery_icache_squash_valid ? 4'd0 : port_holds_q) + 4'(port_hold);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_holds_q <= '0;
+    end else if (port_holds <= 4'(IC_FIRST_HOLDS)) begin
+      port_holds_q <= port_holds;
+    end
+  end
+
   // Assertions sample the asynchronous reset as a disable condition
   /* verilator lint_off SYNCASYNCNET */
 
@@ -371,13 +392,17 @@ module lth_icache_checker
   a_no_duplicate_install :
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate_install);
 
-  // A fill into the set after the read can make an old tag look valid, and
-  // that access is replayed instead of compared
+  // A way that a fill wrote after the read is left out of the compare
   a_one_hit_way :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (lookup_compare && !lookup_stale) |-> $onehot0(
-      lookup_way_hit
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_compare |-> $onehot0(lookup_way_hit));
+
+  // Only the redirect's accesses go ahead of a waiting fill or probe read,
+  // and in at most IC_FIRST_HOLDS cycles after each squash
+  a_hold_for_redirect :
+  assert property (@(posedge clk) disable iff (!rst_n) port_hold |-> lookup_first);
+
+  a_holds_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) port_holds <= 4'(IC_FIRST_HOLDS));
 
   // Invalidations: one in progress, one acknowledge each
   a_inv_ack_order :
@@ -460,7 +485,6 @@ bind lth_icache lth_icache_checker u_lth_icache_checker (
     .lookup_way_hit(u_lookup.way_hit),
     .lookup_compare              (u_lookup.r2_valid_q && (u_lookup.r2_state_q == F2_LOOKUP) &&
                                   (u_lookup.r2_exc_q == EXC_NONE)),
-    .lookup_stale(u_lookup.stale_now),
     .out_valid(u_lookup.out_valid_q),
     .rewind_valid(lookup_queue_rewind_valid),
     .rewind_slot(lookup_queue_rewind_slot),
@@ -487,6 +511,10 @@ bind lth_icache lth_icache_checker u_lth_icache_checker (
     .probe_clear_ways(probe_parity_clear_ways),
     .parity_queue_overflow(u_parity.queue_overflow),
     .parity_read_hold(parity_arrays_read_hold),
+    .lookup_grant(arrays_lookup_grant_f0),
+    .lookup_first(queue_lookup_first_f0),
+    .fill_waiting(mshr_arrays_install_request),
+    .probe_read_waiting(probe_read_request),
     .recovery_icache_fencei_valid(recovery_icache_fencei_valid),
     .lookup_deliver(u_lookup.deliver),
     .lookup_deliver_fill(u_lookup.deliver_fill),
