@@ -227,7 +227,7 @@ module lth_icache
 
   // Squashes every other cycle would otherwise hold a probe back for as long
   // as they last. Once its reads have waited IC_PROBE_WAIT_CYCLES in all, we
-  // give them the port ahead of fills and first accesses, which bounds the
+  // give them the port ahead of fills and redirect accesses, which bounds the
   // acknowledge whatever the squash rate.
   assign probe_overdue = probe_read_request && (probe_wait_q == IC_PROBE_WAIT_W'(IC_PROBE_WAIT_CYCLES));
   assign first_priority_f0 = lookup_read_request_f0 && queue_lookup_first_f0 && first_room_f0 &&
