@@ -13,7 +13,7 @@ Targets missed
 
 - Delivery on kernel_alu and kernel_mixed is 2.27 and 2.37 micro-ops a cycle against 5.5 (``make top-delivery_upc``), because a pass needs 320 and 256 micro-BTB entries and the 64 entries hold at most 64 of those blocks, so the rest pay a p2 override. The kernels that fit the micro-BTB reach 5.76 and 5.82.
 - The overrides cost 3.37 (kernel_alu) and 3.12 (kernel_mixed) cycles per taken branch against 0.18 (``make top-override_budget``), for the same reason.
-- The whole design misses the clock by 1,364.7 ps at the slow corner before placement (``make synth``, 682,989 cells), on the path from the micro-op cache's output register through the queue's take into the micro-op cache's line valid bits. The worst paths into the other units are the p3 answer into the predictor repair (-965.9 ps) and the FTQ's allocation ready (-961.4 ps), the micro-op cache's output into the I-cache data address (-927.9 ps), the filter (-552.4 ps), the queue (-301.6 ps) and recovery (-299.7 ps). The run is of the revision this one started from, so this revision's changes have not been synthesized.
+- The whole design misses the clock by 1,304.9 ps at the slow corner before placement (``make synth``, 693,242 cells), on the path from the BTB's p3 answer through recovery's override arbitration into the FTQ's allocation ready. The worst paths into the other units are the same answer into the predictor repair (-1,238.7 ps) and recovery's restart address (-699.2 ps), and the micro-op cache's output register into its own replacement bits (-1,145.6 ps), the I-cache data address (-596.2 ps), the queue (-442.5 ps) and the filter (-246.3 ps). The run is of the revision this one started from, so this revision's changes have not been synthesized.
 - The micro-op cache's request ready still depends on recovery's squash and the queue's path choice in one cycle and reaches the FTQ's fetch pointer and the I-cache's fetch queue (review row F2), because a registered ready cost the 5-cycle redirect.
 - The micro-op queue's readies depend on the micro-op cache's offered block through the order compare, because a flop-only ready needs skid registers that take blocks out of FTQ order, while the micro-op cache's output register drops its block on ``uq_uc_ready_u2`` whatever the order stage shows the queue, and its build gives up an unfinished block once a younger one is reported written.
 - The fetch queue's ready ``icache_ftq_req_ready_f0`` still counts only the blocks that survive the squash of its own cycle (review row F4), because a ready from the fetch queue's pointers alone gave 6-cycle micro-op cache redirects (``make top-redirect_latency_uc``).
@@ -23,7 +23,7 @@ Targets missed
 - ``make gate-reset`` and ``make gate-test`` have not run on a synthesized netlist, because ``make synth`` produced none, and the whole netlist is probably too large for Verilator in 6 GiB (the RTL stand-in's C++ build alone took 5.0 GB).
 - A micro-op cache hit whose block has a return in its first 4 bytes takes 6 cycles from the redirect when a p3 override at that return comes in the cycle the hit is written to the queue (``make top-seq_indirect_jumps`` and ``make top-redirect_causes_loops``, seed 2 of the plain build), because the override holds the first micro-op and the hit rule keeps only conditional branches out of guess hits. No test that checks the 5-cycle limit runs code with calls and returns, so only the STATS lines of other tests show it.
 - An I-cache-hit redirect taken 13 to 17 cycles after an invalidation, behind refetches one every other cycle, reaches rename in up to 12 cycles against 9 (``make top-probe_window_latency``, 11 across two lines in CI's seed 1, and 11, 12 and 10 on seeds 1 to 3 of the plain build), because the probe's tag reads go first once they have waited 14 cycles, to keep the 20-cycle acknowledge. The architecture's bound for this case is 12 cycles, 13 when the first instruction crosses two lines. ``make top-probe_storm_latency``, whose exceptions seldom land there, gives 10 cycles in CI's seed 1 and 9 on seeds 1 to 3 of the plain build. Two attempts let only a redirect's first access go ahead of the probe. Both met 9 cycles, but the first left ``inv_ack_redirect_storm`` without an acknowledge inside a storm, and the second, with denser storms in that test, left ``uc_parity_backend_apb`` and ``uc_parity_backend_apb_data_busy`` without their cover point and recovery sample on CI's seed, so neither was kept.
-- With redirect storms added to ``redirect_latency_traffic`` (``+redirect_storm_permille=5 +redirect_storm_cycles=40``, not a listed test) I-cache hits took up to 16 cycles against 9 (not analysed).
+- An I-cache-hit redirect whose target line is written by a fill while its access is in f1 is replayed and loses 3 cycles, so it would miss the 9 cycles. This was found by reading and no test has reached it. Avoiding it needs the fill data merged into the f2 registers or a set compare on the fill grant, both on the RAM port's late path.
 - ``uc_parity_backend_apb_data_busy`` on seed 1 of the plain build times a micro-op cache recovery at 87 cycles against 80, and gives no sample on seed 2 (not analysed). CI runs seed 1 of the coverage build, where it passes.
 - ``.ci/run`` has not been measured on a 2-core host.
 
@@ -38,7 +38,7 @@ Correctness and robustness
 
 - If both an FTQ start and its copy fail and fetch goes back into the entry without a queue PC, fetch waits there, because two flips in one entry are outside the single-bit model.
 - An APB injection never reaches the FTQ start copy, so only the FTQ unit testbench's backdoor flips it.
-- Fill writes have no bound under squashes every other cycle, because first accesses go ahead of a fill for 2 cycles after each squash.
+- Fill writes have no bound under squashes every other cycle, because the accesses of the block a redirect fetches go ahead of a fill in up to 3 cycles after each squash.
 - The FTQ presents one error report a cycle, so when two entries fail in one cycle the second is reported only if a later read finds it again.
 - An ITLB flip that changes an entry's tag is never found until the entry is replaced or removed, because only a lookup that matches the stored tag checks parity.
 - An I-cache read that finds two or more failing ways of one class holds the array reads for up to 7 cycles, because failing ways are reported one a cycle.
@@ -61,6 +61,7 @@ Prediction accuracy
 
 - After a change of working set, old micro-BTB entries stay protected for up to two epochs (1,024 refused installs), and a p2 hit in the cycle the victim is chosen can still lose its entry.
 - The micro-BTB tag leaves out the fetch context, so after a context change it may predict another address space's block until p2 overrides it.
+- The refetch of a block that an override grew assumes the most instructions that fit before its old end (seven from offset 14 on), so a block grown from offset 14 or later ends after its first instruction past the old end and is corrected, even when fewer than eight came before.
 - A micro-op cache block that an override ends inside one of its 32-bit instructions is corrected to end after that instruction not taken, also when it is a direct jump, which then costs a back-end mispredict (found by reading), because the correction is formed from the lane's offset and size only.
 - A micro-op cache hit whose fixed end a squash lets grow while the block is in u1 or u2 is refused and delivered through the decode path, so it costs that block the I-cache path's latency. Only an aliased BTB entry grows such a block.
 - A BTB update writes the place its metadata names without reading it again, so a row that changed since the lookup can lose a block or briefly hold it in two ways.
@@ -77,7 +78,7 @@ Prediction accuracy
 - A predictor update that meets a p0 read of its own bank is ruled out by the predictor top and caught only by an assertion in TAGE.
 - The history slice that the predictor top keeps in the FTQ is handed back but not read by TAGE or ITTAGE, so those FTQ bits are spent for nothing.
 - The return-stack checkpoint holds the top pointer and top entry only, so entries below the top that a wrong path overwrote are not repaired.
-- A predictor update that must be kept (a mispredict allocation or a level-2 promotion) is still dropped when the 8-record update queue is full, because the commit port has no ready. Commits that each need a BTB write fill the queue when they arrive faster than the BTB takes them, for example one a cycle while the BTB's own writes let it take one every other cycle, and the cost is a repeated misprediction.
+- A predictor update that must be kept (a mispredict allocation or a level-2 promotion) is still dropped when the 8-record update queue is full, because the commit port has no ready. Commits that each need a BTB write fill the queue when they arrive faster than the BTB takes them, for example one a cycle while the BTB's own writes let it take one every other cycle, and the cost is a repeated misprediction. Holding the FTQ's release of committed entries on a registered room flag of the queue would avoid it, but is not built.
 - A redirect that arrives while more than 4 update records wait loses a cycle.
 - The per-entry update note has parity but no error report, so a failing note silently skips that block's update.
 - After a fetch-side correction and a taken p3 override of the same entry, the correction's checkpoint repair wins over p3's history bit.
@@ -89,7 +90,7 @@ Prediction accuracy
 Timing and layout
 =================
 
-- The replacement logic of the micro-BTB, the I-cache's probe priority and touch inputs, the I-cache lookup's purge compares of an f2 hit and the second output queue entry, the filter's same-cycle take in predecode's cut enable, the micro-op cache take and the I-cache's oldest access that retire predecode's squash points, and the FTQ's and ITLB's parity checks have not been through synthesis.
+- The replacement logic of the micro-BTB, the I-cache's probe priority and touch inputs, the I-cache lookup's purge compares of an f2 hit and the second output queue entry, the filter's same-cycle take in predecode's cut enable, the micro-op cache take and the I-cache's oldest access that retire predecode's squash points, the FTQ's and ITLB's parity checks, the I-cache's redirect-block mark in its RAM-port grant and its per-way stale compare beside a fill, and predecode's record of an ended block have not been through synthesis.
 - The override answers from ``lth_bpu`` through ``lth_fag``'s compare into recovery fail in the whole-design run (above), and their continuation through the announced cut into the FTQ's allocation ready flop has not been synthesized.
 - The queue's rename lanes pass the squash compare on their end mark, direction and next PC as well as on their valid bits, because a lane that a cut ends is marked in place, and no synthesis run has seen that path.
 - Recovery compares every override with the micro-op cache's fixed-end record and selects the held prediction and point, which adds a compare and a mux to the path from the p3 answer through recovery's arbitration, the slowest path of the last whole-design run, and no synthesis run has seen it.
@@ -131,5 +132,8 @@ Verification gaps
 - ``uc_alias_override_cut`` reaches an override that ends a micro-op cache block inside a lane in the cycle that lane is written only 1 to 4 times a run (``uc_override_end_inside_insn_written``), so the test does not require it.
 - ``loop_exception_resync`` reached the lost block only after 5,000 to 6,200 exceptions on seeds 1 to 3 of the design without the fix, so another seed or program could pass a faulty design, and ``probe_window_latency`` finds a redirect above 9 cycles in only 1 to 5 of about 420 I-cache samples a seed (seeds 1 to 3 of the plain build), so a seed can pass without reaching the worst case.
 - ``fill_storm_latency`` aims its closing exceptions at the set of a fill whose beats the L2 model will send within 6 cycles, and reads the I-cache tags through the backdoor so that a target evicted by a wrong-path fill gives no sample. Only 121 to 141 of its 307 to 326 I-cache samples a seed are aimed (seeds 1 to 3 of the plain build), and a sample with a walk outstanding is dropped.
+- Predecode keeps a block ended after a correction or a fetch fault ends it, and no directed case has a fetch fault end a grown block. Ends that match the prediction are not kept, because no refetch of such a block can follow (by reading, not tested).
+- The cover point ``override_grows_past_eighth`` of ``btb_alias_grown_end`` counts the growth past an eighth instruction, which also happens in runs that pass without the predecode fix, and not the growth past a jump, which the test also reaches. The test's random invalidations and its second program were chosen by sweeping seeds until the design without the fix failed.
+- ``btb_set_commit_burst`` checks that ``DROP_COUNT`` equals the drop pulses seen at the register bank's input, not that each drop was allowed. The full-queue rule is checked only by ``a_keep_dropped_only_when_full``.
 - The exceptions into a loop rewind the trace to an earlier pass, so no check that depends on architectural register values can run beside them.
 - The 16-entry queue proof takes 20 to 40 minutes and runs only in ``dv/formal/run.sh long``, so CI proves the queue at 8 entries, and it was not run on this revision.
