@@ -518,8 +518,19 @@ module lth_tb_apb
     return rewritten_soon && tb_cycle > flipped_at[key] + REWRITE_CYCLES;
   endfunction
 
+  // Trace steps ahead of the back end that can still be in the front end
+  localparam int unsigned LOOKAHEAD_STEPS = 160;
+
 `ifndef LTH_TB_PORTS_ONLY
-  // I-cache tag word or half line of a valid way, the row being the set
+  // I-cache tag word or half line of a valid way, the row being the set.
+  // With +ic_flip_ahead_pct that share of flips goes to a set that the
+  // correct path fetches 40 to 160 steps ahead of the back end, because
+  // on a small program most random sets hold lines that it has left.
+  localparam int unsigned FLIP_AHEAD_MIN = 40;
+  int unsigned ic_flip_ahead_pct;
+
+  initial ic_flip_ahead_pct = arg_int("ic_flip_ahead_pct", 0);
+
   function automatic bit icache_flip(bit tag);
     int set;
     int way;
@@ -527,6 +538,17 @@ module lth_tb_apb
     int bit_index;
     bit found;
     found = 1'b0;
+    if (chance(ic_flip_ahead_pct)) begin
+      for (int attempt = 0; attempt < 32 && !found; attempt++) begin
+        int unsigned step;
+        step = backend_cursor + $urandom_range(LOOKAHEAD_STEPS - 1, FLIP_AHEAD_MIN);
+        if (step >= trace_steps.size()) break;
+        set = int'(trace_steps[step].pc[13:6]);
+        way = $urandom_range(3);
+        found = lth_tb_top.u_dut.u_icache.u_arrays.valid_q[set][way] &&
+            word_clean($sformatf("%0d.%0d", set, way), 1'b0);
+      end
+    end
     for (int attempt = 0; attempt < 32 && !found; attempt++) begin
       set = $urandom_range(255);
       way = $urandom_range(3);
@@ -979,7 +1001,12 @@ module lth_tb_apb
   longint unsigned s3_at;
   localparam int unsigned S3_WAIT = 2000;
 
-  initial s3_mode = arg_int("ftq_queued_flips", 0) != 0;
+  int unsigned s3_distance;
+
+  initial begin
+    s3_mode = arg_int("ftq_queued_flips", 0) != 0;
+    s3_distance = arg_int("ftq_queued_distance", 2);
+  end
 
 `ifndef LTH_TB_PORTS_ONLY
   always @(negedge clk) begin
@@ -992,7 +1019,7 @@ module lth_tb_apb
         lth_tb_top.ifu_rename_valid[0]) begin
       int bit_index;
       s3_window = lth_tb_top.u_backend.idle_until;
-      s3_entry  = lth_tb_top.ifu_rename_uop[0].ftq_idx + FTQ_IDX_W'(2);
+      s3_entry  = lth_tb_top.ifu_rename_uop[0].ftq_idx + FTQ_IDX_W'(s3_distance);
       bit_index = $urandom_range(FTQ_START_BITS - 1, 1);
       // The last flip's entry is often two blocks behind rename again in the
       // next window, reported but with its lanes not yet dequeued. We skip
@@ -1537,9 +1564,6 @@ module lth_tb_apb
     return 1'b0;
   endfunction
 
-  // Trace steps ahead of the back end that can still be in the front end
-  localparam int unsigned LOOKAHEAD_STEPS = 160;
-
   function automatic bit set_ahead(logic [ERR_LOCATION_W-1:0] location);
     int unsigned last;
     last = backend_cursor + LOOKAHEAD_STEPS;
@@ -2013,11 +2037,12 @@ module lth_tb_apb
     if (campaign && (r == 16 + int'(inject_class) || r == 32 + int'(inject_class))) op.write = 0;
     // The checks keep the poison interrupt off, since poisoned fills reach
     // the bank at a cycle the ports do not show, and often write counters
-    // close to their maximum
+    // close to their maximum. POISON_COUNT and DROP_COUNT are written 1 to 3
+    // below the top, because a run has only a few dozen of their events and
+    // a real one must take the counter there.
     if (checks && r == 1) op.data[POISON_BIT] = 1'b0;
-    if (checks && (r == 3 || r == 4 || (r >= 32 && chance(50)))) begin
-      op.data = 32'hFFFF_FFF0 | 32'($urandom_range(15));
-    end
+    if (checks && r >= 32 && chance(50)) op.data = 32'hFFFF_FFF0 | 32'($urandom_range(15));
+    if (checks && (r == 3 || r == 4)) op.data = EVENT_MAX - 32'($urandom_range(3, 1));
     op.strb = op.write ? APB_STRB_W'($urandom) : '0;
     if (checks && op.write && (r == 3 || r == 4) && chance(75)) op.strb = '1;
     return op;
