@@ -24,13 +24,14 @@ Targets missed
 - A micro-op cache hit whose block has a return in its first 4 bytes takes 6 cycles from the redirect when a p3 override at that return comes in the cycle the hit is written to the queue (``make top-seq_indirect_jumps`` and ``make top-redirect_causes_loops``, seed 2 of the plain build), because the override holds the first micro-op and the hit rule keeps only conditional branches out of guess hits. No test that checks the 5-cycle limit runs code with calls and returns, so only the STATS lines of other tests show it.
 - An I-cache-hit redirect taken 13 to 17 cycles after an invalidation, behind refetches one every other cycle, reaches rename in up to 12 cycles against 9 (``make top-probe_window_latency``, 11 across two lines in CI's seed 1, and 11, 12 and 10 on seeds 1 to 3 of the plain build), because the probe's tag reads go first once they have waited 14 cycles, to keep the 20-cycle acknowledge. The architecture's bound for this case is 12 cycles, 13 when the first instruction crosses two lines. ``make top-probe_storm_latency``, whose exceptions seldom land there, gives 10 cycles in CI's seed 1 and 9 on seeds 1 to 3 of the plain build. Two attempts let only a redirect's first access go ahead of the probe. Both met 9 cycles, but the first left ``inv_ack_redirect_storm`` without an acknowledge inside a storm, and the second, with denser storms in that test, left ``uc_parity_backend_apb`` and ``uc_parity_backend_apb_data_busy`` without their cover point and recovery sample on CI's seed, so neither was kept.
 - An I-cache-hit redirect whose target line is written by a fill while its access is in f1 is replayed and loses 3 cycles, so it would miss the 9 cycles. This was found by reading and no test has reached it. Avoiding it needs the fill data merged into the f2 registers or a set compare on the fill grant, both on the RAM port's late path.
-- ``uc_parity_backend_apb_data_busy`` on seed 1 of the plain build times a micro-op cache recovery at 87 cycles against 80, and gives no sample on seed 2 (not analysed). CI runs seed 1 of the coverage build, where it passes.
+- An I-cache tag recovery took 82 to 85 cycles against 80 with random invalidations added to ``inject_ic_tag_apb`` (``+l2_inv_permille=30`` on seeds 2, 3 and 6 of the plain build, 10 per mille on seed 6 of the coverage build, not a listed test). Whether an invalidation of the line being refilled forces a second L2 round trip, which the sample rule does not exclude, was not analysed.
 - ``.ci/run`` has not been measured on a 2-core host.
 
 Failing tests
 =============
 
 - ``uc_branch_flip`` runs a loop as three blocks an iteration at 4.0 micro-ops a cycle after its ``beq`` turns not taken, because the BTB stores a taken branch's end as the block's fall-through end. Keeping the fall-through end makes p2 overrides grow blocks past the micro-BTB's branch (see below), and splitting such blocks at the branch instead cost ``uc_spill_touch`` resident micro-op cache lines, so neither is in this revision.
+- ``uc_parity_backend_apb`` misses its cover point ``uc_tag_error_with_backend_redirect`` on seed 1 of the coverage build, which CI runs, and on 3 of seeds 1 to 6 of either build. A tag error is found at u1, a cycle after the lookup that the testbench answers with its refetch, so only a redirect already under way meets one, and kernel_norvc finds only 7 to 10 planted errors a run. The test passed on CI's seed before the I-cache's RAM-port priority changed the schedule, and its listing excuses only that cover point.
 - ``probe_window_latency`` fails on seeds 1 to 3 with I-cache-hit redirects at 10 to 12 cycles, and ``probe_storm_latency`` fails in CI's seed 1 at 10 cycles, the miss listed above. Their entries in ``dv/tests/known_failures.txt`` excuse only 10 to 12 cycles (13 across two lines) and 10 cycles.
 
 Correctness and robustness
@@ -102,7 +103,7 @@ Timing and layout
 Verification gaps
 =================
 
-- Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``ftq_queued_start``, ``inject_ic_tag_apb`` and ``inject_ic_tag_backdoor`` (seeds 2 and 3), ``inject_uq_backdoor``, ``uc_parity_backend_apb`` (seeds 1 to 3 of the plain build) and ``_apb_data``, ``uc_parity_override_apb_data`` (seed 2), ``poison_random``, ``pred_parity_indirect`` (seed 5) and ``ras_regs_top`` (seeds 1 to 3 of the plain build, which miss ``write_meets_report_record_valid`` or ``write_meets_report_irq_status``). CI runs seed 1 of the coverage build, where they pass.
+- Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``inject_ic_tag_apb`` (seeds 2 and 3 of the plain build, 5 of the coverage build), ``inject_ic_tag_backdoor`` (seed 5 of the coverage build), ``uc_parity_backend_apb`` (listed below), ``uc_parity_backend_apb_data_busy`` (seed 5 of the plain build), ``ras_regs_top`` (``write_meets_report_ce_count`` on seed 5 of the plain build), and, from earlier runs not repeated on this revision, ``inject_uq_backdoor``, ``uc_parity_backend_apb_data``, ``uc_parity_override_apb_data`` (seed 2) and ``pred_parity_indirect`` (seed 5). Seeds 1 to 6 of both builds were run for the first six only.
 - ``itlb_inject_backdoor`` on priv_sv48 with seed 1 of the plain build times one ITLB sample at 101 cycles against the limit of 80. The error was reported at cycle 1,899 and the walk of its page answered at cycle 1,919, but the program had left the page, so the sample ran on to the next call into it at cycle 1,998. The lookup that found the error was probably on a path that a squash removed, which the ITLB sample rule does not recognize (not analysed further).
 - ``uc_parity_override_apb`` misses ``uc_tag_error_with_frontend_squash`` with seeds 3 and 4 of the plain build (seeds 1, 2 and 5 pass). The L2 model aims most invalidations at recently filled lines, so at 80 per mille 20 of the 23 injected lines were purged before any lookup of their set, and only 2 errors were found.
 - A planted micro-op cache error that no report follows within 500 cycles of a lookup of its line is counted as lost rather than failed, because a squash can take that lookup away before the check, so a missed check would only show as a low report count in the ``STATS micro-op cache parity`` line.
