@@ -724,8 +724,9 @@ fix.
        generation unit testbench.
    * - C12
      - A redirect that follows a storm of refetches, one every other
-       cycle, while an invalidation waits reached rename in 10 or 11
-       cycles on an I-cache hit, because both accesses of every squashed
+       cycle, while an invalidation waits reached rename in up to 12
+       cycles on an I-cache hit (13 when the first instruction crosses two
+       lines), because both accesses of every squashed
        block went ahead of the probe, so the probe turned overdue and took
        the port as the closing redirect's first access issued.
      - Medium
@@ -735,3 +736,45 @@ fix.
        their cases, so the miss is listed in the known issues.
      - ``probe_storm_latency`` and ``probe_window_latency`` (listed as
        failing).
+   * - C13
+     - An override grew a block past the instruction at which predecode
+       then ended it (its eighth, or a jump), while the access for the
+       grown part was already in predecode's buffer. Predecode went on
+       with that access in the cycle of its own correction's squash and
+       presented a ninth lane or a second correction of the ended block,
+       which the squash removed, but which stopped legal runs on
+       ``a_end_once`` and ``a_fix_once``.
+     - Low
+     - Predecode keeps the last block it ended by a correction or a fetch
+       fault as ended, so a refetch of that block presents nothing. Recovery
+       already dropped a correction that its squash in effect covers, and
+       now asserts it (``a_covered_fix_dropped``).
+     - ``btb_alias_grown_end``, on the aliased copies and a variant whose
+       copies differ in compression, and directed cases of the predecode
+       unit testbench.
+   * - C14
+     - Commits that each need a BTB write, one a cycle, while the BTB's own
+       writes let it take one every other cycle, filled the update queue,
+       and a mispredict allocation was dropped and counted, which the
+       checker asserted never happens.
+     - Low
+     - None in the design, because the commit port has no ready. The
+       assertion now states that a record that must be kept is dropped only
+       by a full queue (``a_keep_dropped_only_when_full``), and the drop is
+       listed in the known issues.
+     - ``btb_set_commit_burst`` (short blocks sharing one BTB row, one
+       commit a cycle) and the update queue unit testbench.
+   * - C15
+     - A redirect to an I-cache hit waited behind fill writes after
+       redirects to lines that miss, up to 12 or 13 cycles, because the
+       port's priority counted grants after a squash, so a grant in the
+       squash cycle to a removed access used up one of the two, a replayed
+       first access had none left, and a fill into the target's set forced
+       a replay.
+     - Medium
+     - Only the accesses of the block the redirect fetches go ahead of fills
+       and probe reads, in up to 3 cycles after each squash, and a fill into
+       the set leaves out only the way it wrote, so a hit on another way is
+       not replayed (``a_hold_for_redirect``, ``a_holds_bounded``).
+     - ``fill_storm_latency`` and a directed case of the I-cache unit
+       testbench with wrong-path fills released around the redirect.
