@@ -13,6 +13,7 @@ module lth_tb_uc_parity
     WAIT_INJECT,
     FIND,
     WAIT_LOOKUP,
+    WAIT_LEAD,
     WAIT_REPORT,
     REST
   } state_e;
@@ -31,6 +32,7 @@ module lth_tb_uc_parity
   int unsigned redirect_delay_max;
   bit random_flips;
   int unsigned lookup_wait;
+  bit tag_lead;
 
   initial begin
     events = arg_int("uc_parity_events", 0);
@@ -40,6 +42,7 @@ module lth_tb_uc_parity
     redirect_delay_max = arg_int("uc_parity_redirect_delay_max", 2);
     random_flips = arg_int("uc_flip_permille", 0) != 0;
     lookup_wait = arg_int("uc_parity_lookup_wait", LOOKUP_WAIT);
+    tag_lead = arg_int("uc_parity_tag_lead", 0) != 0;
   end
 
   state_e state;
@@ -62,6 +65,25 @@ module lth_tb_uc_parity
   bit [VA_W-1:0] last_lookup_start[UC_SETS];
   lth_ctx_t last_lookup_ctx[UC_SETS];
   bit detect_squash = 1'b0;
+
+  // Lookup accepted in the cycle after each block start, to foresee the
+  // lookup of the failing set a cycle before it is accepted
+  bit [VA_W-1:0] next_lookup_start[bit [VA_W-1:0]];
+  bit previous_accept = 1'b0;
+  bit [VA_W-1:0] previous_start;
+  bit lead_asked = 1'b0;
+
+  function automatic int unsigned set_of(bit [VA_W-1:0] start);
+    return 32'(start[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W]);
+  endfunction
+
+  // The next lookup accepted is of the armed set, judged from the lookup
+  // that followed this one last time or from a request of the set that
+  // waits for the u0 ready
+  function automatic bit foresees_target(bit accept, bit [VA_W-1:0] start);
+    if (!accept) return lth_tb_top.u_dut.u_uop_cache.ftq_uc_req_valid_u0 && set_of(start) == target_set;
+    return next_lookup_start.exists(start) && set_of(next_lookup_start[start]) == target_set;
+  endfunction
 
   function automatic void enter(state_e next);
     state = next;
@@ -234,6 +256,14 @@ module lth_tb_uc_parity
       last_lookup_start[req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W]] = req.start_va;
       last_lookup_ctx[req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W]] = ctx;
     end
+
+    // Successor lookups
+    if (rst_n && previous_accept) begin
+      if (accept) next_lookup_start[previous_start] = req.start_va;
+      else next_lookup_start.delete(previous_start);
+    end
+    previous_accept = rst_n && accept;
+    previous_start  = req.start_va;
     if (rst_n && events != 0 && started_events < events) begin
       case (state)
         IDLE: begin
@@ -278,13 +308,31 @@ module lth_tb_uc_parity
           else give_up();
         end
         WAIT_LOOKUP: begin
-          if (accept && (data_error ? hits_target(req, guess, ctx)
-                                    : req.start_va[LINE_OFFSET_W+UC_SET_W-1:LINE_OFFSET_W] == target_set)) begin
+          if (accept && (data_error ? hits_target(req, guess, ctx) : set_of(req.start_va) == target_set)) begin
             ask_redirect();
+            enter(WAIT_REPORT);
+          end else if (tag_lead && !data_error && backend_redirect && foresees_target(accept, req.start_va)) begin
+            // We ask a cycle before the lookup of the set is accepted,
+            // because the squash reaches the micro-op cache a cycle after the
+            // redirect is taken and the tag is checked as the lookup leaves u1
+            ask_redirect();
+            lead_asked = 1'b1;
+            cover_hit("uc_tag_lead_redirect");
+            enter(WAIT_LEAD);
+          end else if (tb_cycle - state_since > lookup_wait) begin
+            give_up();
+          end
+        end
+        WAIT_LEAD: begin
+          // A lookup of the set later than foreseen asks again
+          if (accept && set_of(req.start_va) == target_set) begin
+            if (lead_asked) cover_hit("uc_tag_lead_met");
+            else ask_redirect();
             enter(WAIT_REPORT);
           end else if (tb_cycle - state_since > lookup_wait) begin
             give_up();
           end
+          lead_asked = 1'b0;
         end
         default: ;
       endcase
@@ -334,7 +382,7 @@ module lth_tb_uc_parity
           end
         end else if (events == 0 && !random_flips) begin
           // Another part of the testbench plants the errors of this run
-        end else if (state != WAIT_REPORT && state != WAIT_LOOKUP) begin
+        end else if (state != WAIT_REPORT && state != WAIT_LOOKUP && state != WAIT_LEAD) begin
           tb_error($sformatf("micro-op cache %s parity report at location %0d with no error planted", what,
                              report.location));
         end else begin
