@@ -31,7 +31,6 @@ Failing tests
 =============
 
 - ``uc_branch_flip`` runs a loop as three blocks an iteration at 4.0 micro-ops a cycle after its ``beq`` turns not taken, because the BTB stores a taken branch's end as the block's fall-through end. Keeping the fall-through end makes p2 overrides grow blocks past the micro-BTB's branch (see below), and splitting such blocks at the branch instead cost ``uc_spill_touch`` resident micro-op cache lines, so neither is in this revision.
-- ``uc_parity_backend_apb`` misses its cover point ``uc_tag_error_with_backend_redirect`` on seed 1 of the coverage build, which CI runs, and on 3 of seeds 1 to 6 of either build. A tag error is found at u1, a cycle after the lookup that the testbench answers with its refetch, so only a redirect already under way meets one, and kernel_norvc finds only 7 to 10 planted errors a run. The test passed on CI's seed before the I-cache's RAM-port priority changed the schedule, and its listing excuses only that cover point.
 - ``probe_window_latency`` fails on seeds 1 to 3 with I-cache-hit redirects at 10 to 12 cycles, and ``probe_storm_latency`` fails in CI's seed 1 at 10 cycles, the miss listed above. Their entries in ``dv/tests/known_failures.txt`` excuse only 10 to 12 cycles (13 across two lines) and 10 cycles.
 
 Correctness and robustness
@@ -103,7 +102,7 @@ Timing and layout
 Verification gaps
 =================
 
-- Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``inject_ic_tag_apb`` (seeds 2 and 3 of the plain build, 5 of the coverage build), ``inject_ic_tag_backdoor`` (seed 5 of the coverage build), ``uc_parity_backend_apb`` (listed below), ``uc_parity_backend_apb_data_busy`` (seed 5 of the plain build), ``ras_regs_top`` (``write_meets_report_ce_count`` on seed 5 of the plain build), and, from earlier runs not repeated on this revision, ``inject_uq_backdoor``, ``uc_parity_backend_apb_data``, ``uc_parity_override_apb_data`` (seed 2) and ``pred_parity_indirect`` (seed 5). Seeds 1 to 6 of both builds were run for the first six only.
+- Several campaign tests give no recovery sample or miss a cover point on some seeds or builds, because their errors are few or land where no sample opens: ``inject_ic_tag_apb`` (seeds 2 and 3 of the plain build, 5 of the coverage build), ``inject_ic_tag_backdoor`` (seed 5 of the coverage build), ``uc_parity_backend_apb_data_busy`` (seed 5 of the plain build), ``ras_regs_top`` (``write_meets_report_ce_count`` on seed 5 of the plain build), and, from earlier runs not repeated on this revision, ``inject_uq_backdoor``, ``uc_parity_backend_apb_data``, ``uc_parity_override_apb_data`` (seed 2) and ``pred_parity_indirect`` (seed 5). Seeds 1 to 6 of both builds were run for the first four only.
 - ``itlb_inject_backdoor`` on priv_sv48 with seed 1 of the plain build times one ITLB sample at 101 cycles against the limit of 80. The error was reported at cycle 1,899 and the walk of its page answered at cycle 1,919, but the program had left the page, so the sample ran on to the next call into it at cycle 1,998. The lookup that found the error was probably on a path that a squash removed, which the ITLB sample rule does not recognize (not analysed further).
 - ``uc_parity_override_apb`` misses ``uc_tag_error_with_frontend_squash`` with seeds 3 and 4 of the plain build (seeds 1, 2 and 5 pass). The L2 model aims most invalidations at recently filled lines, so at 80 per mille 20 of the 23 injected lines were purged before any lookup of their set, and only 2 errors were found.
 - A planted micro-op cache error that no report follows within 500 cycles of a lookup of its line is counted as lost rather than failed, because a squash can take that lookup away before the check, so a missed check would only show as a low report count in the ``STATS micro-op cache parity`` line.
