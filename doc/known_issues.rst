@@ -135,5 +135,6 @@ Verification gaps
 - Predecode keeps a block ended after a correction or a fetch fault ends it, and no directed case has a fetch fault end a grown block. Ends that match the prediction are not kept, because no refetch of such a block can follow (by reading, not tested).
 - The cover point ``override_grows_past_eighth`` of ``btb_alias_grown_end`` counts the growth past an eighth instruction, which also happens in runs that pass without the predecode fix, and not the growth past a jump, which the test also reaches. The test's random invalidations and its second program were chosen by sweeping seeds until the design without the fix failed.
 - ``btb_set_commit_burst`` checks that ``DROP_COUNT`` equals the drop pulses seen at the register bank's input, not that each drop was allowed. The full-queue rule is checked only by ``a_keep_dropped_only_when_full``.
+- ``uc_parity_backend_apb`` meets a back-end redirect with a tag check only 1 to 5 times a run (once on seed 2 of the plain build), because kernel_norvc writes the micro-op cache rarely, so only 12 to 16 errors are planted a run, and its refetch is asked for a cycle ahead of a predicted lookup that is sometimes not the one that comes.
 - The exceptions into a loop rewind the trace to an earlier pass, so no check that depends on architectural register values can run beside them.
 - The 16-entry queue proof takes 20 to 40 minutes and runs only in ``dv/formal/run.sh long``, so CI proves the queue at 8 entries, and it was not run on this revision.
