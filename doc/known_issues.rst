@@ -13,7 +13,7 @@ Targets missed
 
 - Delivery on kernel_alu and kernel_mixed is 2.27 and 2.37 micro-ops a cycle against 5.5 (``make top-delivery_upc``), because a pass needs 320 and 256 micro-BTB entries and the 64 entries hold at most 64 of those blocks, so the rest pay a p2 override. The kernels that fit the micro-BTB reach 5.76 and 5.82.
 - The overrides cost 3.37 (kernel_alu) and 3.12 (kernel_mixed) cycles per taken branch against 0.18 (``make top-override_budget``), for the same reason.
-- The whole design misses the clock by 1,304.9 ps at the slow corner before placement (``make synth``, 693,242 cells), on the path from the BTB's p3 answer through recovery's override arbitration into the FTQ's allocation ready. The worst paths into the other units are the same answer into the predictor repair (-1,238.7 ps) and recovery's restart address (-699.2 ps), and the micro-op cache's output register into its own replacement bits (-1,145.6 ps), the I-cache data address (-596.2 ps), the queue (-442.5 ps) and the filter (-246.3 ps). The run is of the revision this one started from, so this revision's changes have not been synthesized.
+- The whole design misses the clock by 1,304.9 ps at the slow corner before placement (``make synth``, 693,478 cells), on the path from the BTB's p3 answer through recovery's override arbitration and the announced cut into the FTQ's allocation ready. The worst paths into the other units are the same answer into the predictor repair (-1,238.7 ps) and recovery's restart address (-699.2 ps), and the queue's order pointer through the micro-op cache's take into its line valid bits (-1,006.1 ps), the I-cache data address (-409.4 ps) and the filter (-63.0 ps), and the micro-op cache's output register into the queue (-330.5 ps). The fast corner has +693.3 ps of setup slack.
 - The micro-op cache's request ready still depends on recovery's squash and the queue's path choice in one cycle and reaches the FTQ's fetch pointer and the I-cache's fetch queue (review row F2), because a registered ready cost the 5-cycle redirect.
 - The micro-op queue's readies depend on the micro-op cache's offered block through the order compare, because a flop-only ready needs skid registers that take blocks out of FTQ order, while the micro-op cache's output register drops its block on ``uq_uc_ready_u2`` whatever the order stage shows the queue, and its build gives up an unfinished block once a younger one is reported written.
 - The fetch queue's ready ``icache_ftq_req_ready_f0`` still counts only the blocks that survive the squash of its own cycle (review row F4), because a ready from the fetch queue's pointers alone gave 6-cycle micro-op cache redirects (``make top-redirect_latency_uc``).
@@ -90,13 +90,9 @@ Prediction accuracy
 Timing and layout
 =================
 
-- The replacement logic of the micro-BTB, the I-cache's probe priority and touch inputs, the I-cache lookup's purge compares of an f2 hit and the second output queue entry, the filter's same-cycle take in predecode's cut enable, the micro-op cache take and the I-cache's oldest access that retire predecode's squash points, the FTQ's and ITLB's parity checks, the I-cache's redirect-block mark in its RAM-port grant and its per-way stale compare beside a fill, and predecode's record of an ended block have not been through synthesis.
-- The override answers from ``lth_bpu`` through ``lth_fag``'s compare into recovery fail in the whole-design run (above), and their continuation through the announced cut into the FTQ's allocation ready flop has not been synthesized.
-- The queue's rename lanes pass the squash compare on their end mark, direction and next PC as well as on their valid bits, because a lane that a cut ends is marked in place, and no synthesis run has seen that path.
-- Recovery compares every override with the micro-op cache's fixed-end record and selects the held prediction and point, which adds a compare and a mux to the path from the p3 answer through recovery's arbitration, the slowest path of the last whole-design run, and no synthesis run has seen it.
+- The whole-design run reports only the ten worst endpoints and the worst path into each unit, so the timing of the micro-BTB's replacement logic, the I-cache's probe priority, touch inputs, purge compares, redirect-block mark and per-way stale compare, the filter's same-cycle take in predecode's cut enable, the retiring of predecode's squash points, predecode's record of an ended block, the FTQ's and ITLB's parity checks, the queue's squash compare on its rename lanes, recovery's compare of every override with the micro-op cache's fixed-end record, and the top-of-range checks was not read on its own.
 - The BTB uses 32 ``fakeram_256x128`` macros, one per way, bank and level, where about 12 of 256x256 were planned, so about 19% of each word is unused.
 - The I-cache tag word is 65 bits and takes two 256x34 macros a way, where one 256x64 macro a way was planned.
-- The top-of-range checks (the 42-bit line compare in the fag's p0 that gates the micro-BTB hit and cuts the window, the one in the I-cache's f1 ITLB request, and the fall-through compare on recovery's fix restart) have not been through synthesis.
 - The FTQ places 17 ``fakeregfile_32x46`` macros for slices below the macro threshold, whose area and placement have not been looked at.
 
 Verification gaps

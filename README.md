@@ -97,36 +97,36 @@ each recovery figure is the worst sample of the test's programs.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Redirect to first micro-op, I-cache hit | at most 9 cycles | 9 cycles (mean 8.04) | `make top-redirect_latency` |
-| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles in all 1,758 samples of `redirect_latency`, `redirect_latency_uc`, `uc_guess_redirect` (306 guess hits), `uc_level2_guess` and `uc_eob_squash_latency` | `make top-redirect_latency_uc`, `make top-uc_guess_redirect`, `make top-uc_level2_guess`, `make top-uc_eob_squash_latency` |
+| Redirect to first micro-op, I-cache hit | at most 9 cycles | 8 cycles (mean 8.00) | `make top-redirect_latency` |
+| Redirect to first micro-op, micro-op cache hit | at most 5 cycles | 5 cycles in all 1,770 samples of `redirect_latency`, `redirect_latency_uc`, `uc_guess_redirect` (311 guess hits), `uc_level2_guess` and `uc_eob_squash_latency` | `make top-redirect_latency_uc`, `make top-uc_guess_redirect`, `make top-uc_level2_guess`, `make top-uc_eob_squash_latency` |
 | The same while fills, prefetches and invalidations run, redirects apart | at most 9 / 5 cycles | 9 / 5 cycles | `make top-redirect_latency_traffic` |
 | The same after a storm of refetches while an invalidation waits | at most 9 / 5 cycles | 10 / 5 cycles (9 on seeds 1 to 3 of the plain build); missed, listed | `make top-probe_storm_latency` |
-| The same with the redirect taken 13 to 17 cycles after the invalidation | at most 9 / 5 cycles | 11 / 5 cycles (11, 12 and 10 on seeds 1 to 3 of the plain build); missed, listed | `make top-probe_window_latency` |
+| The same with the redirect taken 13 to 17 cycles after the invalidation | at most 9 / 5 cycles | up to 12 / 5 cycles, 13 when the first instruction crosses two lines (the design's bound); 11 across two lines on this seed, and 11, 12 and 10 on seeds 1 to 3 of the plain build; missed, listed | `make top-probe_window_latency` |
 | The same while wrong-path fills of the target's set complete | at most 9 / 5 cycles | 9 / 5 cycles | `make top-fill_storm_latency` |
 | Invalidation acknowledge under back-to-back redirects | 20 cycles (specification) | 20 cycles | `make top-inv_ack_redirect_storm` |
 | Micro-op delivery, kernels that fit the micro-BTB | at least 5.5 a cycle | 5.76 (kernel_norvc), 5.76 (kernel_mixed_small), 5.82 (kernel_norvc_small) | `make top-delivery_upc` |
 | Micro-op delivery, kernels past the micro-BTB's 64 entries | at least 5.5 a cycle | 2.27 (kernel_alu), 2.37 (kernel_mixed) | `make top-delivery_upc` |
-| Override cost per taken branch, steady state | at most 0.18 cycles | 0.082, 0.091, 0.059 on the three kernels above; 3.37 and 3.12 on kernel_alu and kernel_mixed | `make top-override_budget` |
+| Override cost per taken branch, steady state | at most 0.18 cycles | 0.082, 0.094, 0.059 on the three kernels above; 3.37 and 3.12 on kernel_alu and kernel_mixed | `make top-override_budget` |
 | Back-end mispredicts per 1,000 instructions after the second pass | none | 0.00 on every kernel | `make top-predict_kernel_alu` (and `_mixed`, `_norvc`) |
 | Prediction cycles given up to predictor updates, one-bank loop | none | 0 (3.60 micro-ops a cycle) | `make top-bank_loop` |
-| Error recovery, ITLB | one L2 round trip + 60 cycles (80) | 62 (APB), 80 (backdoor) | `make top-itlb_inject_apb`, `_backdoor` |
-| Error recovery, I-cache tag | 80 cycles | 36 (APB), 41 (backdoor) | `make top-inject_ic_tag_apb`, `_backdoor` |
-| Error recovery, I-cache data | 80 cycles | 46 (APB), 48 (backdoor) | `make top-inject_ic_data_apb`, `_backdoor` |
-| Error recovery, micro-op cache tag | 80 cycles | 8 (APB), 15 (backdoor) | `make top-inject_uc_tag_apb`, `_backdoor` |
-| Error recovery, micro-op cache data | 80 cycles | 12 (APB), 13 (backdoor) | `make top-inject_uc_data_apb`, `_backdoor` |
-| Error recovery, micro-op cache error in the cycle of a back-end redirect or an override | 80 cycles | 28 (back end, backdoor), 19 and 22 (back end, APB tag and data), 29 and 10 (override, APB tag and data) | `make top-uc_parity_backend_backdoor`, `_apb`, `_apb_data`, `make top-uc_parity_override_apb`, `_apb_data` |
-| Error recovery, FTQ | 80 cycles | 60 (APB), 16 (backdoor), 9 (start flipped while its micro-ops wait in the queue), 35, 11, 13 and 12 (start flipped as fetch moves back into any, an old, the oldest held and a first entry) | `make top-inject_ftq_apb`, `_backdoor`, `make top-ftq_queued_start`, `make top-ftq_move_start_any` (and `_old`, `_released`, `_first`) |
+| Error recovery, ITLB | one L2 round trip + 60 cycles (80) | 61 (APB), 80 (backdoor) | `make top-itlb_inject_apb`, `_backdoor` |
+| Error recovery, I-cache tag | 80 cycles | 37 (APB), 41 (backdoor) | `make top-inject_ic_tag_apb`, `_backdoor` |
+| Error recovery, I-cache data | 80 cycles | 46 (APB), 64 (backdoor) | `make top-inject_ic_data_apb`, `_backdoor` |
+| Error recovery, micro-op cache tag | 80 cycles | 12 (APB), 18 (backdoor) | `make top-inject_uc_tag_apb`, `_backdoor` |
+| Error recovery, micro-op cache data | 80 cycles | 13 (APB), 15 (backdoor) | `make top-inject_uc_data_apb`, `_backdoor` |
+| Error recovery, micro-op cache error in the cycle of a back-end redirect or an override | 80 cycles | 30 (back end, backdoor), 25 and 27 (back end, APB tag and data), 7 and 10 (override, APB tag and data) | `make top-uc_parity_backend_backdoor`, `_apb`, `_apb_data`, `make top-uc_parity_override_apb`, `_apb_data` |
+| Error recovery, FTQ | 80 cycles | 60 (APB), 38 (backdoor), 11 (start flipped while its micro-ops wait in the queue), 10, 11, 10 and 12 (start flipped as fetch moves back into any, an old, the oldest held and a first entry) | `make top-inject_ftq_apb`, `_backdoor`, `make top-ftq_queued_start`, `make top-ftq_move_start_any` (and `_old`, `_released`, `_first`) |
 | Error recovery, micro-op queue | 80 cycles | 12 (APB), 12 (backdoor) | `make top-inject_uq_apb`, `_backdoor` |
 | Predictor-array errors (micro-BTB, BTB, TAGE, ITTAGE, return stack) | committed stream unchanged | unchanged | `make top-pred_parity`, `make top-inject_btb_apb` (and the other predictor classes) |
-| Top-level tests | all pass | 104 of 108 pass; `delivery_upc` and `override_budget` on kernel_alu and kernel_mixed, `uc_branch_flip` and `probe_storm_latency` fail (listed) | `make test-top` |
-| RTL line and branch coverage of the top-level tests | 90% | 94.6% of lines, 91.7% of branches (147 runs) | `make coverage` |
+| Top-level tests | all pass | 107 of 112 pass; `delivery_upc` and `override_budget` on kernel_alu and kernel_mixed, `uc_branch_flip`, `probe_storm_latency` and `probe_window_latency` fail (listed) | `make test-top` |
+| RTL line and branch coverage of the top-level tests | 90% | 94.6% of lines, 91.9% of branches (151 runs) | `make coverage` |
 | Mutants | all killed or proved equivalent | 28 of 30 killed; M15 and M20 survive and are waived with their reasons (eqy proves neither) | `make mutants` |
-| FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | all proved: queue at 8 entries (799 s), FTQ at 4 (76 s), every cover reached, 5 seeded faults caught | `make formal` |
-| Setup slack, whole design, slow corner, before placement | no negative slack at 2,500 ps | -1,364.7 ps (682,989 cells) on the revision this one started from; +716.6 ps at the fast corner | `make synth` |
+| FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | all proved: queue at 8 entries (903 s), FTQ at 4 (80 s), every cover reached, 5 seeded faults caught | `make formal` |
+| Setup slack, whole design, slow corner, before placement | no negative slack at 2,500 ps | -1,304.9 ps (693,478 cells); +693.3 ps at the fast corner | `make synth` |
 | Setup slack, units synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | ftq -51.0 ps (101,092 cells); btb +543.4, bpu +122.0, tage +368.3, ittage +856.3, fag +80.9, icache +60.8, itlb +66.4, decode +791.5, recovery +551.1, uop_queue +41.1, ras +895.5, predecode +337.9, uop_cache +96.2 ps from earlier revisions | `make synth-UNIT` |
 | Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
 | Gate-level reset from X and one top-level test | pass | not run on a netlist (none produced); both pass on the RTL stand-in | `make gate-reset`, `make gate-test` |
-| CI duration | 30 minutes | 18.2 minutes (1,095 s) on 8 cores; not measured on 2 cores | `.ci/run` |
+| CI duration | 30 minutes | 20.6 minutes (1,236 s) on 8 cores; not measured on 2 cores | `.ci/run` |
 
 ## Known issues
 
