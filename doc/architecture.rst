@@ -635,11 +635,13 @@ squashed, and lane 1 is offered with the end mark, ``pred_taken`` set and
 A as its next PC.
 
 An end-of-block micro-op in front of the point may no longer end the block
-(a correction that moves the end further on, for example), and a faulting
-micro-op keeps the mark of its delivery path. The queue withdraws such a
-lane in the squash cycle but keeps its slot. Fill steps back to the slot,
-the bank reads it again, and the micro-op reaches rename two cycles after
-the squash with its end mark and next PC formed from the new prediction.
+(a correction that moves the end further on, for example), and a micro-op
+with a fetch fault keeps the mark of its delivery path. An illegal
+micro-op is marked from the FTQ like any other, because it does not end
+its block. The queue withdraws such a lane in the squash cycle but keeps
+its slot. Fill steps back to the slot, the bank reads it again, and the
+micro-op reaches rename two cycles after the squash with its end mark and
+next PC formed from the new prediction.
 Everything behind it is younger than the squash point and is dropped. A
 lane counted into the restart point in a discard is withdrawn too and
 stays counted. An end-of-block micro-op shown not taken that ends exactly

@@ -384,9 +384,11 @@ bytes lie in a page that the L2 TLB faults, or that the ITLB's own check
 refuses, carries the fault. The ITLB checks X on every fetch, and under Sv39
 and Sv48 it checks U against the privilege (a U-mode fetch needs U set, an
 S-mode fetch needs U clear). After a fetch fault no later instruction of that
-block is delivered. The fault's micro-op ends its block. Younger blocks may
-follow until the next redirect, and their PCs need not continue from the
-fault's ``pred_next_pc``.
+block is delivered. The fault's micro-op ends its block. An illegal
+instruction is not a fetch fault, so its block goes on after it, and its
+micro-op carries ``end_of_block`` only when it is the block's last. Younger
+blocks may follow until the next redirect, and their PCs need not continue
+from the fault's ``pred_next_pc``.
 
 Back-end redirect
 =================

@@ -47,7 +47,7 @@ Correctness and robustness
 - PMP regions that govern instruction fetch must cover whole 4 KiB pages, because the ITLB keeps one PMP answer per page.
 - An FTQ prediction error found inside a block in the last line below the top of the legal range replaces its end with the window end, past the top, so the first instruction at the top comes as that block's last micro-op (with its fault and full PC) rather than as a block of its own.
 - An FTQ read error in the fault block at the top of the legal range restarts prediction at its 48-bit continue address, which wraps to 0 in Bare mode and to the upper half under Sv48, because the FTQ keeps that address in 48 bits and an error at offset 0 gives recovery no block end to check the fall-through with.
-- A block that an override grows is fetched on from its old end, where predecode counts conditional branches from zero, so the block can pass its third conditional branch. This was seen (``uc_sweep_inv`` on loops_calls, seeds 1 to 3) only with a BTB that kept fall-through ends past taken branches, which makes such overrides common, and that BTB also fired ``a_write_in_ftq_order`` in ``uc_context`` seed 2 (not analysed).
+- A block that an override grows after part of it was fetched is fetched on from its old end, where predecode counts conditional branches from zero, so the block can pass its third conditional branch at rename. It was seen in about one run in forty with two copies of a random program whose addresses differ only in bits 22 and 30, so that each copy's BTB lookups hit the other's entries. No committed test reaches it. The planned mend takes the instructions and conditional branches before the old end from what the micro-op queue has written of the block.
 - Predecode keeps up to 8 squash points, a bound that an assertion checks (``a_cut_room``) but no proof shows. A point lasts only while the I-cache holds an access of its entry or an older one, which is at most 4 blocks in the fetch queue and 2 accesses in its output queue, and one block can hold more than one point (a p2 override that extends it and a p3 override that shortens it leave two before its refetch is issued, found by reading), so reading alone does not keep the count within 8. The ``seq_``, ``redirect_`` and ``uc_`` top-level tests held at most 4 on seeds 1 to 3 (``STATS predecode squash points``).
 - The filter's purge mark for the access it presents survives a squash that removes that access, so the next access presented is counted as purged and its block is not built. This costs a build, never a wrong line, and was found by reading.
 - An extending cut whose offset lies past the fetch pointer's begin offset in the same entry could let the refetch carry that entry's own squash point, be cut there and leave predecode waiting for an access that never comes. This was found by reading and has not been run.
@@ -61,7 +61,7 @@ Prediction accuracy
 
 - After a change of working set, old micro-BTB entries stay protected for up to two epochs (1,024 refused installs), and a p2 hit in the cycle the victim is chosen can still lose its entry.
 - The micro-BTB tag leaves out the fetch context, so after a context change it may predict another address space's block until p2 overrides it.
-- The refetch of a block that an override grew assumes the most instructions that fit before its old end (seven from offset 14 on), so a block grown from offset 14 or later ends after its first instruction past the old end and is corrected, even when fewer than eight came before.
+- The refetch of a block that an override grew assumes the most instructions that fit before its old end, capped at seven, so a block whose first part already held eight instructions reaches rename with a ninth. This was seen with the aliased programs above when an override grew a whole micro-op cache line of eight in the cycles around its write to the queue, which the micro-op cache's fixed-end rule does not hold at that timing. No committed test reaches it. A block grown from offset 14 or later with fewer than eight before also ends after its first instruction past the old end and is corrected.
 - A micro-op cache block that an override ends inside one of its 32-bit instructions is corrected to end after that instruction not taken, also when it is a direct jump, which then costs a back-end mispredict (found by reading), because the correction is formed from the lane's offset and size only.
 - A micro-op cache hit whose fixed end a squash lets grow while the block is in u1 or u2 is refused and delivered through the decode path, so it costs that block the I-cache path's latency. Only an aliased BTB entry grows such a block.
 - A BTB update writes the place its metadata names without reading it again, so a row that changed since the lookup can lose a block or briefly hold it in two ways.

@@ -98,6 +98,7 @@ module lth_uop_queue
   logic [RENAME_WIDTH-1:0] out_addr_error_q;
   lth_uq_entry_t out_entry_q[RENAME_WIDTH];
   logic [RENAME_WIDTH-1:0] out_gains_end;
+  logic [RENAME_WIDTH-1:0] out_fetch_fault;
   logic [RENAME_WIDTH-1:0] out_mark;
   logic [RENAME_WIDTH-1:0] out_across;
   logic [RENAME_WIDTH-1:0] out_holds;
@@ -260,12 +261,14 @@ module lth_uop_queue
           !pos_squashed(out_entry_q[k].pos, recovery_uq_squash.pos);
       out_gains_end[k] = in_entry && !recovery_uq_continue && !out_entry_q[k].end_of_block &&
           (lane_end >= {1'b0, recovery_uq_squash.pos.offset});
+      out_fetch_fault[k] = (out_entry_q[k].exc == EXC_PAGE_FAULT) ||
+          (out_entry_q[k].exc == EXC_ACCESS_FAULT);
       out_across[k] = lane_end > {1'b0, recovery_uq_squash.pos.offset};
       out_mark[k] = out_gains_end[k] && recovery_uq_cut_pred_valid &&
-          (out_entry_q[k].exc == EXC_NONE);
+          !out_fetch_fault[k];
       out_holds[k] = in_entry && !recovery_uq_continue && recovery_uq_cut_pred_valid &&
           !recovery_uq_cut_taken && out_entry_q[k].end_of_block && !out_uop_q[k].pred_taken &&
-          (out_entry_q[k].exc == EXC_NONE) && (lane_end == {1'b0, recovery_uq_squash.pos.offset});
+          !out_fetch_fault[k] && (lane_end == {1'b0, recovery_uq_squash.pos.offset});
       out_reform[k] = in_entry && (out_entry_q[k].end_of_block || out_gains_end[k]) &&
           !out_mark[k] && !out_holds[k];
     end

@@ -168,7 +168,8 @@ module lth_uop_queue_checker
         if (out_entry[k].end_of_block && !(reaches_cut && out_mark[k]) && !falls_to_cut) begin
           stale_end = 1'b1;
         end
-        if (!out_entry[k].end_of_block && reaches_cut && (out_entry[k].exc == EXC_NONE)) begin
+        if (!out_entry[k].end_of_block && reaches_cut && (out_entry[k].exc != EXC_PAGE_FAULT) &&
+            (out_entry[k].exc != EXC_ACCESS_FAULT)) begin
           missing_end = 1'b1;
         end
       end

@@ -31,6 +31,7 @@ module lth_uop_queue_lane
   logic [XLEN-1:0] pc_block;
   logic [XLEN-1:0] next_block;
   logic taken;
+  logic fetch_fault;
   logic block_end;
   logic across;
 
@@ -47,15 +48,17 @@ module lth_uop_queue_lane
   assign next_block = {upper_bits(start_negative, next_sum[VA_W]), next_sum[VA_W-1:0]};
 
   // The block end is taken from the FTQ, because an override can move it
-  // after the micro-op cache has marked its own last lane. A faulting block
-  // keeps the mark from the delivery path.
-  assign block_end = (addr.addr_fault || (entry.exc != EXC_NONE)) ? entry.end_of_block :
+  // after the micro-op cache has marked its own last lane. A fetch fault
+  // keeps the mark from the delivery path. An illegal instruction does not
+  // end its block, so it is marked like any other micro-op.
+  assign fetch_fault = (entry.exc == EXC_PAGE_FAULT) || (entry.exc == EXC_ACCESS_FAULT);
+  assign block_end = (addr.addr_fault || fetch_fault) ? entry.end_of_block :
       (next_offset >= {1'b0, addr.end_offset});
 
   // A micro-op that runs across the predicted end (an aliased end) ends the
   // block and is shown not taken, because the predicted direction belongs to
   // no instruction of the block
-  assign across = !addr.addr_fault && (entry.exc == EXC_NONE) &&
+  assign across = !addr.addr_fault && !fetch_fault &&
       (next_offset > {1'b0, addr.end_offset});
   assign taken = block_end && addr.taken && !across;
 

@@ -1,4 +1,5 @@
-// Directed cases of lth_uop_queue_lane: PCs of blocks that reach the top of the 48-bit range
+// Directed cases of lth_uop_queue_lane: PCs of blocks that reach the top of the 48-bit range,
+// and the end mark of micro-ops that carry an exception
 
 // Struct fields are wider than the parts the checks use
 /* verilator lint_off UNUSEDSIGNAL */
@@ -55,6 +56,27 @@ module tb_lth_uop_queue_lane;
     end
   endtask
 
+  // An illegal instruction does not end its block, so its mark follows the
+  // block's end in the FTQ like any other micro-op. A fetch fault ends the
+  // block where the delivery path marked it.
+  task automatic check_mark(string name, lth_exc_e exc, logic delivered_end, int offset,
+                            int end_offset, logic expected);
+    mode = SATP_BARE;
+    entry = '0;
+    entry.pos.offset = BLOCK_OFFSET_W'(offset);
+    entry.exc = exc;
+    entry.end_of_block = delivered_end;
+    addr = '0;
+    addr.start_va = 48'h0000_C040_801A;
+    addr.end_offset = BLOCK_OFFSET_W'(end_offset);
+    #1;
+    checks++;
+    if (uop.end_of_block !== expected) begin
+      $display("ERROR: %s: end_of_block %b, expected %b", name, uop.end_of_block, expected);
+      errors++;
+    end
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
@@ -86,6 +108,13 @@ module tb_lth_uop_queue_lane;
     check("bare_low", SATP_BARE, 48'h0000_8000_0000, 6, 1'b0);
     check("sv48_low", SATP_SV48, 48'h0000_1234_5670, 30, 1'b0);
     check("sv39_upper_low", SATP_SV39, 48'hFFFF_C000_0000, 2, 1'b1);
+
+    // End marks of micro-ops with an exception
+    check_mark("illegal_grown", EXC_ILLEGAL, 1'b1, 4, 24, 1'b0);
+    check_mark("illegal_last", EXC_ILLEGAL, 1'b0, 4, 8, 1'b1);
+    check_mark("illegal_inside", EXC_ILLEGAL, 1'b0, 0, 8, 1'b0);
+    check_mark("page_fault_end", EXC_PAGE_FAULT, 1'b1, 4, 24, 1'b1);
+    check_mark("access_fault_end", EXC_ACCESS_FAULT, 1'b1, 0, 24, 1'b1);
 
     if (errors == 0) begin
       $display("PASS uop_queue lane cases (%0d checks)", checks);
