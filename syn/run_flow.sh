@@ -39,6 +39,7 @@ main() {
   run="${LTH_SYN_DIR:-/tmp/lth_S}/${unit}/${stage}"
   summary="${run}/summary.txt"
   platform_dir="${FLOW_HOME:-}/platforms/asap7"
+  cores="${LTH_NUM_CORES:-$(nproc)}"
   export TMPDIR=/tmp
 
   fail() {
@@ -94,6 +95,7 @@ main() {
     -e "s|@ADDITIONAL_LEFS@|${lefs# }|" -e "s|@ADDITIONAL_LIBS@|${libs# }|" \
     -e "s|@CORE_UTILIZATION@|${LTH_CORE_UTILIZATION:-40}|" \
     -e "s|@PLACE_DENSITY@|${LTH_PLACE_DENSITY:-0.60}|" \
+    -e "s|@NUM_CORES@|${cores}|" \
     "${here}/config.mk.in" >"${run}/config.mk"
 
   # The whole design keeps its units as separate modules through technology
@@ -123,7 +125,7 @@ main() {
       LTH_CORNER="${corner}" LTH_STAGE="${stage}" LTH_LIBS="${corner_libs}" \
       PLATFORM_DIR="${platform_dir}" LTH_RCX_RULES="${platform_dir}/rcx_patterns.rules" \
       LTH_SPEF="${run}/${stage}_${corner}.spef" DESIGN_NAME="${design}" \
-      timeout 7200 openroad -no_init -threads 2 -exit "${here}/sta_report.tcl") \
+      timeout 7200 openroad -no_init -threads "${cores}" -exit "${here}/sta_report.tcl") \
       >"${run}/sta_${corner}.log" 2>&1 || fail "STA at ${corner} failed, see ${run}/sta_${corner}.log"
     grep -q "^lth: done" "${run}/sta_${corner}.log" || fail "STA at ${corner} did not finish"
   done
