@@ -76,10 +76,35 @@ main() {
   done
   [ "${#sources[@]}" -gt 0 ] || fail "no sources for ${unit}"
 
+  # Layout sizes
+  # A route run of a unit takes its rows of layout_sizes.tsv, every other
+  # run builds the design at full size.
+  size_defines=""
+  size_params=""
+  slang_params=""
+  sizes=""
+  if [ "${stage}" = route ]; then
+    [ -f "${here}/layout_sizes.tsv" ] || fail "no layout_sizes.tsv"
+    while read -r row_unit kind name layout full; do
+      [ "${row_unit}" = "${unit}" ] || continue
+      [ -n "${full}" ] || fail "short row for ${unit} in layout_sizes.tsv"
+      case "${kind}" in
+        define) size_defines="${size_defines} -D LTH_${name}=${layout}" ;;
+        parameter)
+          size_params="${size_params} ${name} ${layout}"
+          slang_params="${slang_params} -G ${name}=${layout}"
+          ;;
+        *) fail "unknown size kind ${kind} in layout_sizes.tsv" ;;
+      esac
+      sizes="${sizes} ${name}=${layout}/${full}"
+    done < <(grep -v '^#' "${here}/layout_sizes.tsv")
+  fi
+  sizes="${sizes# }"
+
   # The platform macros that the RAM wrappers pick for this design
   yosys -q -l "${run}/macros.log" -p "read_liberty -lib ${platform_dir}/lib/NLDM/fake*.lib; \
-    read_slang -D SYNTHESIS -D LTH_RAM_MACROS --compat=vcs --ignore-assertions \
-    --top ${design} ${sources[*]}; hierarchy -top ${design}; flatten; \
+    read_slang -D SYNTHESIS -D LTH_RAM_MACROS ${size_defines} ${slang_params} --compat=vcs \
+    --ignore-assertions --top ${design} ${sources[*]}; hierarchy -top ${design}; flatten; \
     tee -o ${run}/macros.txt stat" >/dev/null 2>&1 || fail "elaboration failed, see ${run}/macros.log"
   macros=$(awk '$2 ~ /^fake/ {print $2}' "${run}/macros.txt" | sort -u)
   lefs=""
@@ -96,6 +121,7 @@ main() {
     -e "s|@CORE_UTILIZATION@|${LTH_CORE_UTILIZATION:-40}|" \
     -e "s|@PLACE_DENSITY@|${LTH_PLACE_DENSITY:-0.60}|" \
     -e "s|@NUM_CORES@|${cores}|" \
+    -e "s|@SIZE_DEFINES@|${size_defines# }|" -e "s|@TOP_PARAMS@|${size_params# }|" \
     "${here}/config.mk.in" >"${run}/config.mk"
 
   # The whole design keeps its units as separate modules through technology
@@ -140,6 +166,12 @@ main() {
       [ -n "$(value "${corner}" "${key}")" ] || fail "no ${key} in the ${corner} report"
     done
     [ "$(value "${corner}" paths)" -gt 0 ] || fail "no timed path at ${corner}"
+    if [ "${stage}" = route ]; then
+      for key in signal_nets unrouted_nets; do
+        [ -n "$(value "${corner}" "${key}")" ] || fail "no ${key} in the ${corner} report"
+      done
+      [ "$(value "${corner}" signal_nets)" -gt 0 ] || fail "no signal net at ${corner}"
+    fi
   done
 
   # Every figure is in picoseconds, and a macro read of a few hundred
@@ -153,6 +185,7 @@ main() {
   status=PASS
   {
     echo "design ${design}, stage ${stage}, clock period 2500 ps"
+    echo "sizes ${sizes:-full}"
     (cd "${run}" && "${flow[@]}" --no-print-directory elapsed)
     echo "cells $(value WC cells), cell area $(value WC cell_area) um2, macros $(value WC macros) (${macros//$'\n'/ }), macro area $(value WC macro_area) um2"
     [ "${stage}" = route ] && echo "die $(value WC die) um"
@@ -174,6 +207,9 @@ main() {
         "${run}/logs/asap7/${unit}/base/5_2_route.json") || fail "no DRC count"
       echo "route DRC violations ${drc}"
       [ "${drc}" -eq 0 ] || status="${status/PASS/FAIL} drc"
+      unrouted=$(value WC unrouted_nets)
+      echo "unrouted nets ${unrouted} of $(value WC signal_nets)"
+      [ "${unrouted}" -eq 0 ] || status="${status/PASS/FAIL} unrouted"
     fi
     echo "result ${status}"
   } >>"${summary}"

@@ -150,6 +150,26 @@ set die [$block getDieArea]
 puts [format "lth: die %.1f x %.1f" [expr {double([$die dx]) / $dbu}] \
   [expr {double([$die dy]) / $dbu}]]
 
+# Signal nets with two or more pins and no routed wire
+if {$stage eq "route"} {
+  set signal_nets 0
+  set unrouted_nets 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    incr signal_nets
+    if {[$net getWire] eq "NULL"} {
+      incr unrouted_nets
+    }
+  }
+  puts "lth: signal_nets $signal_nets"
+  puts "lth: unrouted_nets $unrouted_nets"
+}
+
 # Full worst path, for the log
 report_checks -path_delay max -format full_clock_expanded -fields {slew cap fanout} \
   -digits 1

@@ -4,6 +4,10 @@ package lth_pkg;
   // Not every build uses every shared constant
   /* verilator lint_off UNUSEDPARAM */
 
+  // The layout of a unit alone may shrink a size below with a define named
+  // after it (LTH_FTQ_DEPTH for FTQ_DEPTH), see syn/layout_sizes.tsv. Every
+  // other build takes the value given here.
+
   // Architectural widths
   localparam int unsigned XLEN = 64;
   localparam int unsigned VA_W = 48;
@@ -28,13 +32,25 @@ package lth_pkg;
   localparam int unsigned LINE_HALFWORDS = LINE_BYTES / 2;
   localparam int unsigned L2_BEAT_BITS = 256;
   localparam int unsigned L2_BEATS = LINE_BITS / L2_BEAT_BITS;
+`ifdef LTH_MSHR_COUNT
+  localparam int unsigned MSHR_COUNT = `LTH_MSHR_COUNT;
+`else
   localparam int unsigned MSHR_COUNT = 4;
+`endif
   localparam int unsigned MSHR_IDX_W = $clog2(MSHR_COUNT);
 
   // I-cache geometry
+`ifdef LTH_IC_WAYS
+  localparam int unsigned IC_WAYS = `LTH_IC_WAYS;
+`else
   localparam int unsigned IC_WAYS = 4;
+`endif
   localparam int unsigned IC_WAY_W = $clog2(IC_WAYS);
+`ifdef LTH_IC_SETS
+  localparam int unsigned IC_SETS = `LTH_IC_SETS;
+`else
   localparam int unsigned IC_SETS = 256;
+`endif
   localparam int unsigned IC_SET_W = $clog2(IC_SETS);
   localparam int unsigned IC_TAG_W = PA_W - PAGE_OFFSET_W;
   localparam int unsigned IC_DATA_PARITY_W = 16;
@@ -52,7 +68,11 @@ package lth_pkg;
   localparam int unsigned BLOCK_HALFWORDS = BLOCK_WINDOW_BYTES / 2;
 
   // Queues and widths
+`ifdef LTH_FTQ_DEPTH
+  localparam int unsigned FTQ_DEPTH = `LTH_FTQ_DEPTH;
+`else
   localparam int unsigned FTQ_DEPTH = 32;
+`endif
   localparam int unsigned FTQ_IDX_W = $clog2(FTQ_DEPTH);
   localparam int unsigned UQ_DEPTH = 64;
   localparam int unsigned UQ_IDX_W = $clog2(UQ_DEPTH);
@@ -62,16 +82,36 @@ package lth_pkg;
   localparam int unsigned UQ_WRITE_WIDTH = 8;
 
   // Micro-op cache
+`ifdef LTH_UC_SETS
+  localparam int unsigned UC_SETS = `LTH_UC_SETS;
+`else
   localparam int unsigned UC_SETS = 64;
+`endif
+`ifdef LTH_UC_WAYS
+  localparam int unsigned UC_WAYS = `LTH_UC_WAYS;
+`else
   localparam int unsigned UC_WAYS = 8;
+`endif
 
   // Branch prediction geometry
+`ifdef LTH_UBTB_ENTRIES
+  localparam int unsigned UBTB_ENTRIES = `LTH_UBTB_ENTRIES;
+`else
   localparam int unsigned UBTB_ENTRIES = 64;
+`endif
   localparam int unsigned BTB_SLOTS = 2;
   localparam int unsigned BTB_L1_SETS = 512;
+`ifdef LTH_BTB_L1_WAYS
+  localparam int unsigned BTB_L1_WAYS = `LTH_BTB_L1_WAYS;
+`else
   localparam int unsigned BTB_L1_WAYS = 4;
+`endif
   localparam int unsigned BTB_L2_SETS = 1024;
+`ifdef LTH_BTB_L2_WAYS
+  localparam int unsigned BTB_L2_WAYS = `LTH_BTB_L2_WAYS;
+`else
   localparam int unsigned BTB_L2_WAYS = 6;
+`endif
   localparam int unsigned PRED_BANKS = 2;
   localparam int unsigned TAGE_BASE_ENTRIES = 4096;
   localparam int unsigned TAGE_TABLE_ENTRIES = 1024;
@@ -81,8 +121,17 @@ package lth_pkg;
   localparam int unsigned TAGE_FOLD_IDX_W = 10;
   localparam int unsigned TAGE_FOLD_TAG_W = 9;
   localparam int unsigned ITTAGE_ENTRIES = 512;
+`ifdef LTH_RSTACK_DEPTH
+  localparam int unsigned RSTACK_DEPTH = `LTH_RSTACK_DEPTH;
+`else
   localparam int unsigned RSTACK_DEPTH = 32;
+`endif
   localparam int unsigned RSTACK_PTR_W = $clog2(RSTACK_DEPTH);
+`ifdef LTH_BPU_UPDATE_DEPTH
+  localparam int unsigned BPU_UPDATE_DEPTH = `LTH_BPU_UPDATE_DEPTH;
+`else
+  localparam int unsigned BPU_UPDATE_DEPTH = 8;
+`endif
 
   // Update metadata carried from prediction to commit, one slice a unit
   localparam int unsigned BTB_META_W = 16;

@@ -12,7 +12,7 @@ module lth_bpu_update
   import lth_pkg::*;
   import lth_bpu_pkg::*;
 #(
-    parameter int unsigned DEPTH = 8
+    parameter int unsigned DEPTH = BPU_UPDATE_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
