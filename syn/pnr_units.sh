@@ -60,12 +60,12 @@ field() {
 table="${base}/pnr_summary.txt"
 failed=0
 {
-  printf '%-10s %7s %9s %9s %9s %9s %5s %-6s %s\n' unit cells "WC setup" "WC hold" \
-    "BC setup" "BC hold" DRC result sizes
+  printf '%-10s %7s %9s %9s %9s %9s %5s %8s %-6s %s\n' unit cells "WC setup" "WC hold" \
+    "BC setup" "BC hold" DRC unrouted result sizes
   for unit in "${order[@]}"; do
     summary="${base}/${unit}/route/summary.txt"
     rc=$(cat "${base}/${unit}.route.rc" 2>/dev/null)
-    sizes="-" cells="-" wc_setup="-" wc_hold="-" bc_setup="-" bc_hold="-" drc="-" result=""
+    sizes="-" cells="-" wc_setup="-" wc_hold="-" bc_setup="-" bc_hold="-" drc="-" unrouted="-" result=""
     if [ -f "${summary}" ]; then
       sizes=$(field "${summary}" 's/^sizes //p')
       cells=$(field "${summary}" 's/^cells \([0-9]*\),.*/\1/p')
@@ -74,13 +74,14 @@ failed=0
       bc_setup=$(field "${summary}" 's/^BC: setup worst slack \([-0-9.]*\) ps.*/\1/p')
       bc_hold=$(field "${summary}" 's/^BC: .*hold worst slack \([-0-9.]*\) ps.*/\1/p')
       drc=$(field "${summary}" 's/^route DRC violations \([0-9]*\)$/\1/p')
+      unrouted=$(field "${summary}" 's/^unrouted nets \([0-9]*\) of .*/\1/p')
       result=$(field "${summary}" 's/^result //p')
       [ -n "${result}" ] || result=$(field "${summary}" 's/^run_flow: FAIL [^:]*: //p')
     fi
     # A pass needs a clean exit, a PASS line and every figure in the table
     status=PASS
     [ "${rc}" = 0 ] && [ "${result}" = PASS ] || status=FAIL
-    for figure in "${sizes}" "${cells}" "${wc_setup}" "${wc_hold}" "${bc_setup}" "${bc_hold}" "${drc}"; do
+    for figure in "${sizes}" "${cells}" "${wc_setup}" "${wc_hold}" "${bc_setup}" "${bc_hold}" "${drc}" "${unrouted}"; do
       [ -n "${figure}" ] && [ "${figure}" != "-" ] || status=FAIL
     done
     if [ "${status}" = FAIL ]; then
@@ -88,8 +89,9 @@ failed=0
       [ -n "${result}" ] || result="no result (exit ${rc:-none})"
       [ "${result}" = PASS ] && result="PASS with a missing figure or exit ${rc:-none}"
     fi
-    printf '%-10s %7s %9s %9s %9s %9s %5s %-6s %s\n' "${unit}" "${cells:--}" "${wc_setup:--}" \
-      "${wc_hold:--}" "${bc_setup:--}" "${bc_hold:--}" "${drc:--}" "${status}" "${sizes:--}"
+    printf '%-10s %7s %9s %9s %9s %9s %5s %8s %-6s %s\n' "${unit}" "${cells:--}" "${wc_setup:--}" \
+      "${wc_hold:--}" "${bc_setup:--}" "${bc_hold:--}" "${drc:--}" "${unrouted:--}" "${status}" \
+      "${sizes:--}"
     [ "${status}" = PASS ] || echo "  ${unit}: ${result}"
   done
   echo "pnr_units: $((${#order[@]} - failed)) passed, ${failed} failed"

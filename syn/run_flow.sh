@@ -132,10 +132,29 @@ main() {
 
   flow=(make -f "${FLOW_HOME}/Makefile" "DESIGN_CONFIG=${run}/config.mk" "WORK_HOME=${run}" FLOW_VARIANT=base)
   echo "run_flow: ${design} ${stage} in ${run} (log ${run}/flow.log)"
-  (cd "${run}" && timeout --kill-after=60 "${limit}" "${flow[@]}" "${stage}") >"${run}/flow.log" 2>&1
+  started=${SECONDS}
+  (cd "${run}" && timeout --kill-after=60 "${limit}" "${flow[@]}" synth) >"${run}/flow.log" 2>&1
   rc=$?
   [ "${rc}" -ne 124 ] && [ "${rc}" -ne 137 ] || fail "timed out after ${limit} s"
   [ "${rc}" -eq 0 ] || fail "flow exited with ${rc}, see ${run}/flow.log"
+
+  # A netlist past the cell limit is stopped here, because its routing would
+  # need more memory than the host has and could take the other jobs with it
+  if [ "${stage}" = route ]; then
+    synth_cells=$(awk '$NF == "cells" {print $1; exit}' \
+      "${run}/reports/asap7/${unit}/base/synth_stat.txt" 2>/dev/null)
+    [ -n "${synth_cells}" ] || fail "no cell count in synth_stat.txt"
+    cell_limit="${LTH_ROUTE_CELL_LIMIT:-40000}"
+    printf 'sizes %s\ncells after synthesis %s\n' "${sizes:-full}" "${synth_cells}" >>"${summary}"
+    [ "${synth_cells}" -le "${cell_limit}" ] ||
+      fail "${synth_cells} cells after synthesis, past the ${cell_limit} a route run takes (LTH_ROUTE_CELL_LIMIT)"
+    left=$((limit - (SECONDS - started)))
+    [ "${left}" -gt 0 ] || fail "timed out after ${limit} s"
+    (cd "${run}" && timeout --kill-after=60 "${left}" "${flow[@]}" route) >>"${run}/flow.log" 2>&1
+    rc=$?
+    [ "${rc}" -ne 124 ] && [ "${rc}" -ne 137 ] || fail "timed out after ${limit} s"
+    [ "${rc}" -eq 0 ] || fail "flow exited with ${rc}, see ${run}/flow.log"
+  fi
 
   results="${run}/results/asap7/${unit}/base"
   step=1_synth
@@ -185,7 +204,7 @@ main() {
   status=PASS
   {
     echo "design ${design}, stage ${stage}, clock period 2500 ps"
-    echo "sizes ${sizes:-full}"
+    [ "${stage}" = synth ] && echo "sizes full"
     (cd "${run}" && "${flow[@]}" --no-print-directory elapsed)
     echo "cells $(value WC cells), cell area $(value WC cell_area) um2, macros $(value WC macros) (${macros//$'\n'/ }), macro area $(value WC macro_area) um2"
     [ "${stage}" = route ] && echo "die $(value WC die) um"
