@@ -114,13 +114,13 @@ main() {
     libs="${libs} \$(PLATFORM_DIR)/lib/NLDM/${macro}.lib"
   done
 
-  cp "${here}/constraint.sdc" "${run}/"
+  cp "${here}/constraint.sdc" "${here}/hold_repair.tcl" "${run}/"
   sed -e "s|@DESIGN_NAME@|${design}|" -e "s|@DESIGN_NICKNAME@|${unit}|" \
     -e "s|@VERILOG_FILES@|${sources[*]}|" -e "s|@SDC_FILE@|${run}/constraint.sdc|" \
     -e "s|@ADDITIONAL_LEFS@|${lefs# }|" -e "s|@ADDITIONAL_LIBS@|${libs# }|" \
     -e "s|@CORE_UTILIZATION@|${LTH_CORE_UTILIZATION:-40}|" \
     -e "s|@PLACE_DENSITY@|${LTH_PLACE_DENSITY:-0.60}|" \
-    -e "s|@NUM_CORES@|${cores}|" \
+    -e "s|@NUM_CORES@|${cores}|" -e "s|@HOLD_REPAIR_TCL@|${run}/hold_repair.tcl|" \
     -e "s|@SIZE_DEFINES@|${size_defines# }|" -e "s|@TOP_PARAMS@|${size_params# }|" \
     "${here}/config.mk.in" >"${run}/config.mk"
 
