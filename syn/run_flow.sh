@@ -236,4 +236,5 @@ main() {
   [ "${status}" = PASS ]
 }
 
-main "$@"
+# On one line, so that bash never reads past it in an edited copy of this file
+main "$@"; exit
