@@ -278,11 +278,11 @@ module lth_ftq_proof
     assume (rst_n == started_q);
   end
 
-  // Recovery names each cut one cycle ahead
+  // A cut that recovery named a cycle ahead takes place there. Other cuts
+  // come unannounced.
   m_cut_announced :
   assume property (@(posedge clk)
-    (recovery_ftq_cut_valid == announced_valid_q) &&
-      (!recovery_ftq_cut_valid || (recovery_ftq_cut_pos == announced_pos_q)));
+    !announced_valid_q || (recovery_ftq_cut_valid && (recovery_ftq_cut_pos == announced_pos_q)));
 
   m_quiet_in_reset :
   assume property (@(posedge clk)

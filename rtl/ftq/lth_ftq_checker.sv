@@ -122,7 +122,9 @@ module lth_ftq_checker
       icache_ftq_oldest_ptr.wrap, icache_ftq_oldest_ptr.idx[IDX_W-1:0]
     }) == (IDX_W + 1)'(DEPTH))));
 
-  // The allocation ready was registered from the cut announced a cycle ahead
+  // The allocation ready was registered from the cut announced a cycle ahead.
+  // Recovery announces only the back-end redirect's cut, and a cut it did not
+  // announce can only lower the tail, so the ready stays safe.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       announced_valid_q <= 1'b0;
@@ -137,8 +139,7 @@ module lth_ftq_checker
 
   a_cut_announced :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (recovery_ftq_cut_valid == announced_valid_q) &&
-      (!recovery_ftq_cut_valid || (recovery_ftq_cut_pos == announced_pos_q)));
+    !announced_valid_q || (recovery_ftq_cut_valid && (recovery_ftq_cut_pos == announced_pos_q)));
 
   a_full_not_ready :
   assert property (@(posedge clk) disable iff (!rst_n)

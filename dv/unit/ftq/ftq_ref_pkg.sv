@@ -173,6 +173,10 @@ package ftq_ref_pkg;
     model_squash_t cut_now;
     bit restart_now;
     logic [VA_W-1:0] restart_va_now;
+    // Whether recovery announced this cycle's cut a cycle ahead (only a
+    // back-end redirect), and the tail before the cut
+    bit restart_announced;
+    int tail_before_cut;
 
     // Address at which fetch continues at the fetch pointer
     logic [VA_W-1:0] continue_va;
@@ -203,6 +207,8 @@ package ftq_ref_pkg;
       cut_now = '{default: '0};
       restart_now = 0;
       restart_va_now = '0;
+      restart_announced = 0;
+      tail_before_cut = 0;
       continue_va = '0;
       continue_known = 0;
       release_seq = 0;
@@ -310,6 +316,8 @@ package ftq_ref_pkg;
       squash_now = '{default: '0};
       cut_now = '{default: '0};
       restart_now = 0;
+      restart_announced = act.be_valid;
+      tail_before_cut = tail;
       if (act.be_valid) begin
         squash_now = '{1, act.be_seq, act.be_point, 0};
         cut_now = squash_now;
