@@ -340,15 +340,17 @@ register through the path choice, so they do not come from the queue's
 flops alone.
 
 The FTQ sets its allocation ready flop from its pointers after the cycle's
-allocation and release, and from the cut that recovery has just chosen for
-the next cycle (``recovery_ftq_cut_next_valid`` and
-``recovery_ftq_cut_next_pos``, the inputs of recovery's cut flops). The
-ready is therefore exact in the cut cycle, and the first block after a
-redirect is written into a full FTQ without a lost cycle. The cost is a
-path from recovery's arbitration, which starts at the p2 override compare
-of ``lth_fag``, through the FTQ's tail compare into the ready flop. The
-FTQ's checker asserts that every cut was announced a cycle ahead
-(``a_cut_announced``). The I-cache's oldest block only moves on, and a block
+allocation and release, and from the cut of a back-end redirect that
+recovery has just accepted for the next cycle (``recovery_ftq_cut_next_valid``
+and ``recovery_ftq_cut_next_pos``). The ready is therefore exact in the cut
+cycle of a back-end redirect, and its first block is written into a full FTQ
+without a lost cycle. The fetch-side cuts (corrections, overrides and the
+FTQ's own read restarts) are not announced, because recovery settles them
+only late in the cycle, after the override compares. A cut can only move the
+tail back, so the ready stays safe, and when the FTQ was full before such a
+cut, the first block after it waits one cycle. The FTQ's checker asserts
+that every announced cut takes place at its point (``a_cut_announced``).
+The I-cache's oldest block only moves on, and a block
 it takes in a cycle is never older than the FTQ's released entries, so the
 allocation hold against the I-cache's last lap is checked against this
 cycle's oldest block and may release one cycle late.
@@ -377,7 +379,7 @@ first block then enters u0 in t+2 and reaches rename in t+6. A fetch queue
 holding 4 blocks in cycle t costs both paths the same cycle at f0, so the
 I-cache path takes 9 or 10 cycles. An FTQ ready registered from the FTQ's
 own pointers alone would cost p0 the same cycle whenever the FTQ holds 32
-entries, which the announced cut avoids. Beyond f0 nothing is lost,
+entries, which the announced cut avoids for the back-end redirect. Beyond f0 nothing is lost,
 because f2, predecode and the decoder are empty after the squash when the
 first block reaches them, and the queue's room flop already holds the
 squash.
@@ -766,7 +768,13 @@ offset, and the upper part comes from a copy incremented at p1.
 
 At p2 the answer of a level-1 hit is compared with the micro-BTB's guess.
 Any difference goes to recovery as an override. At p3 a level-2 hit is
-compared with what p2 left and overrides the same way. The FTQ takes the
+compared with what p2 left and overrides the same way. The predictor top
+makes both compares beside its selects (``lth_bpu_compare``), against the
+prediction that ``lth_fag`` holds for the block. Every candidate next
+address is compared on its own and the taken slot picks the result, so the
+override does not wait for the target mux and the fall-through adder. The
+same compare against recovery's cut prediction tells recovery whether an
+override repeats the correction of the cycle before. The FTQ takes the
 final prediction through the override's cut, and the checkpoint and
 metadata through its second write port.
 
@@ -1483,7 +1491,9 @@ when p2 has written it. Otherwise the block had not reached p2, so the
 history and the return stack do not include it yet and need no repair.
 
 Recovery ranks the read parity restart below the fetch-side correction and
-above the overrides. An override whose own point is at or before the read
+above the overrides, and it waits while a correction is alive, also one that
+an older override beats. The checkpoint index of a restore is then chosen
+without the override, which only decides whether the read is used. An override whose own point is at or before the read
 error's point squashes the failing entry too, so it wins and the read error
 is dropped. The FTQ raises the restart again in every cycle in which the
 entry is presented and not yet squashed, so a restart that loses to an older

@@ -26,6 +26,7 @@ module lth_fag
     input lth_fetch_pos_t recovery_fag_cut_pos,
     output logic fag_recovery_override_valid,
     output lth_fetch_fix_t fag_recovery_override,
+    output logic fag_recovery_override_repeat,
 
     // FTQ
     input logic ftq_fag_alloc_ready,
@@ -48,6 +49,12 @@ module lth_fag
     input lth_pred_resp_t pred_fag_resp_p2,
     input logic pred_fag_resp_valid_p3,
     input lth_pred_resp_t pred_fag_resp_p3,
+    output lth_block_pred_t fag_pred_held_p2,
+    output lth_block_pred_t fag_pred_held_p3,
+    input logic pred_fag_differ_p2,
+    input logic pred_fag_differ_p3,
+    input logic pred_fag_repeat_p2,
+    input logic pred_fag_repeat_p3,
     input logic pred_fag_init_done,
 
     // Micro-BTB parity events and error injection
@@ -176,6 +183,7 @@ module lth_fag
   lth_block_pred_t final_pred_p2;
   logic override_p2;
   logic override_p3;
+  logic final_from_p3;
 
   assign mode = ctx_mode(recovery_fag_ctx);
   assign translated = (mode == SATP_SV39) || (mode == SATP_SV48);
@@ -209,7 +217,7 @@ module lth_fag
   // The predictor top's hold delays a restart too, so that a run of
   // redirects cannot keep the update queue past half full
   assign active_p0 = recovery_fag_restart_valid || running_q;
-  assign fire_p0   = active_p0 && pred_fag_init_done && ftq_fag_alloc_ready && !pred_fag_hold_p0;
+  assign fire_p0 = active_p0 && pred_fag_init_done && ftq_fag_alloc_ready && !pred_fag_hold_p0;
 
   // Micro-BTB lookup. Parity is checked on every entry beside its tag
   // compare, so a failing entry never reaches the hit mux.
@@ -222,7 +230,7 @@ module lth_fag
   end
 
   assign ubtb_good_p0 = ubtb_match_p0 & ~ubtb_bad_p0;
-  assign ubtb_hit_p0 = |ubtb_good_p0 && !top_line_p0;
+  assign ubtb_hit_p0  = |ubtb_good_p0 && !top_line_p0;
 
   always_comb begin
     ubtb_pred_p0 = '0;
@@ -301,14 +309,17 @@ module lth_fag
   assign live_p2 = valid_p2_q && !killed_p2;
   assign live_p3 = valid_p3_q && !killed_p3;
 
-  // p2 answer
+  // p2 answer. The predictor top compares it with the block's prediction
+  // beside its own select, which is faster than a compare of its result.
+  assign fag_pred_held_p2 = block_p2_q.pred;
   assign hit_p2 = pred_fag_resp_valid_p2 && pred_fag_resp_p2.hit && !block_p2_q.top_line;
   assign final_pred_p2 = hit_p2 ? pred_fag_resp_p2.pred : block_p2_q.pred;
-  assign override_p2 = live_p2 && hit_p2 && (pred_fag_resp_p2.pred != block_p2_q.pred);
+  assign override_p2 = live_p2 && hit_p2 && pred_fag_differ_p2;
 
   // p3 answer, compared with what p2 left in the entry
+  assign fag_pred_held_p3 = pred_p3_q;
   assign hit_p3 = pred_fag_resp_valid_p3 && pred_fag_resp_p3.hit && !top_line_p3_q;
-  assign override_p3 = live_p3 && hit_p3 && (pred_fag_resp_p3.pred != pred_p3_q);
+  assign override_p3 = live_p3 && hit_p3 && pred_fag_differ_p3;
 
   assign fag_pred_live_p2 = live_p2;
   assign fag_pred_override_p3 = override_p3;
@@ -484,23 +495,25 @@ module lth_fag
   assign fag_ras_inject_done = inject_done_q;
 
   // Final prediction into the FTQ. A p3 override wins the write port because
-  // it cuts the block in p2, which is younger.
+  // it cuts the block in p2, which is younger. The fields are picked by their
+  // own select, which also takes p3 when p2 writes nothing. It differs from
+  // the override, so synthesis cannot merge the two, and the write port's
+  // load stays off the override that recovery uses.
+  assign final_from_p3 = live_p3 && hit_p3 && (pred_fag_differ_p3 || !live_p2);
+
   always_comb begin
-    fag_ftq_final_valid = 1'b0;
+    fag_ftq_final_valid = override_p3 || live_p2;
     fag_ftq_final_hit   = hit_p2;
     fag_ftq_final.ptr   = block_p2_q.ptr;
     fag_ftq_final.pred  = final_pred_p2;
     fag_ftq_final.ckpt  = pred_fag_resp_valid_p2 ? pred_fag_resp_p2.ckpt : '0;
     fag_ftq_final.meta  = pred_fag_resp_valid_p2 ? pred_fag_resp_p2.meta : '0;
-    if (override_p3) begin
-      fag_ftq_final_valid = 1'b1;
-      fag_ftq_final_hit   = 1'b1;
-      fag_ftq_final.ptr   = ptr_p3_q;
-      fag_ftq_final.pred  = pred_fag_resp_p3.pred;
-      fag_ftq_final.ckpt  = pred_fag_resp_p3.ckpt;
-      fag_ftq_final.meta  = pred_fag_resp_p3.meta;
-    end else if (live_p2) begin
-      fag_ftq_final_valid = 1'b1;
+    if (final_from_p3) begin
+      fag_ftq_final_hit  = 1'b1;
+      fag_ftq_final.ptr  = ptr_p3_q;
+      fag_ftq_final.pred = pred_fag_resp_p3.pred;
+      fag_ftq_final.ckpt = pred_fag_resp_p3.ckpt;
+      fag_ftq_final.meta = pred_fag_resp_p3.meta;
     end
   end
 
@@ -518,5 +531,8 @@ module lth_fag
     fag_recovery_override.extend =
         fag_recovery_override.pred.end_offset > fag_recovery_override.old_end_offset;
   end
+
+  // The override repeats the cut of the squash in effect
+  assign fag_recovery_override_repeat = override_p3 ? pred_fag_repeat_p3 : pred_fag_repeat_p2;
 
 endmodule

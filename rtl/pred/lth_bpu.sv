@@ -25,6 +25,14 @@ module lth_bpu
     output lth_pred_resp_t pred_fag_resp_p2,
     output logic pred_fag_resp_valid_p3,
     output lth_pred_resp_t pred_fag_resp_p3,
+    // Each answer's prediction against the one its block holds and against
+    // the cut of the squash in effect
+    input lth_block_pred_t fag_pred_held_p2,
+    input lth_block_pred_t fag_pred_held_p3,
+    output logic pred_fag_differ_p2,
+    output logic pred_fag_differ_p3,
+    output logic pred_fag_repeat_p2,
+    output logic pred_fag_repeat_p3,
     output logic pred_fag_init_done,
 
     // Repair: the entry whose checkpoint is read, the checkpoint a cycle
@@ -139,6 +147,10 @@ module lth_bpu
   lth_block_pred_t pred_p3;
   lth_hist_push_t push_p3;
   lth_rstack_op_t op_p3;
+
+  // Compares
+  logic cut_differ_p2;
+  logic cut_differ_p3;
 
   // Repair
   lth_bpu_repair_note_t repair_note_q[FTQ_DEPTH];
@@ -307,6 +319,64 @@ module lth_bpu
       .select_op           (op_p3)
   );
 
+  //--------------------------------------------------------------------------
+  // Compares of both answers, formed beside the selects
+
+  lth_bpu_compare u_held_p2 (
+      .compare_entry        (btb_pred_resp_p2.entry),
+      .compare_tage_taken   (tage_pred_resp_p2.taken),
+      .compare_ittage_hit   (ittage_pred_resp_p2.hit),
+      .compare_ittage_target(ittage_pred_resp_p2.target),
+      .compare_return_valid (rstack_pred_top_valid),
+      .compare_return_addr  (rstack_pred_top_addr),
+      .compare_start        (start_p2_q),
+      .compare_start_hi_next(start_hi_next_p2_q),
+      .compare_pred         (fag_pred_held_p2),
+      .compare_differ       (pred_fag_differ_p2)
+  );
+
+  lth_bpu_compare u_cut_p2 (
+      .compare_entry        (btb_pred_resp_p2.entry),
+      .compare_tage_taken   (tage_pred_resp_p2.taken),
+      .compare_ittage_hit   (ittage_pred_resp_p2.hit),
+      .compare_ittage_target(ittage_pred_resp_p2.target),
+      .compare_return_valid (rstack_pred_top_valid),
+      .compare_return_addr  (rstack_pred_top_addr),
+      .compare_start        (start_p2_q),
+      .compare_start_hi_next(start_hi_next_p2_q),
+      .compare_pred         (recovery_pred_cut_pred),
+      .compare_differ       (cut_differ_p2)
+  );
+
+  lth_bpu_compare u_held_p3 (
+      .compare_entry        (btb_pred_resp_p3.entry),
+      .compare_tage_taken   (tage_taken_p3_q),
+      .compare_ittage_hit   (ittage_p3_q.hit),
+      .compare_ittage_target(ittage_p3_q.target),
+      .compare_return_valid (return_valid_p3_q),
+      .compare_return_addr  (return_addr_p3_q),
+      .compare_start        (start_p3_q),
+      .compare_start_hi_next(start_hi_next_p3_q),
+      .compare_pred         (fag_pred_held_p3),
+      .compare_differ       (pred_fag_differ_p3)
+  );
+
+  lth_bpu_compare u_cut_p3 (
+      .compare_entry        (btb_pred_resp_p3.entry),
+      .compare_tage_taken   (tage_taken_p3_q),
+      .compare_ittage_hit   (ittage_p3_q.hit),
+      .compare_ittage_target(ittage_p3_q.target),
+      .compare_return_valid (return_valid_p3_q),
+      .compare_return_addr  (return_addr_p3_q),
+      .compare_start        (start_p3_q),
+      .compare_start_hi_next(start_hi_next_p3_q),
+      .compare_pred         (recovery_pred_cut_pred),
+      .compare_differ       (cut_differ_p3)
+  );
+
+  assign pred_fag_repeat_p2 = !cut_differ_p2;
+  assign pred_fag_repeat_p3 = !cut_differ_p3;
+
   assign pred_fag_resp_valid_p3 = btb_pred_resp_valid_p3;
   assign pred_fag_resp_p3.hit = btb_pred_resp_p3.hit;
   assign pred_fag_resp_p3.pred = pred_p3;
@@ -395,13 +465,13 @@ module lth_bpu
   end
 
   // The redirect's note is read with its checkpoint, a cycle before the
-  // repair, to keep the table's read mux off the repair path into p0
+  // repair, to keep the table's read mux off the repair path into p0. It is
+  // read in every cycle, because the restore valid settles late (it waits
+  // for the override), and only a restore uses the note.
   always_ff @(posedge clk) begin
-    if (recovery_pred_restore_valid) begin
-      restore_note_q <= repair_note_q[recovery_pred_restore_idx];
-      if (note_write && (note_idx == recovery_pred_restore_idx)) begin
-        restore_note_q <= repair_note_in;
-      end
+    restore_note_q <= repair_note_q[recovery_pred_restore_idx];
+    if (note_write && (note_idx == recovery_pred_restore_idx)) begin
+      restore_note_q <= repair_note_in;
     end
   end
 

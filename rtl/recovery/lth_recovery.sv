@@ -38,6 +38,7 @@ module lth_recovery
     input logic predecode_recovery_fix_yield_f4,
     input logic fag_recovery_override_valid,
     input lth_fetch_fix_t fag_recovery_override,
+    input logic fag_recovery_override_repeat,
     input logic uc_recovery_fixed_valid,
     input lth_ftq_ptr_t uc_recovery_fixed_ptr,
     input lth_block_pred_t uc_recovery_fixed_pred,
@@ -236,10 +237,11 @@ module lth_recovery
   // lies past the corrected end, because the bytes in between were never
   // fetched and the line's own instructions end the block there. One that
   // repeats the correction is dropped too, so that the queue does not form
-  // the block's lanes again for it.
+  // the block's lanes again for it. The predictor top makes that compare
+  // against the cut prediction beside its own select.
   assign override_after_fix = fix_cut_q && (fag_recovery_override.ptr == cut_pos_q.ptr) &&
       ((fag_recovery_override.pred.end_offset > cut_pos_q.offset) ||
-       (fag_recovery_override.pred == cut_pred_q));
+       fag_recovery_override_repeat);
   assign override_valid = fag_recovery_override_valid && !override_after_fix;
 
   // Sources already squashed by the squash in effect are dropped. Overrides
@@ -288,26 +290,34 @@ module lth_recovery
   assign fix_yields = predecode_recovery_fix_yield_f4 && (override_pos == fix_pos);
   assign fix_beaten = override_valid && (!pos_squashed(override_pos, fix_pos) || fix_yields);
   assign take_fix = !take_be && !take_uq && !take_uq_ftq_error && fix_alive && !fix_beaten;
-  assign take_ftq = !take_be && !take_uq && !take_uq_ftq_error && !take_fix && ftq_alive;
+  // The read error waits while a fix is alive, also when an override beats
+  // that fix, so that the restore index below never depends on the override.
+  // The FTQ raises the error again in the next cycle.
+  assign take_ftq = !take_be && !take_uq && !take_uq_ftq_error && !fix_alive && ftq_alive;
   assign take_override = !take_be && !take_fix && !take_uq_ftq_error && !take_ftq && override_valid;
 
   assign correction_pred = take_fix ? predecode_recovery_fix_f4.pred : override_pred;
   assign correction_pos = take_fix ? fix_pos : override_pos;
 
-  // Cut of the next cycle. The FTQ registers its allocation ready from it,
-  // so the entries a cut frees are offered in the cut's own cycle.
+  // Cut of the next cycle
   assign cut_next_valid = take_be || take_fix || take_override || take_uq_ftq_error || take_ftq;
   assign cut_next_pos = take_be ? be_point :
       take_uq_ftq_error ? uq_recovery_restart_pos :
       take_ftq ? ftq_recovery_read_error_pos : correction_pos;
-  assign recovery_ftq_cut_next_valid = cut_next_valid;
-  assign recovery_ftq_cut_next_pos = cut_next_pos;
 
-  // Checkpoint read for the winner that restarts prediction from an entry
+  // Only the back-end redirect's cut is announced to the FTQ, which registers
+  // its allocation ready from it. The fetch-side cuts are settled too late in
+  // the cycle, so after one of them a full FTQ offers the freed entries a
+  // cycle later.
+  assign recovery_ftq_cut_next_valid = take_be;
+  assign recovery_ftq_cut_next_pos = be_point;
+
+  // Checkpoint read for the winner that restarts prediction from an entry.
+  // The index is chosen without the override, which only decides the valid.
   assign recovery_ftq_restore_valid = take_be || take_fix || take_uq_ftq_error || take_ftq;
   assign recovery_ftq_restore_idx = take_be ? be_ptr.idx :
       take_uq_ftq_error ? uq_recovery_restart_pos.ptr.idx :
-      take_ftq ? ftq_recovery_read_error_pos.ptr.idx : predecode_recovery_fix_f4.ptr.idx;
+      fix_alive ? predecode_recovery_fix_f4.ptr.idx : ftq_recovery_read_error_pos.ptr.idx;
 
   // Control state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -344,7 +354,7 @@ module lth_recovery
       fencei_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_FENCE_I);
       sfence_valid_q <= take_be && (be_ifu_redirect.cause == CAUSE_SFENCE_VMA);
       if (take_ftq) begin
-        squash_valid_q <= 1'b1;
+        squash_valid_q  <= 1'b1;
         restart_valid_q <= 1'b1;
       end
     end
@@ -382,8 +392,11 @@ module lth_recovery
       // the legal range, so only a fix can fall through past the top
       if (take_fix || take_override) begin
         cut_pred_q <= correction_pred;
-        restart_va_q <= take_fix ? next_va_extend(predecode_recovery_fix_f4.pred, ctx_mode(ctx_q)) :
-            va_extend(override_pred.next_va, ctx_mode(ctx_q));
+        restart_va_q <= take_fix ? next_va_extend(
+            predecode_recovery_fix_f4.pred, ctx_mode(ctx_q)
+        ) : va_extend(
+            override_pred.next_va, ctx_mode(ctx_q)
+        );
       end
     end
     if (cut_next_valid) begin

@@ -203,6 +203,12 @@ module lth_ifu
   lth_pred_resp_t pred_fag_resp_p2;
   logic pred_fag_resp_valid_p3;
   lth_pred_resp_t pred_fag_resp_p3;
+  lth_block_pred_t fag_pred_held_p2;
+  lth_block_pred_t fag_pred_held_p3;
+  logic pred_fag_differ_p2;
+  logic pred_fag_differ_p3;
+  logic pred_fag_repeat_p2;
+  logic pred_fag_repeat_p3;
   logic pred_fag_init_done;
   logic ftq_pred_update_valid;
   lth_pred_update_t ftq_pred_update;
@@ -278,6 +284,7 @@ module lth_ifu
   logic fag_recovery_override_valid;
   logic recovery_uq_continue;
   lth_fetch_fix_t fag_recovery_override;
+  logic fag_recovery_override_repeat;
 
   // Fetch address generation to the FTQ
   logic ftq_fag_alloc_ready;
@@ -324,6 +331,7 @@ module lth_ifu
       .predecode_recovery_fix_yield_f4(join_recovery_fix_yield),
       .fag_recovery_override_valid    (fag_recovery_override_valid),
       .fag_recovery_override          (fag_recovery_override),
+      .fag_recovery_override_repeat   (fag_recovery_override_repeat),
       .uc_recovery_fixed_valid        (uc_recovery_fixed_valid),
       .uc_recovery_fixed_ptr          (uc_recovery_fixed_ptr),
       .uc_recovery_fixed_pred         (uc_recovery_fixed_pred),
@@ -361,38 +369,45 @@ module lth_ifu
   );
 
   lth_fag u_fag (
-      .clk                        (clk),
-      .rst_n                      (rst_sync_n),
-      .recovery_fag_ctx           (recovery_all_ctx),
-      .recovery_fag_restart_valid (recovery_fag_restart_valid),
-      .recovery_fag_restart_va    (recovery_fag_restart_va),
-      .recovery_fag_cut_valid     (recovery_fag_cut_valid),
-      .recovery_fag_cut_pos       (recovery_fag_cut_pos),
-      .fag_recovery_override_valid(fag_recovery_override_valid),
-      .fag_recovery_override      (fag_recovery_override),
-      .ftq_fag_alloc_ready        (ftq_fag_alloc_ready),
-      .ftq_fag_alloc_ptr          (ftq_fag_alloc_ptr),
-      .fag_ftq_alloc_valid_p0     (fag_ftq_alloc_valid_p0),
-      .fag_ftq_alloc_p0           (fag_ftq_alloc_p0),
-      .fag_ftq_fault_pc_p0        (fag_ftq_fault_pc_p0),
-      .fag_ftq_guess_p0           (fag_ftq_guess_p0),
-      .fag_ftq_final_valid        (fag_ftq_final_valid),
-      .fag_ftq_final              (fag_ftq_final),
-      .fag_ftq_final_hit          (fag_ftq_final_hit),
-      .fag_pred_req_valid_p0      (fag_pred_req_valid_p0),
-      .fag_pred_req_p0            (fag_pred_req_p0),
-      .pred_fag_hold_p0           (pred_fag_hold_p0),
-      .fag_pred_live_p2           (fag_pred_live_p2),
-      .fag_pred_override_p3       (fag_pred_override_p3),
-      .pred_fag_resp_valid_p2     (pred_fag_resp_valid_p2),
-      .pred_fag_resp_p2           (pred_fag_resp_p2),
-      .pred_fag_resp_valid_p3     (pred_fag_resp_valid_p3),
-      .pred_fag_resp_p3           (pred_fag_resp_p3),
-      .pred_fag_init_done         (pred_fag_init_done),
-      .fag_ras_err_valid          (fag_ras_err_valid),
-      .fag_ras_err                (fag_ras_err),
-      .ras_fag_inject             (ras_fag_inject),
-      .fag_ras_inject_done        (fag_ras_inject_done)
+      .clk                         (clk),
+      .rst_n                       (rst_sync_n),
+      .recovery_fag_ctx            (recovery_all_ctx),
+      .recovery_fag_restart_valid  (recovery_fag_restart_valid),
+      .recovery_fag_restart_va     (recovery_fag_restart_va),
+      .recovery_fag_cut_valid      (recovery_fag_cut_valid),
+      .recovery_fag_cut_pos        (recovery_fag_cut_pos),
+      .fag_recovery_override_valid (fag_recovery_override_valid),
+      .fag_recovery_override       (fag_recovery_override),
+      .fag_recovery_override_repeat(fag_recovery_override_repeat),
+      .ftq_fag_alloc_ready         (ftq_fag_alloc_ready),
+      .ftq_fag_alloc_ptr           (ftq_fag_alloc_ptr),
+      .fag_ftq_alloc_valid_p0      (fag_ftq_alloc_valid_p0),
+      .fag_ftq_alloc_p0            (fag_ftq_alloc_p0),
+      .fag_ftq_fault_pc_p0         (fag_ftq_fault_pc_p0),
+      .fag_ftq_guess_p0            (fag_ftq_guess_p0),
+      .fag_ftq_final_valid         (fag_ftq_final_valid),
+      .fag_ftq_final               (fag_ftq_final),
+      .fag_ftq_final_hit           (fag_ftq_final_hit),
+      .fag_pred_req_valid_p0       (fag_pred_req_valid_p0),
+      .fag_pred_req_p0             (fag_pred_req_p0),
+      .pred_fag_hold_p0            (pred_fag_hold_p0),
+      .fag_pred_live_p2            (fag_pred_live_p2),
+      .fag_pred_override_p3        (fag_pred_override_p3),
+      .pred_fag_resp_valid_p2      (pred_fag_resp_valid_p2),
+      .pred_fag_resp_p2            (pred_fag_resp_p2),
+      .pred_fag_resp_valid_p3      (pred_fag_resp_valid_p3),
+      .pred_fag_resp_p3            (pred_fag_resp_p3),
+      .fag_pred_held_p2            (fag_pred_held_p2),
+      .fag_pred_held_p3            (fag_pred_held_p3),
+      .pred_fag_differ_p2          (pred_fag_differ_p2),
+      .pred_fag_differ_p3          (pred_fag_differ_p3),
+      .pred_fag_repeat_p2          (pred_fag_repeat_p2),
+      .pred_fag_repeat_p3          (pred_fag_repeat_p3),
+      .pred_fag_init_done          (pred_fag_init_done),
+      .fag_ras_err_valid           (fag_ras_err_valid),
+      .fag_ras_err                 (fag_ras_err),
+      .ras_fag_inject              (ras_fag_inject),
+      .fag_ras_inject_done         (fag_ras_inject_done)
   );
 
   lth_bpu u_bpu (
@@ -407,6 +422,12 @@ module lth_ifu
       .pred_fag_resp_p2            (pred_fag_resp_p2),
       .pred_fag_resp_valid_p3      (pred_fag_resp_valid_p3),
       .pred_fag_resp_p3            (pred_fag_resp_p3),
+      .fag_pred_held_p2            (fag_pred_held_p2),
+      .fag_pred_held_p3            (fag_pred_held_p3),
+      .pred_fag_differ_p2          (pred_fag_differ_p2),
+      .pred_fag_differ_p3          (pred_fag_differ_p3),
+      .pred_fag_repeat_p2          (pred_fag_repeat_p2),
+      .pred_fag_repeat_p3          (pred_fag_repeat_p3),
       .pred_fag_init_done          (pred_fag_init_done),
       .recovery_pred_restore_valid (recovery_ftq_restore_valid),
       .recovery_pred_restore_idx   (recovery_ftq_restore_idx),

@@ -127,6 +127,9 @@ module tb_lth_ftq;
   lth_fetch_pos_t recovery_fag_cut_pos;
   logic fag_recovery_override_valid;
   lth_fetch_fix_t fag_recovery_override;
+  logic fag_recovery_override_repeat;
+  lth_block_pred_t fag_pred_held_p2;
+  lth_block_pred_t fag_pred_held_p3;
   logic ftq_fag_alloc_ready;
   lth_ftq_ptr_t ftq_fag_alloc_ptr;
   logic fag_ftq_alloc_valid_p0;
@@ -168,6 +171,7 @@ module tb_lth_ftq;
       .predecode_recovery_fix_yield_f4(1'b0),
       .fag_recovery_override_valid    (fag_recovery_override_valid),
       .fag_recovery_override          (fag_recovery_override),
+      .fag_recovery_override_repeat   (fag_recovery_override_repeat),
       .uc_recovery_fixed_valid        (1'b0),
       .uc_recovery_fixed_ptr          ('0),
       .uc_recovery_fixed_pred         ('0),
@@ -264,38 +268,45 @@ module tb_lth_ftq;
   lth_fag #(
       .UBTB_ENABLE(1'b0)
   ) u_fag (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .recovery_fag_ctx           (recovery_all_ctx),
-      .recovery_fag_restart_valid (recovery_fag_restart_valid),
-      .recovery_fag_restart_va    (recovery_fag_restart_va),
-      .recovery_fag_cut_valid     (recovery_fag_cut_valid),
-      .recovery_fag_cut_pos       (recovery_fag_cut_pos),
-      .fag_recovery_override_valid(fag_recovery_override_valid),
-      .fag_recovery_override      (fag_recovery_override),
-      .ftq_fag_alloc_ready        (ftq_fag_alloc_ready),
-      .ftq_fag_alloc_ptr          (ftq_fag_alloc_ptr),
-      .fag_ftq_alloc_valid_p0     (fag_ftq_alloc_valid_p0),
-      .fag_ftq_alloc_p0           (fag_ftq_alloc_p0),
-      .fag_ftq_fault_pc_p0        (fag_ftq_fault_pc_p0),
-      .fag_ftq_guess_p0           (fag_ftq_guess_p0),
-      .fag_ftq_final_valid        (fag_ftq_final_valid),
-      .fag_ftq_final              (fag_ftq_final),
-      .fag_ftq_final_hit          (fag_ftq_final_hit),
-      .fag_pred_req_valid_p0      (fag_pred_req_valid_p0),
-      .fag_pred_req_p0            (fag_pred_req_p0),
-      .pred_fag_hold_p0           (1'b0),
-      .fag_pred_live_p2           (),
-      .fag_pred_override_p3       (),
-      .pred_fag_resp_valid_p2     (pred_fag_resp_valid_p2),
-      .pred_fag_resp_p2           (pred_fag_resp_p2),
-      .pred_fag_resp_valid_p3     (pred_fag_resp_valid_p3),
-      .pred_fag_resp_p3           (pred_fag_resp_p3),
-      .pred_fag_init_done         (pred_fag_init_done),
-      .fag_ras_err_valid          (),
-      .fag_ras_err                (),
-      .ras_fag_inject             ('0),
-      .fag_ras_inject_done        ()
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .recovery_fag_ctx            (recovery_all_ctx),
+      .recovery_fag_restart_valid  (recovery_fag_restart_valid),
+      .recovery_fag_restart_va     (recovery_fag_restart_va),
+      .recovery_fag_cut_valid      (recovery_fag_cut_valid),
+      .recovery_fag_cut_pos        (recovery_fag_cut_pos),
+      .fag_recovery_override_valid (fag_recovery_override_valid),
+      .fag_recovery_override       (fag_recovery_override),
+      .fag_recovery_override_repeat(fag_recovery_override_repeat),
+      .ftq_fag_alloc_ready         (ftq_fag_alloc_ready),
+      .ftq_fag_alloc_ptr           (ftq_fag_alloc_ptr),
+      .fag_ftq_alloc_valid_p0      (fag_ftq_alloc_valid_p0),
+      .fag_ftq_alloc_p0            (fag_ftq_alloc_p0),
+      .fag_ftq_fault_pc_p0         (fag_ftq_fault_pc_p0),
+      .fag_ftq_guess_p0            (fag_ftq_guess_p0),
+      .fag_ftq_final_valid         (fag_ftq_final_valid),
+      .fag_ftq_final               (fag_ftq_final),
+      .fag_ftq_final_hit           (fag_ftq_final_hit),
+      .fag_pred_req_valid_p0       (fag_pred_req_valid_p0),
+      .fag_pred_req_p0             (fag_pred_req_p0),
+      .pred_fag_hold_p0            (1'b0),
+      .fag_pred_live_p2            (),
+      .fag_pred_override_p3        (),
+      .pred_fag_resp_valid_p2      (pred_fag_resp_valid_p2),
+      .pred_fag_resp_p2            (pred_fag_resp_p2),
+      .pred_fag_resp_valid_p3      (pred_fag_resp_valid_p3),
+      .pred_fag_resp_p3            (pred_fag_resp_p3),
+      .fag_pred_held_p2            (fag_pred_held_p2),
+      .fag_pred_held_p3            (fag_pred_held_p3),
+      .pred_fag_differ_p2          (pred_fag_resp_p2.pred != fag_pred_held_p2),
+      .pred_fag_differ_p3          (pred_fag_resp_p3.pred != fag_pred_held_p3),
+      .pred_fag_repeat_p2          (pred_fag_resp_p2.pred == recovery_ftq_cut_pred),
+      .pred_fag_repeat_p3          (pred_fag_resp_p3.pred == recovery_ftq_cut_pred),
+      .pred_fag_init_done          (pred_fag_init_done),
+      .fag_ras_err_valid           (),
+      .fag_ras_err                 (),
+      .ras_fag_inject              ('0),
+      .fag_ras_inject_done         ()
   );
 
   // Test state
@@ -1301,8 +1312,11 @@ module tb_lth_ftq;
       if (act.ftq_offset != 0) cover_read_restart_mid++;
     end
 
+    // The FTQ's ready sees only an announced cut, so after a fetch-side cut
+    // the queue must have had room before the cut as well
     expect_bypass = model.restart_now && (model.fetch_seq == model.tail) &&
-        (init_wait == 0) && ((model.tail - model.head) <= BYPASS_SLACK);
+        (init_wait == 0) && ((model.tail - model.head) <= BYPASS_SLACK) &&
+        (model.restart_announced || ((model.tail_before_cut - model.head) <= BYPASS_SLACK));
 
     if (init_wait > 0) init_wait--;
     pred_fag_init_done = (init_wait == 0);

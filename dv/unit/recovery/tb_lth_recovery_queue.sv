@@ -74,6 +74,7 @@ module tb_lth_recovery_queue;
       .predecode_recovery_fix_yield_f4(fix_yield),
       .fag_recovery_override_valid    (override_valid),
       .fag_recovery_override          (override),
+      .fag_recovery_override_repeat   (override.pred == cut_pred),
       .uc_recovery_fixed_valid        (1'b0),
       .uc_recovery_fixed_ptr          ('0),
       .uc_recovery_fixed_pred         ('0),
