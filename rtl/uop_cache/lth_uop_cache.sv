@@ -191,6 +191,7 @@ module lth_uop_cache
 
   // Build write
   logic write_valid;
+  logic write_purged;
   logic [UC_SET_W-1:0] write_set;
   lth_uc_tag_t write_tag;
   logic write_replace;
@@ -614,6 +615,7 @@ module lth_uop_cache
       .stream_written   ((uc_uq_valid_u2 != '0) && uq_uc_ready_u2),
       .stream_ptr       (out_entry_q[0].pos.ptr),
       .write_valid      (write_valid),
+      .write_purged     (write_purged),
       .write_set        (write_set),
       .write_tag        (write_tag),
       .write_replace    (write_replace),
@@ -674,6 +676,7 @@ module lth_uop_cache
       .refuse_set       (u2_set_q),
       .refuse_way       (u2_way_q),
       .write_fire       (write_fire),
+      .write_purged     (write_purged),
       .write_set        (write_set),
       .write_replace    (write_replace),
       .write_replace_way(write_replace_way),

@@ -45,6 +45,7 @@ module lth_uop_cache_build
 
     // Line write
     output logic write_valid,
+    output logic write_purged,
     output logic [UC_SET_W-1:0] write_set,
     output lth_uc_tag_t write_tag,
     output logic write_replace,
@@ -79,6 +80,8 @@ module lth_uop_cache_build
   lth_uc_slot_t [UC_SLOTS-1:0] uops_q[UC_BUILDS];
 
   logic [UC_BUILDS-1:0] drop;
+  logic [UC_BUILDS-1:0] cancel;
+  logic [UC_BUILDS-1:0] purged;
   logic [UC_BUILDS-1:0] spill_needed;
   logic [UC_BUILDS-1:0] writable;
   logic [UC_BUILDS-1:0] useless;
@@ -135,24 +138,24 @@ module lth_uop_cache_build
   always_comb begin
     for (int b = 0; b < UC_BUILDS; b++) begin
       logic squashed;
-      logic purged;
       logic [IC_SET_W-1:0] start_set;
       line_start[b] = build_q[b].start_va[VA_W-1:LINE_OFFSET_W];
       start_set = build_q[b].start_va[LINE_OFFSET_W+:IC_SET_W];
       squashed = squash_valid && (ftq_younger(build_q[b].ptr, squash_pos.ptr) ||
                                   ((build_q[b].ptr == squash_pos.ptr) &&
                                    ((squash_pos.offset == '0) || holds_squashed[b])));
-      purged = 1'b0;
+      purged[b] = 1'b0;
       for (int p = 0; p < UC_PURGES; p++) begin
         if (purge_valid[p] &&
             ((build_q[b].start_seen && (purge_set[p] == start_set) &&
               purge_ways[p][build_q[b].start_way]) ||
              (build_q[b].spill_seen && (purge_set[p] == start_set + 1'b1) &&
               purge_ways[p][build_q[b].spill_way]))) begin
-          purged = 1'b1;
+          purged[b] = 1'b1;
         end
       end
-      drop[b] = busy_q[b] && (clear_valid || squashed || purged || passed[b]);
+      drop[b] = busy_q[b] && (clear_valid || squashed || purged[b] || passed[b]);
+      cancel[b] = clear_valid || squashed;
       spill_needed[b] = ({1'b0, build_q[b].start_va[LINE_OFFSET_W-1:0]} +
                          (LINE_OFFSET_W + 1)'(build_q[b].covered_end)) >
           (LINE_OFFSET_W + 1)'(LINE_BYTES);
@@ -162,9 +165,12 @@ module lth_uop_cache_build
     end
   end
 
-  // We pick the slot to write from flops, and a drop of that slot in this
-  // cycle only cancels the write. This keeps the squash and purge compares
-  // off the way choice and the array address.
+  // We pick the slot to write from flops, and a squash or clear of that slot
+  // in this cycle only cancels the write. This keeps the squash compare off
+  // the way choice and the array address. A purge in the write cycle lets
+  // the write go ahead and leaves the line invalid, so the I-cache's purge,
+  // which comes late in the cycle, reaches only the written valid bit and
+  // not the write enables. A written slot is complete, so it is never passed.
   always_comb begin
     write_hot = '0;
     write_idx = '0;
@@ -176,7 +182,8 @@ module lth_uop_cache_build
     end
   end
 
-  assign write_valid = (write_hot & ~drop) != '0;
+  assign write_valid = (write_hot & ~cancel) != '0;
+  assign write_purged = (write_hot & purged) != '0;
   assign write_set = uc_set_of(build_q[write_idx].start_va);
   assign write_tag = build_q[write_idx].tag;
   assign write_replace = build_q[write_idx].replace;

@@ -22,6 +22,8 @@ module lth_uop_cache_checker
     input logic write_valid,
     input logic accept_u0,
     input logic [UC_SET_W-1:0] write_set,
+    input logic [UC_WAY_W-1:0] write_way,
+    input logic write_purged,
     input lth_uc_start_key_t write_start_key,
     input lth_uc_spill_key_t write_spill_key,
     input logic [UC_PURGES-1:0] icache_uc_purge_valid,
@@ -133,8 +135,17 @@ module lth_uop_cache_checker
   a_write_not_with_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(write_fire && take));
 
-  a_purge_cancels_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(write_fire && write_line_purged));
+  // A write that meets a purge of its own lines leaves the line invalid
+  a_purge_voids_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(write_fire && write_line_purged && !write_purged));
+  a_purged_write_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (write_fire && write_line_purged) |=> !valid_q[$past(
+      write_set
+  )][$past(
+      write_way
+  )]);
 
   a_write_wait_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -198,6 +209,8 @@ bind lth_uop_cache lth_uop_cache_checker u_lth_uop_cache_checker (
     .write_valid              (write_valid),
     .accept_u0                (accept_u0),
     .write_set                (write_set),
+    .write_way                (write_way),
+    .write_purged             (write_purged),
     .write_start_key          (write_start_key),
     .write_spill_key          (write_spill_key),
     .icache_uc_purge_valid    (icache_uc_purge_valid),

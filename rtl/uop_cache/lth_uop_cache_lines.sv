@@ -31,6 +31,7 @@ module lth_uop_cache_lines
 
     // Build write
     input logic write_fire,
+    input logic write_purged,
     input logic [UC_SET_W-1:0] write_set,
     input logic write_replace,
     input logic [UC_WAY_W-1:0] write_replace_way,
@@ -109,7 +110,7 @@ module lth_uop_cache_lines
           if (clear_valid) begin
             valid_q[s][w] <= 1'b0;
           end else if (write_fire && (UC_SET_W'(s) == write_set) && (UC_WAY_W'(w) == write_way)) begin
-            valid_q[s][w] <= 1'b1;
+            valid_q[s][w] <= !write_purged;
           end else if (purge_hit[s][w] ||
                        (tag_error_valid && (UC_SET_W'(s) == lookup_set) && tag_error_ways[w]) ||
                        (refuse_valid && (UC_SET_W'(s) == refuse_set) &&
