@@ -156,7 +156,6 @@ module lth_uop_cache
   logic u2_fixed_q;
   logic refuse_grown;
   lth_uq_entry_t [UC_WIDTH-1:0] load_entry;
-  lth_uq_entry_t [UC_WIDTH-1:0] out_entry_d;
   logic u2_kill;
   logic u2_free;
   logic u2_leave;
@@ -180,12 +179,19 @@ module lth_uop_cache
   logic load_out;
   logic u2_invalidate;
 
-  // Output register
+  // Output register and the skid entry behind it
   logic [UC_WIDTH-1:0] out_valid_q;
   lth_uq_entry_t [UC_WIDTH-1:0] out_entry_q;
   logic out_free;
+  logic out_vacate;
+  logic out_refill;
   logic [UC_WIDTH-1:0] out_squashed;
-  logic [UC_WIDTH-1:0] out_ends_at_point;
+  lth_uq_entry_t [UC_WIDTH-1:0] out_entry_d;
+  logic [UC_WIDTH-1:0] skid_valid_q;
+  lth_uq_entry_t [UC_WIDTH-1:0] skid_entry_q;
+  logic [UC_WIDTH-1:0] skid_squashed;
+  lth_uq_entry_t [UC_WIDTH-1:0] skid_entry_d;
+  logic load_skid;
   logic cut_fix_valid;
   lth_fetch_fix_t cut_fix;
 
@@ -402,7 +408,11 @@ module lth_uop_cache
   assign u2_kill = recovery_uc_squash_valid && pos_squashed(
       {u2_ptr_q, BLOCK_OFFSET_W'(0)}, recovery_uc_squash.pos
   );
-  assign out_free = (out_valid_q == '0) || uq_uc_ready_u2;
+  // u2 loads whenever the skid entry is empty, so its advance, the lookup
+  // decision and the request ready all come from flops and never wait for
+  // the queue's take. A block the queue leaves in the output register goes
+  // into the skid entry and follows it a cycle after the take.
+  assign out_free = (skid_valid_q == '0);
   // The kill is left out because a squash that kills u2 also kills the
   // younger lookup in u1. That keeps the squash compare off the u1 decision,
   // the data port and the build write.
@@ -469,16 +479,44 @@ module lth_uop_cache
   assign uc_recovery_fixed_ptr = u2_ptr_q;
   assign uc_recovery_fixed_pred = fix.pred;
 
-  // Output register toward the queue
-  always_comb begin
+  // Squashed lanes of a held block, and the end marks a squash moves
+  function automatic logic [UC_WIDTH-1:0] held_squashed(lth_uq_entry_t [UC_WIDTH-1:0] entry,
+                                                        logic squash_valid, lth_fetch_pos_t point);
+    logic [UC_WIDTH-1:0] squashed;
     for (int k = 0; k < UC_WIDTH; k++) begin
-      out_squashed[k] = recovery_uc_squash_valid &&
-          pos_squashed(out_entry_q[k].pos, recovery_uc_squash.pos);
-      out_ends_at_point[k] = (out_entry_q[k].pos.ptr == recovery_uc_squash.pos.ptr) &&
-          ((out_entry_q[k].pos.offset + (out_entry_q[k].rvc ? BLOCK_OFFSET_W'(2) : BLOCK_OFFSET_W'(4))) ==
-           recovery_uc_squash.pos.offset);
+      squashed[k] = squash_valid && pos_squashed(entry[k].pos, point);
     end
-  end
+    return squashed;
+  endfunction
+
+  // A lane that ends exactly at an ending point gets the mark as well, since
+  // an earlier continuing squash at that point has cleared it
+  function automatic lth_uq_entry_t [UC_WIDTH-1:0] held_marks(
+      logic [UC_WIDTH-1:0] valid, lth_uq_entry_t [UC_WIDTH-1:0] entry,
+      logic [UC_WIDTH-1:0] squashed, logic squash_valid, logic squash_continue,
+      lth_fetch_pos_t point);
+    lth_uq_entry_t [UC_WIDTH-1:0] marked;
+    marked = entry;
+    for (int k = 0; k < UC_WIDTH - 1; k++) begin
+      if (squash_valid && !squash_continue && valid[k] && !squashed[k] && valid[k+1] &&
+          squashed[k+1]) begin
+        marked[k].end_of_block = 1'b1;
+      end
+    end
+    for (int k = 0; k < UC_WIDTH; k++) begin
+      if (squash_valid && !squash_continue && (entry[k].pos.ptr == point.ptr) &&
+          ((entry[k].pos.offset + (entry[k].rvc ? BLOCK_OFFSET_W'(2) : BLOCK_OFFSET_W'(4))) ==
+           point.offset)) begin
+        marked[k].end_of_block = 1'b1;
+      end
+    end
+    for (int k = 0; k < UC_WIDTH; k++) begin
+      if (squash_valid && squash_continue && (entry[k].pos.ptr == point.ptr)) begin
+        marked[k].end_of_block = 1'b0;
+      end
+    end
+    return marked;
+  endfunction
 
   // A squash that ends the entry inside the block leaves the end mark on the
   // last lane it keeps, as predecode does for a cut access. The queue needs
@@ -499,28 +537,35 @@ module lth_uop_cache
     end
   end
 
-  // A lane that ends exactly at an ending point gets the mark as well, since
-  // an earlier continuing squash at that point has cleared it
-  always_comb begin
-    out_entry_d = out_entry_q;
-    for (int k = 0; k < UC_WIDTH - 1; k++) begin
-      if (recovery_uc_squash_valid && !recovery_uc_continue && out_valid_q[k] &&
-          !out_squashed[k] && out_valid_q[k+1] && out_squashed[k+1]) begin
-        out_entry_d[k].end_of_block = 1'b1;
-      end
-    end
-    for (int k = 0; k < UC_WIDTH; k++) begin
-      if (recovery_uc_squash_valid && !recovery_uc_continue && out_ends_at_point[k]) begin
-        out_entry_d[k].end_of_block = 1'b1;
-      end
-    end
-    for (int k = 0; k < UC_WIDTH; k++) begin
-      if (recovery_uc_squash_valid && recovery_uc_continue &&
-          (out_entry_q[k].pos.ptr == recovery_uc_squash.pos.ptr)) begin
-        out_entry_d[k].end_of_block = 1'b0;
-      end
-    end
-  end
+  // Held blocks follow the squash like the lanes already in the queue
+  assign out_squashed = held_squashed(
+      out_entry_q, recovery_uc_squash_valid, recovery_uc_squash.pos
+  );
+  assign skid_squashed = held_squashed(
+      skid_entry_q, recovery_uc_squash_valid, recovery_uc_squash.pos
+  );
+  assign out_entry_d = held_marks(
+      out_valid_q,
+      out_entry_q,
+      out_squashed,
+      recovery_uc_squash_valid,
+      recovery_uc_continue,
+      recovery_uc_squash.pos
+  );
+  assign skid_entry_d = held_marks(
+      skid_valid_q,
+      skid_entry_q,
+      skid_squashed,
+      recovery_uc_squash_valid,
+      recovery_uc_continue,
+      recovery_uc_squash.pos
+  );
+
+  // The output register empties when the queue takes it, and then takes the
+  // skid entry or the block u2 loads
+  assign out_vacate = (out_valid_q == '0) || uq_uc_ready_u2;
+  assign out_refill = out_vacate && (skid_valid_q != '0);
+  assign load_skid = load_out && !out_vacate;
 
   // A squash that ends the entry inside an instruction the block keeps
   lth_uop_cache_cut_fix u_cut_fix (
@@ -536,17 +581,21 @@ module lth_uop_cache
       .load_cut_offset(u2_cut_offset),
       .load_lane_valid(lane_valid),
       .load_lane_entry(lane_entry),
+      .load_skid      (load_skid),
       .out_valid      (out_valid_q),
       .out_kept       (~out_squashed),
       .out_entry      (out_entry_q),
       .out_taken      (uq_uc_ready_u2 && (out_valid_q != '0)),
+      .out_refill     (out_refill),
+      .skid_valid     (skid_valid_q),
+      .skid_entry     (skid_entry_q),
       .fix_valid      (cut_fix_valid),
       .fix            (cut_fix)
   );
 
-  // The correction goes out as the block enters the output register. A
-  // correction of a cut instruction is for an older block and goes first,
-  // and its squash removes the block being loaded.
+  // The correction goes out as the block enters the output register or the
+  // skid entry. A correction of a cut instruction is for an older block and
+  // goes first, and its squash removes the block being loaded.
   assign uc_ftq_fix_valid = cut_fix_valid || (u2_valid_q && out_free && !data_error && !refuse &&
                                               !refuse_grown && fix_valid && !u2_kill && !u2_cut);
   assign uc_ftq_fix = cut_fix_valid ? cut_fix : fix;
@@ -555,16 +604,26 @@ module lth_uop_cache
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= '0;
+      skid_valid_q <= '0;
       uc_ftq_info_valid <= 1'b0;
       uc_recovery_fix_valid <= 1'b0;
       uc_recovery_refetch_valid <= 1'b0;
     end else begin
-      if (load_out) begin
+      if (out_refill) begin
+        out_valid_q <= skid_valid_q & ~skid_squashed;
+      end else if (load_out && out_vacate) begin
         out_valid_q <= lane_valid;
       end else if (uq_uc_ready_u2) begin
         out_valid_q <= '0;
       end else if (recovery_uc_squash_valid) begin
         out_valid_q <= out_valid_q & ~out_squashed;
+      end
+      if (load_skid) begin
+        skid_valid_q <= lane_valid;
+      end else if (out_vacate) begin
+        skid_valid_q <= '0;
+      end else if (recovery_uc_squash_valid) begin
+        skid_valid_q <= skid_valid_q & ~skid_squashed;
       end
       uc_ftq_info_valid <= load_out && !u2_cut;
       uc_recovery_fix_valid <= load_out && !u2_cut && fix_valid;
@@ -573,12 +632,21 @@ module lth_uop_cache
   end
 
   always_ff @(posedge clk) begin
-    if (load_out) begin
+    if (out_refill) begin
+      out_entry_q <= skid_entry_d;
+    end else if (load_out && out_vacate) begin
       out_entry_q <= load_entry;
-      uc_ftq_info <= info;
-      uc_recovery_fix <= fix;
     end else if (recovery_uc_squash_valid) begin
       out_entry_q <= out_entry_d;
+    end
+    if (load_skid) begin
+      skid_entry_q <= load_entry;
+    end else if (recovery_uc_squash_valid) begin
+      skid_entry_q <= skid_entry_d;
+    end
+    if (load_out) begin
+      uc_ftq_info <= info;
+      uc_recovery_fix <= fix;
     end
     if (u2_advance) begin
       uc_recovery_refetch_pos <= '{ptr: u2_ptr_q, offset: '0};

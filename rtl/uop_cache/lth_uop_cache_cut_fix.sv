@@ -5,9 +5,9 @@
 // cache has decided it, at a point inside a 32-bit instruction. The block
 // keeps that instruction, which then ends it, so the entry must end after it
 // and the next block must start there. We look for such a point on the block
-// that u2 loads, the block in the output register and the block the queue
-// took in the cycle before, and a cycle later send the correction that ends
-// the entry after the instruction, not taken.
+// that u2 loads, the blocks in the output register and the skid entry and
+// the block the queue took in the cycle before, and a cycle later send the
+// correction that ends the entry after the instruction, not taken.
 module lth_uop_cache_cut_fix
   import lth_pkg::*;
 (
@@ -18,7 +18,8 @@ module lth_uop_cache_cut_fix
     input lth_fetch_pos_t squash_pos,
     input logic squash_continue,
 
-    // Block loaded into the output register, with the point that cut it
+    // Block loaded into the output register or the skid entry, with the
+    // point that cut it
     input logic load_valid,
     input lth_ftq_ptr_t load_ptr,
     input logic [VA_W-1:0] load_start_va,
@@ -26,12 +27,16 @@ module lth_uop_cache_cut_fix
     input logic [BLOCK_OFFSET_W-1:0] load_cut_offset,
     input logic [UC_WIDTH-1:0] load_lane_valid,
     input lth_uq_entry_t [UC_WIDTH-1:0] load_lane_entry,
+    input logic load_skid,
 
-    // Output register and its take by the queue
+    // Output register, its take by the queue, and the skid entry
     input logic [UC_WIDTH-1:0] out_valid,
     input logic [UC_WIDTH-1:0] out_kept,
     input lth_uq_entry_t [UC_WIDTH-1:0] out_entry,
     input logic out_taken,
+    input logic out_refill,
+    input logic [UC_WIDTH-1:0] skid_valid,
+    input lth_uq_entry_t [UC_WIDTH-1:0] skid_entry,
 
     output logic fix_valid,
     output lth_fetch_fix_t fix
@@ -40,16 +45,19 @@ module lth_uop_cache_cut_fix
   localparam int unsigned HALVES = 2 ** (BLOCK_OFFSET_W - 1);
 
   logic [VA_W-1:0] out_start_q;
+  logic [VA_W-1:0] skid_start_q;
   logic sent_valid_q;
   lth_ftq_ptr_t sent_ptr_q;
   logic [VA_W-1:0] sent_start_q;
   logic [HALVES-1:0] sent_inside_q;
   logic [HALVES-1:0] load_inside;
   logic [HALVES-1:0] out_inside;
+  logic [HALVES-1:0] skid_inside;
   logic [HALVES-1:0] kept_inside;
   logic cut_now;
   logic sent_hit;
   logic out_hit;
+  logic skid_hit;
   logic load_hit;
   logic hit;
   lth_ftq_ptr_t hit_ptr;
@@ -72,6 +80,7 @@ module lth_uop_cache_cut_fix
 
   assign load_inside = inside_of(load_lane_valid, load_lane_entry);
   assign out_inside = inside_of(out_valid, out_entry);
+  assign skid_inside = inside_of(skid_valid, skid_entry);
   assign kept_inside = inside_of(out_valid & out_kept, out_entry);
 
   // Point inside a kept instruction
@@ -80,10 +89,13 @@ module lth_uop_cache_cut_fix
       sent_inside_q[squash_pos.offset[BLOCK_OFFSET_W-1:1]];
   assign out_hit = cut_now && (out_valid != '0) && (out_entry[0].pos.ptr == squash_pos.ptr) &&
       out_inside[squash_pos.offset[BLOCK_OFFSET_W-1:1]];
+  assign skid_hit = cut_now && (skid_valid != '0) && (skid_entry[0].pos.ptr == squash_pos.ptr) &&
+      skid_inside[squash_pos.offset[BLOCK_OFFSET_W-1:1]];
   assign load_hit = load_valid && load_cut && load_inside[load_cut_offset[BLOCK_OFFSET_W-1:1]];
-  assign hit = sent_hit || out_hit || load_hit;
+  assign hit = sent_hit || out_hit || skid_hit || load_hit;
 
-  // The oldest block goes first: the one taken, then the output register
+  // The oldest block goes first: the one taken, the output register, then
+  // the skid entry
   always_comb begin
     if (sent_hit) begin
       hit_ptr = sent_ptr_q;
@@ -92,6 +104,10 @@ module lth_uop_cache_cut_fix
     end else if (out_hit) begin
       hit_ptr = out_entry[0].pos.ptr;
       hit_start = out_start_q;
+      hit_offset = squash_pos.offset;
+    end else if (skid_hit) begin
+      hit_ptr = skid_entry[0].pos.ptr;
+      hit_start = skid_start_q;
       hit_offset = squash_pos.offset;
     end else begin
       hit_ptr = load_ptr;
@@ -105,8 +121,13 @@ module lth_uop_cache_cut_fix
   end
 
   always_ff @(posedge clk) begin
-    if (load_valid) begin
+    if (out_refill) begin
+      out_start_q <= skid_start_q;
+    end else if (load_valid && !load_skid) begin
       out_start_q <= load_start_va;
+    end
+    if (load_valid && load_skid) begin
+      skid_start_q <= load_start_va;
     end
   end
 

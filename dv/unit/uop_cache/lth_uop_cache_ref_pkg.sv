@@ -235,6 +235,12 @@ package lth_uop_cache_ref_pkg;
     lth_uq_entry_t out_lane[UC_WIDTH];
     lth_ftq_ptr_t out_ptr;
     logic [VA_W-1:0] out_start;
+    // Skid entry behind the output register
+    bit skid_valid;
+    int skid_count;
+    lth_uq_entry_t skid_lane[UC_WIDTH];
+    lth_ftq_ptr_t skid_ptr;
+    logic [VA_W-1:0] skid_start;
     // Block the queue took in the last cycle, as its lanes were written
     bit sent_valid;
     int sent_count;
@@ -277,6 +283,8 @@ package lth_uop_cache_ref_pkg;
       u2 = '{default: '0};
       out_valid = 1'b0;
       out_count = 0;
+      skid_valid = 1'b0;
+      skid_count = 0;
       sent_valid = 1'b0;
       cut_fix_valid = 1'b0;
       cut_fix_next_valid = 1'b0;
@@ -673,6 +681,26 @@ package lth_uop_cache_ref_pkg;
       end
     endfunction
 
+    // Squash on a held block: the lanes from the point leave, a point that
+    // ends the entry marks the last lane it keeps, and one that continues the
+    // entry leaves no mark on its lanes. Returns the lanes kept.
+    function int squash_held(ref lth_uq_entry_t lane[UC_WIDTH], input int count, input lth_ftq_ptr_t ptr,
+                             input lth_squash_t sp, input bit squash_continue);
+      int kept = 0;
+      for (int k = 0; k < count; k++) begin
+        if (!pos_squashed(lane[k].pos, sp.pos)) kept = k + 1;
+      end
+      if ((sp.pos.ptr == ptr) && (kept != 0) && !squash_continue &&
+          ((kept < count) ||
+           ((int'(lane[kept-1].pos.offset) + inst_size(lane[kept-1].rvc)) == int'(sp.pos.offset)))) begin
+        lane[kept-1].end_of_block = 1'b1;
+      end
+      if ((sp.pos.ptr == ptr) && squash_continue) begin
+        for (int k = 0; k < kept; k++) lane[k].end_of_block = 1'b0;
+      end
+      return kept;
+    endfunction
+
     // One clock cycle. Returns with take_valid and take_ptr set for this cycle and late set
     // for the next.
     function void step(uc_in_t in);
@@ -680,6 +708,7 @@ package lth_uop_cache_ref_pkg;
       bit sq;
       lth_squash_t sp;
       bit out_free;
+      bit skid_free;
       bit u2_free;
       bit hit;
       int write_slot;
@@ -706,7 +735,14 @@ package lth_uop_cache_ref_pkg;
           inside_kept(out_lane, out_count, int'(sp.pos.offset))) begin
         note_cut_fix(out_ptr, out_start, int'(sp.pos.offset));
       end
+      if (sq && !in.squash_continue && skid_valid && (sp.pos.ptr == skid_ptr) &&
+          inside_kept(skid_lane, skid_count, int'(sp.pos.offset))) begin
+        note_cut_fix(skid_ptr, skid_start, int'(sp.pos.offset));
+      end
       sent_valid = 1'b0;
+
+      // u2 moves on whenever the skid entry was empty at the start of the cycle
+      skid_free = !skid_valid;
 
       // Squash on the output register
       out_free = !out_valid || in.uq_ready;
@@ -715,22 +751,12 @@ package lth_uop_cache_ref_pkg;
         ev.out_ptr = out_ptr;
       end
       if (out_valid && sq) begin
-        int kept = 0;
-        for (int k = 0; k < out_count; k++) begin
-          if (!pos_squashed(out_lane[k].pos, sp.pos)) kept = k + 1;
-        end
-        // A squash that ends the entry marks the last lane it keeps, and one
-        // that continues the entry leaves no mark on its lanes
-        if ((sp.pos.ptr == out_ptr) && (kept != 0) && !in.squash_continue &&
-            ((kept < out_count) ||
-             ((int'(out_lane[kept-1].pos.offset) + inst_size(out_lane[kept-1].rvc)) == int'(sp.pos.offset)))) begin
-          out_lane[kept-1].end_of_block = 1'b1;
-        end
-        if ((sp.pos.ptr == out_ptr) && in.squash_continue) begin
-          for (int k = 0; k < kept; k++) out_lane[k].end_of_block = 1'b0;
-        end
-        out_count = kept;
-        if (kept == 0) out_free = 1'b1;
+        out_count = squash_held(out_lane, out_count, out_ptr, sp, in.squash_continue);
+        if (out_count == 0) out_free = 1'b1;
+      end
+      if (skid_valid && sq) begin
+        skid_count = squash_held(skid_lane, skid_count, skid_ptr, sp, in.squash_continue);
+        if (skid_count == 0) skid_valid = 1'b0;
       end
       if (out_valid && in.uq_ready && (out_count != 0)) begin
         sent_valid = 1'b1;
@@ -740,6 +766,15 @@ package lth_uop_cache_ref_pkg;
         sent_start = out_start;
       end
       if (out_free) out_valid = 1'b0;
+      // The skid entry follows into an emptied output register
+      if (out_free && skid_valid) begin
+        out_valid = 1'b1;
+        out_count = skid_count;
+        out_lane = skid_lane;
+        out_ptr = skid_ptr;
+        out_start = skid_start;
+        skid_valid = 1'b0;
+      end
 
       // Squash on u2 and u1
       if (u2.valid && sq) begin
@@ -760,10 +795,37 @@ package lth_uop_cache_ref_pkg;
         end
       end
 
-      // u2 to the output register
-      if (u2.valid && out_free) leave_u2(1'b0);
+      // u2 to the output register, or to the skid entry behind a held block
+      if (u2.valid && skid_free) begin
+        bit head_busy;
+        int head_count;
+        lth_uq_entry_t head_lane[UC_WIDTH];
+        lth_ftq_ptr_t head_ptr;
+        logic [VA_W-1:0] head_start;
+        head_busy = out_valid;
+        head_count = out_count;
+        head_lane = out_lane;
+        head_ptr = out_ptr;
+        head_start = out_start;
+        out_valid = 1'b0;
+        leave_u2(1'b0);
+        if (head_busy) begin
+          if (out_valid) begin
+            skid_valid = 1'b1;
+            skid_count = out_count;
+            skid_lane = out_lane;
+            skid_ptr = out_ptr;
+            skid_start = out_start;
+          end
+          out_valid = 1'b1;
+          out_count = head_count;
+          out_lane = head_lane;
+          out_ptr = head_ptr;
+          out_start = head_start;
+        end
+      end
       u2_free = !u2.valid;
-      if (u2.valid && !out_free) ev.held_for_order = 1'b1;
+      if (u2.valid && !skid_free) ev.held_for_order = 1'b1;
 
       // Decision
       hit = 1'b0;
