@@ -48,7 +48,6 @@ module lth_uop_cache_lines
   lth_uc_start_key_t start_key_q[UC_SETS][UC_WAYS];
   lth_uc_spill_key_t spill_key_q[UC_SETS][UC_WAYS];
   logic [UC_PLRU_W-1:0] plru_q[UC_SETS];
-
   logic [UC_WAYS-1:0] write_set_valid;
   logic write_fixed_end;
   logic [UC_PURGES-1:0][IC_SET_W-1:0] purge_previous;
