@@ -153,6 +153,9 @@ module lth_uop_queue
   logic [ROW_W-1:0] bank_write_row[BANKS];
   lth_uq_entry_t bank_write_entry[BANKS];
   logic [WORD_W-1:0] bank_write_word[BANKS];
+  logic uc_pick;
+  logic [FTQ_IDX_W-1:0] bank_uc_idx[BANKS];
+  logic [FTQ_IDX_W-1:0] bank_decode_idx[BANKS];
   logic [BANKS-1:0] bank_capture;
   logic [BANKS-1:0] bank_read;
   logic [ROW_W-1:0] bank_read_row[BANKS];
@@ -373,6 +376,9 @@ module lth_uop_queue
       .bank_write_row          (bank_write_row),
       .bank_write_entry        (bank_write_entry),
       .bank_write_word         (bank_write_word),
+      .uc_pick                 (uc_pick),
+      .bank_uc_idx             (bank_uc_idx),
+      .bank_decode_idx         (bank_decode_idx),
       .ras_uq_inject           (ras_uq_inject),
       .bank_inject             (bank_inject),
       .inject_bit_q            (inject_bit_q),
@@ -466,7 +472,10 @@ module lth_uop_queue
     assign stream_valid[i] = window_valid[bank] && !(recovery_uq_squash_valid && pos_squashed(
         stream_entry[i].pos, recovery_uq_squash.pos
     ));
-    assign uq_ftq_addr_idx_q[i] = stream_entry[i].pos.ptr.idx;
+    // The index of a slot still being written comes from the write lanes of
+    // both paths, so the table read does not wait for the accept
+    assign uq_ftq_addr_idx_q[i] = window_stored[bank] ? bank_out_entry[bank].pos.ptr.idx :
+        (uc_pick ? bank_uc_idx[bank] : bank_decode_idx[bank]);
 
     lth_uop_queue_lane u_lane (
         .entry   (stream_entry[i]),

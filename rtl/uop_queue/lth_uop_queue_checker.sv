@@ -38,7 +38,10 @@ module lth_uop_queue_checker
     input logic recovery_uq_cut_pred_valid,
     input logic recovery_uq_cut_taken,
     input logic [$clog2(UQ_WRITE_WIDTH+1)-1:0] write_count,
-    input logic write_in_order
+    input logic write_in_order,
+    input logic [RENAME_WIDTH-1:0] stream_valid,
+    input lth_uq_entry_t stream_entry[RENAME_WIDTH],
+    input logic [FTQ_IDX_W-1:0] uq_ftq_addr_idx_q[RENAME_WIDTH]
 );
 
   localparam int unsigned COUNT_W = 32;
@@ -312,6 +315,13 @@ module lth_uop_queue_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     !discard_q || ((uq_rename_valid & ~rename_valid_q) == '0));
 
+  // The FTQ table is read ahead of the write lanes' accept
+  for (genvar i = 0; i < RENAME_WIDTH; i++) begin : g_stream
+    a_stream_reads_own_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !stream_valid[i] || (uq_ftq_addr_idx_q[i] == stream_entry[i].pos.ptr.idx));
+  end
+
   a_report_follows_parity :
   assert property (@(posedge clk) disable iff (!rst_n) !uq_ras_err_valid || discard_q);
 
@@ -355,5 +365,8 @@ bind lth_uop_queue lth_uop_queue_checker #(
     .recovery_uq_cut_pred_valid (recovery_uq_cut_pred_valid),
     .recovery_uq_cut_taken      (recovery_uq_cut_taken),
     .write_count                (write_count),
-    .write_in_order             (write_in_order)
+    .write_in_order             (write_in_order),
+    .stream_valid               (stream_valid),
+    .stream_entry               (stream_entry),
+    .uq_ftq_addr_idx_q          (uq_ftq_addr_idx_q)
 );

@@ -39,6 +39,9 @@ module lth_uop_queue_write
     output logic [ROW_W-1:0] bank_write_row[BANKS],
     output lth_uq_entry_t bank_write_entry[BANKS],
     output logic [WORD_W-1:0] bank_write_word[BANKS],
+    output logic uc_pick,
+    output logic [FTQ_IDX_W-1:0] bank_uc_idx[BANKS],
+    output logic [FTQ_IDX_W-1:0] bank_decode_idx[BANKS],
 
     input lth_inject_t ras_uq_inject,
     output logic [BANKS-1:0] bank_inject,
@@ -48,6 +51,8 @@ module lth_uop_queue_write
 );
 
   localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned ENTRY_W = $bits(lth_uq_entry_t);
+  localparam int unsigned DECODE_LANE_W = $clog2(DECODE_WIDTH);
 
   logic decode_accept;
   logic uc_accept;
@@ -73,6 +78,10 @@ module lth_uop_queue_write
   logic inject_in_range_q;
   logic inject_done_q;
   logic [WORD_W-1:0] inject_mask;
+  // Only the index field of the flip is needed by the fast index
+  /* verilator lint_off UNUSEDSIGNAL */
+  lth_uq_entry_t inject_entry_flip;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [ROW_W-1:0] row_of(logic [IDX_W-1:0] slot);
     return ROW_W'(slot >> BANK_W);
@@ -87,6 +96,7 @@ module lth_uop_queue_write
   // block the squash removes is taken and its lanes are dropped, and the
   // decode path waits one cycle more.
   assign uc_first = uc_uq_valid_u2[0] && uc_in_order;
+  assign uc_pick = uc_first;
   assign uq_uc_ready_u2 = ready_q && uc_first;
   assign uq_decode_ready_d1 = ready_q && !uc_first;
 
@@ -203,6 +213,26 @@ module lth_uop_queue_write
       bank_write[b] = (LANE_COUNT_W'(write_lane) < write_count);
       bank_write_row[b] = row_of(write_slot);
       bank_write_entry[b] = write_entry[write_lane];
+    end
+  end
+
+  // FTQ index of each bank's write lane for either path, with the injected
+  // flip. The queue reads the FTQ address table with these and picks the
+  // path last, because the full write lanes wait for the accept, whose
+  // fanout is too slow for the table read and the PC adds behind it.
+  assign inject_entry_flip = inject_mask[ENTRY_W-1:0];
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      logic [BANK_W-1:0] write_lane;
+      logic [FTQ_IDX_W-1:0] flip;
+      write_lane = BANK_W'(b) - tail_slot[BANK_W-1:0];
+      flip = bank_inject[b] ? inject_entry_flip.pos.ptr.idx : '0;
+      bank_uc_idx[b] = uc_uq_entry_u2[write_lane].pos.ptr.idx ^ flip;
+      bank_decode_idx[b] = flip;
+      if (32'(write_lane) < DECODE_WIDTH) begin
+        bank_decode_idx[b] = decode_uq_entry_d1[DECODE_LANE_W'(write_lane)].pos.ptr.idx ^ flip;
+      end
     end
   end
 
