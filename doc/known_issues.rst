@@ -13,14 +13,19 @@ Targets missed
 
 - Delivery on kernel_alu and kernel_mixed is 2.27 and 2.37 micro-ops a cycle against 5.5 (``make top-delivery_upc``), because a pass needs 320 and 256 micro-BTB entries and the 64 entries hold at most 64 of those blocks, so the rest pay a p2 override. The kernels that fit the micro-BTB reach 5.76 and 5.82.
 - The overrides cost 3.37 (kernel_alu) and 3.12 (kernel_mixed) cycles per taken branch against 0.18 (``make top-override_budget``), for the same reason.
-- The whole design misses the clock by 1,304.9 ps at the slow corner before placement (``make synth``, 693,478 cells), on the path from the BTB's p3 answer through recovery's override arbitration and the announced cut into the FTQ's allocation ready. The worst paths into the other units are the same answer into the predictor repair (-1,238.7 ps) and recovery's restart address (-699.2 ps), and the queue's order pointer through the micro-op cache's take into its line valid bits (-1,006.1 ps), the I-cache data address (-409.4 ps) and the filter (-63.0 ps), and the micro-op cache's output register into the queue (-330.5 ps). The fast corner has +693.3 ps of setup slack.
+- The whole design misses the clock by 335.4 ps at the slow corner before placement (``make synth``, 700,079 cells), on the path from the order stage's held pointer through the queue's write choice into its bank read registers. The worst paths into the other units start at the micro-op cache's data macro and end in the FTQ's restore valid (-255.6 ps), the predictor's restore cut flag (-146.2 ps) and recovery's restart address (-48.0 ps), and the I-cache's fetch line register reaches its data address at -147.6 ps. The fast corner has +727.8 ps of setup slack.
 - The micro-op cache's request ready still depends on recovery's squash and the queue's path choice in one cycle and reaches the FTQ's fetch pointer and the I-cache's fetch queue (review row F2), because a registered ready cost the 5-cycle redirect.
-- The micro-op queue's readies depend on the micro-op cache's offered block through the order compare, because a flop-only ready needs skid registers that take blocks out of FTQ order, while the micro-op cache's output register drops its block on ``uq_uc_ready_u2`` whatever the order stage shows the queue, and its build gives up an unfinished block once a younger one is reported written.
+- The micro-op queue's readies still depend on the micro-op cache's offered block through the order compare, because a flop-only ready needs skid registers that take blocks out of FTQ order. The micro-op cache's own pipeline no longer waits on them, since a block the queue leaves in the output register moves to a skid entry.
 - The fetch queue's ready ``icache_ftq_req_ready_f0`` still counts only the blocks that survive the squash of its own cycle (review row F4), because a ready from the fetch queue's pointers alone gave 6-cycle micro-op cache redirects (``make top-redirect_latency_uc``).
-- The FTQ has 101,092 cells (``make synth-ftq``), above the 60,000 that one layout run on this machine takes, because its six queue address ports cost about 44,000 cells and removing them needs a port change.
+- The FTQ has 101,092 cells (``make synth-ftq``), so ``make pnr`` lays it out with 4 entries, because its six queue address ports cost about 44,000 cells and removing them needs a port change.
 - The FTQ alone misses the clock by 51.0 ps at the slow corner (``make synth-ftq``) on a path from the cut position input through the start rewrite to the fetch request output, counted with the flow's 750 ps budget at each port.
-- Only the decoder has been placed and routed (``make pnr-decode``), because no other unit was run and the top and the FTQ need more memory than this machine has.
-- ``make gate-reset`` and ``make gate-test`` have not run on a synthesized netlist, because ``make synth`` produced none, and the whole netlist is probably too large for Verilator in 6 GiB (the RTL stand-in's C++ build alone took 5.0 GB).
+- ``make pnr`` fails. Of the 15 units, decode, recovery, ras, rstack, ittage, tage and ftq (at 4 entries) were routed with no negative setup or hold slack at either corner and no DRC violation, and predecode was routed whole the same way (+216.7 ps at WC, 27,480 cells). The other units fail as listed below, so the make target fails.
+- The micro-op cache (135,704 cells), the micro-op queue (69,611 at 16 entries, 62,903 at 8), the I-cache (68,483 at 128 sets and 2 MSHRs) and the predictor top ``bpu`` (60,936 at the sizes of ``syn/layout_sizes.tsv``) stay past the 40,000 cells that a route run takes here after synthesis, so they were not placed. The queue's cells sit in its write and read crossbars, which do not shrink with depth, and the micro-op cache has no reduction that keeps its tag and pseudo-LRU rules.
+- The BTB route run at 2 and 3 ways was killed in detailed routing when it reached 15.8 GB beside three other route runs, so it has no result.
+- The micro-BTB unit (``fag``, 16 entries) misses by 15.4 ps at WC after routing, on the input-to-output path from ``recovery_fag_restart_valid`` to ``fag_ftq_alloc_p0``, which the SDC gives 1,000 ps.
+- The ITLB misses its unit budget after placement by about 270 to 400 ps on the paths from ``recovery_itlb_ctx`` and the fetch and prefetch VPN inputs through the match to ``itlb_icache_resp_f1`` and ``itlb_icache_pf_resp``, again input-to-output paths with 1,000 ps. A version that registers the context and answers prefetches a cycle later reached only +12.1 ps in synthesis on the fetch path and shifted two campaign tests (``ras_regs_top``, ``uc_parity_backend_apb_data_busy``) off their cover point and sample on seed 1, so it was not kept.
+- The route runs used the RTL before this revision's timing changes to ``fag``, ``bpu``, ``recovery``, ``ftq``, ``uop_cache`` and ``uop_queue``, and decode, recovery, ras, rstack, ittage and tage ran with the flow before its hold repair got a larger buffer budget. None of them was run again.
+- ``make gate-reset`` and ``make gate-test`` have not run on a synthesized netlist, because no run of this revision kept one to test and the whole netlist is probably too large for Verilator in 6 GiB (the RTL stand-in's C++ build alone took 5.0 GB).
 - A micro-op cache hit whose block has a return in its first 4 bytes takes 6 cycles from the redirect when a p3 override at that return comes in the cycle the hit is written to the queue (``make top-seq_indirect_jumps`` and ``make top-redirect_causes_loops``, seed 2 of the plain build), because the override holds the first micro-op and the hit rule keeps only conditional branches out of guess hits. No test that checks the 5-cycle limit runs code with calls and returns, so only the STATS lines of other tests show it.
 - An I-cache-hit redirect taken 13 to 17 cycles after an invalidation, behind refetches one every other cycle, reaches rename in up to 12 cycles against 9 (``make top-probe_window_latency``, 11 across two lines in CI's seed 1, and 11, 12 and 10 on seeds 1 to 3 of the plain build), because the probe's tag reads go first once they have waited 14 cycles, to keep the 20-cycle acknowledge. The architecture's bound for this case is 12 cycles, 13 when the first instruction crosses two lines. ``make top-probe_storm_latency``, whose exceptions seldom land there, gives 10 cycles in CI's seed 1 and 9 on seeds 1 to 3 of the plain build. Two attempts let only a redirect's first access go ahead of the probe. Both met 9 cycles, but the first left ``inv_ack_redirect_storm`` without an acknowledge inside a storm, and the second, with denser storms in that test, left ``uc_parity_backend_apb`` and ``uc_parity_backend_apb_data_busy`` without their cover point and recovery sample on CI's seed, so neither was kept.
 - An I-cache-hit redirect whose target line is written by a fill while its access is in f1 is replayed and loses 3 cycles, so it would miss the 9 cycles. This was found by reading and no test has reached it. Avoiding it needs the fill data merged into the f2 registers or a set compare on the fill grant, both on the RAM port's late path.

@@ -122,9 +122,9 @@ each recovery figure is the worst sample of the test's programs.
 | RTL line and branch coverage of the top-level tests | 90% | 94.6% of lines, 91.9% of branches (151 runs) | `make coverage` |
 | Mutants | all killed or proved equivalent | 28 of 30 killed; M15 and M20 survive and are waived with their reasons (eqy proves neither) | `make mutants` |
 | FTQ and micro-op queue ordering proofs (SymbiYosys, unbounded) | all proved | all proved: queue at 8 entries (903 s), FTQ at 4 (80 s), every cover reached, 5 seeded faults caught | `make formal` |
-| Setup slack, whole design, slow corner, before placement | no negative slack at 2,500 ps | -1,304.9 ps (693,478 cells); +693.3 ps at the fast corner | `make synth` |
+| Setup slack, whole design, slow corner, before placement | no negative slack at 2,500 ps | -335.4 ps (700,079 cells); +727.8 ps at the fast corner; missed, listed | `make synth` |
 | Setup slack, units synthesized alone, slow corner, before placement | no negative slack at 2,500 ps | ftq -51.0 ps (101,092 cells); btb +543.4, bpu +122.0, tage +368.3, ittage +856.3, fag +80.9, icache +60.8, itlb +66.4, decode +791.5, recovery +551.1, uop_queue +41.1, ras +895.5, predecode +337.9, uop_cache +96.2 ps from earlier revisions | `make synth-UNIT` |
-| Decoder placed and routed | no negative slack, no DRC | setup +805.3 ps slow / +916.1 ps fast, hold +12.4 / +13.5 ps, 0 DRC | `make pnr-decode` |
+| Units placed and routed, the large ones at reduced sizes (`syn/layout_sizes.tsv`) | every unit, no negative slack, no DRC | 8 of 15 pass (decode, recovery, ras, rstack, ittage, tage, ftq at 4 entries, predecode); fag -15.4 ps, itlb, btb, bpu, icache, uop_queue and uop_cache fail or were not placed; listed | `make pnr` |
 | Gate-level reset from X and one top-level test | pass | not run on a netlist (none produced); both pass on the RTL stand-in | `make gate-reset`, `make gate-test` |
 | CI duration | 30 minutes | 20.6 minutes (1,236 s) on 8 cores; not measured on 2 cores | `.ci/run` |
 
